@@ -1,0 +1,1039 @@
+Abidjan-FEC interface specification
+===================================
+
+An Abidjan-FEC instance decodes uplink 5G NR LDPC transport blocks and LTE
+turbo code blocks. Software places 64-byte descriptors in one of four
+submission rings in host memory and rings a doorbell register. The engine
+fetches each descriptor over its AXI4 manager port, reads the channel LLRs,
+decodes, writes the decoded bytes and per-code-block results back to memory,
+and finally writes a 32-byte completion entry to the completion ring. Software
+sees nothing else of the engine than the registers below and what it writes to
+memory.
+
+This document is the reference for the testbench and the C reference model.
+Where it and the RTL disagree, the RTL is wrong.
+
+Ports
+-----
+
+Everything runs on one clock. AXI request and response structs are type
+parameters of ``abj_top``; the defaults come from ``abj_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - Clock for the datapath, the AXI ports and the registers
+   * - ``rst_ni``
+     - in
+     - logic
+     - Asynchronous active-low reset, released through an internal
+       two-flop synchronizer
+   * - ``s_axil_req_i``
+     - in
+     - ``axil_req_t``
+     - AXI4-Lite subordinate requests, 12-bit address, 32-bit data
+   * - ``s_axil_rsp_o``
+     - out
+     - ``axil_rsp_t``
+     - AXI4-Lite subordinate responses
+   * - ``m_axi_req_o``
+     - out
+     - ``axi_req_t``
+     - AXI4 manager requests, 48-bit address, 256-bit data, 4-bit ID
+   * - ``m_axi_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - AXI4 manager responses
+   * - ``irq_o``
+     - out
+     - logic
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+Parameters of ``abj_top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``Cfg``
+     - ``abj_pkg::AbjDefaultCfg``
+     - Configuration struct ``abj_cfg_t`` (lanes, SISOs, queues, outstanding
+       transactions, widths, memory depths)
+   * - ``axi_req_t``, ``axi_rsp_t``
+     - ``abj_pkg::axi_req_t``, ``abj_pkg::axi_rsp_t``
+     - AXI4 manager structs
+   * - ``axil_req_t``, ``axil_rsp_t``
+     - ``abj_pkg::axil_req_t``, ``abj_pkg::axil_rsp_t``
+     - AXI4-Lite subordinate structs
+
+Reset
+~~~~~
+
+``rst_ni`` resets every control register, ring pointer, job and outstanding
+transaction count. Memory contents (SRAMs, descriptor buffers, datapath
+registers) are not reset and nothing depends on them. The internal reset is
+released two rising edges of ``clk_i`` after ``rst_ni`` rises.
+
+While the internal reset is asserted:
+
+* ``s_axil_rsp_o`` drives every ready and valid low, so no register access is
+  accepted.
+* ``m_axi_req_o`` drives every valid low and every ready low.
+* ``irq_o`` is low.
+
+The first register access is accepted in the first cycle after the internal
+reset is released. Every register then reads its reset value.
+
+The engine has one clock domain, so there is no partial reset. A reset with
+AXI manager transactions open is allowed only together with the interconnect
+port that ``m_axi`` drives, because AXI requires one reset per interface. To
+reset an instance alone, software first sets ``CTRL.QUIESCE`` and waits for
+``STATUS.IDLE``.
+
+AXI4-Lite subordinate
+~~~~~~~~~~~~~~~~~~~~~
+
+* One read and one write are processed at a time. A write is accepted when
+  both AW and W are valid; AWREADY and WREADY are asserted together in that
+  cycle. The B response follows no earlier than the next cycle.
+* WSTRB is honoured per byte. Byte lanes with strobe 0 keep their value.
+* Bits [1:0] of the address are ignored.
+* An address that maps to no register returns SLVERR. Such a read returns 0
+  and such a write changes nothing.
+* A write to a read-only register returns OKAY and changes nothing.
+* A read and a write in the same cycle to the same register: the read returns
+  the value before the write.
+
+AXI4 manager
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Value
+   * - Data width
+     - 256 bits, every burst uses AxSIZE = 5 (32 bytes)
+   * - Burst type
+     - INCR, at most 16 beats, never crossing a 4 KB boundary
+   * - Outstanding
+     - at most 16 read bursts (AR accepted, last R not yet received) and
+       8 write bursts (AW accepted, B not yet received)
+   * - AxLOCK, AxCACHE, AxPROT, AxQOS
+     - 0, 4'b0011, 3'b000, 0
+   * - IDs
+     - one per client (table below); a client's transactions complete in
+       issue order
+   * - Write data
+     - W beats follow AW order, and no W beat of a burst is sent before the
+       cycle in which its AW is accepted
+   * - Strobes
+     - WSTRB is 1 exactly for the bytes inside the request; partial first and
+       last beats are normal
+   * - Read addresses
+     - any byte address and any length; the burst covers the aligned beats
+       that hold the requested bytes
+   * - Ready
+     - RREADY and BREADY may be deasserted; the manager accepts every R beat
+       of a burst for which it has reserved buffer space
+
+.. list-table:: AXI IDs
+   :header-rows: 1
+
+   * - ID
+     - Client
+   * - 0
+     - Descriptor fetch
+   * - 1
+     - Code table, edge list, order table and code-block table reads
+   * - 2
+     - Channel LLR reads
+   * - 3
+     - HARQ soft buffer reads
+   * - 4
+     - HARQ soft buffer writes
+   * - 5
+     - Decoded output writes
+   * - 6
+     - Code-block result writes
+   * - 7
+     - Completion entry writes
+
+A response of SLVERR or DECERR on any beat is charged to the job that issued
+the transaction (see `Errors`_). EXOKAY is treated as OKAY.
+
+Registers
+---------
+
+All registers are 32 bits wide. Reserved bits read 0 and ignore writes.
+Access types: RW read-write, RO read-only, W1C write 1 to clear, W1S write 1
+to trigger (reads 0).
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x414A_4201
+     - Block identifier and version 1
+   * - 0x004
+     - CAPS
+     - RO
+     - 0x0080_0804
+     - [7:0] queues, [15:8] turbo SISOs, [31:16] LDPC lanes
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] QUIESCE
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x0000_0000
+     - [0] IDLE, [1] FATAL, [2] CPL_STOPPED, [3] BG1_LOADED, [4] BG2_LOADED,
+       [5] BUSY
+   * - 0x010
+     - ERR_STATUS
+     - W1C
+     - 0
+     - [0] CPL_WRITE, [1] DRAIN_TIMEOUT, [7:4] FETCH per queue, [11:8] AXI_JOB
+       per queue
+   * - 0x014
+     - IRQ_STATUS
+     - RO
+     - 0
+     - [0] CPL, [1] ERR
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [0] CPL, [1] ERR
+   * - 0x01C
+     - JOB_TIMEOUT
+     - RW
+     - 0
+     - Job time limit in cycles, 0 disables it
+   * - 0x020
+     - DRAIN_TIMEOUT
+     - RW
+     - 0
+     - Drain time limit in cycles, 0 disables it
+   * - 0x024
+     - IRQ_THRESHOLD
+     - RW
+     - 1
+     - [15:0] unacknowledged completions that raise IRQ_STATUS.CPL, 0
+       disables the count trigger
+   * - 0x028
+     - IRQ_TIMER
+     - RW
+     - 0
+     - Cycles an unacknowledged completion may wait before IRQ_STATUS.CPL
+       rises, 0 disables the timer trigger
+   * - 0x040
+     - CPL_BASE_LO
+     - RW
+     - 0
+     - [31:5] completion ring base address bits [31:5]; bits [4:0] read 0
+   * - 0x044
+     - CPL_BASE_HI
+     - RW
+     - 0
+     - [15:0] base address bits [47:32]
+   * - 0x048
+     - CPL_SIZE
+     - RW
+     - 1
+     - [3:0] log2 of the entry count, 1 to 12 (values above 12 act as 12,
+       0 acts as 1)
+   * - 0x04C
+     - CPL_PROD
+     - RO
+     - 0
+     - [15:0] producer index, free-running
+   * - 0x050
+     - CPL_CONS
+     - RW
+     - 0
+     - [15:0] consumer index, free-running, written by software
+   * - 0x054
+     - CPL_CTRL
+     - RW, W1S
+     - 0
+     - [0] ENABLE (RW), [1] RESTART (W1S)
+
+.. list-table:: Registers of submission ring q (q = 0 to 3), at 0x100 + 0x20·q
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - Q_BASE_LO
+     - RW
+     - 0
+     - [31:6] ring base address bits [31:6]; bits [5:0] read 0
+   * - +0x04
+     - Q_BASE_HI
+     - RW
+     - 0
+     - [15:0] base address bits [47:32]
+   * - +0x08
+     - Q_SIZE
+     - RW
+     - 1
+     - [3:0] log2 of the entry count, 1 to 12 (as CPL_SIZE)
+   * - +0x0C
+     - Q_HEAD
+     - RW
+     - 0
+     - [15:0] producer index, free-running, written by software (doorbell)
+   * - +0x10
+     - Q_TAIL
+     - RO
+     - 0
+     - [15:0] index of the next descriptor the engine fetches
+   * - +0x14
+     - Q_CTRL
+     - RW, W1S
+     - 0
+     - [0] ENABLE (RW), [5:4] PRIORITY (RW, 3 is highest), [8] ABORT (W1S)
+   * - +0x18
+     - Q_STATUS
+     - RO
+     - 0
+     - [0] ENABLED, [1] ABORTING, [2] FETCH_STOPPED
+
+Q_BASE_LO, Q_BASE_HI and Q_SIZE writes are ignored while Q_STATUS.ENABLED is
+1. CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE writes are ignored while
+CPL_CTRL.ENABLE is 1.
+
+The register header ``sw/include/abj_regs.h`` carries the same offsets and
+fields for the driver.
+
+Rings
+-----
+
+Submission rings
+~~~~~~~~~~~~~~~~
+
+Ring q holds 2^Q_SIZE descriptors of 64 bytes at Q_BASE. Indices are 16-bit
+free-running counts; index i lives at ``Q_BASE + 64·(i mod 2^Q_SIZE)``.
+Software writes descriptors, then writes the new producer index to Q_HEAD.
+The ring holds ``(Q_HEAD − Q_TAIL) mod 2^16`` pending descriptors, which
+software keeps at or below the ring size.
+
+While Q_CTRL.ENABLE is 1 and the engine is not quiesced or stopped, the
+engine fetches descriptors at Q_TAIL in ring order, at most two ahead of the
+job start, and advances Q_TAIL as each fetch is issued. A slot may be
+rewritten once Q_TAIL has passed it.
+
+Arbitration picks the next job to start among the rings whose oldest fetched
+descriptor is ready. The highest Q_CTRL.PRIORITY wins. Among rings of equal
+priority the choice is round-robin, starting after the ring that started the
+previous job of that priority.
+
+A job starts when arbitration picks it. Jobs of all rings start one at a time
+and complete in start order, so completions of one ring are in ring order.
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+The completion ring holds 2^CPL_SIZE entries of 32 bytes at CPL_BASE. Entry
+index i lives at ``CPL_BASE + 32·(i mod 2^CPL_SIZE)``. The engine writes an
+entry only while CPL_CTRL.ENABLE is 1 and ``(CPL_PROD − CPL_CONS) mod 2^16``
+is below the ring size. CPL_PROD advances by one when the entry write has
+received an OKAY B response. Software reads entries up to CPL_PROD and then
+writes CPL_CONS. A CPL_CONS write that would make
+``(CPL_PROD − CPL_CONS) mod 2^16`` exceed the ring size is ignored.
+
+A job that waits for ring space or for CPL_CTRL.ENABLE is flow-controlled.
+This wait counts toward no time limit.
+
+Interrupt
+~~~~~~~~~
+
+``IRQ_STATUS.CPL`` is a level. It is 1 while the number of unacknowledged
+completions ``(CPL_PROD − CPL_CONS) mod 2^16`` is at least IRQ_THRESHOLD
+(when IRQ_THRESHOLD is not 0), or while the coalescing timer has expired. The
+timer counts cycles while the unacknowledged count is not 0, and restarts from
+0 on every CPL_CONS write that is not ignored. It expires when it reaches
+IRQ_TIMER (when IRQ_TIMER is not 0), and stays expired until that restart.
+
+``IRQ_STATUS.ERR`` is 1 while ERR_STATUS is not 0. ``irq_o`` is
+``|(IRQ_STATUS & IRQ_ENABLE)``, registered.
+
+Descriptors
+-----------
+
+Descriptors and completion entries are little-endian. Word n is bytes
+4n to 4n+3. Addresses are 64-bit fields; bits 63 to 48 must be 0. Byte 0 of
+every descriptor is the opcode.
+
+.. list-table:: Word 0 of LDPC and CODE_LOAD descriptors
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - LDPC
+     - CODE_LOAD
+   * - [7:0]
+     - OPCODE
+     - 1
+     - 3
+   * - [8]
+     - BG
+     - 0 BG1, 1 BG2
+     - 0 BG1, 1 BG2
+   * - [10:9]
+     - RV
+     - redundancy version 0 to 3
+     - reserved
+   * - [14:11]
+     - QM
+     - modulation order 1, 2, 4, 6 or 8
+     - reserved
+   * - [16:15]
+     - HARQ
+     - 0 off, 1 first transmission, 2 combine
+     - reserved
+   * - [18:17]
+     - OFFSET
+     - min-sum offset 0 to 3
+     - reserved
+   * - [19]
+     - STOP_SYN
+     - syndrome early stop
+     - reserved
+   * - [20]
+     - STOP_CRC
+     - CRC early stop
+     - reserved
+   * - [25:21]
+     - MAXIT
+     - iterations, 1 to 31
+     - reserved
+   * - [26]
+     - TB_CRC16
+     - transport-block CRC is CRC16, else CRC24A
+     - reserved
+
+.. list-table:: Word 0 of TURBO descriptors
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [7:0]
+     - OPCODE
+     - 2
+   * - [19:16]
+     - EXT_SCALE
+     - extrinsic scale in sixteenths, 0 means 16
+   * - [20]
+     - STOP_CRC
+     - CRC early stop
+   * - [25:21]
+     - MAXIT
+     - full iterations, 1 to 31
+   * - [27:26]
+     - CRC_SEL
+     - 0 none, 1 CRC24A, 2 CRC24B
+
+Bits not listed are reserved and ignored.
+
+Word 1 of every descriptor is the TAG, copied into the completion entry.
+
+LDPC descriptor
+~~~~~~~~~~~~~~~
+
+One LDPC descriptor decodes one transport block of NUM_CB code blocks, all of
+lifting size Z and length K' before filler.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - 31:0
+     - CTRL
+     - Word 0 above
+   * - 0x04
+     - 31:0
+     - TAG
+     -
+   * - 0x08
+     - 8:0
+     - Z
+     - lifting size, one of the 51 sizes of 38.212 Table 5.3.2-1
+   * - 0x08
+     - 29:16
+     - KPRIME
+     - code-block bits before filler, including the code-block CRC
+   * - 0x0C
+     - 15:0
+     - NCB
+     - circular buffer length, 0 means the full N (66Z for BG1, 50Z for BG2)
+   * - 0x0C
+     - 23:16
+     - NUM_CB
+     - code blocks C, 1 to 255
+   * - 0x0C
+     - 31:24
+     - LAYERS
+     - rows decoded, 0 means all (46 for BG1, 42 for BG2)
+   * - 0x10
+     - 63:0
+     - IN_ADDR
+     - channel LLRs, one signed byte each, any byte address
+   * - 0x18
+     - 63:0
+     - OUT_ADDR
+     - decoded bytes, any byte address
+   * - 0x20
+     - 63:0
+     - HARQ_RD_ADDR
+     - soft buffer read by HARQ combine
+   * - 0x28
+     - 63:0
+     - HARQ_WR_ADDR
+     - soft buffer written by HARQ first transmission and combine
+   * - 0x30
+     - 63:0
+     - CB_ADDR
+     - code-block table, NUM_CB entries of 16 bytes, any byte address
+   * - 0x38
+     - 63:0
+     - ORDER_ADDR
+     - order table, 0 means row order
+
+Derived values: K = 22Z (BG1) or 10Z (BG2); F = K − K' filler bits;
+N = 66Z or 50Z; Ncb = NCB or N; L_CB = 24 if C > 1, else 0; L_TB = 16 if
+TB_CRC16, else 24; B = C·(K' − L_CB) output bits, which include the
+transport-block CRC.
+
+The code-block table gives, in word 0 of entry r, E_r, the number of LLRs of
+code block r (38.212 section 5.4.2.1). E_r = 0 marks a code block that is not
+scheduled. The LLRs of code block r start at
+``IN_ADDR + E_0 + ... + E_(r−1)``. The engine writes words 1 to 3 of every
+entry (see `Code-block results`_) and never writes word 0.
+
+The LLR byte is a two's-complement value. A positive value means bit 0 is
+more likely.
+
+TURBO descriptor
+~~~~~~~~~~~~~~~~
+
+One TURBO descriptor decodes one LTE code block of K bits that is already
+de-rate-matched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - 31:0
+     - CTRL
+     - Word 0 above
+   * - 0x04
+     - 31:0
+     - TAG
+     -
+   * - 0x08
+     - 12:0
+     - K
+     - block size, one of the 188 sizes of 36.212 Table 5.1.3-3
+   * - 0x0C
+     - 9:0
+     - F1
+     - QPP coefficient f1
+   * - 0x0C
+     - 25:16
+     - F2
+     - QPP coefficient f2
+   * - 0x10
+     - 63:0
+     - IN_ADDR
+     - three streams d(0), d(1), d(2) of K + 4 signed bytes each, back to back
+   * - 0x18
+     - 63:0
+     - OUT_ADDR
+     - K/8 decoded bytes
+
+CODE_LOAD descriptor
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - 31:0
+     - CTRL
+     - Word 0 above
+   * - 0x04
+     - 31:0
+     - TAG
+     -
+   * - 0x10
+     - 63:0
+     - TABLE_ADDR
+     - code table, 4-byte aligned
+
+CODE_LOAD reads the 32-byte table header and checks it. When the header
+matches, the engine records TABLE_ADDR for the base graph, sets
+STATUS.BG1_LOADED or BG2_LOADED and completes with OK. Otherwise the previous
+registration of that base graph stays, and the job completes with
+TABLE_ERROR. The table stays in host memory; each LDPC job reads the part it
+needs, so software must not change a registered table while LDPC jobs run.
+
+.. list-table:: Code table header
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - magic 0x4350_444C (bytes "LDPC")
+   * - 1
+     - [7:0] base graph, 1 or 2
+   * - 2
+     - [15:0] edge count, 316 for BG1 and 197 for BG2
+   * - 3
+     - [7:0] rows (46 or 42), [23:16] columns (68 or 52)
+   * - 4 to 7
+     - 0
+
+Eight edge arrays follow the header, one per set index i_LS = 0 to 7 of
+38.212 Table 5.3.2-1, at byte ``32 + 4·E·i_LS`` for E edges. Entry e of an
+array is one 32-bit word: [8:0] the shift value V of 38.212 Tables 5.3.2-2
+and 5.3.2-3, [22:16] the column, [29:24] the row. Entries are sorted by row,
+then by column. The shift applied at lifting size Z is V mod Z.
+
+Order table
+~~~~~~~~~~~
+
+An LDPC job may name an order table. It is a list of 16-bit edge indices into
+the job's edge array, one per edge of the decoded rows, at most 316 entries,
+little-endian. The edges of each row must be contiguous. The list sets the
+order in which rows are decoded and the order of edges within a row. A row
+index outside the decoded rows, a repeated edge or a missing edge makes the
+job complete with DESC_ERROR before any LLR is read. The order of rows
+changes decoded results; the order of edges within a row does not.
+
+Without an order table, rows are decoded in increasing index, and edges in
+increasing column.
+
+Completion entry
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 31:0
+     - TAG
+     - from the descriptor; 0 when the descriptor could not be fetched
+   * - 1
+     - 7:0
+     - STATUS
+     - status code below
+   * - 1
+     - 9:8
+     - QUEUE
+     - submission ring
+   * - 1
+     - 23:16
+     - OPCODE
+     - from the descriptor; 0 when it could not be fetched
+   * - 1
+     - 24
+     - TB_CRC_OK
+     - LDPC: transport-block CRC passed; TURBO: the selected CRC passed
+   * - 1
+     - 25
+     - CB_CRC_ALL
+     - LDPC: every scheduled code block passed its CRC
+   * - 1
+     - 26
+     - HARQ_INCOMPLETE
+     - the HARQ write buffer was not completely written
+   * - 2
+     - 15:0
+     - INDEX
+     - ring index of the descriptor
+   * - 2
+     - 31:16
+     - CB_DONE
+     - code blocks decoded
+   * - 3
+     - 15:0
+     - ITERATIONS
+     - iterations summed over the code blocks
+   * - 3
+     - 23:16
+     - MAX_ITERATIONS
+     - largest iteration count of a code block
+   * - 4
+     - 31:0
+     - SYNDROME_WEIGHT
+     - final syndrome weights summed over the code blocks
+   * - 5
+     - 31:0
+     - DECODE_CYCLES
+     - performance count
+   * - 6
+     - 31:0
+     - HAZARD_STALLS
+     - performance count
+   * - 7
+     - 31:0
+     - BANK_STALLS
+     - performance count
+
+Words 5 to 7 are performance counts. They are not part of the reference
+model and tests compare them only against limits.
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - the job ran to its end; decoding success is in the CRC flags
+   * - 1
+     - DESC_ERROR
+     - a field check failed; the job made no data transfer
+   * - 2
+     - UNSUPPORTED
+     - the descriptor asks for a feature this build does not have
+   * - 3
+     - ABORTED
+     - the ring was aborted before the job committed
+   * - 4
+     - TIMEOUT
+     - JOB_TIMEOUT expired before the job committed
+   * - 5
+     - SLVERR
+     - a transaction of the job, or its descriptor fetch, returned SLVERR
+   * - 6
+     - DECERR
+     - as SLVERR, with DECERR
+   * - 7
+     - NO_CODE_TABLE
+     - LDPC job for a base graph with no registered code table
+   * - 8
+     - TABLE_ERROR
+     - CODE_LOAD header check failed
+
+Only OK completions carry meaningful CRC flags, iterations and weights. The
+other statuses write 0 there.
+
+Code-block results
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Code-block table entry (16 bytes)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 31:0
+     - E
+     - written by software
+   * - 1
+     - 4:0
+     - ITERATIONS
+     - iterations run
+   * - 1
+     - 5
+     - CRC_OK
+     - CRC24B passed (C > 1), or the transport-block CRC passed (C = 1)
+   * - 1
+     - 6
+     - SYNDROME_OK
+     - final syndrome weight is 0
+   * - 1
+     - 22:8
+     - SYNDROME_WEIGHT
+     - unsatisfied checks in the last iteration
+   * - 1
+     - 31
+     - DONE
+     - 1 for every decoded code block
+   * - 2
+     - 31:0
+     - DECODE_CYCLES
+     - performance count: first read to last write of the decode
+   * - 3
+     - 15:0
+     - HAZARD_STALLS
+     - performance count, saturating
+   * - 3
+     - 31:16
+     - BANK_STALLS
+     - performance count, saturating
+
+A code block with E_r = 0 and HARQ off is not decoded. Its result word 1 is
+0, its output bytes are not written, and it counts as a CRC failure.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+A descriptor that fails any check below completes with DESC_ERROR, and the
+engine makes no other transfer for it.
+
+* OPCODE is 1, 2 or 3.
+* Every address field has bits 63 to 48 at 0.
+* LDPC: Z is a valid lifting size; QM is 1, 2, 4, 6 or 8; MAXIT is not 0;
+  NUM_CB is not 0; HARQ is not 3; K' is at least 2Z + 1 and at most K;
+  NCB is 0 or between K − 2Z and N; LAYERS is 0 or between 4 and the row
+  count; C · (K' − L_CB) is a whole number of bytes.
+* TURBO: K is a valid LTE size; MAXIT is not 0; CRC_SEL is not 3.
+
+A check that needs the code table (order table contents) is made after the
+job starts and before any LLR is read.
+
+Decoding
+--------
+
+The reference model reproduces the following arithmetic exactly. Saturation
+is symmetric: sat_n(x) clamps x to ±(2^(n−1) − 1).
+
+Rate recovery
+~~~~~~~~~~~~~
+
+Rate recovery follows 38.212 sections 5.4.2.1 and 5.4.2.2 in reverse, for
+each code block r with E = E_r.
+
+1. Each input byte x becomes sat6(x).
+2. Bit de-interleaving: the value at input position i + j·Qm (i < Qm,
+   j < E/Qm) is e_(i·E/Qm + j).
+3. Bit selection: with k0 from 38.212 Table 5.4.2.1-2, e_k belongs to
+   circular-buffer position p_k, where p_0 is the first non-filler position at
+   or after k0 and each p_(k+1) is the next non-filler position after p_k,
+   wrapping at Ncb. Filler positions are K' − 2Z to K − 2Z − 1.
+4. Accumulation: the soft value at position p is sat6 of the running sum of
+   every e_k mapped to p, added in increasing k.
+5. Filler positions hold +31. Positions that received no value hold 0.
+6. The codeword LLR of bit n is the soft value of position n − 2Z for
+   2Z ≤ n < 2Z + Ncb, and 0 for the punctured bits n < 2Z and for
+   n ≥ 2Z + Ncb.
+
+HARQ
+~~~~
+
+With HARQ = 1 the soft values after step 5 are written to the write buffer.
+With HARQ = 2 the buffer at HARQ_RD_ADDR is read first and each soft value
+becomes sat6(old + new) before step 5; filler positions stay +31. The buffer
+of code block r starts at byte ``r · S`` with S = ceil(6·Ncb/8) rounded up to
+a multiple of 32. Position p occupies bits 6p to 6p + 5 of that buffer as a
+little-endian bit string, two's complement. Filler positions are written
+as 0.
+
+A job's HARQ reads start only after every earlier HARQ write of the instance
+has its B response. HARQ_INCOMPLETE is set when any write to HARQ_WR_ADDR of
+the job was not sent or did not return OKAY.
+
+LDPC decoding
+~~~~~~~~~~~~~
+
+Layered offset min-sum over the decoded rows, in the row order of the order
+table. Values: LLR λ_n (6 bits), posterior P_n (8 bits) of each column n of
+degree 2 or more, message R_(m,n) (sign and 5-bit magnitude) on each edge.
+The degree-1 columns (one per extension row) keep λ_n. Edges of undecoded rows
+are ignored, and so are the columns that only those rows use.
+
+Start: P_n = λ_n and every R = 0.
+
+For each row m in order, for each of its Z check equations:
+
+1. For each edge n: Q_n = sat8(P_n − R_(m,n)) for a column of degree 2 or more,
+   and Q_n = λ_n for a degree-1 column.
+2. Magnitude a_n = min(|Q_n|, 31), sign s_n = 1 when Q_n < 0.
+   min1 and min2 are the smallest and second smallest a_n, idx the edge of
+   min1, S the XOR of every s_n.
+3. The read-time hard decision of an edge is h_n = 1 when P_n < 0 for a column
+   of degree 2 or more, and when λ_n + R_(m,n) < 0 for a degree-1 column,
+   using R before this update. The equation is satisfied when the XOR of
+   h_n over its edges is 0.
+4. R_(m,n) = (−1)^(S ⊕ s_n) · max((n = idx ? min2 : min1) − OFFSET, 0).
+5. P_n = sat8(Q_n + R_(m,n)) for each column of degree 2 or more. A hard
+   decision has changed when the sign bit of the new P_n differs from that of
+   the old one.
+
+An iteration passes over every decoded row once. After an iteration:
+
+* the syndrome weight is the number of unsatisfied equations seen in step 3
+  during that iteration;
+* with STOP_SYN, decoding stops when the weight is 0 and no hard decision
+  changed during the iteration;
+* with STOP_CRC, the code block's hard decisions (bit n is 1 when P_n < 0) are
+  checked with CRC24B when C > 1, or with the transport-block CRC when C = 1,
+  and decoding stops when it passes;
+* decoding stops after MAXIT iterations.
+
+The code block's result: ITERATIONS is the number of iterations run, the
+weight is that of the last iteration, and CRC_OK is the CRC of the final hard
+decisions.
+
+Output
+~~~~~~
+
+Bits 0 to K' − L_CB − 1 of each decoded code block, in code-block order, form
+the B output bits. Output bit b goes to byte ``OUT_ADDR + b/8`` at bit
+position 7 − (b mod 8). The transport-block CRC is checked over all B bits.
+
+Turbo decoding
+~~~~~~~~~~~~~~
+
+Turbo decoding uses max-log-MAP with eight SISOs on K/8 steps each. This build
+completes every TURBO descriptor that passes its checks with UNSUPPORTED.
+
+Jobs, ordering and errors
+-------------------------
+
+Job life
+~~~~~~~~
+
+1. Fetch: the descriptor is read from its ring.
+2. Start: arbitration picks it. The job timer starts.
+3. Run: the job's reads and writes.
+4. Commit: the last B response of the job's output, HARQ and result writes
+   has returned OKAY. A job with no data writes (CODE_LOAD, DESC_ERROR,
+   UNSUPPORTED, NO_CODE_TABLE) commits when its last read returns, or at
+   start when it has none. After the commit the job timer stops and neither
+   abort nor timeout applies.
+5. Completion: the entry is written once every earlier job's entry has been
+   written and ring space is available.
+
+Exactly one completion entry is written for every descriptor that the engine
+fetched or was asked to abort.
+
+Ordering rules
+~~~~~~~~~~~~~~
+
+* Completion entries are written in job start order.
+* A completion entry is written only after every write of that job has its B
+  response.
+* A job's HARQ reads wait for every earlier HARQ write of the instance.
+* The order in which one job's reads and writes reach memory is otherwise
+  free; software must not let a job's input, output, HARQ, code-block and ring
+  areas overlap. The result of such overlap is undefined, but the job still
+  completes.
+* Writes of two instances that share a memory are not ordered with each other.
+
+Same-cycle events
+~~~~~~~~~~~~~~~~~
+
+* A commit and an abort or timeout in the same cycle: the commit wins.
+* A hardware set of an ERR_STATUS bit and a software clear of the same bit in
+  the same cycle: the bit stays set.
+* A Q_HEAD write while the engine reads Q_HEAD: the engine sees either value.
+* A CPL_CONS write in the same cycle as a CPL_PROD increment: both apply.
+
+Abort
+~~~~~
+
+Writing 1 to Q_CTRL.ABORT clears Q_CTRL.ENABLE and sets Q_STATUS.ABORTING.
+Then:
+
+1. The ring fetches no further descriptors for decoding.
+2. Each started job of the ring that has not committed issues no new
+   transaction, waits for its issued ones, and completes with ABORTED.
+3. Fetched descriptors of the ring that have not started complete with
+   ABORTED, in ring order.
+4. Every descriptor from Q_TAIL up to the value of Q_HEAD at the abort write is
+   fetched and completes with ABORTED, in ring order, without decoding.
+5. Q_STATUS.ABORTING clears when the last of these entries has been written.
+
+The ring stays disabled until software sets Q_CTRL.ENABLE again. Writes to
+Q_CTRL.ENABLE while ABORTING is 1 are ignored.
+
+Timeout
+~~~~~~~
+
+JOB_TIMEOUT counts cycles from job start to commit. Waiting for
+completion-ring space comes after the commit and is not counted. When it
+expires, the job is stopped as in
+an abort and completes with TIMEOUT. Other jobs are not affected.
+
+DRAIN_TIMEOUT limits the cycles between stopping a job (abort, timeout or AXI
+error) and the return of its last issued transaction. When it expires, the
+engine sets ERR_STATUS.DRAIN_TIMEOUT and STATUS.FATAL and stops: it fetches no
+descriptors, starts no job and writes no further completion. Only a reset
+recovers.
+
+Errors
+~~~~~~
+
+* A SLVERR or DECERR on a job's read or write stops the job as in an abort.
+  It completes with SLVERR or DECERR (the first error seen) and sets
+  ERR_STATUS.AXI_JOB for its ring. HARQ_INCOMPLETE tells whether the HARQ
+  write buffer was fully written.
+* An error on a descriptor fetch completes that descriptor with SLVERR or
+  DECERR, TAG 0 and OPCODE 0, sets ERR_STATUS.FETCH for the ring and stops the
+  ring's fetching (Q_STATUS.FETCH_STOPPED). Q_TAIL is set to the index after
+  the failed descriptor. Descriptors after it that were already fetched are
+  dropped without a completion and are fetched again later. Setting
+  Q_CTRL.ENABLE clears FETCH_STOPPED. During an abort, a fetch error completes
+  that descriptor the same way and the abort goes on with the next one.
+* An error on a completion write leaves CPL_PROD at that entry, sets
+  ERR_STATUS.CPL_WRITE and STATUS.CPL_STOPPED, and stops completion writes.
+  Writing CPL_CTRL.RESTART clears CPL_STOPPED, and the engine writes the same
+  entry again.
+
+Quiesce
+~~~~~~~
+
+While CTRL.QUIESCE is 1, the engine issues no new AXI address on AR or AW,
+for any client. Bursts whose address was accepted finish, including their W
+data. Jobs keep their internal state and continue when QUIESCE clears.
+STATUS.IDLE is 1 while QUIESCE is 1 and no AXI transaction is outstanding. No
+transaction can start while IDLE is 1, so software may then reset the instance
+alone.
+
+STATUS.BUSY is 1 while any job has started and not written its completion.
+
+Features of this build
+----------------------
+
+The following features of this specification are not in this build. The
+engine reports them as stated, and the reference model does the same.
+
+* LDPC descriptors that pass their checks complete with UNSUPPORTED.
+* TURBO descriptors that pass their checks complete with UNSUPPORTED.
+* HARQ modes 1 and 2 complete with UNSUPPORTED.
