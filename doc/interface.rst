@@ -1028,6 +1028,22 @@ alone.
 
 STATUS.BUSY is 1 while any job has started and not written its completion.
 
+Throughput
+----------
+
+These figures are measured by the top-level and core-level tests and are not
+part of the reference model.
+
+* LDPC decode cycles run from the first posterior read of the first iteration
+  to the last write of the last one. At BG1, Z = 384, all 46 rows and no early
+  stop, edge updates fill at least 85 % of decode cycles. Hazard and bank
+  stall cycles are reported per code block.
+* The loader prepares the next code block during the current decode for every
+  lifting size, across job boundaries. With two or more iterations, E = Ncb
+  and 100 cycles of memory latency, the decoder never waits for the loader.
+* A turbo half-iteration takes at most K/8 + 80 cycles for every K, with no
+  bank-conflict stall.
+
 Features of this build
 ----------------------
 

@@ -1,0 +1,127 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reading it against the
+requirements and working concrete cases through it by hand. The table keeps
+each fault that was shown with a failing case, the fix taken into the design,
+and the test or run that covers it. A test name refers to ``make test``; a
+case marked "not built" names a unit that is not in this build, and its test
+is listed in ``doc/test_plan.rst`` for when it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - BG1 at Z = 320 or 352 uses four chunks per column. With every column
+       present, 66 × 4 = 264 landing rows are needed against 256.
+     - high
+     - Superseded by row 12, which keeps the load overlap for these sizes.
+     - Not built (LDPC loader). Planned test: BG1 Z = 320 and 352 with every
+       column present, combined over two rv, between Z = 384 jobs.
+   * - 2
+     - A read stalled by the scoreboard holds its bank, and the write it waits
+       for can drain only to other banks, so the decoder hangs.
+     - high
+     - A stalled read claims no bank. The write buffer drains oldest first and
+       a write whose row a read waits for goes first.
+     - Not built at the top level. Planned: LDPC core test with an order table
+       that has a same-row dependency at every layer boundary, and an
+       assertion that every marked row clears within a bound.
+   * - 3
+     - Record reads and writes were left out of the cycle budget. With one read
+       stream an iteration at BG1 Z = 384 takes at least 1,224 cycles (77.5 %
+       utilization).
+     - high
+     - Records are prefetched through a second read path from another bank,
+       and the write buffer drains up to two rows per cycle.
+     - ``scripts/ldpc_cycle_model.py`` and the LDPC utilization test.
+   * - 4
+     - Sign-memory reads of later sub-layers collide with the write phase of
+       an earlier one on alternating single-port banks.
+     - medium
+     - The sign memory uses one-read one-write register files.
+     - Single-port access assertion on every single-port RAM in all LDPC
+       tests, including degree-3 rows at Z below 128.
+   * - 5
+     - The syndrome used the channel sign of degree-1 columns, so a converged
+       block with one wrong-sign degree-1 LLR never stopped.
+     - medium
+     - The read-time posterior of a degree-1 edge is LLR + R_old. The
+       specification and the reference model use the same rule.
+     - LDPC core test with a wrong-sign degree-1 LLR, stop iteration and
+       weight compared with the model.
+   * - 6
+     - Counted in 2:1 mux bits, the shifter and turbo networks came to 1.502
+       times a plain rotator, above the 1.5 limit.
+     - high
+     - The rotator has no pipeline register of its own. Systematic turbo
+       values reach the SISOs through an interleaved copy, so the networks
+       carry only extrinsic values.
+     - ``make area`` (shifter against a plain rotator in one synthesis run).
+   * - 7
+     - At one or two iterations a BG1 Z = 384 block with E = Ncb needs 1,386
+       read beats per load, and a 64-beat read buffer covers only 160 ns of
+       memory latency.
+     - medium
+     - The DMA read buffer holds 128 beats. The loader floor is stated: the
+       decoder never waits for the loader at two or more iterations.
+     - DMA unit tests for the buffer; loader test not built.
+   * - 8
+     - Instance A is reset with a write burst half sent while B shares the
+       memory, so B's writes stall behind A's missing beats.
+     - high
+     - A quiesce bit stops new addresses and reports idle. A reset with open
+       transactions is allowed only together with the interconnect port.
+     - ``top_quiesce_reset``, ``top_two_instances``.
+   * - 9
+     - An abort or SLVERR during an in-place HARQ write-back leaves the soft
+       buffer torn, and the next transmission reads it.
+     - high
+     - Separate HARQ read and write buffers per job, alternated by software.
+       The completion reports HARQ_INCOMPLETE.
+     - Not built (HARQ combiner). Planned: abort and SLVERR during write-back,
+       then a retransmission against the intact buffer.
+   * - 10
+     - With the completion ring full, finished jobs time out; an abort racing a
+       completion gives two entries; a completion-write error has no outcome.
+     - medium
+     - A job commits at the OKAY response to its last write and then ignores
+       abort and timeout. Ring-full waiting counts toward no limit. A
+       completion-write error holds the producer index and stops the ring.
+     - ``top_abort_timeout``, ``top_errors``.
+   * - 11
+     - Quiesce stopped only descriptor fetch. Idle could read 1 while a
+       decoding job was about to issue its output writes, and a reset of the
+       instance alone then left the interconnect waiting for write data.
+     - high
+     - While QUIESCE is set the DMA issues no new AR or AW for any client.
+       IDLE means quiesce is set and nothing is outstanding, so no
+       transaction can start while it reads 1.
+     - ``top_quiesce_reset`` (no address after quiesce, idle only with nothing
+       outstanding), DMA unit test ``dma_quiesce``.
+   * - 12
+     - The four-chunk fallback for Z = 320 and 352 loads a code block only
+       after the previous decode, so the decoder idles for over 1,000 cycles
+       per block at BG1 with HARQ combining.
+     - medium
+     - At four chunks only 80 or 88 lanes are in use. Each degree-1 row is
+       kept in the unused lanes of its sub-layer's two record rows, and the
+       eight landing rows above 256 go into unused landing lanes, so these
+       sizes use the overlapped load like every other size.
+     - Not built (LDPC loader). Planned: back-to-back BG1 Z = 352 blocks with
+       E = Ncb and HARQ combining at two iterations, counting decoder idle
+       cycles.
+   * - 13
+     - Two E values and one switch index cannot describe a code-block-group
+       retransmission, where unscheduled blocks have E = 0 (0, E, 0, E).
+     - medium
+     - The descriptor points to a code-block table with one E per block.
+       E = 0 marks a block that is not scheduled.
+     - Specification updated. Not built (code-block control). Planned: a
+       four-block transport block with E = 0, E, 0, E.
