@@ -1,4 +1,6 @@
 // Shared configuration, bus types and descriptor fields of the decoder.
+// Each shipped build uses only part of these constants.
+// verilator lint_off UNUSEDPARAM
 package abj_pkg;
 
   // CONFIGURATION
@@ -399,3 +401,4 @@ package abj_pkg;
   localparam int signed PostMax = 127;
 
 endpackage
+// verilator lint_on UNUSEDPARAM
