@@ -321,8 +321,8 @@ to trigger (reads 0).
      - 0
      - [0] ENABLED, [1] ABORTING, [2] FETCH_STOPPED
 
-Q_BASE_LO, Q_BASE_HI and Q_SIZE writes are ignored while Q_STATUS.ENABLED is
-1. CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE writes are ignored while
+Q_BASE_LO, Q_BASE_HI and Q_SIZE writes are ignored while Q_STATUS.ENABLED or
+Q_STATUS.ABORTING is 1. CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE writes are ignored while
 CPL_CTRL.ENABLE is 1.
 
 The register header ``sw/include/abj_regs.h`` carries the same offsets and
@@ -342,13 +342,17 @@ software keeps at or below the ring size.
 
 While Q_CTRL.ENABLE is 1 and the engine is not quiesced or stopped, the
 engine fetches descriptors at Q_TAIL in ring order, at most two ahead of the
-job start, and advances Q_TAIL as each fetch is issued. A slot may be
-rewritten once Q_TAIL has passed it.
+job start. Q_TAIL advances when a descriptor's data has arrived, so a slot may
+be rewritten once Q_TAIL has passed it. Clearing Q_CTRL.ENABLE stops fetching;
+descriptors already fetched still start and complete normally.
 
-Arbitration picks the next job to start among the rings whose oldest fetched
-descriptor is ready. The highest Q_CTRL.PRIORITY wins. Among rings of equal
-priority the choice is round-robin, starting after the ring that started the
-previous job of that priority.
+A fetched descriptor is ready two cycles after its data has arrived. It starts
+as soon as one of the four job slots is free. When descriptors of several
+rings are ready in the same cycle, arbitration picks one: the highest
+Q_CTRL.PRIORITY wins, and among rings of equal priority the choice is
+round-robin, starting after the ring that started the previous job of that
+priority. Tests that check the arbitration order keep the four job slots
+occupied while the rings prefetch.
 
 A job starts when arbitration picks it. Jobs of all rings start one at a time
 and complete in start order, so completions of one ring are in ring order.
@@ -378,7 +382,8 @@ timer counts cycles while the unacknowledged count is not 0, and restarts from
 IRQ_TIMER (when IRQ_TIMER is not 0), and stays expired until that restart.
 
 ``IRQ_STATUS.ERR`` is 1 while ERR_STATUS is not 0. ``irq_o`` is
-``|(IRQ_STATUS & IRQ_ENABLE)``, registered.
+``|(IRQ_STATUS & IRQ_ENABLE)``, registered. IRQ_STATUS.CPL follows a change of
+CPL_PROD or CPL_CONS one cycle later, and ``irq_o`` two cycles later.
 
 Descriptors
 -----------
@@ -606,7 +611,9 @@ CODE_LOAD descriptor
      - TABLE_ADDR
      - code table, 4-byte aligned
 
-CODE_LOAD reads the 32-byte table header and checks it. When the header
+CODE_LOAD reads the 32-byte table header and checks the magic word, word 1
+bits [7:0], word 2 bits [15:0], word 3 bits [7:0] and [23:16], and that words
+4 to 7 are 0. When the header
 matches, the engine records TABLE_ADDR for the base graph, sets
 STATUS.BG1_LOADED or BG2_LOADED and completes with OK. Otherwise the previous
 registration of that base graph stays, and the job completes with
@@ -981,20 +988,24 @@ Then:
 5. Q_STATUS.ABORTING clears when the last of these entries has been written.
 
 The ring stays disabled until software sets Q_CTRL.ENABLE again. Writes to
-Q_CTRL.ENABLE while ABORTING is 1 are ignored.
+Q_CTRL.ENABLE while ABORTING is 1 are ignored, and so is a second ABORT
+(the abort keeps the Q_HEAD value of the first). Q_CTRL.PRIORITY can still be
+written.
 
 Timeout
 ~~~~~~~
 
 JOB_TIMEOUT counts cycles from job start to commit. Waiting for
 completion-ring space comes after the commit and is not counted. When it
-expires, the job is stopped as in
-an abort and completes with TIMEOUT. Other jobs are not affected.
+expires, the job is stopped as in an abort and completes with TIMEOUT. Other
+jobs are not affected. JOB_TIMEOUT and DRAIN_TIMEOUT are sampled when the job
+starts or stops, so a later write does not change a running timer.
 
 DRAIN_TIMEOUT limits the cycles between stopping a job (abort, timeout or AXI
 error) and the return of its last issued transaction. When it expires, the
 engine sets ERR_STATUS.DRAIN_TIMEOUT and STATUS.FATAL and stops: it fetches no
-descriptors, starts no job and writes no further completion. Only a reset
+descriptors, starts no job and writes no further completion. A completion whose write was already
+presented to the DMA in that cycle may still be written. Only a reset
 recovers.
 
 Errors
@@ -1009,18 +1020,22 @@ Errors
   ring's fetching (Q_STATUS.FETCH_STOPPED). Q_TAIL is set to the index after
   the failed descriptor. Descriptors after it that were already fetched are
   dropped without a completion and are fetched again later. Setting
-  Q_CTRL.ENABLE clears FETCH_STOPPED. During an abort, a fetch error completes
+  Q_CTRL.ENABLE (an accepted Q_CTRL write with ENABLE at 1 and ABORT at 0)
+  clears FETCH_STOPPED. During an abort, a fetch error completes
   that descriptor the same way and the abort goes on with the next one.
 * An error on a completion write leaves CPL_PROD at that entry, sets
   ERR_STATUS.CPL_WRITE and STATUS.CPL_STOPPED, and stops completion writes.
   Writing CPL_CTRL.RESTART clears CPL_STOPPED, and the engine writes the same
-  entry again.
+  entry again. RESTART while CPL_STOPPED is 0 does nothing. Up to four entry
+  writes can be in flight, so entries after the failed one may already be in
+  memory when the error arrives. CPL_PROD never passes the failed entry, and
+  after RESTART the engine writes it and every later entry again.
 
 Quiesce
 ~~~~~~~
 
 While CTRL.QUIESCE is 1, the engine issues no new AXI address on AR or AW,
-for any client. Bursts whose address was accepted finish, including their W
+for any client, fetches no descriptor and starts no job. Bursts whose address was accepted finish, including their W
 data. Jobs keep their internal state and continue when QUIESCE clears.
 STATUS.IDLE is 1 while QUIESCE is 1 and no AXI transaction is outstanding. No
 transaction can start while IDLE is 1, so software may then reset the instance
