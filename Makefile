@@ -1,0 +1,272 @@
+include tools/tools.mk
+include $(wildcard dv/*/tests.mk)
+
+JOBS    ?= $(shell nproc)
+PYTHON  ?= python3
+SHIPPED ?= $(wildcard rtl/*.f)
+TOPS    := $(basename $(notdir $(SHIPPED)))
+list_of  = $(filter %/$(1).f,$(SHIPPED))
+
+.PHONY: all ci lint test elab mutants coverage synth area pnr equivalence clean FORCE
+all: ci
+
+# CONTINUOUS INTEGRATION
+# Every step runs even after an earlier one failed, so that one CI log shows them all.
+ci:
+	@status=0; \
+	for step in lint test elab mutants; do \
+	  echo "== make $$step"; \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $$step || status=1; \
+	done; \
+	exit $$status
+
+# LINT
+lint: $(TOPS:%=build/lint/%.verilator) $(TOPS:%=build/lint/%.slang)
+	@$(if $(SHIPPED),echo "lint clean: $(TOPS)",echo "no shipped file list in rtl/" >&2; exit 1)
+
+build/lint/%.verilator: FORCE
+	@mkdir -p $(@D)
+	verilator --lint-only -Wall --top-module $* -f $(call list_of,$*)
+
+build/lint/%.slang: FORCE
+	@mkdir -p $(@D)
+	slang -q -Werror --top $* -f $(call list_of,$*)
+
+# ELABORATION CHECK
+elab: $(TOPS:%=build/elab/%)
+	@$(if $(SHIPPED),echo "elaboration clean: $(TOPS)",echo "no shipped file list in rtl/" >&2; exit 1)
+
+build/elab/%: ELAB_TOP = $*
+build/elab/%: ELAB_FILES = $(call list_of,$*)
+build/elab/%: FORCE
+	$(ELAB_LINT)
+
+# TESTS
+TEST_DIR     ?= build/test
+SIMS         ?= $(SIM_TAG) verilator
+SEED         ?=
+TEST_TIMEOUT ?= 600
+KNOWN_ISSUES := dv/known_issues.list
+C_INCLUDES   := sw/include dv/model
+
+test_seeds = $(or $(SEED),$($(1)_SEEDS),1)
+RUNS := $(foreach t,$(TESTS),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(SIMS),$(TEST_DIR)/$(m)/$(t)/$(s).result)))
+
+# Tests with the same file list, top and C sources share one model.
+empty :=
+space := $(empty) $(empty)
+model_key = $(subst $(space),+,$(subst /,.,$(basename $($(1)_FILES) $($(1)_C))) $($(1)_TOP))
+
+TB_NAME   = $(*D)
+TB_SEED   = $(*F)
+TB_FILES  = $($(TB_NAME)_FILES)
+TB_TOP    = $($(TB_NAME)_TOP)
+TB_ARGS   = $($(TB_NAME)_ARGS)
+TB_C      = $($(TB_NAME)_C)
+TB_LOG    = $(@:.result=.log)
+TB_STATUS = $(@:.result=.status)
+TB_CACHE  = $(TEST_DIR)/$(SIM_TAG)-cache/$(call model_key,$(TB_NAME))
+
+FAIL_LINES := $(SIM_ERROR)|%Error|%Fatal|Error:|FAIL|Assertion failed
+
+# Sorts one run into PASS, FAIL (a check, assertion or watchdog fired), BUILD, TIMEOUT, CRASH
+# or NOPASS (clean exit without a PASS line). Only FAIL counts as a mutant kill.
+judge = if [ "$$rc" = build ]; then r=BUILD; \
+  elif [ "$$rc" = 124 ] || [ "$$rc" = 137 ]; then r=TIMEOUT; \
+  elif grep -Eq '$(FAIL_LINES)' $(TB_LOG); then r=FAIL; \
+  elif [ "$$rc" != 0 ]; then r=CRASH; \
+  elif grep -q '^PASS' $(TB_LOG); then r=PASS; \
+  else r=NOPASS; fi; \
+  echo $$r > $@; \
+  echo "$$r $(@:.result=)"
+
+.SECONDEXPANSION:
+
+# A test may name a command in NAME_PREP that writes its inputs under build/ before the runs.
+$(TEST_DIR)/prep/%.done: FORCE
+	@mkdir -p $(@D); \
+	if ( $(or $($*_PREP),true) ) > $(@:.done=.log) 2>&1; then echo ok > $@; \
+	else echo fail > $@; echo "PREP $* failed, see $(@:.done=.log)"; fi
+
+$(TEST_DIR)/$(SIM_TAG)/%.result: $(TEST_DIR)/prep/$$(*D).done FORCE
+	@mkdir -p $(@D) $(TB_CACHE); rm -f $(TB_STATUS); \
+	if grep -qx ok $<; then timeout -k 10 $(TEST_TIMEOUT) $(SIM_RUN) > $(TB_LOG) 2>&1; rc=$$?; \
+	else echo "test inputs were not made, see $(<:.done=.log)" > $(TB_LOG); rc=prep; fi; \
+	if [ $$rc = prep ]; then rc=build; \
+	elif [ $$rc != 124 ] && [ $$rc != 137 ]; then \
+	  if [ ! -f $(TB_STATUS) ] || grep -Eq '$(SIM_REFUSED)' $(TB_STATUS); then rc=build; \
+	  elif ! grep -Eq '$(SIM_RAN)' $(TB_STATUS); then rc=crash; fi; \
+	fi; \
+	$(judge)
+
+# VERILATOR MODELS
+# The testbench warnings stay fatal, as in lint. Registers start from random values to match
+# the four-state start of the simulator; each run draws them from its own seed.
+VL_BUILD_FLAGS := --binary --timing --assert -j 0 -CFLAGS -O1 --x-assign unique --x-initial unique
+VL_RUN_FLAGS    = +verilator+seed+$(TB_SEED) +verilator+rand+reset+2
+DPI_CFLAGS     := -O1 $(addprefix -I,$(C_INCLUDES)) -I$(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include
+
+$(TEST_DIR)/verilator/%.result: $(TEST_DIR)/verilator-models/$$(call model_key,$$(*D))/build.done \
+                                $(TEST_DIR)/prep/$$(*D).done FORCE
+	@mkdir -p $(@D); \
+	if ! grep -qx ok $(word 2,$^); then echo "test inputs were not made" > $(TB_LOG); rc=build; \
+	elif grep -qx ok $<; then \
+	  timeout -k 10 $(TEST_TIMEOUT) $(<D)/obj/Vsim $(VL_RUN_FLAGS) $(TB_ARGS) > $(TB_LOG) 2>&1; rc=$$?; \
+	else echo "model did not build, see $(<D)/build.log" > $(TB_LOG); rc=build; fi; \
+	$(judge)
+
+# The key is not a test name, so the sources come from the first test that uses it.
+model_test = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$(call model_key,$(t))),$(t))))
+
+$(TEST_DIR)/verilator-models/%/build.done: FORCE
+	@mkdir -p $(@D)/obj; rm -f $@; \
+	t=$(call model_test,$*); \
+	( for c in $(filter %.c,$($(call model_test,$*)_C)); do \
+	    $(CC) $(DPI_CFLAGS) -c $$c -o $(@D)/obj/$$(basename $$c .c).dpi.o || exit 1; done; \
+	  timeout -k 10 1800 verilator $(VL_BUILD_FLAGS) --Mdir $(@D)/obj -o Vsim \
+	    --top-module $($(call model_test,$*)_TOP) -f $($(call model_test,$*)_FILES) \
+	    $(abspath $(filter-out %.c,$($(call model_test,$*)_C))) \
+	    $(patsubst %.c,$(abspath $(@D))/obj/%.dpi.o,$(notdir $(filter %.c,$($(call model_test,$*)_C)))) \
+	) > $(@D)/build.log 2>&1 && echo ok > $@ || { echo fail > $@; echo "BUILD $(@D) ($$t)"; }
+
+# SUMMARY
+# A test in the known-issues list still runs. Its failures are listed and kept out of the count.
+test: $(RUNS)
+	@$(if $(TESTS),,echo "no test is registered in dv/*/tests.mk" >&2; exit 1)
+	@known=""; \
+	if [ -f $(KNOWN_ISSUES) ]; then \
+	  bad=$$(grep -Env '^[[:space:]]*(#.*)?$$|^[A-Za-z0-9_]+[[:space:]]+#[[:space:]]*[^[:space:]]' $(KNOWN_ISSUES)); \
+	  if [ -n "$$bad" ]; then echo "$(KNOWN_ISSUES): each line must be a test name and a reason after '#':" >&2; \
+	    echo "$$bad" >&2; exit 1; fi; \
+	  known=$$(sed -n 's/^\([A-Za-z0-9_]*\)[[:space:]]*#.*/\1/p' $(KNOWN_ISSUES)); \
+	fi; \
+	pass=0; fail=0; kfail=0; \
+	for r in $(sort $(RUNS)); do \
+	  res=$$(cat $$r 2>/dev/null || echo MISSING); name=$$(basename $$(dirname $$r)); \
+	  case " $$(echo $$known) " in *" $$name "*) listed=1;; *) listed=0;; esac; \
+	  if [ "$$res" = PASS ]; then pass=$$((pass + 1)); \
+	    if [ $$listed = 1 ]; then echo "KNOWN-PASS $${r%.result} passes but is listed in $(KNOWN_ISSUES)"; fi; \
+	  elif [ $$listed = 1 ]; then kfail=$$((kfail + 1)); echo "KNOWN-FAIL $$res $${r%.result}.log"; \
+	  else fail=$$((fail + 1)); echo "$$res $${r%.result}.log"; fi; \
+	done; \
+	if [ $$kfail -gt 0 ]; then echo "$$kfail runs of known issues failed and are not counted below"; fi; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# MUTANTS
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --sim $(SIM_TAG)
+
+# COVERAGE
+COV_DIR := build/coverage
+COV_MIN := 90
+
+# Instrumented models can raise UNOPTFLAT where the plain ones do not, so their warnings
+# are not fatal. The plain models in make test keep them fatal.
+ifdef COVERAGE
+VL_BUILD_FLAGS += --coverage-line -Wno-fatal
+VL_RUN_FLAGS   += +verilator+coverage+file+$(@:.result=.dat)
+endif
+
+coverage: FORCE
+	@rm -rf $(COV_DIR); status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) test COVERAGE=1 SIMS=verilator TEST_DIR=$(COV_DIR) || status=1; \
+	verilator_coverage --write-info $(COV_DIR)/all.info $$(find $(COV_DIR)/verilator -name '*.dat') || exit 1; \
+	awk -v min=$(COV_MIN) -v root=$(CURDIR)/rtl/ ' \
+	  /^SF:/ { keep = (index($$0, "SF:rtl/") == 1 || index($$0, "SF:" root) == 1) } \
+	  keep && /^DA:/ { split(substr($$0, 4), f, ","); lines++; if (f[2] > 0) hit++ } \
+	  keep && /^BRDA:/ { split(substr($$0, 6), f, ","); branches++; if (f[4] != "-" && f[4] > 0) taken++ } \
+	  END { \
+	    if (lines == 0 || branches == 0) { print "coverage: no RTL lines or branches in the report"; exit 1 } \
+	    printf "line coverage %.1f%% (%d of %d), branch coverage %.1f%% (%d of %d), limit %d%%\n", \
+	      100 * hit / lines, hit, lines, 100 * taken / branches, taken, branches, min; \
+	    exit (100 * hit < min * lines || 100 * taken < min * branches) }' $(COV_DIR)/all.info || status=1; \
+	for source in $$(grep -h '^rtl/.*\.sv$$' $(SHIPPED) | grep -v '_pkg\.sv$$' | sort -u); do \
+	  grep -qx "SF:$$source" $(COV_DIR)/all.info || { echo "coverage: no test reaches $$source"; status=1; }; \
+	done; \
+	exit $$status
+
+# SYNTHESIS
+SYN_DIR      := build/synth
+SYN_SDC      := syn/abj.sdc
+FLOW_HOME    ?= /opt/orfs/flow
+ASAP7_DIR    := $(FLOW_HOME)/platforms/asap7
+SYN_CELLS    := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_MACROS   := $(shell sed -n 's/^ABJ_MACROS *= *//p' syn/config.mk)
+SYN_LIBS      = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_,$(SYN_CELLS)) \
+                $(SYN_MACROS:%=$(ASAP7_DIR)/lib/NLDM/%.lib)
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_TIE      := TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H
+SYN_TOP       = $(*F)
+SYN_FILES     = $(SYN_DIR)/$(SYN_TOP).f
+SYN_STAT      = $(SYN_DIR)/$(SYN_TOP).stat
+SYN_NETLIST   = $(SYN_DIR)/$(SYN_TOP).v
+
+$(SYN_DIR)/%.stat: FORCE
+	@mkdir -p $(@D)
+	@test -f $(SYN_FILES) || { echo "synthesis: no file list for $*" >&2; exit 1; }
+	$(SYNTH)
+
+synth: FORCE
+	@test -f rtl/abj_top.f || { echo "synth: rtl/abj_top.f is missing" >&2; exit 1; }
+	@mkdir -p $(SYN_DIR); cp rtl/abj_top.f $(SYN_DIR)/abj_top.f
+	$(MAKE) --no-print-directory $(SYN_DIR)/abj_top.stat
+	@echo "abj_top: $$($(call SYNTH_AREA,abj_top,$(SYN_DIR)/abj_top.stat)) um^2 at the slow corner"
+
+# The reference rotator is built with the same libraries, constraints and options as the shifter.
+AREA_LIMIT := 1.5
+
+area: FORCE
+	@test -f rtl/abj_ldpc_shift.f || { echo "area: rtl/abj_ldpc_shift.f is missing" >&2; exit 1; }
+	@test -f syn/abj_ref_barrel.sv || { echo "area: syn/abj_ref_barrel.sv is missing" >&2; exit 1; }
+	@mkdir -p $(SYN_DIR); cp rtl/abj_ldpc_shift.f $(SYN_DIR)/abj_ldpc_shift.f
+	@printf 'rtl/abj_pkg.sv\nsyn/abj_ref_barrel.sv\n' > $(SYN_DIR)/abj_ref_barrel.f
+	$(MAKE) --no-print-directory $(SYN_DIR)/abj_ldpc_shift.stat $(SYN_DIR)/abj_ref_barrel.stat
+	@shifter=$$($(call SYNTH_AREA,abj_ldpc_shift,$(SYN_DIR)/abj_ldpc_shift.stat)) && \
+	barrel=$$($(call SYNTH_AREA,abj_ref_barrel,$(SYN_DIR)/abj_ref_barrel.stat)) && \
+	echo "abj_ldpc_shift $$shifter um^2, abj_ref_barrel $$barrel um^2" && \
+	awk -v s=$$shifter -v b=$$barrel -v limit=$(AREA_LIMIT) 'BEGIN { \
+	  if (s <= 0 || b <= 0) { print "area: an area is zero"; exit 1 } \
+	  printf "ratio %.3f, specification limit %.1f (LDPC shifter alone, the turbo network is not built yet)\n", s / b, limit; \
+	  exit (s / b > limit) }'
+
+# PLACE AND ROUTE
+# One block at a time from the same config and SDC, for example make pnr BLOCK=abj_crc.
+BLOCK   ?= abj_top
+PNR_DIR := build/pnr/$(BLOCK)
+PNR_LOGS     = $(PNR_DIR)/logs/asap7/$(BLOCK)/base
+PNR_REPORTS  = $(PNR_DIR)/reports/asap7/$(BLOCK)/base
+PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(BLOCK)/base
+FLOW     = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(BLOCK) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+           OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(BLOCK).v NUM_CORES=$(JOBS)
+
+pnr: FORCE
+	@test -f rtl/$(BLOCK).f || { echo "pnr: rtl/$(BLOCK).f is missing" >&2; exit 1; }
+	@mkdir -p $(SYN_DIR) $(PNR_DIR); cp rtl/$(BLOCK).f $(SYN_DIR)/$(BLOCK).f
+	$(MAKE) --no-print-directory $(SYN_DIR)/$(BLOCK).stat
+	$(FLOW) finish
+	@grep -q 'Complete detail routing' $(PNR_LOGS)/5_2_route.log || { echo "pnr: detailed routing did not complete"; exit 1; }
+	@test ! -s $(PNR_REPORTS)/5_route_drc.rpt || { echo "pnr: router DRC violations in $(PNR_REPORTS)/5_route_drc.rpt"; exit 1; }
+	@grep -qx 'setup violation count 0' $(PNR_REPORTS)/6_finish.rpt && grep -qx 'hold violation count 0' $(PNR_REPORTS)/6_finish.rpt \
+	  || { echo "pnr: setup or hold violations, see $(PNR_REPORTS)/6_finish.rpt"; exit 1; }
+	@echo "pnr: $(BLOCK) routed with no router DRC violation and no setup or hold violation at WC and BC"
+	$(MAKE) --no-print-directory equivalence
+
+# EQUIVALENCE
+EQ_DIR     = build/eq/$(BLOCK)
+EQ_CLOCKS := $(shell grep -qw clk_i rtl/$(BLOCK).sv 2>/dev/null && echo clk_i)
+
+equivalence: FORCE
+	@rm -rf $(EQ_DIR)/in $(EQ_DIR)/check.log; mkdir -p $(EQ_DIR)/in
+	$(EQ_REF)
+	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	@$(shell mkdir -p $(EQ_DIR))$(file > $(EQ_DIR)/job.yaml,$(EQ_JOB))true
+	$(EQ_CHECK) || { tail -n 3 $(EQ_DIR)/check.log; exit 1; }
+	@echo "equivalence: the routed netlist of $(BLOCK) equals its RTL"
+
+clean:
+	rm -rf build
+
+FORCE:
