@@ -1,0 +1,252 @@
+DMA
+===
+
+``abj_dma`` is the AXI4 manager of the engine. Eight clients share it, each
+with its own AXI ID (see the AXI ID table of the interface specification).
+Clients 0 to 3 have a read port and clients 4 to 7 a write port. A client
+hands over a byte address and a length, and the DMA cuts the request into
+INCR bursts of at most 16 beats of 32 bytes that never cross a 4 KB page.
+Read data comes back realigned to byte 0 of the request, and write data is
+shifted to the bus address with byte strobes.
+
+Each path keeps its own round-robin arbiter, so requests of different
+clients interleave burst by burst. Requests of one client finish in order.
+
+Read path
+---------
+
+A splitter per client holds one request and offers its next burst. The AR
+arbiter grants a burst when all of these hold:
+
+* Fewer than 16 read bursts are outstanding.
+* The read buffer has room for the burst, counting every beat already
+  reserved.
+* The client's reservation stays within 112 beats.
+* The client's burst record queue has a free entry.
+
+Room is reserved at AR time, so RREADY stays high and the R channel never
+waits on the DMA. When the room left is short of a whole burst but at least 8
+beats, the burst is cut to fit, and the rest of it becomes the next burst. We
+added the cut because a 16-beat reservation step left the buffer a quarter
+idle at 100 cycles of memory latency.
+
+The 112-beat limit keeps the last 16 beats of the buffer for other clients.
+The loader reads LLRs and HARQ values together, and one stream may stall
+until the other delivers, so one client must never take the whole buffer.
+
+R beats land in the read buffer (``abj_ram_1r1w``, 128 words of 256 bits).
+A free slot is taken from a 128-bit map, and each client keeps its landed
+beats as a linked list in arrival order, which is its AR order because the
+client owns its ID. The response of each beat is kept beside the slot.
+
+Delivery picks one client per cycle by round robin. The client needs a
+landed beat (or a killed burst, or a final partial beat to flush) and room
+in its three-entry output queue, counting the beat still in flight. The
+buffer is read in the select cycle. In the next cycle the beat is rotated by
+the request's byte offset and merged with the previous beat of the same
+client, held in a per-client residual register. Three entries cover the two
+cycles from select to push, so one client alone can take a beat every cycle.
+
+Each client beat carries ``bytes`` (32 except on the last beat), ``last``
+on the final beat of the request, ``resp`` as the worst response of the bus
+beats that supplied its bytes (DECERR above SLVERR above OKAY, EXOKAY counted
+as OKAY) and ``killed``.
+
+Write path
+----------
+
+A splitter per client feeds the AW arbiter, which grants a burst when fewer
+than 8 write bursts are outstanding and the W order queue and the client's
+response record queue have room. The W order queue holds the bursts in AW
+order, and the W channel works through it:
+
+* Each client has a two-entry queue for its data beats.
+* A burst sends its first W beat only after the DMA has seen its AW
+  accepted, in an earlier cycle.
+* Each bus beat takes client bytes rotated by the request offset. The low
+  bytes come from the previous client beat, held per client.
+* WSTRB is set for the request's bytes and cleared elsewhere in the first
+  and last bus beats.
+* When the request ends in the bus beat after its last client beat, that
+  bus beat is built from the residual alone.
+
+B responses are matched to the client's burst records in order. After the
+record of the request's last burst, the client gets one response with the
+worst B response of the request.
+
+Kill, quiesce and reset
+-----------------------
+
+``job_kill_i[j]`` marks every burst of a job-j request that has not won
+arbitration yet. Descriptor fetch (client 0) and completion writes (client 7)
+belong to no job and ignore it. The mark stays for the rest of that request, so the killed
+bursts of a request are always its tail:
+
+* A killed read burst takes no AR and no buffer room. Its beats are
+  delivered with ``killed`` set, in their place in the stream. Their data is
+  not defined, and a client beat that merges a real and a killed bus beat is
+  killed.
+* A killed write burst takes no AW. Its client beats are still consumed and
+  dropped in W order, and the request's response has ``killed`` set. Its
+  ``resp`` covers the bursts that were sent.
+* Bursts that won arbitration before the kill finish normally.
+
+While ``quiesce_i`` is 1, no new AR or AW is loaded. An address that was
+loaded in the cycle before ``quiesce_i`` rose is held off the bus until
+``quiesce_i`` falls, so no address appears for the first time while
+``quiesce_i`` is 1. ``idle_o`` is 1 when every AR on the bus has its last R
+and every AW its B. Held-off addresses do not count. Write data cannot be
+pending without an outstanding AW.
+
+While ``rst_ni`` is low, AR, AW and W valid are low, RREADY and BREADY are
+low, and no client port is ready or valid. The ready signals rise on the
+first clock edge after reset, so the first transfer is accepted in the
+second cycle after release.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - Clock and asynchronous active-low reset
+   * - ``quiesce_i``
+     - in
+     - logic
+     - No new address while 1
+   * - ``idle_o``
+     - out
+     - logic
+     - No AXI transaction outstanding
+   * - ``job_kill_i``
+     - in
+     - logic [3:0]
+     - Kill the unissued bursts of a job slot
+   * - ``rd_req_valid_i``, ``rd_req_ready_o``, ``rd_req_i``
+     - in, out, in
+     - ``dma_req_t`` [8]
+     - Read requests per client
+   * - ``rd_valid_o``, ``rd_ready_i``, ``rd_o``
+     - out, in, out
+     - ``dma_rd_t`` [8]
+     - Realigned read data per client
+   * - ``wr_req_valid_i``, ``wr_req_ready_o``, ``wr_req_i``
+     - in, out, in
+     - ``dma_req_t`` [8]
+     - Write requests per client
+   * - ``wr_valid_i``, ``wr_ready_o``, ``wr_i``
+     - in, out, in
+     - ``dma_wr_t`` [8]
+     - Write data per client, ceil(len/32) beats packed from byte 0
+   * - ``wr_rsp_valid_o``, ``wr_rsp_ready_i``, ``wr_rsp_o``
+     - out, in, out
+     - ``dma_wr_rsp_t`` [8]
+     - One response per write request
+   * - ``m_axi_req_o``, ``m_axi_rsp_i``
+     - out, in
+     - ``axi_req_t``, ``axi_rsp_t``
+     - AXI4 manager port
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``Cfg``
+     - ``AbjDefaultCfg``
+     - ``MaxReads``, ``MaxWrites`` and ``ReadBufBeats`` are used
+   * - ``axi_req_t``, ``axi_rsp_t``
+     - ``abj_pkg`` structs
+     - Manager port types
+   * - ``RdClients``, ``WrClients``
+     - ``8'h0F``, ``8'hF0``
+     - Clients with a read or write port. The other ports are ignored and
+       build no logic.
+   * - ``KillClients``
+     - ``8'h7E``
+     - Clients whose requests follow ``job_kill_i``
+
+A client without a port must keep its request and data valid low. The
+assertions flag any such traffic.
+
+Verification
+------------
+
+The unit testbench in ``dv/dma`` drives every client with random gaps and
+backpressure against its own AXI4 memory responder. The responder has random
+latency, random ready and valid on every channel, interleaves R beats of
+different IDs, and answers SLVERR or DECERR on a fixed sparse set of beat
+addresses. Expected data and responses are computed from the responder's
+memory and its error map. Each test runs under the simulator and under
+Verilator with assertions on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``dma_basic``
+     - Every start offset 0 to 31 against every length modulo 32 (1 to 128
+       bytes), plus requests of 4 to 8 KB across a 4 KB page, on reads and
+       writes. Written memory is compared byte by byte, including 48 bytes on
+       each side of the request.
+   * - ``dma_multi``
+     - All eight clients at once, lengths up to 20,000 bytes, random bus and
+       client timing drawn per seed
+   * - ``dma_errors``
+     - As ``dma_multi`` with error beats. Every client beat and write
+       response must carry the worst response of its bus beats.
+   * - ``dma_quiesce``
+     - Three long quiesce periods (idle must rise, the memory must see nothing
+       open, no new address), then 400 short quiesce pulses under traffic
+   * - ``dma_kill``
+     - A 64 KB read and a 32 KB write cut by a kill, requests accepted while
+       their job is killed (every beat killed), and other jobs and clients 0
+       and 7 unaffected
+   * - ``dma_reset``
+     - Three resets under traffic, together with the responder, each followed
+       by a read and a write straight after release
+   * - ``dma_perf``
+     - One 64 KB read and one 64 KB write with the memory always ready, at 40
+       and 100 cycles of latency
+
+Results
+-------
+
+Measured by ``make test`` (``dma_perf``, seed 1, both simulators):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory latency
+     - Read beats per cycle
+     - Write beats per cycle
+   * - 40 cycles
+     - 1.000
+     - 1.000
+   * - 100 cycles
+     - 1.000
+     - 1.000
+
+The test fails below 0.99 beats per cycle. One client keeps the full rate up
+to about 100 cycles of latency. Above that, its 112-beat share of the read
+buffer and the 8 outstanding writes of 16 beats set the limit.
+
+Limits
+------
+
+* The read buffer is one 1R1W RAM of 128 x 256 bits behind
+  ``abj_ram_1r1w``. The platform's single-port macros need a wrapper that
+  meets one write and one read per cycle.
+* The 112-beat share protects one stalled client. Two clients that both wait
+  on a third can still hold the whole buffer between them.
+* The W channel has one shared shifter, so a client whose data is late holds
+  up the W beats of later bursts.

@@ -1,0 +1,65 @@
+// Round-robin arbiter that moves past the winner when the grant is taken.
+module abj_dma_arb #(
+    parameter int unsigned Ports = 8,
+    localparam int unsigned IndexBits = (Ports > 1) ? $clog2(Ports) : 1
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic [    Ports-1:0] request_i,
+    input  logic                 take_i,     // the granted request is consumed
+    output logic                 valid_o,
+    output logic [IndexBits-1:0] index_o
+);
+
+  logic [IndexBits-1:0] last_q;  // most recent winner
+
+  // SEARCH FROM THE PORT AFTER THE LAST WINNER
+  logic [Ports-1:0] after_last;
+  logic [Ports-1:0] masked;
+
+  assign after_last[0] = 1'b0;
+
+  for (genvar port = 1; port < Ports; port++) begin : g_mask
+    assign after_last[port] = (IndexBits'(port) > last_q);
+  end
+
+  assign masked = request_i & after_last;
+
+  always_comb begin
+    valid_o = 1'b0;
+    index_o = '0;
+    for (int unsigned port = Ports; port > 0; port--) begin
+      if (request_i[port-1]) begin
+        valid_o = 1'b1;
+        index_o = IndexBits'(port - 1);
+      end
+    end
+    for (int unsigned port = Ports; port > 0; port--) begin
+      if (masked[port-1]) begin
+        index_o = IndexBits'(port - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= IndexBits'(Ports - 1);
+    end else if (take_i && valid_o) begin
+      last_q <= index_o;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The checks sample the reset in their clocked disable condition, which builds no flop.
+  // verilator lint_off SYNCASYNCNET
+  grant_is_requested_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> request_i[index_o])
+  else $error("abj_dma_arb: grant to an idle port");
+  take_needs_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> valid_o)
+  else $error("abj_dma_arb: take without a grant");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

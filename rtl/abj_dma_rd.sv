@@ -1,0 +1,418 @@
+// Read path of the DMA, from request splitting and AR issue to the landing of R beats in the read buffer.
+module abj_dma_rd
+  import abj_dma_pkg::*;
+#(
+    parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
+    parameter logic [abj_pkg::DmaClients-1:0] Clients = 8'h0F,
+    parameter logic [abj_pkg::DmaClients-1:0] KillClients = 8'h7E,
+    localparam int unsigned NumClients = abj_pkg::DmaClients,
+    localparam int unsigned ClientBits = $clog2(NumClients)
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               run_i,
+    input  logic                               quiesce_i,
+    output logic                               idle_o,
+    input  logic              [           3:0] job_kill_i,
+    // clients
+    input  logic              [NumClients-1:0] rd_req_valid_i,
+    output logic              [NumClients-1:0] rd_req_ready_o,
+    input  abj_pkg::dma_req_t [NumClients-1:0] rd_req_i,
+    output logic              [NumClients-1:0] rd_valid_o,
+    input  logic              [NumClients-1:0] rd_ready_i,
+    output abj_pkg::dma_rd_t  [NumClients-1:0] rd_o,
+    // bus
+    output abj_pkg::axi_ax_t                   ar_o,
+    output logic                               ar_valid_o,
+    input  logic                               ar_ready_i,
+    input  abj_pkg::axi_r_t                    r_i,
+    input  logic                               r_valid_i,
+    output logic                               r_ready_o
+);
+
+  localparam int unsigned BufBeats = Cfg.ReadBufBeats;
+  localparam int unsigned SlotBits = $clog2(BufBeats);
+  localparam int unsigned FillBits = $clog2(BufBeats + 1);
+  localparam int unsigned MaxReads = Cfg.MaxReads;
+  localparam int unsigned ReadBits = $clog2(MaxReads + 1);
+  // One client never holds the last burst's worth of buffer, so a client whose
+  // consumer waits on another client cannot lock that client out.
+  localparam int unsigned ClientCap = BufBeats - MaxBurstBeats;
+  // A burst is cut short to fit the room left, but not below this length.
+  localparam int unsigned MinCutBeats = 8;
+  localparam logic [3:0] CacheModifiable = 4'b0011;
+
+  typedef logic [SlotBits-1:0] slot_t;
+  typedef logic [FillBits-1:0] fill_t;
+
+  // SPLITTERS
+  logic       [NumClients-1:0] burst_valid;
+  burst_t     [NumClients-1:0] burst;
+  logic       [NumClients-1:0] burst_take;
+  logic       [NumClients-1:0] kill_take;
+  logic       [NumClients-1:0] ar_candidate;
+  logic       [NumClients-1:0] record_full;
+  burst_len_t [NumClients-1:0] take_beats;
+  fill_t      [NumClients-1:0] held_q;  // buffer beats reserved per client
+  fill_t                       reserved_q;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_split
+    if (Clients[c]) begin : g_on
+      abj_dma_split #(
+          .Killable(KillClients[c])
+      ) u_split (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .run_i        (run_i),
+          .job_kill_i   (job_kill_i),
+          .req_valid_i  (rd_req_valid_i[c]),
+          .req_ready_o  (rd_req_ready_o[c]),
+          .req_i        (rd_req_i[c]),
+          .burst_valid_o(burst_valid[c]),
+          .burst_o      (burst[c]),
+          .take_i       (burst_take[c]),
+          .take_beats_i (take_beats[c])
+      );
+    end else begin : g_off
+      logic unused_port;
+
+      assign unused_port       = ^{rd_req_valid_i[c], rd_req_i[c]};
+      assign rd_req_ready_o[c] = 1'b0;
+      assign burst_valid[c]    = 1'b0;
+      assign burst[c]          = '0;
+    end
+
+    // ROOM IN THE READ BUFFER
+    fill_t room;
+    fill_t want;
+
+    assign want = fill_t'(burst[c].shape.beats);
+    assign room = ((fill_t'(BufBeats) - reserved_q) < (fill_t'(ClientCap) - held_q[c])) ?
+                  (fill_t'(BufBeats) - reserved_q) : (fill_t'(ClientCap) - held_q[c]);
+    assign take_beats[c] = (burst[c].shape.killed || room >= want) ? burst[c].shape.beats :
+                           burst_len_t'(room);
+
+    assign kill_take[c] = burst_valid[c] && burst[c].shape.killed && !record_full[c];
+    assign ar_candidate[c] = burst_valid[c] && !burst[c].shape.killed && !record_full[c] &&
+                             ((room >= want) || (room >= fill_t'(MinCutBeats)));
+  end
+
+  // AR ARBITRATION
+  logic                              ar_q_valid;
+  logic                              ar_shown_q;
+  abj_pkg::axi_ax_t                  ar_q;
+  logic             [  ReadBits-1:0] inflight_q;  // AR loaded and last R not yet received
+  logic                              ar_accept;
+  logic                              ar_room;
+  logic                              arb_valid;
+  logic             [ClientBits-1:0] arb_index;
+  logic                              ar_load;
+  beat_addr_t                        ar_beat_addr;
+  burst_len_t                        ar_beats;
+
+  assign ar_room = run_i && !quiesce_i && (32'(inflight_q) < MaxReads) &&
+                   (!ar_q_valid || ar_accept);
+
+  abj_dma_arb #(
+      .Ports(NumClients)
+  ) u_ar_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(ar_candidate),
+      .take_i   (ar_load),
+      .valid_o  (arb_valid),
+      .index_o  (arb_index)
+  );
+
+  assign ar_load      = ar_room && arb_valid;
+  assign ar_beat_addr = burst[arb_index].beat_addr;
+  assign ar_beats     = take_beats[arb_index];
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_take
+    assign burst_take[c] = kill_take[c] || (ar_load && (arb_index == ClientBits'(c)));
+  end
+
+  // AR REGISTER
+  // An AR loaded just before quiesce_i rises is held back until quiesce_i falls,
+  // because no new address may appear on the bus while quiesced.
+  assign ar_valid_o = ar_q_valid && (ar_shown_q || !quiesce_i);
+  assign ar_accept  = ar_valid_o && ar_ready_i;
+  assign ar_o       = ar_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_q_valid <= 1'b0;
+      ar_shown_q <= 1'b0;
+    end else begin
+      if (ar_load) begin
+        ar_q_valid <= 1'b1;
+      end else if (ar_accept) begin
+        ar_q_valid <= 1'b0;
+      end
+      ar_shown_q <= ar_valid_o && !ar_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      ar_q.id    <= abj_pkg::axi_id_t'(arb_index);
+      ar_q.addr  <= {ar_beat_addr, OffsetBits'(0)};
+      ar_q.len   <= 8'(ar_beats - 1'b1);
+      ar_q.size  <= 3'(OffsetBits);
+      ar_q.burst <= abj_pkg::AxiBurstIncr;
+      ar_q.lock  <= 1'b0;
+      ar_q.cache <= CacheModifiable;
+      ar_q.prot  <= '0;
+      ar_q.qos   <= '0;
+    end
+  end
+
+  // R CAPTURE
+  logic                                r0_valid;
+  logic               [ClientBits-1:0] r0_client;
+  abj_pkg::axi_data_t                  r0_data;
+  logic               [           1:0] r0_resp;
+  logic                                r0_last;
+
+  // Room for every beat was reserved when its AR was issued.
+  assign r_ready_o = run_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r0_valid <= 1'b0;
+    end else begin
+      r0_valid <= r_valid_i && r_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && r_ready_o) begin
+      r0_client <= ClientBits'(r_i.id);
+      r0_data   <= r_i.data;
+      r0_resp   <= worst_resp(r_i.resp, abj_pkg::AxiRespOkay);
+      r0_last   <= r_i.last;
+    end
+  end
+
+  // OUTSTANDING BURSTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + ReadBits'(ar_load) - ReadBits'(r0_valid && r0_last);
+    end
+  end
+
+  assign idle_o = (inflight_q == '0) || ((inflight_q == ReadBits'(1)) && ar_q_valid && !ar_valid_o);
+
+  // SLOT ALLOCATION
+  logic  [BufBeats-1:0] free_q;
+  slot_t                alloc_slot;
+  logic                 alloc_found;
+
+  always_comb begin
+    alloc_found = 1'b0;
+    alloc_slot  = '0;
+    for (int unsigned slot = 0; slot < BufBeats; slot++) begin
+      if (!alloc_found && free_q[slot]) begin
+        alloc_found = 1'b1;
+        alloc_slot  = slot_t'(slot);
+      end
+    end
+  end
+
+  // LANDED BEAT LISTS
+  // Each client keeps its landed beats as a linked list through next_q, in
+  // arrival order, which is issue order because each client has its own ID.
+  logic                   pop_valid;
+  logic  [ClientBits-1:0] pop_client;
+  slot_t                  pop_slot;
+  slot_t [NumClients-1:0] head_q;
+  slot_t [NumClients-1:0] tail_q;
+  fill_t [NumClients-1:0] count_q;
+  slot_t                  next_q     [BufBeats];
+  logic  [           1:0] resp_q     [BufBeats];
+  logic  [NumClients-1:0] landed;
+
+  assign pop_slot = head_q[pop_client];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      if (r0_valid) begin
+        free_q[alloc_slot] <= 1'b0;
+      end
+      if (pop_valid) begin
+        free_q[pop_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // The tail of an empty list is stale and may sit inside another client's list,
+  // so a link is written only behind a live tail.
+  always_ff @(posedge clk_i) begin
+    if (r0_valid && landed[r0_client]) begin
+      next_q[tail_q[r0_client]] <= alloc_slot;
+    end
+    if (r0_valid) begin
+      resp_q[alloc_slot] <= r0_resp;
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_list
+    logic push;
+    logic pop;
+
+    assign push      = r0_valid && (r0_client == ClientBits'(c));
+    assign pop       = pop_valid && (pop_client == ClientBits'(c));
+    assign landed[c] = (count_q[c] != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[c] <= '0;
+      end else begin
+        count_q[c] <= count_q[c] + fill_t'(push) - fill_t'(pop);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        tail_q[c] <= alloc_slot;
+      end
+      if (push && ((count_q[c] == '0) || ((count_q[c] == fill_t'(1)) && pop))) begin
+        head_q[c] <= alloc_slot;
+      end else if (pop) begin
+        head_q[c] <= next_q[head_q[c]];
+      end
+    end
+  end
+
+  // BUFFER RESERVATION
+  for (genvar c = 0; c < NumClients; c++) begin : g_held
+    logic reserve;
+    logic release_beat;
+
+    assign reserve      = ar_load && (arb_index == ClientBits'(c));
+    assign release_beat = pop_valid && (pop_client == ClientBits'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q[c] <= '0;
+      end else begin
+        held_q[c] <= held_q[c] + (reserve ? fill_t'(take_beats[c]) : '0) - fill_t'(release_beat);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_q + (ar_load ? fill_t'(ar_beats) : '0) - fill_t'(pop_valid);
+    end
+  end
+
+  // READ BUFFER
+  abj_pkg::axi_data_t       ram_data;
+  logic               [1:0] ram_resp_q;
+
+  abj_ram_1r1w #(
+      .Words(BufBeats),
+      .Bits (abj_pkg::AxiDataBits)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .re_i   (pop_valid),
+      .raddr_i(pop_slot),
+      .rdata_o(ram_data),
+      .we_i   (r0_valid),
+      .waddr_i(alloc_slot),
+      .wdata_i(r0_data)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (pop_valid) begin
+      ram_resp_q <= resp_q[pop_slot];
+    end
+  end
+
+  // DELIVERY
+  shape_t [NumClients-1:0] record;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_record
+    always_comb begin
+      record[c]       = burst[c].shape;
+      record[c].beats = take_beats[c];
+      record[c].last  = burst[c].shape.last && (take_beats[c] == burst[c].shape.beats);
+    end
+  end
+
+  abj_dma_rd_out #(
+      .Cfg    (Cfg),
+      .Clients(Clients)
+  ) u_out (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .record_push_i(burst_take),
+      .record_i     (record),
+      .record_full_o(record_full),
+      .landed_i     (landed),
+      .pop_valid_o  (pop_valid),
+      .pop_client_o (pop_client),
+      .ram_data_i   (ram_data),
+      .ram_resp_i   (ram_resp_q),
+      .rd_valid_o   (rd_valid_o),
+      .rd_ready_i   (rd_ready_i),
+      .rd_o         (rd_o)
+  );
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The checks sample the reset in their clocked disable condition, which builds no flop.
+  // verilator lint_off SYNCASYNCNET
+  ar_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ))
+  else $error("abj_dma_rd: AR changed before it was accepted");
+  ar_not_quiesced_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !$past(
+      ar_valid_o && !ar_ready_i
+  ) |-> !quiesce_i)
+  else $error("abj_dma_rd: new AR while quiesced");
+  ar_in_page_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o |-> (32'(ar_o.addr[11:OffsetBits]) + 32'(ar_o.len) < PageBeats))
+  else $error("abj_dma_rd: AR crosses 4 KB");
+  ar_len_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o |-> 32'(ar_o.len) < MaxBurstBeats)
+  else $error("abj_dma_rd: AR longer than 16 beats");
+  inflight_limit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(inflight_q) <= MaxReads)
+  else $error("abj_dma_rd: %0d reads outstanding", inflight_q);
+  r_expected_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_i && r_ready_o |-> inflight_q != '0)
+  else $error("abj_dma_rd: R beat with no read outstanding");
+  r_client_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_i && r_ready_o |-> Clients[ClientBits'(r_i.id)])
+  else $error("abj_dma_rd: R beat for ID %0d", r_i.id);
+  reserve_limit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q) <= BufBeats)
+  else $error("abj_dma_rd: read buffer over-reserved");
+  buffer_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r0_valid |-> alloc_found)
+  else $error("abj_dma_rd: read buffer overflow");
+  pop_landed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid |-> landed[pop_client])
+  else $error("abj_dma_rd: pop from an empty list");
+  unused_clients_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_req_valid_i & ~Clients) == '0)
+  else $error("abj_dma_rd: read request on a client without a read port");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,314 @@
+// Read delivery, which realigns landed beats in burst order into each client's output queue.
+module abj_dma_rd_out
+  import abj_dma_pkg::*;
+#(
+    parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
+    parameter logic [abj_pkg::DmaClients-1:0] Clients = 8'h0F,
+    localparam int unsigned NumClients = abj_pkg::DmaClients,
+    localparam int unsigned ClientBits = $clog2(NumClients)
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // burst records in issue order per client
+    input  logic               [NumClients-1:0] record_push_i,
+    input  shape_t             [NumClients-1:0] record_i,
+    output logic               [NumClients-1:0] record_full_o,
+    // read buffer
+    input  logic               [NumClients-1:0] landed_i,
+    output logic                                pop_valid_o,
+    output logic               [ClientBits-1:0] pop_client_o,
+    input  abj_pkg::axi_data_t                  ram_data_i,
+    input  logic               [           1:0] ram_resp_i,
+    // clients
+    output logic               [NumClients-1:0] rd_valid_o,
+    input  logic               [NumClients-1:0] rd_ready_i,
+    output abj_pkg::dma_rd_t   [NumClients-1:0] rd_o
+);
+
+  localparam int unsigned RecordDepth = Cfg.MaxReads;
+  // Three entries cover the select-to-push delay of two cycles at one beat per cycle.
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutBits = $clog2(OutDepth + 1);
+
+  typedef logic [BurstBits-2:0] beat_index_t;
+
+  // PER-CLIENT STATE
+  shape_t           [NumClients-1:0] record_head;
+  logic             [NumClients-1:0] record_empty;
+  logic             [NumClients-1:0] record_pop;
+  beat_index_t      [NumClients-1:0] beat_index_q;
+  logic             [NumClients-1:0] flush_pending_q;
+  bytes_t           [NumClients-1:0] flush_bytes_q;
+  logic             [NumClients-1:0] out_push;
+  logic             [NumClients-1:0] candidate;
+
+  abj_pkg::dma_rd_t                  out_beat;
+  logic                              s1_valid;
+  logic             [ClientBits-1:0] s1_client;
+  logic                              s1_emit;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_client
+    if (Clients[c]) begin : g_on
+      logic               out_empty;
+      logic               unused_out_full;
+      logic               out_pop;
+      logic               in_flight;
+      logic [OutBits-1:0] used_q;
+      logic               credit;
+
+      abj_fifo #(
+          .data_t(shape_t),
+          .Depth (RecordDepth)
+      ) u_records (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .push_i (record_push_i[c]),
+          .data_i (record_i[c]),
+          .pop_i  (record_pop[c]),
+          .data_o (record_head[c]),
+          .empty_o(record_empty[c]),
+          .full_o (record_full_o[c])
+      );
+
+      abj_fifo #(
+          .data_t(abj_pkg::dma_rd_t),
+          .Depth (OutDepth)
+      ) u_out (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .push_i (out_push[c]),
+          .data_i (out_beat),
+          .pop_i  (out_pop),
+          .data_o (rd_o[c]),
+          .empty_o(out_empty),
+          .full_o (unused_out_full)
+      );
+
+      assign rd_valid_o[c] = !out_empty;
+
+      assign out_pop = rd_valid_o[c] && rd_ready_i[c];
+      assign in_flight = s1_valid && (s1_client == ClientBits'(c)) && s1_emit;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          used_q <= '0;
+        end else begin
+          used_q <= used_q + OutBits'(out_push[c]) - OutBits'(out_pop);
+        end
+      end
+
+      // A beat may start only if the output queue has room for it and for the
+      // one still in the realign stage.
+      assign credit = (32'(used_q) + 32'(in_flight) < OutDepth);
+
+      assign candidate[c] = credit &&
+                            (flush_pending_q[c] ||
+                             (!record_empty[c] && (record_head[c].killed || landed_i[c])));
+    end else begin : g_off
+      logic unused_client;
+
+      assign unused_client    = ^{record_push_i[c], record_i[c], landed_i[c], rd_ready_i[c],
+                                  record_pop[c], out_push[c], record_empty[c]};
+      assign record_head[c] = '0;
+      assign record_empty[c] = 1'b1;
+      assign record_full_o[c] = 1'b1;
+      assign rd_valid_o[c] = 1'b0;
+      assign rd_o[c] = '0;
+      assign candidate[c] = 1'b0;
+    end
+  end
+
+  // SELECT
+  logic                    sel_valid;
+  logic   [ClientBits-1:0] sel_client;
+  shape_t                  sel_record;
+  logic                    sel_flush;
+  logic                    sel_first;
+  logic                    sel_last;
+  logic                    sel_burst_end;
+  logic                    sel_emit;
+  logic                    sel_load;
+  bytes_t                  sel_bytes;
+  logic                    sel_out_last;
+
+  abj_dma_arb #(
+      .Ports(NumClients)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(candidate),
+      .take_i   (sel_valid),
+      .valid_o  (sel_valid),
+      .index_o  (sel_client)
+  );
+
+  assign sel_record    = record_head[sel_client];
+  assign sel_flush     = flush_pending_q[sel_client];
+  assign sel_burst_end = (beat_index_q[sel_client] == beat_index_t'(sel_record.beats - 1'b1));
+  assign sel_first     = sel_record.first && (beat_index_q[sel_client] == '0);
+  assign sel_last      = sel_record.last && sel_burst_end;
+
+  always_comb begin
+    sel_emit     = 1'b1;
+    sel_load     = 1'b0;
+    sel_bytes    = bytes_t'(BeatBytes);
+    sel_out_last = 1'b0;
+    if (sel_flush) begin
+      sel_bytes    = flush_bytes_q[sel_client];
+      sel_out_last = 1'b1;
+    end else begin
+      sel_load = (sel_record.offset != '0);
+      if (sel_record.offset != '0 && sel_first) begin
+        sel_emit = 1'b0;
+      end
+      if (sel_last && !sel_record.flush) begin
+        sel_bytes    = sel_record.tail_bytes;
+        sel_out_last = 1'b1;
+      end
+    end
+  end
+
+  assign pop_valid_o  = sel_valid && !sel_flush && !sel_record.killed;
+  assign pop_client_o = sel_client;
+
+  // SEQUENCE STATE
+  for (genvar c = 0; c < NumClients; c++) begin : g_sequence
+    logic picked;
+
+    assign picked        = sel_valid && (sel_client == ClientBits'(c));
+    assign record_pop[c] = picked && !sel_flush && sel_burst_end;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beat_index_q[c]    <= '0;
+        flush_pending_q[c] <= 1'b0;
+      end else if (picked) begin
+        if (sel_flush) begin
+          flush_pending_q[c] <= 1'b0;
+        end else begin
+          beat_index_q[c]    <= sel_burst_end ? '0 : beat_index_q[c] + 1'b1;
+          flush_pending_q[c] <= sel_last && sel_record.flush;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (picked && !sel_flush) begin
+        flush_bytes_q[c] <= sel_record.tail_bytes;
+      end
+    end
+  end
+
+  // REALIGN STAGE
+  logic    s1_from_ram;
+  logic    s1_flush;
+  logic    s1_load;
+  logic    s1_killed;
+  offset_t s1_offset;
+  bytes_t  s1_bytes;
+  logic    s1_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= sel_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sel_valid) begin
+      s1_client   <= sel_client;
+      s1_emit     <= sel_emit;
+      s1_from_ram <= pop_valid_o;
+      s1_flush    <= sel_flush;
+      s1_load     <= !sel_flush && sel_load;
+      s1_killed   <= !sel_flush && sel_record.killed;
+      s1_offset   <= sel_record.offset;
+      s1_bytes    <= sel_bytes;
+      s1_last     <= sel_out_last;
+    end
+  end
+
+  // Bus byte offset+j lands in client byte j. The rest comes from the next bus beat.
+  abj_pkg::axi_data_t       cur_data;
+  logic               [1:0] cur_resp;
+  abj_pkg::axi_data_t       rotated;
+  abj_pkg::axi_data_t       res_data_q  [NumClients];
+  logic               [1:0] res_resp_q  [NumClients];
+  logic                     res_killed_q[NumClients];
+  abj_pkg::axi_data_t       res_data;
+  logic               [1:0] res_resp;
+  logic                     res_killed;
+  abj_pkg::axi_data_t       unused_wrap;
+
+  assign cur_data = ram_data_i;
+  assign cur_resp = s1_from_ram ? ram_resp_i : abj_pkg::AxiRespOkay;
+  assign {unused_wrap, rotated} = {cur_data, cur_data} >> {s1_offset, 3'b000};
+  assign res_data = res_data_q[s1_client];
+  assign res_resp = res_resp_q[s1_client];
+  assign res_killed = res_killed_q[s1_client];
+
+  always_comb begin
+    out_beat.bytes = s1_bytes;
+    out_beat.last  = s1_last;
+    if (s1_flush) begin
+      out_beat.data   = res_data;
+      out_beat.resp   = res_resp;
+      out_beat.killed = res_killed;
+    end else if (s1_offset == '0) begin
+      out_beat.data   = rotated;
+      out_beat.resp   = cur_resp;
+      out_beat.killed = s1_killed;
+    end else begin
+      for (int unsigned b = 0; b < BeatBytes; b++) begin
+        out_beat.data[8*b+:8] = (b + 32'(s1_offset) < BeatBytes) ? res_data[8*b+:8] : rotated[8*b+:8];
+      end
+      out_beat.resp   = worst_resp(res_resp, cur_resp);
+      out_beat.killed = res_killed || s1_killed;
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_residual
+    assign out_push[c] = s1_valid && s1_emit && (s1_client == ClientBits'(c));
+
+    if (Clients[c]) begin : g_on
+      always_ff @(posedge clk_i) begin
+        if (s1_valid && s1_load && (s1_client == ClientBits'(c))) begin
+          res_data_q[c]   <= rotated;
+          res_resp_q[c]   <= cur_resp;
+          res_killed_q[c] <= s1_killed;
+        end
+      end
+    end else begin : g_off
+      assign res_data_q[c]   = '0;
+      assign res_resp_q[c]   = '0;
+      assign res_killed_q[c] = 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The checks sample the reset in their clocked disable condition, which builds no flop.
+  // verilator lint_off SYNCASYNCNET
+  select_has_work_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sel_valid && !sel_flush |-> !record_empty[sel_client])
+  else $error("abj_dma_rd_out: beat selected without a burst record");
+  bytes_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid && s1_emit |-> (out_beat.bytes != '0) && (32'(out_beat.bytes) <= BeatBytes))
+  else $error("abj_dma_rd_out: %0d bytes in a client beat", out_beat.bytes);
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_assert
+    rd_stable_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_o[c] && !rd_ready_i[c] |=> rd_valid_o[c] && $stable(
+        rd_o[c]
+    ))
+    else $error("abj_dma_rd_out: client %0d beat changed before it was taken", c);
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,131 @@
+// Splits one client's byte requests into bus bursts of at most 16 beats within a 4 KB page.
+module abj_dma_split
+  import abj_dma_pkg::*;
+#(
+    parameter bit Killable = 1'b1  // the client's requests belong to a job slot
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    run_i,
+    input  logic              [3:0] job_kill_i,
+    input  logic                    req_valid_i,
+    output logic                    req_ready_o,
+    input  abj_pkg::dma_req_t       req_i,
+    output logic                    burst_valid_o,
+    output burst_t                  burst_o,
+    input  logic                    take_i,
+    input  burst_len_t              take_beats_i    // at most burst_o.shape.beats
+);
+
+  logic                               active_q;
+  beat_addr_t                         beat_addr_q;
+  logic             [ReqBeatBits-1:0] beats_left_q;
+  logic                               first_q;
+  offset_t                            offset_q;
+  bytes_t                             tail_bytes_q;
+  logic                               flush_q;
+  abj_pkg::job_id_t                   job_q;
+  logic                               killed_q;
+
+  // REQUEST DECODE
+  offset_t                            req_offset;
+  bytes_t                             req_tail_bytes;
+  logic             [ReqBeatBits-1:0] req_beats;
+  logic             [ OffsetBits-1:0] unused_span_low;
+  logic                               accept;
+
+  assign accept = req_valid_i && req_ready_o;
+  assign req_offset = req_i.addr[OffsetBits-1:0];
+  assign req_tail_bytes = {1'b0, offset_t'(req_i.len - 1'b1)} + 1'b1;
+  assign {req_beats, unused_span_low} = (abj_pkg::DmaLenWidth + 1)'(req_i.len) +
+                                        (abj_pkg::DmaLenWidth + 1)'(req_offset) +
+                                        (abj_pkg::DmaLenWidth + 1)'(BeatBytes - 1);
+
+  // NEXT BURST
+  logic       [PageBits:0] page_room;
+  burst_len_t              burst_beats;
+  logic                    kill_now;
+
+  assign page_room = (PageBits + 1)'(PageBeats) - beat_addr_q[PageBits-1:0];
+
+  always_comb begin
+    burst_beats = burst_len_t'(MaxBurstBeats);
+    if (page_room < (PageBits + 1)'(burst_beats)) begin
+      burst_beats = burst_len_t'(page_room);
+    end
+    if (beats_left_q < ReqBeatBits'(burst_beats)) begin
+      burst_beats = burst_len_t'(beats_left_q);
+    end
+  end
+
+  assign kill_now                 = Killable && (killed_q || job_kill_i[job_q]);
+
+  assign burst_valid_o            = active_q;
+  assign burst_o.beat_addr        = beat_addr_q;
+  assign burst_o.shape.beats      = burst_beats;
+  assign burst_o.shape.first      = first_q;
+  assign burst_o.shape.last       = (beats_left_q == ReqBeatBits'(burst_beats));
+  assign burst_o.shape.offset     = offset_q;
+  assign burst_o.shape.tail_bytes = tail_bytes_q;
+  assign burst_o.shape.flush      = flush_q;
+  assign burst_o.shape.killed     = kill_now;
+
+  assign req_ready_o              = run_i && !active_q;
+
+  // CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      killed_q <= 1'b0;
+    end else if (accept) begin
+      active_q <= 1'b1;
+      killed_q <= 1'b0;
+    end else if (active_q) begin
+      if (take_i && (beats_left_q == ReqBeatBits'(take_beats_i))) begin
+        active_q <= 1'b0;
+      end
+      killed_q <= kill_now;
+    end
+  end
+
+  // REQUEST STATE
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      beat_addr_q <= req_i.addr[abj_pkg::AxiAddrBits-1:OffsetBits];
+      beats_left_q <= req_beats;
+      first_q <= 1'b1;
+      offset_q <= req_offset;
+      tail_bytes_q <= req_tail_bytes;
+      flush_q      <= (req_offset != '0) &&
+                      ((OffsetBits + 1)'(req_offset) + req_tail_bytes <= (OffsetBits + 1)'(BeatBytes));
+      job_q <= req_i.job;
+    end else if (take_i) begin
+      beat_addr_q  <= beat_addr_q + BeatAddrBits'(take_beats_i);
+      beats_left_q <= beats_left_q - ReqBeatBits'(take_beats_i);
+      first_q      <= 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The checks sample the reset in their clocked disable condition, which builds no flop.
+  // verilator lint_off SYNCASYNCNET
+  nonzero_length_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> req_i.len != '0)
+  else $error("abj_dma_split: request of zero bytes");
+  take_needs_burst_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_i |-> active_q && (take_beats_i != '0) && (take_beats_i <= burst_beats))
+  else $error("abj_dma_split: burst taken while idle or beyond its length");
+  burst_in_page_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q |-> (32'(beat_addr_q[PageBits-1:0]) + 32'(burst_beats) <= PageBeats))
+  else $error("abj_dma_split: burst crosses 4 KB");
+  burst_size_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q |-> (burst_beats != '0) && (32'(burst_beats) <= MaxBurstBeats))
+  else $error("abj_dma_split: burst of %0d beats", burst_beats);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
