@@ -1,0 +1,201 @@
+// Field checks of a fetched descriptor, two pipeline stages.
+module abj_desc_check
+  import abj_pkg::*;
+#(
+    parameter int unsigned TagBits      = 4,
+    parameter bit          LdpcPresent  = 1'b0,
+    parameter bit          TurboPresent = 1'b0,
+    parameter bit          HarqPresent  = 1'b0
+) (
+    input  logic                    clk_i,
+    // Assertions are disabled on the reset, which lint counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                    rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                    valid_i,
+    input  logic      [TagBits-1:0] tag_i,
+    input  desc_raw_t               desc_i,
+    output logic                    valid_o,
+    output logic      [TagBits-1:0] tag_o,
+    output status_e                 verdict_o
+);
+
+  localparam int unsigned ZBits = 9;
+  localparam int unsigned KBits = 15;
+  localparam int unsigned NBits = 16;
+
+  // LIFTING SIZES
+  function automatic logic lifting_size_ok(logic [ZBits-1:0] z);
+    unique case (z)
+      9'd2, 9'd4, 9'd8, 9'd16, 9'd32, 9'd64, 9'd128, 9'd256,
+      9'd3, 9'd6, 9'd12, 9'd24, 9'd48, 9'd96, 9'd192, 9'd384,
+      9'd5, 9'd10, 9'd20, 9'd40, 9'd80, 9'd160, 9'd320,
+      9'd7, 9'd14, 9'd28, 9'd56, 9'd112, 9'd224,
+      9'd9, 9'd18, 9'd36, 9'd72, 9'd144, 9'd288,
+      9'd11, 9'd22, 9'd44, 9'd88, 9'd176, 9'd352,
+      9'd13, 9'd26, 9'd52, 9'd104, 9'd208,
+      9'd15, 9'd30, 9'd60, 9'd120, 9'd240:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // TURBO BLOCK SIZES
+  function automatic logic turbo_size_ok(logic [12:0] k);
+    if (k >= 13'd40 && k <= 13'd512) begin
+      return k[2:0] == 3'd0;
+    end else if (k > 13'd512 && k <= 13'd1024) begin
+      return k[3:0] == 4'd0;
+    end else if (k > 13'd1024 && k <= 13'd2048) begin
+      return k[4:0] == 5'd0;
+    end else if (k > 13'd2048 && k <= 13'd6144) begin
+      return k[5:0] == 6'd0;
+    end
+    return 1'b0;
+  endfunction
+
+  // STAGE 1: FIELD DECODE
+  // Each view reads only the fields that are checked here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ldpc_desc_t      ldpc;
+  turbo_desc_t     turbo;
+  code_load_desc_t code_load;
+  desc_ctrl_t      ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ldpc      = ldpc_desc_t'(desc_i);
+  assign turbo     = turbo_desc_t'(desc_i);
+  assign code_load = code_load_desc_t'(desc_i);
+  assign ctrl      = ldpc.ctrl;
+
+  logic             is_ldpc;
+  logic             is_turbo;
+  logic             is_code_load;
+  logic             ldpc_addr_ok;
+  logic             turbo_addr_ok;
+  logic             code_load_addr_ok;
+  logic             ldpc_fields_ok;
+  logic             turbo_fields_ok;
+  logic [      7:0] rows;
+  logic [ZBits-1:0] z;
+  logic [KBits-1:0] k_bits;
+  logic [KBits-1:0] kprime_min;
+  logic [NBits-1:0] n_bits;
+  logic [NBits-1:0] ncb_min;
+  logic [      2:0] byte_residue;
+
+  assign is_ldpc = ctrl.opcode == 8'(OpLdpc);
+  assign is_turbo = ctrl.opcode == 8'(OpTurbo);
+  assign is_code_load = ctrl.opcode == 8'(OpCodeLoad);
+
+  assign ldpc_addr_ok = ldpc.in_addr[63:48] == '0 && ldpc.out_addr[63:48] == '0
+                        && ldpc.harq_rd_addr[63:48] == '0 && ldpc.harq_wr_addr[63:48] == '0
+                        && ldpc.cb_addr[63:48] == '0 && ldpc.order_addr[63:48] == '0;
+  assign turbo_addr_ok = turbo.in_addr[63:48] == '0 && turbo.out_addr[63:48] == '0;
+  assign code_load_addr_ok = code_load.table_addr[63:48] == '0;
+
+  assign z = ldpc.z;
+  assign rows = ctrl.bg2 ? 8'(Bg2Rows) : 8'(Bg1Rows);
+
+  // K = 22Z or 10Z, N = 66Z or 50Z, K - 2Z = 20Z or 8Z
+  assign k_bits     = ctrl.bg2 ? (KBits'(z) << 3) + (KBits'(z) << 1)
+                               : (KBits'(z) << 4) + (KBits'(z) << 2) + (KBits'(z) << 1);
+  assign n_bits     = ctrl.bg2 ? (NBits'(z) << 5) + (NBits'(z) << 4) + (NBits'(z) << 1)
+                               : (NBits'(z) << 6) + (NBits'(z) << 1);
+  assign ncb_min = ctrl.bg2 ? NBits'(z) << 3 : (NBits'(z) << 4) + (NBits'(z) << 2);
+  assign kprime_min = (KBits'(z) << 1) + KBits'(1);
+
+  // L_CB is 0 or 24, so C * (K' - L_CB) is a whole number of bytes exactly when
+  // the low three bits of C * K' are zero.
+  assign byte_residue = 3'(ldpc.num_cb[2:0] * ldpc.kprime[2:0]);
+
+  assign ldpc_fields_ok = lifting_size_ok(
+      z
+  ) && ctrl.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8} && ctrl.maxit != '0 && ldpc.num_cb != '0 &&
+      ctrl.harq != 2'd3 && (ldpc.layers == '0 || (ldpc.layers >= 8'd4 && ldpc.layers <= rows)) &&
+      byte_residue == '0;
+
+  assign turbo_fields_ok = turbo_size_ok(turbo.k) && turbo.maxit != '0 && turbo.crc_sel != 2'd3;
+
+  logic               s1_valid_q;
+  logic [TagBits-1:0] s1_tag_q;
+  logic               s1_ldpc_q;
+  logic               s1_turbo_q;
+  logic               s1_code_load_q;
+  logic               s1_ok_q;
+  logic               s1_harq_q;
+  logic [  KBits-1:0] s1_k_q;
+  logic [  KBits-1:0] s1_kprime_min_q;
+  logic [  KBits-1:0] s1_kprime_q;
+  logic [  NBits-1:0] s1_n_q;
+  logic [  NBits-1:0] s1_ncb_min_q;
+  logic [  NBits-1:0] s1_ncb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      s1_tag_q <= tag_i;
+      s1_ldpc_q <= is_ldpc;
+      s1_turbo_q <= is_turbo;
+      s1_code_load_q <= is_code_load;
+      s1_ok_q         <= (is_ldpc && ldpc_addr_ok && ldpc_fields_ok)
+                         || (is_turbo && turbo_addr_ok && turbo_fields_ok)
+                         || (is_code_load && code_load_addr_ok);
+      s1_harq_q <= ctrl.harq != 2'(HarqOff);
+      s1_k_q <= k_bits;
+      s1_kprime_min_q <= kprime_min;
+      s1_kprime_q <= KBits'(ldpc.kprime);
+      s1_n_q <= n_bits;
+      s1_ncb_min_q <= ncb_min;
+      s1_ncb_q <= ldpc.ncb;
+    end
+  end
+
+  // STAGE 2: RANGE CHECKS AND VERDICT
+  logic    ldpc_range_ok;
+  status_e verdict;
+
+  assign ldpc_range_ok = s1_kprime_q >= s1_kprime_min_q && s1_kprime_q <= s1_k_q
+                         && (s1_ncb_q == '0 || (s1_ncb_q >= s1_ncb_min_q && s1_ncb_q <= s1_n_q));
+
+  always_comb begin
+    verdict = StDescError;
+    if (s1_code_load_q && s1_ok_q) begin
+      verdict = StOk;
+    end else if (s1_ldpc_q && s1_ok_q && ldpc_range_ok) begin
+      verdict = (LdpcPresent && (HarqPresent || !s1_harq_q)) ? StOk : StUnsupported;
+    end else if (s1_turbo_q && s1_ok_q) begin
+      verdict = TurboPresent ? StOk : StUnsupported;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      tag_o     <= s1_tag_q;
+      verdict_o <= verdict;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  verdict_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(verdict_o))
+  else $error("abj_desc_check: unknown verdict");
+`endif
+
+endmodule
