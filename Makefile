@@ -14,7 +14,7 @@ all: ci
 # Every step runs even after an earlier one failed, so that one CI log shows them all.
 ci:
 	@status=0; \
-	for step in lint test elab mutants; do \
+	for step in lint model-check test elab mutants; do \
 	  echo "== make $$step"; \
 	  $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $$step || status=1; \
 	done; \
@@ -40,6 +40,23 @@ build/elab/%: ELAB_TOP = $*
 build/elab/%: ELAB_FILES = $(call list_of,$*)
 build/elab/%: FORCE
 	$(ELAB_LINT)
+
+
+# REFERENCE MODEL CHECKS
+# The model against py3gpp and against a second decoder, and a short accuracy sweep.
+MODEL_CHECKS := ldpc_check_rr ldpc_check_decode ldpc_check_job
+
+model-check:
+	@status=0; \
+	for check in $(MODEL_CHECKS); do \
+	  $(PYTHON) dv/scripts/$$check.py || { echo "FAIL $$check"; status=1; }; \
+	done; \
+	$(PYTHON) dv/scripts/accuracy.py --quick || { echo "FAIL accuracy_quick"; status=1; }; \
+	exit $$status
+
+# Full sweep at 1,000 blocks per point, outside CI.
+accuracy:
+	$(PYTHON) dv/scripts/accuracy.py
 
 # TESTS
 TEST_DIR     ?= build/test
@@ -187,8 +204,11 @@ coverage: FORCE
 	exit $$status
 
 # SYNTHESIS
+# The LDPC core is synthesized on its own until the top level instantiates it.
 SYN_DIR      := build/synth
 SYN_SDC      := syn/abj.sdc
+SYN_TOPS     := abj_top $(if $(shell grep -qx 'rtl/abj_ldpc_core.sv' rtl/abj_top.f 2>/dev/null && echo in),,abj_ldpc_core)
+SRAM_LIMIT   := 1048576
 FLOW_HOME    ?= /opt/orfs/flow
 ASAP7_DIR    := $(FLOW_HOME)/platforms/asap7
 SYN_CELLS    := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -202,17 +222,45 @@ SYN_TOP       = $(*F)
 SYN_FILES     = $(SYN_DIR)/$(SYN_TOP).f
 SYN_STAT      = $(SYN_DIR)/$(SYN_TOP).stat
 SYN_NETLIST   = $(SYN_DIR)/$(SYN_TOP).v
+SYN_LOG       = $(SYN_DIR)/$(SYN_TOP).log
+
+# Synthesis takes the macros from their Liberty files, so their simulation models stay out of its lists.
+syn_list = test -f rtl/$(1).f || { echo "synthesis: rtl/$(1).f is missing" >&2; exit 1; }; \
+           mkdir -p $(SYN_DIR); sed '/^rtl\/macros\//d' rtl/$(1).f > $(SYN_DIR)/$(1).f
 
 $(SYN_DIR)/%.stat: FORCE
 	@mkdir -p $(@D)
 	@test -f $(SYN_FILES) || { echo "synthesis: no file list for $*" >&2; exit 1; }
+	@rm -f $(SYN_DIR)/$*.summary $(SYN_DIR)/$*.failing
 	$(SYNTH)
 
+# Each summary holds area, macros, macro_bits, estimate_slack (with the buffers that layout adds)
+# and worst_slack (before any repair). Each .failing file has one line per endpoint with negative
+# slack before repair: slack, start point, end point. Only the estimate decides the result.
 synth: FORCE
-	@test -f rtl/abj_top.f || { echo "synth: rtl/abj_top.f is missing" >&2; exit 1; }
-	@mkdir -p $(SYN_DIR); cp rtl/abj_top.f $(SYN_DIR)/abj_top.f
-	$(MAKE) --no-print-directory $(SYN_DIR)/abj_top.stat
-	@echo "abj_top: $$($(call SYNTH_AREA,abj_top,$(SYN_DIR)/abj_top.stat)) um^2 at the slow corner"
+	@$(foreach top,$(SYN_TOPS),$(call syn_list,$(top));)
+	$(MAKE) --no-print-directory $(SYN_TOPS:%=$(SYN_DIR)/%.stat)
+	@status=0; \
+	for top in $(SYN_TOPS); do \
+	  s=$(SYN_DIR)/$$top.summary; f=$(SYN_DIR)/$$top.failing; \
+	  for key in area macros macro_bits estimate_slack worst_slack; do \
+	    grep -q "^$$key " $$s 2>/dev/null || { echo "synth: $$key missing from $$s"; status=1; }; \
+	  done; \
+	  test -f $$f || { echo "synth: $$f is missing"; status=1; }; \
+	  awk -v top=$$top '{ v[$$1] = $$2 } END { \
+	    printf "%s: cell area %s um^2, %d macros, %d macro bits, setup slack %s ps by the layout estimate, %s ps before repair\n", \
+	      top, v["area"], v["macros"], v["macro_bits"], v["estimate_slack"], v["worst_slack"]; \
+	    exit (v["estimate_slack"] < 0) }' $$s || status=1; \
+	  if [ -s $$f ]; then \
+	    echo "$$top: $$(wc -l < $$f) endpoints with negative slack before repair, by instance (endpoints, worst ps):"; \
+	    awk '{ n = split($$3, part, "."); key = (n > 2) ? part[1] "." part[2] : part[1]; \
+	      count[key]++; if (!(key in worst) || $$1 < worst[key]) worst[key] = $$1 } \
+	      END { for (k in count) printf "  %-40s %6d %9.1f\n", k, count[k], worst[k] }' $$f | sort -k3 -g; \
+	  fi; \
+	done; \
+	cat $(SYN_TOPS:%=$(SYN_DIR)/%.summary) | awk -v limit=$(SRAM_LIMIT) '$$1 == "macro_bits" { bits += $$2 } \
+	  END { printf "SRAM %d bits per instance, specification limit under %d\n", bits, limit; exit (bits >= limit) }' || status=1; \
+	exit $$status
 
 # The reference rotator is built with the same libraries, constraints and options as the shifter.
 AREA_LIMIT := 1.5
@@ -220,7 +268,7 @@ AREA_LIMIT := 1.5
 area: FORCE
 	@test -f rtl/abj_ldpc_shift.f || { echo "area: rtl/abj_ldpc_shift.f is missing" >&2; exit 1; }
 	@test -f syn/abj_ref_barrel.sv || { echo "area: syn/abj_ref_barrel.sv is missing" >&2; exit 1; }
-	@mkdir -p $(SYN_DIR); cp rtl/abj_ldpc_shift.f $(SYN_DIR)/abj_ldpc_shift.f
+	@$(call syn_list,abj_ldpc_shift)
 	@printf 'rtl/abj_pkg.sv\nsyn/abj_ref_barrel.sv\n' > $(SYN_DIR)/abj_ref_barrel.f
 	$(MAKE) --no-print-directory $(SYN_DIR)/abj_ldpc_shift.stat $(SYN_DIR)/abj_ref_barrel.stat
 	@shifter=$$($(call SYNTH_AREA,abj_ldpc_shift,$(SYN_DIR)/abj_ldpc_shift.stat)) && \
@@ -244,7 +292,7 @@ FLOW     = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
 
 pnr: FORCE
 	@test -f rtl/$(BLOCK).f || { echo "pnr: rtl/$(BLOCK).f is missing" >&2; exit 1; }
-	@mkdir -p $(SYN_DIR) $(PNR_DIR); cp rtl/$(BLOCK).f $(SYN_DIR)/$(BLOCK).f
+	@mkdir -p $(PNR_DIR); $(call syn_list,$(BLOCK))
 	$(MAKE) --no-print-directory $(SYN_DIR)/$(BLOCK).stat
 	$(FLOW) finish
 	@grep -q 'Complete detail routing' $(PNR_LOGS)/5_2_route.log || { echo "pnr: detailed routing did not complete"; exit 1; }
@@ -260,6 +308,7 @@ EQ_CLOCKS := $(shell grep -qw clk_i rtl/$(BLOCK).sv 2>/dev/null && echo clk_i)
 
 equivalence: FORCE
 	@rm -rf $(EQ_DIR)/in $(EQ_DIR)/check.log; mkdir -p $(EQ_DIR)/in
+	@$(call syn_list,$(BLOCK))
 	$(EQ_REF)
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 	@$(shell mkdir -p $(EQ_DIR))$(file > $(EQ_DIR)/job.yaml,$(EQ_JOB))true

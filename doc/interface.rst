@@ -917,6 +917,12 @@ The code block's result: ITERATIONS is the number of iterations run, the
 weight is that of the last iteration, and CRC_OK is the CRC of the final hard
 decisions.
 
+Note that a degree-1 LLR saturated at ±31 with the wrong sign can never be
+corrected when OFFSET is 1 or more, because a message magnitude is at most
+31 − OFFSET. Its equation then stays unsatisfied, the syndrome stop does not
+fire and decoding runs to MAXIT, although the information bits may be right.
+The CRC stop is not affected.
+
 Output
 ~~~~~~
 

@@ -1,0 +1,1 @@
+dv/model/abj_model_ldpc_tb.sv
