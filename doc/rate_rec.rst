@@ -1,0 +1,210 @@
+Rate recovery
+=============
+
+``abj_rate_rec`` turns the channel LLR bytes of one LDPC code block into
+landing-buffer rows, following the interface specification, section
+"Rate recovery". It reads the block through the LLR client of the DMA,
+de-interleaves it into Qm streams, gathers each stream's values column by
+column, and writes every landing row whole. ``abj_crc`` is the 64-bit CRC
+used by the code-block control and the output pass.
+
+Datapath
+--------
+
+Input byte t = i + j·Qm belongs to stream i at index j, and stream i fills
+the circular buffer from its own start position onwards. All streams advance
+together, one beat at a time, so we keep one column buffer per stream:
+
+* A two-entry input FIFO saturates the bytes to 6 bits and counts each
+  stream's values in the beat. Its ready is registered.
+* The de-interleaver picks each stream's values from the beat by Qm (and,
+  for Qm = 6, by the phase of byte 0, which steps 0, 2, 4).
+* Eight stream slots (``abj_rr_slot``) hold up to 384 elements each. A run of
+  values lands at consecutive elements through a small rotator, 32, 16, 8 or
+  4 lanes wide depending on the slot.
+* A stream that reaches the end of its column segment (column end, first
+  filler position or Ncb) closes the column. The values after the end start
+  the next column in the same cycle. The closed column is copied into one of
+  two snapshot registers in the next cycle.
+* The row engine (``abj_rr_rows``) builds one landing row per cycle from a
+  snapshot through ``abj_rr_row``: chunk selection for C above 1, lane
+  replication up to M for Z of 64 and below, +31 at filler elements and 0
+  above M.
+* A row that was already written in this block is read, added with 6-bit
+  saturation and written back (read-modify-write). This happens for the
+  column shared by the end of one stream and the start of the next, and for
+  repetition.
+* After the last beat the open columns are flushed, and a final pass writes
+  every row of columns 2 to 1 + ceil(Ncb/Z) that no stream touched: filler
+  elements +31, everything else 0.
+
+Positions are tracked per stream as the start of the current column, the
+element within it and the positions left in the segment. Jumps go to the
+first position after the filler (block column 22 or 10) or to position 0
+(column 2). No position is divided at run time. The setup (``abj_rr_setup``)
+uses a serial restoring divider (``abj_rr_div``) for E/Qm, k0, E/Qm modulo
+the non-filler length Ncb − F, and the column and element of every stream
+start.
+
+Repetition
+----------
+
+When E exceeds Ncb − F some positions take more than one value. The
+specification adds them in increasing k with saturation after every
+addition, and stream i + 1 can reach a position before stream i in time. We
+therefore read the block once per stream (Qm requests of the same bytes,
+issued together) and accept only stream p in pass p. A single stream
+(Qm = 1) needs one pass. The read traffic of such a block grows by Qm.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``cb_valid_i``, ``cb_ready_o``
+     - in, out
+     - Code-block parameters, taken while the unit is idle
+   * - ``cb_bg2_i``, ``cb_z_i``, ``cb_chunks_i``, ``cb_lanes_i``, ``cb_active_i``
+     - in
+     - Base graph, Z, C, L and M of the lane layout
+   * - ``cb_kprime_i``, ``cb_ncb_i``, ``cb_e_i``, ``cb_qm_i``, ``cb_rv_i``
+     - in
+     - K', Ncb (0 means N), E (below 2^24), Qm, rv
+   * - ``cb_addr_i``, ``cb_job_i``
+     - in
+     - First LLR byte of the block and the job of its reads
+   * - ``cb_done_o``
+     - out
+     - One-cycle pulse when every landing row of the block is written
+   * - ``abort_i``
+     - in
+     - Stop the block. Requests already accepted are drained and their
+       beats dropped, then ``cb_ready_o`` returns
+   * - ``llr_req_valid_o``, ``llr_req_ready_i``, ``llr_req_o``
+     - out, in, out
+     - LLR reads, ``dma_req_t``, floor(E/Qm)·Qm bytes each
+   * - ``llr_valid_i``, ``llr_ready_o``, ``llr_i``
+     - in, out, in
+     - Realigned read beats, ``dma_rd_t``. The response and kill flags are
+       not used here, because the job reports them
+   * - ``lb_en_o``, ``lb_we_o``, ``lb_addr_o``, ``lb_wdata_o``
+     - out
+     - Landing row access, 9-bit row address, 128 × 6-bit row
+   * - ``lb_rdata_i``
+     - in
+     - Read data, one cycle after a read
+
+The unit owns the landing buffer from ``cb_valid_i`` to ``cb_done_o`` and
+never waits on the row port. In reset ``cb_ready_o`` and ``llr_ready_o`` are
+low and no request or row access is driven. Both readies rise in the second
+cycle after reset ends. Row addresses reach 263 for Z = 320 and 352,
+where the memory places rows 256 and up elsewhere (the fallback that keeps
+those blocks out of the landing overlap).
+
+Throughput
+----------
+
+A block without repetition takes one cycle per beat while no two columns end
+closer together than the row engine can drain them. The engine needs C + 1
+cycles per column (plus two cycles for every read-modify-write row) and two
+snapshots absorb one overlap. When several streams end columns at nearly the
+same time, which happens when E/Qm is close to a multiple of Z, the input
+stalls until a snapshot is free. A run that crosses two column ends in one
+beat (Z below 32) also costs a cycle per extra end, because a stream cannot
+close a column in the cycle after its previous one (its next segment is
+registered to keep the segment arithmetic out of the pass loop).
+
+The setup takes 62 + 9·Qm cycles from ``cb_valid_i`` (6 fewer at rv = 0).
+The requests leave after the k0 divide, about 35 cycles in, so most of the
+setup overlaps the read latency. The final pass takes one cycle per column
+plus C + 1 cycles for every column with unwritten rows.
+
+Measured by the ``rate_rec_rate`` test of ``make test``, with a source that
+never idles and a read latency that hides the setup:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Beats
+     - Beats per cycle
+   * - BG1, Z = 384, Qm = 8, rv 0, E = Ncb
+     - 792
+     - 0.961
+   * - BG1, Z = 384, Qm = 2, rv 2, E = Ncb
+     - 792
+     - 0.961
+   * - BG1, Z = 384, Qm = 6, rv 1, E = 25338
+     - 792
+     - 0.811
+   * - BG2, Z = 208, Qm = 4, rv 0, E = Ncb
+     - 325
+     - 0.931
+   * - BG1, Z = 128, Qm = 8, rv 0, E = Ncb
+     - 264
+     - 0.892
+   * - BG1, Z = 64, Qm = 2, rv 3, E = Ncb
+     - 132
+     - 0.805
+
+The target is one beat per cycle, so ``rate_rec_rate`` fails and is listed
+as a known issue. Repetition passes run at the same per-pass rate.
+
+Area and timing
+---------------
+
+Synthesized alone at the ASAP7 slow corner with the project constraints
+(``syn/abj.sdc``, 2.5 ns), the unit takes 18,898 um² in 140,767 cells, of which
+26,835 are registers. The eight column buffers and the two snapshots hold
+23,040 of those bits. The estimate meets the clock, and the longest path runs
+through the setup divider. These figures come from the synthesis rule of the
+Makefile (``make build/synth/abj_rate_rec.stat`` with ``rtl/abj_rate_rec.f``
+copied to ``build/synth/``), which is not part of CI.
+
+CRC
+---
+
+``abj_crc`` computes CRC24A, CRC24B or CRC16 of 38.212 section 5.1 over a
+message fed 64 bits per cycle, first bit in bit 63. The remainder register
+starts at 0 and there is no final inversion, so a message with its CRC
+attached leaves 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Description
+   * - ``valid_i``, ``first_i``, ``last_i``
+     - One word per valid cycle. ``first_i`` clears the remainder
+   * - ``sel_i``
+     - 0 CRC24A, 1 CRC24B, 2 CRC16, sampled with ``first_i``
+   * - ``data_i``, ``bits_i``
+     - Message word and, with ``last_i``, its bit count (1 to 64)
+   * - ``valid_o``, ``crc_o``, ``zero_o``
+     - Remainder of a message 7 cycles after its last word, p_0 in the top
+       bit (bit 15 for CRC16)
+
+A last word leaves through six halving steps (32, 16, 8, 4, 2 and 1 bits),
+one register each, so the next message can start in the cycle after
+``last_i``.
+
+Verification
+------------
+
+``rate_rec_all`` feeds random blocks and compares every landing row up to
+column 1 + ceil(Ncb/Z) with the reference model's rate recovery and landing
+image, over DPI. Rows past that column must stay untouched. The blocks cover
+both base graphs, lifting sizes drawn from all 51, Qm 1 to 8, rv 0 to 3,
+limited Ncb, short E with filler in the window and repetition with saturating
+sums. An abort and a reset in mid-block are included, each followed by a block
+offered in the first cycle after it. The directed cases come first, then 100
+random ones per seed.
+
+``crc_all`` sends 400 messages of 1 to 8,600 bits over all three polynomials,
+with gaps and back to back, and checks each remainder against a bitwise
+reference in the testbench. Every fourth message carries its own CRC and must
+leave 0.

@@ -1,0 +1,483 @@
+// Landing images of random code blocks against the reference model.
+module abj_rate_rec_tb;
+
+  import abj_pkg::*;
+
+  // CONFIGURATION
+  localparam int unsigned Lanes = 128;
+  localparam int unsigned LlrBits = 6;
+  localparam int unsigned MaxE = 131072;
+  localparam int unsigned MaxBits = 26112;
+  localparam int unsigned MaxRows = 264;
+  localparam int unsigned ImageBytes = 33792;
+  localparam int unsigned Latency = 24;
+  localparam int unsigned RateLatency = 200;  // hides the block setup in throughput runs
+  localparam longint unsigned MaxCycles = 64'd20_000_000;
+  localparam axi_addr_t BlockAddr = 48'h0000_1234_5673;
+
+  localparam int unsigned LiftSizes[51] = '{
+      2,
+      4,
+      8,
+      16,
+      32,
+      64,
+      128,
+      256,
+      3,
+      6,
+      12,
+      24,
+      48,
+      96,
+      192,
+      384,
+      5,
+      10,
+      20,
+      40,
+      80,
+      160,
+      320,
+      7,
+      14,
+      28,
+      56,
+      112,
+      224,
+      9,
+      18,
+      36,
+      72,
+      144,
+      288,
+      11,
+      22,
+      44,
+      88,
+      176,
+      352,
+      13,
+      26,
+      52,
+      104,
+      208,
+      15,
+      30,
+      60,
+      120,
+      240
+  };
+  localparam int unsigned QmValues[5] = '{1, 2, 4, 6, 8};
+
+  import "DPI-C" function int abj_model_ldpc_rate_recover_dpi(
+    input int bg,
+    input int z,
+    input int kprime,
+    input int ncb,
+    input int rv,
+    input int qm,
+    input int e,
+    input byte in_llr[131072],
+    output byte llr[26112]
+  );
+  import "DPI-C" function int abj_model_ldpc_landing_dpi(
+    input  int  bg,
+    input  int  z,
+    input  byte llr [26112],
+    output byte rows[33792]
+  );
+  import "DPI-C" function int abj_model_ldpc_chunks_dpi(
+    input  int z,
+    output int chunks,
+    output int lanes,
+    output int m
+  );
+
+  typedef logic [Lanes-1:0][LlrBits-1:0] row_t;
+
+  // DUT SIGNALS
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  logic            cb_valid = 1'b0;
+  logic            cb_ready;
+  logic            cb_bg2;
+  logic     [ 8:0] cb_z;
+  logic     [ 2:0] cb_chunks;
+  logic     [ 7:0] cb_lanes;
+  logic     [ 7:0] cb_active;
+  logic     [13:0] cb_kprime;
+  logic     [15:0] cb_ncb;
+  logic     [23:0] cb_e;
+  logic     [ 3:0] cb_qm;
+  logic     [ 1:0] cb_rv;
+  logic            cb_done;
+  logic            abort = 1'b0;
+  logic            req_valid;
+  logic            req_ready = 1'b0;
+  dma_req_t        req;
+  logic            beat_valid = 1'b0;
+  logic            beat_ready;
+  dma_rd_t         beat;
+  logic            lb_en;
+  logic            lb_we;
+  logic     [ 8:0] lb_addr;
+  row_t            lb_wdata;
+  row_t            lb_rdata;
+
+  abj_rate_rec dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cb_valid_i     (cb_valid),
+      .cb_ready_o     (cb_ready),
+      .cb_bg2_i       (cb_bg2),
+      .cb_z_i         (cb_z),
+      .cb_chunks_i    (cb_chunks),
+      .cb_lanes_i     (cb_lanes),
+      .cb_active_i    (cb_active),
+      .cb_kprime_i    (cb_kprime),
+      .cb_ncb_i       (cb_ncb),
+      .cb_e_i         (cb_e),
+      .cb_qm_i        (cb_qm),
+      .cb_rv_i        (cb_rv),
+      .cb_addr_i      (BlockAddr),
+      .cb_job_i       (job_id_t'(1)),
+      .cb_done_o      (cb_done),
+      .abort_i        (abort),
+      .llr_req_valid_o(req_valid),
+      .llr_req_ready_i(req_ready),
+      .llr_req_o      (req),
+      .llr_valid_i    (beat_valid),
+      .llr_ready_o    (beat_ready),
+      .llr_i          (beat),
+      .lb_en_o        (lb_en),
+      .lb_we_o        (lb_we),
+      .lb_addr_o      (lb_addr),
+      .lb_wdata_o     (lb_wdata),
+      .lb_rdata_i     (lb_rdata)
+  );
+
+  always #5 clk = ~clk;
+
+  // WATCHDOG
+  longint unsigned cycles = 0;
+  longint unsigned case_limit = 0;
+  longint unsigned case_start = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > MaxCycles) $fatal(1, "watchdog: %0d cycles in all", cycles);
+    if (case_limit != 0 && cycles - case_start > case_limit) begin
+      $fatal(1, "watchdog: code block not done after %0d cycles", case_limit);
+    end
+  end
+
+  // RESET
+  // While in reset no port of the unit may take or start a transfer.
+  always @(posedge clk) begin
+    if (!rst_n && cycles > 2 && (cb_ready !== 1'b0 || beat_ready !== 1'b0 || req_valid !== 1'b0 ||
+                                 lb_en !== 1'b0)) begin
+      $error("port active in reset: cb_ready %b, llr_ready %b, req_valid %b, lb_en %b", cb_ready,
+             beat_ready, req_valid, lb_en);
+    end
+  end
+
+  // LANDING BUFFER
+  row_t lb_mem    [MaxRows];
+  bit   lb_touched[MaxRows];
+
+  always @(posedge clk) begin
+    if (lb_en && lb_we) begin
+      lb_mem[lb_addr] <= lb_wdata;
+      lb_touched[lb_addr] <= 1'b1;
+    end
+    if (lb_en && !lb_we) lb_rdata <= lb_mem[lb_addr];
+    else lb_rdata <= {Lanes{6'bx}};
+  end
+
+  // LLR SOURCE
+  byte             in_llr                                                    [MaxE];
+  int unsigned     pending_len                                               [   $];
+  longint unsigned pending_at                                                [   $];
+  int unsigned     sent = 0;
+  int unsigned     beat_rate = 90;  // percent of cycles with a beat on offer
+  int unsigned     req_rate = 70;
+  int unsigned     latency = Latency;
+  int unsigned     beats_total = 0;
+  longint unsigned first_beat_cycle = 0;
+  longint unsigned last_beat_cycle = 0;
+  bit              dma_on = 1'b1;
+  bit              beat_taken = 1'b0;
+
+  always @(posedge clk) begin
+    if (req_valid && req_ready) begin
+      if (req.addr !== BlockAddr) $error("read address %h, expected %h", req.addr, BlockAddr);
+      pending_len.push_back(int'(req.len));
+      pending_at.push_back(cycles + 64'(latency));
+    end
+    beat_taken <= beat_valid && beat_ready;
+    if (beat_valid && beat_ready) begin
+      if (beats_total == 0) first_beat_cycle = cycles;
+      last_beat_cycle = cycles;
+      beats_total++;
+      sent += 32;
+      if (beat.last) begin
+        void'(pending_len.pop_front());
+        void'(pending_at.pop_front());
+        sent = 0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    req_ready <= ($urandom_range(99) < req_rate);
+    if (!rst_n) begin
+      // The read port is reset together with the unit, so nothing in flight survives.
+      pending_len.delete();
+      pending_at.delete();
+      sent = 0;
+      beat_valid = 1'b0;
+    end else if (!beat_valid || beat_taken) begin
+      beat_valid = 1'b0;
+      if (dma_on && pending_len.size() != 0 && pending_at[0] <= cycles && $urandom_range(
+              99
+          ) < beat_rate) begin
+        automatic int unsigned left = pending_len[0] - sent;
+        beat_valid  = 1'b1;
+        beat.bytes  = 6'(left >= 32 ? 32 : left);
+        beat.last   = (left <= 32);
+        beat.resp   = 2'b00;
+        beat.killed = 1'b0;
+        for (int unsigned b = 0; b < 32; b++) begin
+          beat.data[8*b+:8] = (b < left) ? in_llr[sent+b] : 8'($urandom);
+        end
+      end
+    end
+  end
+
+  // CASES
+  int unsigned failures = 0;
+  int unsigned cases = 0;
+  int unsigned repeats = 0;
+  real         last_rate;
+  byte         model_llr    [   MaxBits];
+  byte         model_rows   [ImageBytes];
+
+  function automatic int unsigned sys_cols(int unsigned bg);
+    return bg == 1 ? 22 : 10;
+  endfunction
+
+  function automatic int unsigned all_cols(int unsigned bg);
+    return bg == 1 ? 66 : 50;
+  endfunction
+
+  task automatic fill_llr(int unsigned e, int unsigned style);
+    for (int unsigned t = 0; t < e; t++) begin
+      case (style)
+        0: in_llr[t] = byte'($urandom_range(255));
+        1: in_llr[t] = byte'(int'($urandom_range(62)) - 31);
+        default: in_llr[t] = ($urandom_range(1) != 0) ? 8'sd120 : -8'sd100;
+      endcase
+    end
+  endtask
+
+  task automatic run_case(int unsigned bg, int unsigned z, int unsigned kprime, int unsigned ncb,
+                          int unsigned rv, int unsigned qm, int unsigned e, int unsigned style,
+                          bit do_abort = 1'b0, bit do_reset = 1'b0);
+    int chunks, lanes, active;
+    int unsigned n_full = all_cols(bg) * z;
+    int unsigned ncb_eff = (ncb == 0) ? n_full : ncb;
+    int unsigned cols = (ncb_eff + z - 1) / z;
+    int unsigned rows;
+    int unsigned bad_rows = 0;
+    int status;
+    longint unsigned start;
+
+    void'(abj_model_ldpc_chunks_dpi(z, chunks, lanes, active));
+    rows = cols * chunks;
+    fill_llr(e, style);
+    for (int unsigned r = 0; r < MaxRows; r++) begin
+      lb_mem[r] = {Lanes{6'($urandom)}};
+      lb_touched[r] = 1'b0;
+    end
+
+    @(negedge clk);
+    cb_valid  = 1'b1;
+    cb_bg2    = (bg == 2);
+    cb_z      = 9'(z);
+    cb_chunks = 3'(chunks);
+    cb_lanes  = 8'(lanes);
+    cb_active = 8'(active);
+    cb_kprime = 14'(kprime);
+    cb_ncb    = 16'(ncb);
+    cb_e      = 24'(e);
+    cb_qm     = 4'(qm);
+    cb_rv     = 2'(rv);
+    do @(posedge clk); while (!cb_ready);
+    @(negedge clk);
+    cb_valid = 1'b0;
+    start = cycles;
+    beats_total = 0;
+    case_start = cycles;
+    case_limit = 64'(e) * 64'(qm) + 64'd20_000;
+
+    if (do_abort) begin
+      repeat ($urandom_range(20, 400)) @(negedge clk);
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      while (!cb_ready) @(negedge clk);
+      case_limit = 0;
+      if (pending_len.size() != 0) $error("abort left %0d reads unfinished", pending_len.size());
+      $display("case %0d: aborted after %0d cycles", cases, cycles - start);
+      cases++;
+      return;
+    end
+
+    if (do_reset) begin
+      repeat ($urandom_range(20, 600)) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      case_limit = 0;
+      $display("case %0d: reset after %0d cycles", cases, cycles - start);
+      cases++;
+      return;
+    end
+
+    while (!cb_done) @(posedge clk);
+    case_limit = 0;
+
+    status = abj_model_ldpc_rate_recover_dpi(bg, z, kprime, ncb, rv, qm, e, in_llr, model_llr);
+    if (status != 0) $fatal(1, "model refused the case (status %0d)", status);
+    void'(abj_model_ldpc_landing_dpi(bg, z, model_llr, model_rows));
+
+    for (int unsigned r = 0; r < MaxRows; r++) begin
+      if (r < rows) begin
+        for (int unsigned i = 0; i < Lanes; i++) begin
+          if (lb_mem[r][i] !== model_rows[Lanes*r+i][LlrBits-1:0] || !lb_touched[r]) begin
+            if (bad_rows < 3 && i == 0 || bad_rows < 3 && lb_mem[r][i] !== model_rows[Lanes*r+i][5:0]) begin
+              $error("row %0d lane %0d: %0d, expected %0d (touched %0b)", r, i,
+                     $signed(lb_mem[r][i]), model_rows[Lanes*r+i], lb_touched[r]);
+            end
+            bad_rows++;
+            break;
+          end
+        end
+      end else if (lb_touched[r]) begin
+        $error("row %0d past Ncb was written", r);
+        bad_rows++;
+      end
+    end
+
+    if (e > ncb_eff - (sys_cols(bg) * z - kprime)) repeats++;
+    last_rate = real'(beats_total) / real'(last_beat_cycle - first_beat_cycle + 1);
+    $display(
+        "case %0d: bg%0d z=%0d k'=%0d ncb=%0d rv=%0d qm=%0d e=%0d: %0d rows, %0d cycles, %0d beats, %0d bad rows",
+        cases, bg, z, kprime, ncb_eff, rv, qm, e, rows, cycles - start, beats_total, bad_rows);
+    if (bad_rows != 0) failures++;
+    cases++;
+  endtask
+
+  task automatic random_case(bit do_abort = 1'b0);
+    int unsigned bg = $urandom_range(1, 2);
+    int unsigned z = LiftSizes[$urandom_range(50)];
+    int unsigned k = sys_cols(bg) * z;
+    int unsigned n = all_cols(bg) * z;
+    int unsigned kprime = ($urandom_range(1) != 0) ? k - $urandom_range(k - 2 * z - 1) : k;
+    int unsigned ncb = $urandom_range(2) == 0 ? $urandom_range(k - 2 * z, n) : 0;
+    int unsigned qm = QmValues[$urandom_range(4)];
+    int unsigned rv = $urandom_range(3);
+    int unsigned ncb_eff = (ncb == 0) ? n : ncb;
+    int unsigned e;
+    case ($urandom_range(
+        3
+    ))
+      0: e = $urandom_range(1, ncb_eff / 4 + 1);
+      1: e = $urandom_range(ncb_eff / 2, ncb_eff);
+      2: e = $urandom_range(ncb_eff, 2 * ncb_eff);
+      default: e = $urandom_range(1, 40);
+    endcase
+    e = (e + qm - 1) / qm * qm;
+    if (e > MaxE) e = MaxE / qm * qm;
+    run_case(bg, z, kprime, ncb, rv, qm, e, $urandom_range(2), do_abort);
+  endtask
+
+  initial begin
+    static int unsigned random_cases = 100;
+    void'($value$plusargs("cases=%d", random_cases));
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // THROUGHPUT
+    // With the source never idle, every beat of a block with E at most Ncb should be taken in
+    // its own cycle.
+    if ($test$plusargs("rate")) begin
+      automatic int unsigned slow = 0;
+      beat_rate = 100;
+      req_rate  = 100;
+      latency   = RateLatency;
+      for (int unsigned k = 0; k < 6; k++) begin
+        case (k)
+          0: run_case(1, 384, 8448, 0, 0, 8, 25344, 0);
+          1: run_case(1, 384, 8448, 0, 2, 2, 25344, 0);
+          2: run_case(1, 384, 8448, 0, 1, 6, 25338, 0);
+          3: run_case(2, 208, 2080, 0, 0, 4, 10400, 0);
+          4: run_case(1, 128, 2816, 0, 0, 8, 8448, 0);
+          default: run_case(1, 64, 1408, 0, 3, 2, 4224, 0);
+        endcase
+        $display("case %0d: %0d beats at %0.3f beats per cycle", cases - 1, beats_total, last_rate);
+        if (last_rate < 1.0) slow++;
+      end
+      if (slow != 0) $error("%0d of 6 blocks took less than one beat per cycle", slow);
+      if (failures != 0) $error("%0d code blocks differ from the model", failures);
+      if (slow == 0 && failures == 0) $display("PASS rate_rec_rate");
+      $finish;
+    end
+
+    // DIRECTED
+    // Largest block, every position once
+    run_case(1, 384, 8448, 0, 0, 8, 25344 - 8, 1);
+    // Smallest lifting size, one stream, repetition
+    run_case(2, 2, 15, 0, 1, 1, 300, 0);
+    // Below 128 with lane replication, and not a multiple of 128 with two to four chunks
+    run_case(1, 36, 700, 0, 2, 6, 1800, 0);
+    run_case(2, 144, 1300, 0, 3, 4, 4000, 0);
+    run_case(1, 288, 6000, 0, 1, 2, 9000, 0);
+    run_case(1, 320, 7040, 0, 0, 6, 12000, 1);
+    run_case(2, 352, 3000, 0, 2, 8, 10000, 0);
+    // Limited buffer
+    run_case(1, 104, 2000, 4000, 2, 4, 3000, 0);
+    // Redundancy version 3, E shorter than the systematic part, filler inside the window
+    run_case(1, 128, 1500, 0, 3, 2, 1800, 0);
+    run_case(2, 64, 400, 0, 3, 6, 420, 0);
+    // Repetition past Ncb with several streams, saturating sums
+    run_case(1, 16, 300, 0, 0, 6, 2400, 2);
+    run_case(2, 56, 500, 2000, 1, 2, 5000, 2);
+    run_case(1, 384, 8448, 0, 3, 8, 30000, 2);
+    // Ncb equal to K - 2Z, so the buffer wraps right after the filler
+    run_case(1, 40, 800, 800, 2, 1, 2000, 2);
+    // Aborted block, then a normal one
+    run_case(1, 96, 2000, 0, 0, 4, 5000, 0, 1'b1);
+    run_case(1, 96, 2000, 0, 0, 4, 5000, 0);
+    // Reset in mid-block, then a block offered in the first cycle after it
+    run_case(2, 176, 1500, 0, 2, 6, 6000, 1, 1'b0, 1'b1);
+    run_case(2, 176, 1500, 0, 2, 6, 6000, 1);
+
+    // RANDOM
+    for (int unsigned c = 0; c < random_cases; c++) begin
+      random_case(c == random_cases / 2);
+      if (c % 10 == 9) begin
+        beat_rate = $urandom_range(30, 100);
+        req_rate  = $urandom_range(10, 100);
+      end
+    end
+
+    $display("%0d code blocks, %0d with repetition, %0d failed", cases, repeats, failures);
+    if (failures != 0) $error("%0d code blocks differ from the model", failures);
+    else $display("PASS rate_rec_all");
+    $finish;
+  end
+
+endmodule

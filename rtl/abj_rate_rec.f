@@ -1,0 +1,7 @@
+rtl/abj_pkg.sv
+rtl/abj_rr_div.sv
+rtl/abj_rr_setup.sv
+rtl/abj_rr_slot.sv
+rtl/abj_rr_row.sv
+rtl/abj_rr_rows.sv
+rtl/abj_rate_rec.sv

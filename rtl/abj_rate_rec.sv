@@ -1,0 +1,693 @@
+// NR rate recovery of one code block into landing-buffer rows.
+module abj_rate_rec #(
+    parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
+    localparam int unsigned LlrBits = Cfg.LlrWidth,
+    localparam int unsigned Lanes = Cfg.Lanes,
+    localparam int unsigned RowAddrBits = 9
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // CODE-BLOCK PARAMETERS
+    input  logic                      cb_valid_i,
+    output logic                      cb_ready_o,
+    input  logic                      cb_bg2_i,
+    input  logic               [ 8:0] cb_z_i,
+    input  logic               [ 2:0] cb_chunks_i,  // C
+    input  logic               [ 7:0] cb_lanes_i,   // L
+    input  logic               [ 7:0] cb_active_i,  // M
+    input  logic               [13:0] cb_kprime_i,
+    input  logic               [15:0] cb_ncb_i,     // 0 means the full N
+    input  logic               [23:0] cb_e_i,
+    input  logic               [ 3:0] cb_qm_i,
+    input  logic               [ 1:0] cb_rv_i,
+    input  abj_pkg::axi_addr_t        cb_addr_i,    // first LLR byte of the block
+    input  abj_pkg::job_id_t          cb_job_i,
+    output logic                      cb_done_o,    // every landing row written
+    input  logic                      abort_i,
+
+    // LLR READS
+    output logic              llr_req_valid_o,
+    input  logic              llr_req_ready_i,
+    output abj_pkg::dma_req_t llr_req_o,
+    input  logic              llr_valid_i,
+    output logic              llr_ready_o,
+    // Beats of a killed or failed read are consumed like any other, the job reports the error.
+    // verilator lint_off UNUSEDSIGNAL
+    input  abj_pkg::dma_rd_t  llr_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // LANDING BUFFER, READ DATA ONE CYCLE AFTER A READ
+    output logic                                lb_en_o,
+    output logic                                lb_we_o,
+    output logic [RowAddrBits-1:0]              lb_addr_o,
+    output logic [      Lanes-1:0][LlrBits-1:0] lb_wdata_o,
+    input  logic [      Lanes-1:0][LlrBits-1:0] lb_rdata_i
+);
+
+  import abj_pkg::*;
+
+  localparam int unsigned Slots = 8;
+  localparam int unsigned BeatBytes = AxiDataBits / 8;
+  localparam int unsigned Elements = 384;
+  localparam int unsigned ElemBits = $clog2(Elements);
+  localparam int unsigned PosBits = 15;
+  localparam int unsigned EBits = 24;
+  localparam int unsigned MaxRows = 264;
+  localparam int unsigned CountBits = $clog2(BeatBytes + 1);
+  localparam int unsigned FifoDepth = 2;
+  localparam logic signed [LlrBits-1:0] LlrLimit = LlrBits'(LlrMax);
+
+  typedef logic [PosBits-1:0] pos_t;
+  typedef logic [ElemBits-1:0] elem_t;
+  typedef logic [CountBits-1:0] count_t;
+  typedef logic [BeatBytes-1:0][LlrBits-1:0] beat_t;
+  typedef logic [Elements-1:0][LlrBits-1:0] column_t;
+
+  function automatic int unsigned run_lanes(input int unsigned slot);
+    if (slot == 0) return 32;
+    if (slot == 1) return 16;
+    if (slot < 6) return 8;
+    return 4;
+  endfunction
+
+  // Beat lane of value r of stream s, or 63 when there is none.
+  function automatic logic [5:0] lane_of(input int unsigned slot, input int unsigned r,
+                                         input logic [3:0] qm, input logic [2:0] phase);
+    int unsigned lane = 63;
+    case (qm)
+      4'd1: if (slot == 0) lane = r;
+      4'd2: if (slot < 2) lane = slot + 2 * r;
+      4'd4: if (slot < 4) lane = slot + 4 * r;
+      4'd6: begin
+        if (slot < 6) begin
+          case (phase)
+            3'd2:    lane = (slot + 4) % 6 + 6 * r;
+            3'd4:    lane = (slot + 2) % 6 + 6 * r;
+            default: lane = slot + 6 * r;
+          endcase
+        end
+      end
+      4'd8: lane = slot + 8 * r;
+      default: ;
+    endcase
+    return (lane < 32) ? 6'(lane) : 6'd63;
+  endfunction
+
+
+  // CONTROL STATES
+  typedef enum logic [3:0] {
+    StIdle,
+    StSetup,
+    StPassInit,
+    StPass,
+    StFlush,
+    StDefault,
+    StDefaultWait,
+    StAbort
+  } state_e;
+
+
+  state_e state_q;
+  logic   live_q;  // low in reset, so that no port takes a transfer then
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  // BLOCK PARAMETERS
+  logic                  bg2_q;
+  logic      [      8:0] z_q;
+  logic      [      2:0] chunks_q;
+  logic      [      7:0] lanes_q;
+  logic      [      7:0] active_q;
+  logic      [     13:0] kprime_q;
+  logic      [     15:0] ncb_field_q;
+  logic      [EBits-1:0] e_q;
+  logic      [      3:0] qm_q;
+  logic      [      1:0] rv_q;
+  axi_addr_t             addr_q;
+  job_id_t               job_q;
+
+  pos_t                  zpos;
+  pos_t                  ncb_q;
+  pos_t                  fill_lo_q;  // first filler position
+  pos_t                  fill_hi_q;  // first position after the filler
+  logic      [      6:0] fill_col_q;  // block column at fill_hi_q
+
+  assign zpos = PosBits'(z_q);
+
+  always_ff @(posedge clk_i) begin
+    if (cb_valid_i && cb_ready_o) begin
+      bg2_q       <= cb_bg2_i;
+      z_q         <= cb_z_i;
+      chunks_q    <= cb_chunks_i;
+      lanes_q     <= cb_lanes_i;
+      active_q    <= cb_active_i;
+      kprime_q    <= cb_kprime_i;
+      ncb_field_q <= cb_ncb_i;
+      e_q         <= cb_e_i;
+      qm_q        <= cb_qm_i;
+      rv_q        <= cb_rv_i;
+      addr_q      <= cb_addr_i;
+      job_q       <= cb_job_i;
+    end
+  end
+
+  // SEGMENTS
+  // A segment is the run of non-filler positions of one block column that a stream fills
+  // before it jumps (column end, filler start or Ncb).
+  function automatic pos_t segment_end(input pos_t start);
+    pos_t limit = (start < fill_lo_q) ? fill_lo_q : ncb_q;
+    return (start + zpos < limit) ? start + zpos : limit;
+  endfunction
+
+  // SETUP
+  logic               setup_plan;
+  logic               setup_done;
+  logic  [ EBits-1:0] read_len_q;
+  logic               repeat_q;  // some position takes more than one value
+  logic  [       3:0] passes_q;
+  logic  [       3:0] pass_q;
+  logic  [       6:0] start_col_q                                          [Slots];
+  pos_t               start_base_q                                         [Slots];
+  elem_t              start_x_q                                            [Slots];
+  logic  [ElemBits:0] start_rem_q                                          [Slots];
+
+  abj_rr_setup #(
+      .Slots   (Slots),
+      .PosBits (PosBits),
+      .EBits   (EBits),
+      .ElemBits(ElemBits)
+  ) u_setup (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (cb_valid_i && cb_ready_o),
+      .abort_i     (abort_i),
+      .bg2_i       (bg2_q),
+      .z_i         (z_q),
+      .kprime_i    (kprime_q),
+      .ncb_i       (ncb_field_q),
+      .e_i         (e_q),
+      .qm_i        (qm_q),
+      .rv_i        (rv_q),
+      .plan_valid_o(setup_plan),
+      .read_len_o  (read_len_q),
+      .repeat_o    (repeat_q),
+      .passes_o    (passes_q),
+      .done_o      (setup_done),
+      .ncb_o       (ncb_q),
+      .fill_lo_o   (fill_lo_q),
+      .fill_hi_o   (fill_hi_q),
+      .fill_col_o  (fill_col_q),
+      .start_col_o (start_col_q),
+      .start_base_o(start_base_q),
+      .start_x_o   (start_x_q),
+      .start_left_o(start_rem_q)
+  );
+
+  // DMA READ REQUESTS
+  // Repetition with more than one stream reads the block once per stream, so that every
+  // position adds its values in increasing k.
+  logic [3:0] req_left_q;
+  logic [4:0] outstanding_q;  // requests accepted whose last beat has not arrived
+  logic       llr_take;
+  logic       beat_last_in;
+
+  assign llr_req_valid_o = (req_left_q != '0);
+  assign llr_req_o.addr  = addr_q;
+  assign llr_req_o.len   = DmaLenWidth'(read_len_q);
+  assign llr_req_o.job   = job_q;
+
+  // INPUT FIFO
+  typedef struct packed {
+    beat_t                           llr;
+    logic [2:0]                      phase;  // t mod Qm of byte 0 when Qm is 6
+    logic [Slots-1:0][CountBits-1:0] count;  // values of each stream in the beat
+    logic                            last;
+  } entry_t;
+
+  entry_t       fifo_q       [FifoDepth];
+  logic   [1:0] fifo_count_q;
+  logic         fifo_rd_q;
+  logic         fifo_wr_q;
+  entry_t       entry_in;
+  entry_t       head;
+  logic         head_valid;
+  logic         pop;
+  logic   [2:0] phase_in_q;
+  logic         draining;
+
+  assign draining    = (state_q == StAbort);
+  assign llr_ready_o = live_q && ((fifo_count_q < 2'(FifoDepth)) || draining);
+  assign llr_take    = llr_valid_i && llr_ready_o;
+  assign beat_last_in = llr_take && llr_i.last;
+
+  always_comb begin
+    entry_in.phase = phase_in_q;
+    entry_in.last  = llr_i.last;
+    for (int unsigned b = 0; b < BeatBytes; b++) begin
+      logic signed [7:0] byte_value;
+      byte_value = llr_i.data[8*b+:8];
+      if (byte_value > 8'(LlrMax)) entry_in.llr[b] = LlrLimit;
+      else if (byte_value < -8'(LlrMax)) entry_in.llr[b] = -LlrLimit;
+      else entry_in.llr[b] = byte_value[LlrBits-1:0];
+    end
+    for (int unsigned s = 0; s < Slots; s++) begin
+      count_t count;
+      count = '0;
+      for (int unsigned r = 0; r < run_lanes(s); r++) begin
+        if (lane_of(
+                s, r, qm_q, phase_in_q
+            ) < 6'(BeatBytes) && lane_of(
+                s, r, qm_q, phase_in_q
+            ) < llr_i.bytes) begin
+          count = count + count_t'(1);
+        end
+      end
+      entry_in.count[s] = count;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_in_q <= '0;
+    end else if (state_q == StIdle) begin
+      phase_in_q <= '0;
+    end else if (llr_take) begin
+      if (llr_i.last || qm_q != 4'd6) phase_in_q <= '0;
+      else phase_in_q <= (phase_in_q == 3'd4) ? 3'd0 : phase_in_q + 3'd2;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_count_q <= '0;
+      fifo_rd_q    <= 1'b0;
+      fifo_wr_q    <= 1'b0;
+    end else if (draining || state_q == StIdle) begin
+      fifo_count_q <= '0;
+      fifo_rd_q    <= 1'b0;
+      fifo_wr_q    <= 1'b0;
+    end else begin
+      if (llr_take) fifo_wr_q <= !fifo_wr_q;
+      if (pop) fifo_rd_q <= !fifo_rd_q;
+      fifo_count_q <= fifo_count_q + 2'(llr_take) - 2'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (llr_take && !draining) fifo_q[fifo_wr_q] <= entry_in;
+  end
+
+  assign head       = fifo_q[fifo_rd_q];
+  assign head_valid = (fifo_count_q != '0);
+
+  // DE-INTERLEAVING
+  // Stream s takes the bytes t = s + j * Qm of the block, so the beat lanes of its values follow
+  // from Qm and, for Qm = 6, from the phase of byte 0.
+  logic [Slots-1:0][31:0][LlrBits-1:0] run;
+
+  always_comb begin
+    run = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      for (int unsigned r = 0; r < run_lanes(s); r++) begin
+        logic [5:0] lane;
+        lane = lane_of(s, r, qm_q, head.phase);
+        if (lane < 6'(BeatBytes)) run[s][r] = head.llr[lane[4:0]];
+      end
+    end
+  end
+
+  // STREAM STATE
+  logic [6:0] col_q[Slots];
+  pos_t base_q[Slots];  // position of element 0 of the column
+  elem_t x_q[Slots];
+  logic [ElemBits:0] left_q[Slots];  // positions left in the segment
+  count_t used_q[Slots];  // values of the head beat already written
+  logic [Slots-1:0] dirty_q;
+  logic [Slots-1:0] stale_q;  // next segment not yet registered
+
+  logic [Slots-1:0] active;
+  count_t avail[Slots];
+  logic [Slots-1:0] wants;
+  logic [Slots-1:0] ends;
+  logic [Slots-1:0] grant;
+  logic [Slots-1:0] flush_grant;
+  count_t take[Slots];
+  count_t carry[Slots];  // values that start the next column in the same cycle
+  logic beat_done;
+  logic pass_fire;
+  logic wo_free;
+  logic [6:0] next_col[Slots];
+  pos_t next_base[Slots];
+  logic [ElemBits:0] next_left[Slots];
+  column_t column[Slots];
+
+  assign pass_fire = (state_q == StPass) && head_valid;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      active[s] = repeat_q ? (4'(s) == pass_q) : (4'(s) < qm_q);
+      avail[s]  = head.count[s] - used_q[s];
+      wants[s]  = pass_fire && active[s] && (avail[s] != '0);
+      ends[s]   = wants[s] && ((ElemBits + 1)'(avail[s]) >= left_q[s]);
+    end
+  end
+
+  // Only one column may close per cycle, because one snapshot loads per cycle.
+  always_comb begin
+    grant = '0;
+    flush_grant = '0;
+    if (wo_free) begin
+      for (int s = Slots - 1; s >= 0; s--) begin
+        if (ends[s] && !stale_q[s]) grant = Slots'(1) << s;
+      end
+      if (state_q == StFlush) begin
+        for (int s = Slots - 1; s >= 0; s--) begin
+          if (dirty_q[s] && active[s]) flush_grant = Slots'(1) << s;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    beat_done = 1'b1;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      count_t beyond;
+      beyond = avail[s] - count_t'(left_q[s]);
+      if (!wants[s]) take[s] = '0;
+      else if (!ends[s]) take[s] = avail[s];
+      else if (grant[s]) take[s] = count_t'(left_q[s]);
+      else take[s] = count_t'(left_q[s] - 1'b1);
+
+      // The carry stops short of the next column end, which needs a grant of its own.
+      carry[s] = '0;
+      if (grant[s] && avail[s] > count_t'(left_q[s])) begin
+        carry[s] = ((ElemBits + 1)'(beyond) < next_left[s]) ? beyond : count_t'(next_left[s] - 1'b1);
+      end
+      if (active[s] && take[s] + carry[s] != avail[s]) beat_done = 1'b0;
+    end
+  end
+
+  assign pop = pass_fire && beat_done;
+
+  // NEXT SEGMENT
+  // The next segment of each stream is registered to keep the segment arithmetic out of the
+  // pass loop. It is one cycle late after a column change, so a stream is not granted in the
+  // cycle after its own grant.
+  pos_t              seg_stop   [Slots];
+  pos_t              seg_jump   [Slots];
+  pos_t              jump_base  [Slots];
+  logic [       6:0] next_col_q [Slots];
+  pos_t              next_base_q[Slots];
+  logic [ElemBits:0] next_left_q[Slots];
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      seg_stop[s]  = segment_end(base_q[s]);
+      seg_jump[s]  = (seg_stop[s] == fill_lo_q) ? fill_hi_q : seg_stop[s];
+      jump_base[s] = (seg_jump[s] >= ncb_q) ? '0 : seg_jump[s];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      next_base_q[s] <= jump_base[s];
+      next_left_q[s] <= (ElemBits + 1)'(segment_end(jump_base[s]) - jump_base[s]);
+      if (jump_base[s] == '0) next_col_q[s] <= 7'd2;
+      else if (seg_stop[s] == fill_lo_q) next_col_q[s] <= fill_col_q;
+      else next_col_q[s] <= col_q[s] + 7'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '1;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        stale_q[s] <= grant[s] || (state_q == StPassInit) || (state_q == StIdle);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      next_col[s]  = next_col_q[s];
+      next_base[s] = next_base_q[s];
+      next_left[s] = next_left_q[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_q <= '0;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        used_q[s] <= '0;
+      end
+    end else if (state_q == StPassInit || state_q == StIdle) begin
+      dirty_q <= '0;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        used_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (grant[s] || flush_grant[s]) dirty_q[s] <= (carry[s] != '0);
+        else if (take[s] != '0) dirty_q[s] <= 1'b1;
+        if (pass_fire) used_q[s] <= beat_done ? '0 : used_q[s] + take[s] + carry[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (state_q == StPassInit) begin
+        col_q[s]  <= start_col_q[s];
+        base_q[s] <= start_base_q[s];
+        x_q[s]    <= start_x_q[s];
+        left_q[s] <= start_rem_q[s];
+      end else if (grant[s]) begin
+        col_q[s]  <= next_col[s];
+        base_q[s] <= next_base[s];
+        x_q[s]    <= elem_t'(carry[s]);
+        left_q[s] <= next_left[s] - (ElemBits + 1)'(carry[s]);
+      end else if (take[s] != '0) begin
+        x_q[s]    <= x_q[s] + elem_t'(take[s]);
+        left_q[s] <= left_q[s] - (ElemBits + 1)'(take[s]);
+      end
+    end
+  end
+
+  // COLUMN BUFFERS
+  logic       clear_all;
+  logic       load_q;  // a closed column is copied out this cycle
+  logic [2:0] load_slot_q;
+
+  assign clear_all = (state_q == StPassInit) && (pass_q == '0);
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    localparam int unsigned RunLanes = run_lanes(s);
+    localparam int unsigned RunBits = $clog2(RunLanes + 1);
+
+    abj_rr_slot #(
+        .RunLanes(RunLanes),
+        .Elements(Elements),
+        .LlrBits (LlrBits)
+    ) u_slot (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .run_i       (run[s][RunLanes-1:0]),
+        .first_i     (RunBits'(used_q[s])),
+        .count_i     (RunBits'(take[s])),
+        .start_i     (x_q[s]),
+        .carry_i     (RunBits'(carry[s])),
+        .close_i     (grant[s] || flush_grant[s]),
+        .clear_high_i(load_q && load_slot_q == 3'(s)),
+        .clear_all_i (clear_all),
+        .column_o    (column[s])
+    );
+  end
+
+  // WRITE-OUT
+  logic                                        start_grant;
+  logic [      2:0]                            grant_slot;
+  logic [      6:0]                            grant_col;
+  pos_t                                        grant_base;
+  logic                                        default_start;
+  logic                                        drained;
+  logic [      6:0]                            default_col_q;
+  pos_t                                        default_base_q;
+  logic [Slots-1:0][Elements-1:0][LlrBits-1:0] columns;
+
+  assign start_grant = (grant != '0) || (flush_grant != '0);
+
+  always_comb begin
+    grant_slot = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (grant[s] || flush_grant[s]) grant_slot = 3'(s);
+      columns[s] = column[s];
+    end
+  end
+
+  assign grant_col  = col_q[grant_slot];
+  assign grant_base = base_q[grant_slot];
+
+  function automatic logic [ElemBits:0] filler_start(input pos_t base, input pos_t fill_lo,
+                                                     input pos_t fill_hi, input pos_t z);
+    if (base >= fill_lo && base < fill_hi) return '0;
+    if (base < fill_lo && fill_lo < base + z) return (ElemBits + 1)'(fill_lo - base);
+    return '1;
+  endfunction
+
+  function automatic logic [RowAddrBits-1:0] row_base(input logic [6:0] col,
+                                                      input logic [2:0] chunks);
+    logic [RowAddrBits-1:0] index = RowAddrBits'(col - 7'd2);
+    case (chunks)
+      3'd2:    return index << 1;
+      3'd3:    return (index << 1) + index;
+      3'd4:    return index << 2;
+      default: return index;
+    endcase
+  endfunction
+
+  abj_rr_rows #(
+      .Slots      (Slots),
+      .Lanes      (Lanes),
+      .Elements   (Elements),
+      .LlrBits    (LlrBits),
+      .RowAddrBits(RowAddrBits)
+  ) u_rows (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (state_q == StIdle || draining),
+      .chunks_i       (chunks_q),
+      .lanes_i        (lanes_q),
+      .active_i       (active_q),
+      .grant_i        (start_grant),
+      .grant_slot_i   (grant_slot),
+      .grant_row_i    (row_base(grant_col, chunks_q)),
+      .grant_fill_i   (filler_start(grant_base, fill_lo_q, fill_hi_q, zpos)),
+      .free_o         (wo_free),
+      .load_o         (load_q),
+      .load_slot_o    (load_slot_q),
+      .columns_i      (columns),
+      .default_i      (state_q == StDefault),
+      .default_row_i  (row_base(default_col_q, chunks_q)),
+      .default_fill_i (filler_start(default_base_q, fill_lo_q, fill_hi_q, zpos)),
+      .default_start_o(default_start),
+      .drained_o      (drained),
+      .lb_en_o        (lb_en_o),
+      .lb_we_o        (lb_we_o),
+      .lb_addr_o      (lb_addr_o),
+      .lb_wdata_o     (lb_wdata_o),
+      .lb_rdata_i     (lb_rdata_i)
+  );
+
+  // MAIN SEQUENCE
+  logic last_popped;
+
+  assign last_popped = pop && head.last;
+  assign cb_ready_o  = live_q && (state_q == StIdle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StIdle;
+      cb_done_o      <= 1'b0;
+      req_left_q     <= '0;
+      outstanding_q  <= '0;
+      pass_q         <= '0;
+      default_col_q  <= '0;
+      default_base_q <= '0;
+    end else begin
+      cb_done_o <= 1'b0;
+
+      if (llr_req_valid_o && llr_req_ready_i) req_left_q <= req_left_q - 4'd1;
+      outstanding_q <= outstanding_q + 5'(llr_req_valid_o && llr_req_ready_i) - 5'(beat_last_in);
+
+      if (abort_i && state_q != StIdle && state_q != StAbort) begin
+        // A request on offer stays until it is taken, and its beats are then dropped.
+        state_q    <= StAbort;
+        req_left_q <= (llr_req_valid_o && !llr_req_ready_i) ? 4'd1 : 4'd0;
+      end else begin
+        case (state_q)
+          StIdle: begin
+            if (cb_valid_i && live_q) begin
+              state_q <= StSetup;
+              pass_q  <= '0;
+            end
+          end
+          StSetup: begin
+            if (setup_plan) req_left_q <= passes_q;
+            if (setup_done) state_q <= StPassInit;
+          end
+          StPassInit: state_q <= StPass;
+          StPass: begin
+            if (last_popped) state_q <= StFlush;
+          end
+          StFlush: begin
+            if (drained && !start_grant && (dirty_q & active) == '0) begin
+              if (pass_q + 4'd1 < passes_q) begin
+                pass_q  <= pass_q + 4'd1;
+                state_q <= StPassInit;
+              end else begin
+                state_q        <= StDefault;
+                default_col_q  <= 7'd2;
+                default_base_q <= '0;
+              end
+            end
+          end
+          StDefault: begin
+            if (drained) begin
+              if (default_base_q + zpos >= ncb_q) begin
+                state_q <= StDefaultWait;
+              end else begin
+                default_col_q  <= default_col_q + 7'd1;
+                default_base_q <= default_base_q + zpos;
+              end
+            end
+          end
+          StDefaultWait: begin
+            if (drained && !default_start) begin
+              state_q   <= StIdle;
+              cb_done_o <= 1'b1;
+            end
+          end
+          StAbort: begin
+            if (outstanding_q == '0 && !llr_valid_i && req_left_q == '0) state_q <= StIdle;
+          end
+          default:    state_q <= StIdle;
+        endcase
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The checks sample the reset in their clocked disable condition, which builds no flop.
+  // verilator lint_off SYNCASYNCNET
+  one_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant | flush_grant))
+  else $error("abj_rate_rec: two columns granted at once");
+  grant_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant | flush_grant) != '0 |-> wo_free)
+  else $error("abj_rate_rec: column granted while the write-out is busy");
+  fifo_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count_q <= 2'(FifoDepth))
+  else $error("abj_rate_rec: input FIFO overflow");
+  row_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_en_o |-> 32'(lb_addr_o) < MaxRows)
+  else $error("abj_rate_rec: landing row %0d out of range", lb_addr_o);
+  no_beat_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) llr_valid_i |-> outstanding_q != '0)
+  else $error("abj_rate_rec: LLR beat with no read outstanding");
+  req_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    llr_req_valid_o && !llr_req_ready_i |=> llr_req_valid_o && $stable(
+      llr_req_o
+  ))
+  else $error("abj_rate_rec: request changed before it was accepted");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
