@@ -11,10 +11,11 @@ SIM_ERROR   := ^(ERROR|FATAL):
 ELAB_LINT = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f $(ELAB_FILES)
 
 # SYNTHESIS
-SYNTH = gatesyn --top $(SYN_TOP) $(addprefix --lib ,$(SYN_LIBS)) --sdc $(SYN_SDC) \
-        $(foreach cell,$(SYN_DONT_USE),--dont-use '$(cell)') $(if $(SYN_TIE),--tie-cells $(SYN_TIE)) \
-        --same-polarity --threads $(JOBS) \
-        --stat $(SYN_STAT) -o $(SYN_NETLIST) -f $(SYN_FILES)
+# tools/synth.tcl writes the netlist and its reports (.stat, .results, .ends, .paths, .summary,
+# .failing) into SYN_DIR.
+SYNTH = SYN_DONT_USE='$(SYN_DONT_USE)' SYN_TIE='$(SYN_TIE)' \
+        gatesyn tools/synth.tcl $(SYN_TOP) $(SYN_FILES) $(SYN_SDC) $(SYN_DIR) $(JOBS) $(SYN_LIBS) \
+        > $(SYN_LOG) 2>&1 || { tail -n 20 $(SYN_LOG); exit 1; }
 SYNTH_AREA = awk -v top=$(1) '/Chip area for module/ && substr($$5, length($$5) - length(top) - 1) == top sprintf("%c:", 39) \
              { print $$NF; found = 1 } END { exit !found }' $(2)
 
@@ -22,7 +23,7 @@ SYNTH_AREA = awk -v top=$(1) '/Chip area for module/ && substr($$5, length($$5) 
 PNR_EXE := /usr/local/bin/laypnr
 
 # EQUIVALENCE
-EQ_REF = gatesyn ref --top $(BLOCK) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings -f rtl/$(BLOCK).f
+EQ_REF = gatesyn ref --top $(BLOCK) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings -f $(SYN_DIR)/$(BLOCK).f
 
 comma := ,
 define EQ_JOB
