@@ -2,6 +2,8 @@ rtl/abj_pkg.sv
 rtl/abj_dma_pkg.sv
 rtl/abj_fifo.sv
 rtl/abj_ram_1r1w.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/abj_dma_arb.sv
 rtl/abj_dma_split.sv
 rtl/abj_dma_rd_out.sv
