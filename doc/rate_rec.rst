@@ -19,24 +19,54 @@ together, one beat at a time, so we keep one column buffer per stream:
   stream's values in the beat. Its ready is registered.
 * The de-interleaver picks each stream's values from the beat by Qm (and,
   for Qm = 6, by the phase of byte 0, which steps 0, 2, 4).
-* Eight stream slots (``abj_rr_slot``) hold up to 384 elements each. A run of
-  values lands at consecutive elements through a small rotator, 32, 16, 8 or
-  4 lanes wide depending on the slot.
+* Eight stream slots (``abj_rr_slot``) hold up to 384 elements each, as
+  words of 32, 16, 8 or 4 elements depending on the slot. A run of values
+  lands at consecutive elements through a small rotator and touches at most
+  two words.
 * A stream that reaches the end of its column segment (column end, first
   filler position or Ncb) closes the column. The values after the end start
-  the next column in the same cycle. The closed column is copied into one of
-  two snapshot registers in the next cycle.
-* The row engine (``abj_rr_rows``) builds one landing row per cycle from a
-  snapshot through ``abj_rr_row``: chunk selection for C above 1, lane
+  the next column in the same cycle. At the close the low words of the
+  column move to the slot's save register, and the stream goes on writing
+  the new column into the low words of its buffer. The high words stay in
+  place until the row engine releases the column, and are cleared then.
+  Several streams can close in the same cycle.
+* The row engine (``abj_rr_rows``) takes closed columns oldest first, through
+  an age matrix over the eight slots. It reads the column straight from the
+  slot (save below the save size, buffer above) and builds one landing row
+  per cycle through ``abj_rr_row``: chunk selection for C above 1, lane
   replication up to M for Z of 64 and below, +31 at filler elements and 0
-  above M.
+  above M. Rows follow each other without a gap, also across columns.
 * A row that was already written in this block is read, added with 6-bit
-  saturation and written back (read-modify-write). This happens for the
-  column shared by the end of one stream and the start of the next, and for
-  repetition.
+  saturation and written back, which takes three cycles of the row port.
+  This happens for the column shared by the end of one stream and the start
+  of the next, and for repetition.
 * After the last beat the open columns are flushed, and a final pass writes
   every row of columns 2 to 1 + ceil(Ncb/Z) that no stream touched: filler
   elements +31, everything else 0.
+
+Two interlocks keep the saves safe. A stream closes a column only when its
+previous one has been released (or is released in the same cycle), and while
+that column is still queued the stream writes nothing at or above its save
+size. Either case holds the input for that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Run lanes
+     - Save (elements)
+   * - 0
+     - 32
+     - 160
+   * - 1
+     - 16
+     - 144
+   * - 2 to 5
+     - 8
+     - 136
+   * - 6 and 7
+     - 4
+     - 132
 
 Positions are tracked per stream as the start of the current column, the
 element within it and the positions left in the segment. Jumps go to the
@@ -108,23 +138,45 @@ those blocks out of the landing overlap).
 Throughput
 ----------
 
-A block without repetition takes one cycle per beat while no two columns end
-closer together than the row engine can drain them. The engine needs C + 1
-cycles per column (plus two cycles for every read-modify-write row) and two
-snapshots absorb one overlap. When several streams end columns at nearly the
-same time, which happens when E/Qm is close to a multiple of Z, the input
-stalls until a snapshot is free. A run that crosses two column ends in one
-beat (Z below 32) also costs a cycle per extra end, because a stream cannot
-close a column in the cycle after its previous one (its next segment is
-registered to keep the segment arithmetic out of the pass loop).
+The target is one input beat per cycle for every block without repetition
+(E at most Ncb − F). The argument for it runs as follows:
+
+* During the pass every landing row is a plain write. The only rows written
+  twice are those of the columns shared by the end of stream i and the start
+  of stream i + 1, and stream i closes its last column in the flush, after
+  the last beat.
+* A slot has at most one column queued or in service. A column closed in
+  cycle t therefore has at most Qm − 1 columns ahead of it at C rows each,
+  and its last chunk is read by cycle t + Qm·C + 1 (the extra cycle queues it
+  in an idle engine).
+* Until then the stream writes at most 160, 144, 136, 134 and 132 values for
+  Qm = 1, 2, 4, 6 and 8 at C = 4, which sets the save sizes above. The save
+  interlock never fires.
+* A full column takes Z·Qm/32 cycles to fill, which is at least Qm·C + 1 for
+  every Z of 64 and up (C = 1 up to Z = 128, 2 up to 256, 3 at 288 and 384,
+  4 at 320 and 352). A stream therefore never finds its previous column still
+  queued at a column end, and the close interlock never fires either.
+
+The argument has two gaps, which the measurements below show:
+
+* The column that ends at the first filler position and the column that ends
+  at Ncb are short. A stream that reaches such an end soon after a full
+  column end waits until its previous column is released. Each is crossed by
+  at most one stream per block, and the loss we measured is 1 to 5 cycles
+  per block.
+* Below Z = 64 a column fills faster than the engine can queue and release
+  it, and below Z = 32 a block has more landing rows than beats. With one
+  row per cycle such a block can take at most Z/32 beats per cycle while its
+  columns end, so the target cannot be met there. The beats wait in the DMA
+  read buffer instead, and the block time is set by its rows.
 
 The setup takes 62 + 9·Qm cycles from ``cb_valid_i`` (6 fewer at rv = 0).
 The requests leave after the k0 divide, about 35 cycles in, so most of the
 setup overlaps the read latency. The final pass takes one cycle per column
-plus C + 1 cycles for every column with unwritten rows.
+without unwritten rows and one cycle per unwritten row otherwise.
 
-Measured by the ``rate_rec_rate`` test of ``make test``, with a source that
-never idles and a read latency that hides the setup:
+The tests below run with a source that never idles and a read latency that
+hides the setup. Beats per cycle are counted from the first beat to the last.
 
 .. list-table::
    :header-rows: 1
@@ -134,36 +186,64 @@ never idles and a read latency that hides the setup:
      - Beats per cycle
    * - BG1, Z = 384, Qm = 8, rv 0, E = Ncb
      - 792
-     - 0.961
+     - 1.000
    * - BG1, Z = 384, Qm = 2, rv 2, E = Ncb
      - 792
-     - 0.961
+     - 1.000
    * - BG1, Z = 384, Qm = 6, rv 1, E = 25338
      - 792
-     - 0.811
+     - 1.000
    * - BG2, Z = 208, Qm = 4, rv 0, E = Ncb
      - 325
-     - 0.931
+     - 1.000
    * - BG1, Z = 128, Qm = 8, rv 0, E = Ncb
      - 264
-     - 0.892
+     - 1.000
    * - BG1, Z = 64, Qm = 2, rv 3, E = Ncb
      - 132
-     - 0.805
+     - 1.000
+   * - BG1, Z = 384, Qm = 1, rv 2, E = Ncb
+     - 792
+     - 1.000
+   * - BG1, Z = 320, Qm = 4, rv 1, E = 21120
+     - 660
+     - 1.000
+   * - BG1, Z = 352, Qm = 8, rv 0, E = 22528 (all streams end columns together)
+     - 704
+     - 1.000
+   * - BG2, Z = 352, Qm = 6, rv 3, E = 14784 (all streams end columns together)
+     - 462
+     - 1.000
+   * - 100 random blocks, Z of 64 and up, any Qm, rv, K' and Ncb
+     - 9 to 792
+     - 89 at 1.000, the others 0.900 to 0.993
+   * - 100 random blocks, Z below 64
+     - 2 to 92
+     - 22 at 1.000, lowest 0.062 (Z = 2)
 
-The target is one beat per cycle, so ``rate_rec_rate`` fails and is listed
-as a known issue. Repetition passes run at the same per-pass rate.
+The first twelve rows come from ``rate_rec_rate`` and the last from
+``rate_rec_rate_small``, both run by ``make test``, under the simulator with
+seed 1. Verilator draws other random blocks from the same seed, and there
+13 of the 100 larger blocks and 71 of the 100 smaller ones fall below 1.000
+(lowest 0.900 and 0.091). Both tests fail on any block below one beat per
+cycle and are listed as known issues. Every random block that fell short in
+``rate_rec_rate`` has filler or a limited Ncb. Repetition passes have not
+been measured.
 
 Area and timing
 ---------------
 
 Synthesized alone at the ASAP7 slow corner with the project constraints
-(``syn/abj.sdc``, 2.5 ns), the unit takes 18,898 um² in 140,767 cells, of which
-26,835 are registers. The eight column buffers and the two snapshots hold
-23,040 of those bits. The estimate meets the clock, and the longest path runs
-through the setup divider. These figures come from the synthesis rule of the
-Makefile (``make build/synth/abj_rate_rec.stat`` with ``rtl/abj_rate_rec.f``
-copied to ``build/synth/``), which is not part of CI.
+(``syn/abj.sdc``, 2.5 ns), the unit takes 22,321 um² in 161,682 cells, of
+which 28,564 are registers. Before the save registers replaced the two
+column snapshots it took 18,898 um² in 140,767 cells with 26,835 registers.
+The column buffers and saves hold 25,104 bits (8 × 384 + 1,112 elements of
+6 bits), against 23,568 bits for the buffers, snapshots and low words
+before. The layout estimate meets the clock with 47 ps to spare, on a path
+from the lifting size to the next-segment registers. These figures come from
+the synthesis rule of the Makefile (``make build/synth/abj_rate_rec.stat``
+with ``rtl/abj_rate_rec.f`` copied to ``build/synth/``), which is not part of
+CI.
 
 CRC
 ---
@@ -202,7 +282,15 @@ both base graphs, lifting sizes drawn from all 51, Qm 1 to 8, rv 0 to 3,
 limited Ncb, short E with filler in the window and repetition with saturating
 sums. An abort and a reset in mid-block are included, each followed by a block
 offered in the first cycle after it. The directed cases come first, then 100
-random ones per seed.
+random ones per seed. ``rate_rec_rate`` and ``rate_rec_rate_small`` compare
+every block in the same way and also measure the input rate.
+
+The model's arrays stay in a small C file beside the testbench
+(``dv/rate_rec/rate_rec_dpi.c``), and the testbench passes one value per
+call. Fixed-size arrays in the DPI imports had made Verilator copy them
+element by element in generated code. Together with a single call site for
+the block task, this brought the Verilator build of the testbench from
+137 s to under a minute on eight cores.
 
 ``crc_all`` sends 400 messages of 1 to 8,600 bits over all three polynomials,
 with gaps and back to back, and checks each remainder against a bitwise

@@ -62,13 +62,22 @@ module abj_rate_rec #(
   typedef logic [ElemBits-1:0] elem_t;
   typedef logic [CountBits-1:0] count_t;
   typedef logic [BeatBytes-1:0][LlrBits-1:0] beat_t;
-  typedef logic [Elements-1:0][LlrBits-1:0] column_t;
 
   function automatic int unsigned run_lanes(input int unsigned slot);
     if (slot == 0) return 32;
     if (slot == 1) return 16;
     if (slot < 6) return 8;
     return 4;
+  endfunction
+
+  // A closed column has at most Qm - 1 columns of C rows ahead of it, so its last row is read
+  // within Qm * C + 1 cycles. The save takes what the stream writes meanwhile, which is at most
+  // 160, 144, 136, 134 and 132 values for Qm = 1, 2, 4, 6 and 8 at C = 4.
+  function automatic int unsigned save_elements(input int unsigned slot);
+    if (slot == 0) return 160;
+    if (slot == 1) return 144;
+    if (slot < 6) return 136;
+    return 132;
   endfunction
 
   // Beat lane of value r of stream s, or 63 when there is none.
@@ -333,17 +342,20 @@ module abj_rate_rec #(
   count_t avail[Slots];
   logic [Slots-1:0] wants;
   logic [Slots-1:0] ends;
+  logic [Slots-1:0] room;  // the run stays below the save while the last column is queued
   logic [Slots-1:0] grant;
   logic [Slots-1:0] flush_grant;
+  logic [Slots-1:0] close;
+  logic [Slots-1:0] slot_free;
+  logic [Slots-1:0] slot_release;
   count_t take[Slots];
   count_t carry[Slots];  // values that start the next column in the same cycle
   logic beat_done;
   logic pass_fire;
-  logic wo_free;
   logic [6:0] next_col[Slots];
   pos_t next_base[Slots];
   logic [ElemBits:0] next_left[Slots];
-  column_t column[Slots];
+  logic [LlrBits-1:0] column[Slots][Elements];
 
   assign pass_fire = (state_q == StPass) && head_valid;
 
@@ -353,23 +365,17 @@ module abj_rate_rec #(
       avail[s]  = head.count[s] - used_q[s];
       wants[s]  = pass_fire && active[s] && (avail[s] != '0);
       ends[s]   = wants[s] && ((ElemBits + 1)'(avail[s]) >= left_q[s]);
+      room[s]   = slot_free[s] || (32'(x_q[s]) + 32'(avail[s]) <= save_elements(s));
     end
   end
 
-  // Only one column may close per cycle, because one snapshot loads per cycle.
+  // A stream closes a column only when the row engine has let go of its previous one.
   always_comb begin
-    grant = '0;
-    flush_grant = '0;
-    if (wo_free) begin
-      for (int s = Slots - 1; s >= 0; s--) begin
-        if (ends[s] && !stale_q[s]) grant = Slots'(1) << s;
-      end
-      if (state_q == StFlush) begin
-        for (int s = Slots - 1; s >= 0; s--) begin
-          if (dirty_q[s] && active[s]) flush_grant = Slots'(1) << s;
-        end
-      end
+    for (int unsigned s = 0; s < Slots; s++) begin
+      grant[s] = ends[s] && !stale_q[s] && slot_free[s];
+      flush_grant[s] = (state_q == StFlush) && dirty_q[s] && active[s] && slot_free[s];
     end
+    close = grant | flush_grant;
   end
 
   always_comb begin
@@ -377,7 +383,7 @@ module abj_rate_rec #(
     for (int unsigned s = 0; s < Slots; s++) begin
       count_t beyond;
       beyond = avail[s] - count_t'(left_q[s]);
-      if (!wants[s]) take[s] = '0;
+      if (!wants[s] || !room[s]) take[s] = '0;
       else if (!ends[s]) take[s] = avail[s];
       else if (grant[s]) take[s] = count_t'(left_q[s]);
       else take[s] = count_t'(left_q[s] - 1'b1);
@@ -480,9 +486,7 @@ module abj_rate_rec #(
   end
 
   // COLUMN BUFFERS
-  logic       clear_all;
-  logic       load_q;  // a closed column is copied out this cycle
-  logic [2:0] load_slot_q;
+  logic clear_all;
 
   assign clear_all = (state_q == StPassInit) && (pass_q == '0);
 
@@ -491,72 +495,38 @@ module abj_rate_rec #(
     localparam int unsigned RunBits = $clog2(RunLanes + 1);
 
     abj_rr_slot #(
-        .RunLanes(RunLanes),
-        .Elements(Elements),
-        .LlrBits (LlrBits)
+        .RunLanes    (RunLanes),
+        .SaveElements(save_elements(s)),
+        .Elements    (Elements),
+        .LlrBits     (LlrBits)
     ) u_slot (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .run_i       (run[s][RunLanes-1:0]),
-        .first_i     (RunBits'(used_q[s])),
-        .count_i     (RunBits'(take[s])),
-        .start_i     (x_q[s]),
-        .carry_i     (RunBits'(carry[s])),
-        .close_i     (grant[s] || flush_grant[s]),
-        .clear_high_i(load_q && load_slot_q == 3'(s)),
-        .clear_all_i (clear_all),
-        .column_o    (column[s])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .run_i      (run[s][RunLanes-1:0]),
+        .first_i    (RunBits'(used_q[s])),
+        .count_i    (RunBits'(take[s])),
+        .start_i    (x_q[s]),
+        .carry_i    (RunBits'(carry[s])),
+        .close_i    (close[s]),
+        .release_i  (slot_release[s]),
+        .clear_all_i(clear_all),
+        .column_o   (column[s])
     );
   end
 
   // WRITE-OUT
-  logic                                        start_grant;
-  logic [      2:0]                            grant_slot;
-  logic [      6:0]                            grant_col;
-  pos_t                                        grant_base;
-  logic                                        default_start;
-  logic                                        drained;
-  logic [      6:0]                            default_col_q;
-  pos_t                                        default_base_q;
-  logic [Slots-1:0][Elements-1:0][LlrBits-1:0] columns;
-
-  assign start_grant = (grant != '0) || (flush_grant != '0);
-
-  always_comb begin
-    grant_slot = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      if (grant[s] || flush_grant[s]) grant_slot = 3'(s);
-      columns[s] = column[s];
-    end
-  end
-
-  assign grant_col  = col_q[grant_slot];
-  assign grant_base = base_q[grant_slot];
-
-  function automatic logic [ElemBits:0] filler_start(input pos_t base, input pos_t fill_lo,
-                                                     input pos_t fill_hi, input pos_t z);
-    if (base >= fill_lo && base < fill_hi) return '0;
-    if (base < fill_lo && fill_lo < base + z) return (ElemBits + 1)'(fill_lo - base);
-    return '1;
-  endfunction
-
-  function automatic logic [RowAddrBits-1:0] row_base(input logic [6:0] col,
-                                                      input logic [2:0] chunks);
-    logic [RowAddrBits-1:0] index = RowAddrBits'(col - 7'd2);
-    case (chunks)
-      3'd2:    return index << 1;
-      3'd3:    return (index << 1) + index;
-      3'd4:    return index << 2;
-      default: return index;
-    endcase
-  endfunction
+  logic       drained;
+  logic       default_ready;
+  logic [6:0] default_col_q;
+  pos_t       default_base_q;
 
   abj_rr_rows #(
       .Slots      (Slots),
       .Lanes      (Lanes),
       .Elements   (Elements),
       .LlrBits    (LlrBits),
-      .RowAddrBits(RowAddrBits)
+      .RowAddrBits(RowAddrBits),
+      .PosBits    (PosBits)
   ) u_rows (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -564,18 +534,19 @@ module abj_rate_rec #(
       .chunks_i       (chunks_q),
       .lanes_i        (lanes_q),
       .active_i       (active_q),
-      .grant_i        (start_grant),
-      .grant_slot_i   (grant_slot),
-      .grant_row_i    (row_base(grant_col, chunks_q)),
-      .grant_fill_i   (filler_start(grant_base, fill_lo_q, fill_hi_q, zpos)),
-      .free_o         (wo_free),
-      .load_o         (load_q),
-      .load_slot_o    (load_slot_q),
-      .columns_i      (columns),
+      .z_i            (zpos),
+      .fill_lo_i      (fill_lo_q),
+      .fill_hi_i      (fill_hi_q),
+      .close_i        (close),
+      .close_col_i    (col_q),
+      .close_base_i   (base_q),
+      .free_o         (slot_free),
+      .release_o      (slot_release),
+      .columns_i      (column),
       .default_i      (state_q == StDefault),
-      .default_row_i  (row_base(default_col_q, chunks_q)),
-      .default_fill_i (filler_start(default_base_q, fill_lo_q, fill_hi_q, zpos)),
-      .default_start_o(default_start),
+      .default_col_i  (default_col_q),
+      .default_base_i (default_base_q),
+      .default_ready_o(default_ready),
       .drained_o      (drained),
       .lb_en_o        (lb_en_o),
       .lb_we_o        (lb_we_o),
@@ -626,7 +597,7 @@ module abj_rate_rec #(
             if (last_popped) state_q <= StFlush;
           end
           StFlush: begin
-            if (drained && !start_grant && (dirty_q & active) == '0) begin
+            if (drained && close == '0 && (dirty_q & active) == '0) begin
               if (pass_q + 4'd1 < passes_q) begin
                 pass_q  <= pass_q + 4'd1;
                 state_q <= StPassInit;
@@ -638,7 +609,7 @@ module abj_rate_rec #(
             end
           end
           StDefault: begin
-            if (drained) begin
+            if (default_ready) begin
               if (default_base_q + zpos >= ncb_q) begin
                 state_q <= StDefaultWait;
               end else begin
@@ -648,7 +619,7 @@ module abj_rate_rec #(
             end
           end
           StDefaultWait: begin
-            if (drained && !default_start) begin
+            if (drained) begin
               state_q   <= StIdle;
               cb_done_o <= 1'b1;
             end
@@ -666,12 +637,9 @@ module abj_rate_rec #(
   // ASSERTIONS
   // The checks sample the reset in their clocked disable condition, which builds no flop.
   // verilator lint_off SYNCASYNCNET
-  one_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant | flush_grant))
-  else $error("abj_rate_rec: two columns granted at once");
-  grant_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant | flush_grant) != '0 |-> wo_free)
-  else $error("abj_rate_rec: column granted while the write-out is busy");
+  close_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (close & ~slot_free) == '0)
+  else $error("abj_rate_rec: column closed while the previous one of its slot is queued");
   fifo_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count_q <= 2'(FifoDepth))
   else $error("abj_rate_rec: input FIFO overflow");
@@ -687,6 +655,14 @@ module abj_rate_rec #(
       llr_req_o
   ))
   else $error("abj_rate_rec: request changed before it was accepted");
+  for (genvar s = 0; s < Slots; s++) begin : g_save_check
+    save_room_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take[s] != '0 && !slot_free[s] |-> 32'(x_q[s]) + 32'(take[s]) <= save_elements(
+        s
+    ))
+    else $error("abj_rate_rec: stream %0d wrote past its save while its column was queued", s);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

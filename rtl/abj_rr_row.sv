@@ -5,14 +5,14 @@ module abj_rr_row #(
     parameter int unsigned LlrBits  = 6,
     localparam int unsigned ElemBits = $clog2(Elements)
 ) (
-    input  logic [Elements-1:0][LlrBits-1:0] column_i,
-    input  logic                             zero_i,    // ignore column_i
-    input  logic [  ElemBits:0]              filler_i,  // first filler element, Z or more for none
-    input  logic [         2:0]              chunks_i,  // C
-    input  logic [         1:0]              chunk_i,
-    input  logic [         7:0]              lanes_i,   // L
-    input  logic [         7:0]              active_i,  // M
-    output logic [   Lanes-1:0][LlrBits-1:0] row_o
+    input logic [LlrBits-1:0] column_i[Elements],
+    input logic zero_i,  // ignore column_i
+    input logic [ElemBits:0] filler_i,  // first filler element, Z or more for none
+    input logic [2:0] chunks_i,  // C
+    input logic [1:0] chunk_i,
+    input logic [7:0] lanes_i,  // L
+    input logic [7:0] active_i,  // M
+    output logic [Lanes-1:0][LlrBits-1:0] row_o
 );
 
   localparam logic [LlrBits-1:0] FillerLlr = LlrBits'(31);
@@ -53,10 +53,10 @@ module abj_rr_row #(
       64
   };
 
-  logic [   Elements-1:0][LlrBits-1:0] value;
-  logic [RepeatSizes-1:0]              repeat_of;
-  logic                                no_repeat;
-  logic [            3:0]              spread;  // one-hot (C, chunk) for C above 1
+  logic [    LlrBits-1:0] value                                       [Elements];
+  logic [RepeatSizes-1:0] repeat_of;
+  logic                   no_repeat;
+  logic [            3:0] spread;  // one-hot (C, chunk) for C above 1
 
   // FILLER AND EMPTY COLUMNS
   always_comb begin

@@ -1,11 +1,13 @@
-// Landing-row writer of rate recovery: column snapshots, row assembly and read-modify-write.
+// Landing-row writer of rate recovery: column queue, row assembly and read-modify-write.
 module abj_rr_rows #(
     parameter int unsigned Slots = 8,
     parameter int unsigned Lanes = 128,
     parameter int unsigned Elements = 384,
     parameter int unsigned LlrBits = 6,
     parameter int unsigned RowAddrBits = 9,
-    localparam int unsigned ElemBits = $clog2(Elements)
+    parameter int unsigned PosBits = 15,
+    localparam int unsigned ElemBits = $clog2(Elements),
+    localparam int unsigned SlotBits = $clog2(Slots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,20 +15,21 @@ module abj_rr_rows #(
     input logic [2:0] chunks_i,  // C
     input logic [7:0] lanes_i,  // L
     input logic [7:0] active_i,  // M
+    input logic [PosBits-1:0] z_i,
+    input logic [PosBits-1:0] fill_lo_i,  // first filler position
+    input logic [PosBits-1:0] fill_hi_i,  // first position after the filler
     // closed columns
-    input logic grant_i,
-    input logic [2:0] grant_slot_i,
-    input logic [RowAddrBits-1:0] grant_row_i,  // row of chunk 0
-    input logic [ElemBits:0] grant_fill_i,  // first filler element
-    output logic free_o,  // a grant is taken now
-    output logic load_o,  // slot copied this cycle
-    output logic [2:0] load_slot_o,
-    input logic [Slots-1:0][Elements-1:0][LlrBits-1:0] columns_i,
+    input logic [Slots-1:0] close_i,
+    input logic [6:0] close_col_i[Slots],
+    input logic [PosBits-1:0] close_base_i[Slots],  // position of element 0
+    output logic [Slots-1:0] free_o,  // the slot may close a column now
+    output logic [Slots-1:0] release_o,  // last read of the slot's closed column
+    input logic [LlrBits-1:0] columns_i[Slots][Elements],
     // rows no column touched
     input logic default_i,
-    input logic [RowAddrBits-1:0] default_row_i,
-    input logic [ElemBits:0] default_fill_i,
-    output logic default_start_o,
+    input logic [6:0] default_col_i,
+    input logic [PosBits-1:0] default_base_i,
+    output logic default_ready_o,  // the default column is taken or skipped now
     output logic drained_o,  // no column or row left
     // landing buffer, read data one cycle after a read
     output logic lb_en_o,
@@ -40,16 +43,15 @@ module abj_rr_rows #(
   localparam logic signed [LlrBits-1:0] LlrLimit = LlrBits'(abj_pkg::LlrMax);
   localparam logic signed [LlrBits:0] SumLimit = (LlrBits + 1)'(abj_pkg::LlrMax);
 
-  typedef logic [Elements-1:0][LlrBits-1:0] column_t;
   typedef logic [Lanes-1:0][LlrBits-1:0] row_t;
+  typedef logic [PosBits-1:0] pos_t;
+  typedef logic [SlotBits-1:0] slot_t;
 
-  typedef enum logic [2:0] {
-    WoIdle,
-    WoAssemble,
-    WoRead,
-    WoCombine,
-    WoWrite
-  } wo_state_e;
+  typedef enum logic [1:0] {
+    RmwRead,
+    RmwAdd,
+    RmwWrite
+  } rmw_e;
 
   function automatic logic [LlrBits-1:0] sat_add(input logic [LlrBits-1:0] a,
                                                  input logic [LlrBits-1:0] b);
@@ -59,53 +61,155 @@ module abj_rr_rows #(
     return sum[LlrBits-1:0];
   endfunction
 
-  // Two snapshots let a second column close while the rows of the first are written.
-  wo_state_e                   wo_state_q;
-  column_t   [            1:0] snap_q;
-  logic      [            1:0] full_q;
-  logic                        wr_ptr_q;  // snapshot of the next grant
-  logic                        rd_ptr_q;  // snapshot the engine takes next
-  logic                        cur_buf_q;  // snapshot being written
-  logic                        load_q;
-  logic                        load_buf_q;
-  logic      [            2:0] load_slot_q;
-  logic      [RowAddrBits-1:0] meta_row_q                                       [2];
-  logic      [     ElemBits:0] meta_fill_q                                      [2];
-  row_t                        row_q;
-  row_t                        row;
-  logic      [RowAddrBits-1:0] row_addr_q;
-  logic      [RowAddrBits-1:0] wo_base_q;
-  logic      [     ElemBits:0] wo_fill_q;
-  logic      [            3:0] wo_mask_q;
-  logic                        wo_zero_q;
-  logic      [            1:0] wo_chunk;
-  logic      [   RowCount-1:0] written_q;  // rows of this block already written
-  logic      [            3:0] chunk_mask;
-  logic      [            3:0] default_mask;
-  logic                        default_start;
-  logic                        snap_start;
-  logic                        engine_free;
-  logic                        last_write;
-  logic                        more_rows;
-  logic                        next_combines;
-  logic                        assemble;
-  logic      [RowAddrBits-1:0] row_addr_next;
+  function automatic logic [ElemBits:0] filler_start(input pos_t base, input pos_t fill_lo,
+                                                     input pos_t fill_hi, input pos_t z);
+    if (base >= fill_lo && base < fill_hi) return '0;
+    if (base < fill_lo && fill_lo < base + z) return (ElemBits + 1)'(fill_lo - base);
+    return '1;
+  endfunction
 
-  assign more_rows = (wo_mask_q != '0);
-  assign last_write = (wo_state_q == WoWrite) && !more_rows;
-  assign engine_free = (wo_state_q == WoIdle) || last_write;
-  assign free_o = !full_q[wr_ptr_q] || (last_write && !wo_zero_q && cur_buf_q == wr_ptr_q);
-  assign drained_o   = engine_free && !load_q && (full_q == '0 || (full_q == 2'(1) << cur_buf_q &&
-                       last_write && !wo_zero_q));
-  assign snap_start = engine_free && full_q[rd_ptr_q] && !(last_write && cur_buf_q == rd_ptr_q);
-  assign chunk_mask = 4'((5'd1 << chunks_i) - 5'd1);
-  assign load_o = load_q;
-  assign load_slot_o = load_slot_q;
+  function automatic logic [RowAddrBits-1:0] row_base(input logic [6:0] col,
+                                                      input logic [2:0] chunks);
+    logic [RowAddrBits-1:0] index = RowAddrBits'(col - 7'd2);
+    case (chunks)
+      3'd2:    return index << 1;
+      3'd3:    return (index << 1) + index;
+      3'd4:    return index << 2;
+      default: return index;
+    endcase
+  endfunction
+
+  // PENDING COLUMNS
+  // Columns are served oldest first. older_q[i][j] is set when the column of slot i closed
+  // before that of slot j, and simultaneous closes are taken in slot order.
+  logic  [Slots-1:0] pending_q;
+  logic  [      6:0] pend_col_q  [Slots];
+  pos_t              pend_base_q [Slots];
+  logic  [Slots-1:0] older_q     [Slots];
+  logic  [Slots-1:0] oldest;
+  slot_t             oldest_slot;
 
   always_comb begin
-    wo_chunk = '0;
+    oldest_slot = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      logic blocked;
+      blocked = 1'b0;
+      for (int unsigned j = 0; j < Slots; j++) begin
+        if (j != i && pending_q[j] && older_q[j][i]) blocked = 1'b1;
+      end
+      oldest[i] = pending_q[i] && !blocked;
+    end
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (oldest[i]) oldest_slot = slot_t'(i);
+    end
+  end
+
+  // JOB
+  // A job is one column of a slot, or the unwritten rows of one column in the default pass.
+  logic                    job_valid_q;
+  logic                    job_zero_q;  // default rows, no column behind them
+  slot_t                   job_slot_q;
+  logic  [RowAddrBits-1:0] job_row_q;
+  logic  [     ElemBits:0] job_fill_q;
+  logic  [            3:0] job_mask_q;  // chunks still to assemble
+  logic  [            1:0] job_chunk;
+  logic                    job_last;
+  logic  [            3:0] chunk_mask;
+  logic  [            3:0] default_mask;
+  logic  [RowAddrBits-1:0] default_row;
+  logic                    assemble;
+  logic                    job_free;
+  logic                    load_slot;
+  logic                    load_default;
+  logic                    out_accept;
+  logic  [   RowCount-1:0] written_q;  // rows of this block already written
+  logic  [RowAddrBits-1:0] row_addr;
+  row_t                    row;
+  logic  [    LlrBits-1:0] job_column                                         [Elements];
+
+  assign chunk_mask = 4'((5'd1 << chunks_i) - 5'd1);
+
+  always_comb begin
+    job_chunk = '0;
     for (int c = 3; c >= 0; c--) begin
-      if (wo_mask_q[c]) wo_chunk = 2'(c);
+      if (job_mask_q[c]) job_chunk = 2'(c);
+    end
+  end
+
+  assign job_last    = (job_mask_q & ~(4'd1 << job_chunk)) == '0;
+  assign assemble    = job_valid_q && out_accept;
+  assign job_free    = !job_valid_q || (assemble && job_last);
+  assign load_slot   = job_free && (pending_q != '0);
+  assign default_row = row_base(default_col_i, chunks_i);
+
+  always_comb begin
+    for (int unsigned c = 0; c < 4; c++) begin
+      default_mask[c] = chunk_mask[c] && !written_q[default_row+RowAddrBits'(c)];
+    end
+  end
+
+  assign default_ready_o = default_i && job_free && (pending_q == '0);
+  assign load_default    = default_ready_o && (default_mask != '0);
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      release_o[s] = assemble && job_last && !job_zero_q && job_slot_q == slot_t'(s);
+      free_o[s] = release_o[s] ||
+          (!pending_q[s] && !(job_valid_q && !job_zero_q && job_slot_q == slot_t'(s)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q   <= '0;
+      job_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      pending_q   <= '0;
+      job_valid_q <= 1'b0;
+    end else begin
+      pending_q <= (pending_q & ~(load_slot ? Slots'(1) << oldest_slot : '0)) | close_i;
+      if (load_slot || load_default) job_valid_q <= 1'b1;
+      else if (job_free) job_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Slots; i++) begin
+      if (close_i[i]) begin
+        pend_col_q[i]  <= close_col_i[i];
+        pend_base_q[i] <= close_base_i[i];
+        for (int unsigned j = 0; j < Slots; j++) begin
+          older_q[i][j] <= close_i[j] ? (i < j) : !pending_q[j];
+        end
+      end else begin
+        for (int unsigned j = 0; j < Slots; j++) begin
+          if (close_i[j]) older_q[i][j] <= pending_q[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_slot) begin
+      job_zero_q <= 1'b0;
+      job_slot_q <= oldest_slot;
+      job_row_q  <= row_base(pend_col_q[oldest_slot], chunks_i);
+      job_fill_q <= filler_start(pend_base_q[oldest_slot], fill_lo_i, fill_hi_i, z_i);
+      job_mask_q <= chunk_mask;
+    end else if (load_default) begin
+      job_zero_q <= 1'b1;
+      job_row_q  <= default_row;
+      job_fill_q <= filler_start(default_base_i, fill_lo_i, fill_hi_i, z_i);
+      job_mask_q <= default_mask;
+    end else if (assemble) begin
+      job_mask_q[job_chunk] <= 1'b0;
+    end
+  end
+
+  // ROW ASSEMBLY
+  always_comb begin
+    for (int unsigned x = 0; x < Elements; x++) begin
+      job_column[x] = columns_i[job_slot_q][x];
     end
   end
 
@@ -114,139 +218,87 @@ module abj_rr_rows #(
       .Elements(Elements),
       .LlrBits (LlrBits)
   ) u_row (
-      .column_i(snap_q[cur_buf_q]),
-      .zero_i  (wo_zero_q),
-      .filler_i(wo_fill_q),
+      .column_i(job_column),
+      .zero_i  (job_zero_q),
+      .filler_i(job_fill_q),
       .chunks_i(chunks_i),
-      .chunk_i (wo_chunk),
+      .chunk_i (job_chunk),
       .lanes_i (lanes_i),
       .active_i(active_i),
       .row_o   (row)
   );
 
-  assign row_addr_next = wo_base_q + RowAddrBits'(wo_chunk);
+  assign row_addr = job_row_q + RowAddrBits'(job_chunk);
 
-  always_comb begin
-    for (int unsigned c = 0; c < 4; c++) begin
-      default_mask[c] = chunk_mask[c] && !written_q[default_row_i+RowAddrBits'(c)];
-    end
-  end
+  // ROW PORT
+  // A row already written in this block is read, added and written back, which holds the
+  // assembly for two cycles.
+  logic                   out_valid_q;
+  logic                   out_rmw_q;
+  rmw_e                   rmw_q;
+  row_t                   row_q;
+  logic [RowAddrBits-1:0] row_addr_q;
 
-  assign default_start   = default_i && drained_o && (default_mask != '0);
-  assign default_start_o = default_start;
-  assign next_combines   = written_q[row_addr_next];
-  assign assemble        = (wo_state_q == WoAssemble) || (wo_state_q == WoWrite && more_rows);
+  assign out_accept = !out_valid_q || !out_rmw_q || (rmw_q == RmwWrite);
 
-  // SNAPSHOT LOADS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      full_q    <= '0;
-      wr_ptr_q  <= 1'b0;
-      rd_ptr_q  <= 1'b0;
-      cur_buf_q <= 1'b0;
-      load_q    <= 1'b0;
+      out_valid_q <= 1'b0;
+      written_q   <= '0;
     end else if (clear_i) begin
-      full_q    <= '0;
-      wr_ptr_q  <= 1'b0;
-      rd_ptr_q  <= 1'b0;
-      cur_buf_q <= 1'b0;
-      load_q    <= 1'b0;
+      out_valid_q <= 1'b0;
+      written_q   <= '0;
     end else begin
-      load_q <= grant_i;
-      if (grant_i) wr_ptr_q <= !wr_ptr_q;
-      if (last_write && !wo_zero_q) full_q[cur_buf_q] <= 1'b0;
-      if (load_q) full_q[load_buf_q] <= 1'b1;
-      if (snap_start) begin
-        cur_buf_q <= rd_ptr_q;
-        rd_ptr_q  <= !rd_ptr_q;
+      if (assemble) begin
+        out_valid_q <= 1'b1;
+        written_q[row_addr] <= 1'b1;
+      end else if (out_accept) begin
+        out_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_i) begin
-      load_buf_q            <= wr_ptr_q;
-      load_slot_q           <= grant_slot_i;
-      meta_row_q[wr_ptr_q]  <= grant_row_i;
-      meta_fill_q[wr_ptr_q] <= grant_fill_i;
-    end
-    if (load_q) begin
-      snap_q[load_buf_q] <= columns_i[load_slot_q];
-    end
-  end
-
-  // ROW ENGINE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wo_state_q <= WoIdle;
-      written_q  <= '0;
-    end else if (clear_i) begin
-      wo_state_q <= WoIdle;
-      written_q  <= '0;
-    end else begin
-      if (wo_state_q == WoWrite) written_q[row_addr_q] <= 1'b1;
-      if (snap_start || default_start) begin
-        wo_state_q <= WoAssemble;
-      end else begin
-        case (wo_state_q)
-          WoAssemble: wo_state_q <= next_combines ? WoRead : WoWrite;
-          WoRead:     wo_state_q <= WoCombine;
-          WoCombine:  wo_state_q <= WoWrite;
-          WoWrite: begin
-            if (!more_rows) wo_state_q <= WoIdle;
-            else wo_state_q <= next_combines ? WoRead : WoWrite;
-          end
-          default:    wo_state_q <= WoIdle;
-        endcase
-      end
-    end
-  end
-
-  // WoWrite assembles the next row of the column while it writes the current one.
-  always_ff @(posedge clk_i) begin
-    if (snap_start) begin
-      wo_base_q <= meta_row_q[rd_ptr_q];
-      wo_fill_q <= meta_fill_q[rd_ptr_q];
-      wo_mask_q <= chunk_mask;
-      wo_zero_q <= 1'b0;
-    end else if (default_start) begin
-      wo_base_q <= default_row_i;
-      wo_fill_q <= default_fill_i;
-      wo_mask_q <= default_mask;
-      wo_zero_q <= 1'b1;
-    end else if (assemble) begin
-      wo_mask_q[wo_chunk] <= 1'b0;
-    end
     if (assemble) begin
       row_q      <= row;
-      row_addr_q <= row_addr_next;
-    end else if (wo_state_q == WoCombine) begin
-      for (int unsigned i = 0; i < Lanes; i++) begin
-        row_q[i] <= sat_add(row_q[i], lb_rdata_i[i]);
-      end
+      row_addr_q <= row_addr;
+      out_rmw_q  <= written_q[row_addr];
+      rmw_q      <= RmwRead;
+    end else if (out_valid_q && out_rmw_q) begin
+      case (rmw_q)
+        RmwRead: rmw_q <= RmwAdd;
+        RmwAdd: begin
+          rmw_q <= RmwWrite;
+          for (int unsigned i = 0; i < Lanes; i++) row_q[i] <= sat_add(row_q[i], lb_rdata_i[i]);
+        end
+        default: ;
+      endcase
     end
   end
 
-  assign lb_en_o    = (wo_state_q == WoWrite) || (wo_state_q == WoRead);
-  assign lb_we_o    = (wo_state_q == WoWrite);
+  assign lb_en_o    = out_valid_q && (!out_rmw_q || rmw_q != RmwAdd);
+  assign lb_we_o    = out_valid_q && (!out_rmw_q || rmw_q == RmwWrite);
   assign lb_addr_o  = row_addr_q;
   assign lb_wdata_o = row_q;
+  assign drained_o  = !job_valid_q && !out_valid_q && (pending_q == '0);
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   // The checks sample the reset in their clocked disable condition, which builds no flop.
   // verilator lint_off SYNCASYNCNET
-  grant_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> free_o)
-  else $error("abj_rr_rows: column granted with no free snapshot");
-  one_access_a :
+  close_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (close_i & ~free_o) == '0)
+  else $error("abj_rr_rows: column closed on a slot whose previous column is still queued");
+  one_oldest_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q != '0 |-> $onehot(oldest))
+  else $error("abj_rr_rows: %b oldest among pending %b", oldest, pending_q);
+  rmw_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lb_en_o |-> wo_state_q inside {WoRead, WoWrite})
-  else $error("abj_rr_rows: landing access outside a read or write");
-  combine_after_read_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wo_state_q == WoRead |=> wo_state_q == WoCombine)
-  else $error("abj_rr_rows: read data not combined in the next cycle");
+    out_valid_q && out_rmw_q && rmw_q == RmwRead |=> rmw_q == RmwAdd && !assemble)
+  else $error("abj_rr_rows: read data not added in the next cycle");
+  default_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) default_i |-> pending_q == '0)
+  else $error("abj_rr_rows: default rows while columns are queued");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -1,6 +1,7 @@
 // Column buffer of one de-interleaved stream, written in runs of consecutive elements.
 module abj_rr_slot #(
     parameter int unsigned RunLanes = 32,  // longest run per beat, a power of two
+    parameter int unsigned SaveElements = 160,  // low part of a closed column, a multiple of RunLanes
     parameter int unsigned Elements = 384,  // largest lifting size
     parameter int unsigned LlrBits = 6,
     localparam int unsigned ElemBits = $clog2(Elements),
@@ -14,34 +15,35 @@ module abj_rr_slot #(
     input logic [ElemBits-1:0] start_i,  // first element written
     input logic [RunBits-1:0] carry_i,  // run values after them, for the next column
     input logic close_i,  // the column ends in this cycle
-    input logic clear_high_i,  // cycle after close_i
+    input logic release_i,  // the row engine is done with the closed column
     input logic clear_all_i,
-    output logic [Elements-1:0][LlrBits-1:0] column_o  // the closed column, cycle after close_i
+    output logic [LlrBits-1:0] column_o[Elements]  // the closed column, from the cycle after close_i
 );
 
   localparam int unsigned LaneBits = (RunLanes > 1) ? $clog2(RunLanes) : 1;
   localparam int unsigned Words = Elements / RunLanes;
+  localparam int unsigned SaveWords = SaveElements / RunLanes;
   localparam int unsigned WordBits = $clog2(Words);
 
   typedef logic [LaneBits-1:0] lane_t;
   typedef logic [WordBits-1:0] word_t;
+  typedef logic [RunLanes-1:0][LlrBits-1:0] run_t;
 
-  logic  [Elements-1:0][LlrBits-1:0] column_q;
-  logic  [RunLanes-1:0][LlrBits-1:0] low_q;  // elements below RunLanes of the closed column
-  logic  [RunLanes-1:0][LlrBits-1:0] rotated;
-  logic  [RunLanes-1:0][LlrBits-1:0] carry_rotated;
-  lane_t                             offset;
-  lane_t                             carry_offset;
-  logic  [ElemBits-1:0]              stop;
-  word_t                             low_word;
-  word_t                             high_word;
-  logic  [RunLanes-1:0]              from_low;
-  logic  [RunLanes-1:0]              to_high;
-  logic  [   Words-1:0]              is_low;
-  logic  [   Words-1:0]              is_high;
-  logic                              one_word;
-  logic  [Elements-1:0]              write;
-  logic  [RunLanes-1:0]              carry_write;
+  run_t                 main_q       [    Words];
+  run_t                 save_q       [SaveWords];  // low words of the closed column
+  run_t                 rotated;
+  run_t                 carry_word;
+  run_t                 low_merged;
+  run_t                 high_merged;
+  lane_t                offset;
+  lane_t                carry_offset;
+  logic  [ElemBits-1:0] stop;
+  word_t                low_word;
+  word_t                high_word;
+  logic                 one_word;
+  logic                 writing;
+  logic                 low_kept;
+  logic                 high_kept;
 
   // RUN ALIGNMENT
   // Element x takes run index x - start_i + first_i, which is lane x of the run rotated by
@@ -52,64 +54,68 @@ module abj_rr_slot #(
 
   always_comb begin
     for (int unsigned k = 0; k < RunLanes; k++) begin
-      rotated[k]       = run_i[lane_t'(lane_t'(k)-offset)];
-      carry_rotated[k] = run_i[lane_t'(lane_t'(k)+carry_offset)];
-      carry_write[k]   = (RunBits'(k) < carry_i);
+      rotated[k]    = run_i[lane_t'(lane_t'(k)-offset)];
+      carry_word[k] = (RunBits'(k) < carry_i) ? run_i[lane_t'(lane_t'(k)+carry_offset)] : '0;
     end
   end
 
   // WRITE WINDOW
+  // A run touches at most two words, so only those two are merged.
+  assign writing   = (count_i != '0);
   assign stop      = start_i + ElemBits'(count_i) - ElemBits'(1);
   assign low_word  = word_t'(start_i >> LaneBits);
   assign high_word = word_t'(stop >> LaneBits);
   assign one_word  = (low_word == high_word);
 
+  // An index past the buffer only comes with no run, and its word is then unused. Guarding the
+  // read cost about 6% of the unit's area in synthesis.
   always_comb begin
+    low_merged  = main_q[low_word];
+    high_merged = main_q[high_word];
     for (int unsigned k = 0; k < RunLanes; k++) begin
-      from_low[k] = (lane_t'(k) >= lane_t'(start_i));
-      to_high[k]  = (lane_t'(k) <= lane_t'(stop));
-    end
-    for (int unsigned w = 0; w < Words; w++) begin
-      is_low[w]  = (word_t'(w) == low_word);
-      is_high[w] = (word_t'(w) == high_word);
+      if (lane_t'(k) >= lane_t'(start_i) && (!one_word || lane_t'(k) <= lane_t'(stop))) begin
+        low_merged[k] = rotated[k];
+      end
+      if (lane_t'(k) <= lane_t'(stop)) high_merged[k] = rotated[k];
     end
   end
 
-  always_comb begin
-    for (int unsigned x = 0; x < Elements; x++) begin
-      write[x] = (count_i != '0) &&
-          ((is_low[x/RunLanes] && from_low[x%RunLanes] && (!one_word || to_high[x%RunLanes])) ||
-           (is_high[x/RunLanes] && !one_word && to_high[x%RunLanes]));
-    end
-  end
+  // At close_i the low words restart with the carry, so writes to them go to the save instead.
+  assign low_kept  = writing && (!close_i || 32'(low_word) >= SaveWords);
+  assign high_kept = writing && !one_word && (!close_i || 32'(high_word) >= SaveWords);
 
   // STORAGE
-  // At close_i the low elements move to low_q and restart with the carry, and the high
-  // elements stay one more cycle for the snapshot before they are cleared.
+  // The high words of a closed column stay in place until release_i, which clears them. The
+  // stream may not write there before, and a write in the release cycle itself wins.
   always_ff @(posedge clk_i) begin
-    for (int unsigned x = 0; x < Elements; x++) begin
-      if (x < RunLanes && close_i) begin
-        column_q[x] <= carry_write[x] ? carry_rotated[x] : '0;
-      end else if (write[x]) begin
-        column_q[x] <= rotated[x%RunLanes];
-      end else if (clear_all_i || (x >= RunLanes && clear_high_i)) begin
-        column_q[x] <= '0;
+    if (clear_all_i) begin
+      for (int unsigned w = 0; w < Words; w++) main_q[w] <= '0;
+    end else begin
+      if (release_i) begin
+        for (int unsigned w = SaveWords; w < Words; w++) main_q[w] <= '0;
       end
+      if (close_i) begin
+        for (int unsigned w = 0; w < SaveWords; w++) main_q[w] <= (w == 0) ? carry_word : '0;
+      end
+      if (low_kept) main_q[low_word] <= low_merged;
+      if (high_kept) main_q[high_word] <= high_merged;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (close_i) begin
-      for (int unsigned x = 0; x < RunLanes; x++) begin
-        low_q[x] <= write[x] ? rotated[x] : column_q[x];
+      for (int unsigned w = 0; w < SaveWords; w++) begin
+        if (writing && word_t'(w) == high_word && !one_word) save_q[w] <= high_merged;
+        else if (writing && word_t'(w) == low_word) save_q[w] <= low_merged;
+        else save_q[w] <= main_q[w];
       end
     end
   end
 
   always_comb begin
-    column_o = column_q;
-    for (int unsigned x = 0; x < RunLanes; x++) begin
-      column_o[x] = low_q[x];
+    for (int unsigned x = 0; x < Elements; x++) begin
+      if (x < SaveElements) column_o[x] = save_q[x/RunLanes][x%RunLanes];
+      else column_o[x] = main_q[x/RunLanes][x%RunLanes];
     end
   end
 

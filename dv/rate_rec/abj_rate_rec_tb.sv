@@ -7,9 +7,7 @@ module abj_rate_rec_tb;
   localparam int unsigned Lanes = 128;
   localparam int unsigned LlrBits = 6;
   localparam int unsigned MaxE = 131072;
-  localparam int unsigned MaxBits = 26112;
   localparam int unsigned MaxRows = 264;
-  localparam int unsigned ImageBytes = 33792;
   localparam int unsigned Latency = 24;
   localparam int unsigned RateLatency = 200;  // hides the block setup in throughput runs
   localparam longint unsigned MaxCycles = 64'd20_000_000;
@@ -70,22 +68,23 @@ module abj_rate_rec_tb;
   };
   localparam int unsigned QmValues[5] = '{1, 2, 4, 6, 8};
 
-  import "DPI-C" function int abj_model_ldpc_rate_recover_dpi(
+  // The model's arrays stay on the C side and move one value per call.
+  import "DPI-C" function void rate_rec_set_llr(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int rate_rec_model(
     input int bg,
     input int z,
     input int kprime,
     input int ncb,
     input int rv,
     input int qm,
-    input int e,
-    input byte in_llr[131072],
-    output byte llr[26112]
+    input int e
   );
-  import "DPI-C" function int abj_model_ldpc_landing_dpi(
-    input  int  bg,
-    input  int  z,
-    input  byte llr [26112],
-    output byte rows[33792]
+  import "DPI-C" function int rate_rec_row_lane(
+    input int row,
+    input int lane
   );
   import "DPI-C" function int abj_model_ldpc_chunks_dpi(
     input  int z,
@@ -256,12 +255,30 @@ module abj_rate_rec_tb;
   end
 
   // CASES
+  typedef struct {
+    int unsigned bg;
+    int unsigned z;
+    int unsigned kprime;
+    int unsigned ncb;  // 0 means the full N
+    int unsigned rv;
+    int unsigned qm;
+    int unsigned e;
+    int unsigned style;  // LLR values: any byte, within 6 bits, or saturating
+    bit do_abort;
+    bit do_reset;
+  } block_t;
+
+  function automatic block_t make_block(int unsigned bg, int unsigned z, int unsigned kprime,
+                                        int unsigned ncb, int unsigned rv, int unsigned qm,
+                                        int unsigned e, int unsigned style, bit do_abort = 1'b0,
+                                        bit do_reset = 1'b0);
+    return '{bg, z, kprime, ncb, rv, qm, e, style, do_abort, do_reset};
+  endfunction
+
   int unsigned failures = 0;
   int unsigned cases = 0;
   int unsigned repeats = 0;
   real         last_rate;
-  byte         model_llr    [   MaxBits];
-  byte         model_rows   [ImageBytes];
 
   function automatic int unsigned sys_cols(int unsigned bg);
     return bg == 1 ? 22 : 10;
@@ -278,12 +295,22 @@ module abj_rate_rec_tb;
         1: in_llr[t] = byte'(int'($urandom_range(62)) - 31);
         default: in_llr[t] = ($urandom_range(1) != 0) ? 8'sd120 : -8'sd100;
       endcase
+      rate_rec_set_llr(t, int'(in_llr[t]));
     end
   endtask
 
-  task automatic run_case(int unsigned bg, int unsigned z, int unsigned kprime, int unsigned ncb,
-                          int unsigned rv, int unsigned qm, int unsigned e, int unsigned style,
-                          bit do_abort = 1'b0, bit do_reset = 1'b0);
+  // Every block goes through one call of run_case, because Verilator copies a task with timing
+  // controls into each place that calls it.
+  task automatic run_case(block_t block);
+    int unsigned bg = block.bg;
+    int unsigned z = block.z;
+    int unsigned kprime = block.kprime;
+    int unsigned ncb = block.ncb;
+    int unsigned rv = block.rv;
+    int unsigned qm = block.qm;
+    int unsigned e = block.e;
+    bit do_abort = block.do_abort;
+    bit do_reset = block.do_reset;
     int chunks, lanes, active;
     int unsigned n_full = all_cols(bg) * z;
     int unsigned ncb_eff = (ncb == 0) ? n_full : ncb;
@@ -295,7 +322,7 @@ module abj_rate_rec_tb;
 
     void'(abj_model_ldpc_chunks_dpi(z, chunks, lanes, active));
     rows = cols * chunks;
-    fill_llr(e, style);
+    fill_llr(e, block.style);
     for (int unsigned r = 0; r < MaxRows; r++) begin
       lb_mem[r] = {Lanes{6'($urandom)}};
       lb_touched[r] = 1'b0;
@@ -348,17 +375,18 @@ module abj_rate_rec_tb;
     while (!cb_done) @(posedge clk);
     case_limit = 0;
 
-    status = abj_model_ldpc_rate_recover_dpi(bg, z, kprime, ncb, rv, qm, e, in_llr, model_llr);
+    status = rate_rec_model(bg, z, kprime, ncb, rv, qm, e);
     if (status != 0) $fatal(1, "model refused the case (status %0d)", status);
-    void'(abj_model_ldpc_landing_dpi(bg, z, model_llr, model_rows));
 
     for (int unsigned r = 0; r < MaxRows; r++) begin
       if (r < rows) begin
         for (int unsigned i = 0; i < Lanes; i++) begin
-          if (lb_mem[r][i] !== model_rows[Lanes*r+i][LlrBits-1:0] || !lb_touched[r]) begin
-            if (bad_rows < 3 && i == 0 || bad_rows < 3 && lb_mem[r][i] !== model_rows[Lanes*r+i][5:0]) begin
+          automatic int expected = rate_rec_row_lane(r, i);
+          if (expected < -32 || expected > 31 || lb_mem[r][i] !== 6'(expected) || !lb_touched[r])
+          begin
+            if (bad_rows < 3) begin
               $error("row %0d lane %0d: %0d, expected %0d (touched %0b)", r, i,
-                     $signed(lb_mem[r][i]), model_rows[Lanes*r+i], lb_touched[r]);
+                     $signed(lb_mem[r][i]), expected, lb_touched[r]);
             end
             bad_rows++;
             break;
@@ -379,7 +407,56 @@ module abj_rate_rec_tb;
     cases++;
   endtask
 
-  task automatic random_case(bit do_abort = 1'b0);
+  function automatic block_t directed_block(int unsigned k);
+    case (k)
+      // Largest block, every position once
+      0: return make_block(1, 384, 8448, 0, 0, 8, 25344 - 8, 1);
+      // Smallest lifting size, one stream, repetition
+      1: return make_block(2, 2, 15, 0, 1, 1, 300, 0);
+      // Below 128 with lane replication, and not a multiple of 128 with two to four chunks
+      2: return make_block(1, 36, 700, 0, 2, 6, 1800, 0);
+      3: return make_block(2, 144, 1300, 0, 3, 4, 4000, 0);
+      4: return make_block(1, 288, 6000, 0, 1, 2, 9000, 0);
+      5: return make_block(1, 320, 7040, 0, 0, 6, 12000, 1);
+      6: return make_block(2, 352, 3000, 0, 2, 8, 10000, 0);
+      // Limited buffer
+      7: return make_block(1, 104, 2000, 4000, 2, 4, 3000, 0);
+      // Redundancy version 3, E shorter than the systematic part, filler inside the window
+      8: return make_block(1, 128, 1500, 0, 3, 2, 1800, 0);
+      9: return make_block(2, 64, 400, 0, 3, 6, 420, 0);
+      // Repetition past Ncb with several streams, saturating sums
+      10: return make_block(1, 16, 300, 0, 0, 6, 2400, 2);
+      11: return make_block(2, 56, 500, 2000, 1, 2, 5000, 2);
+      12: return make_block(1, 384, 8448, 0, 3, 8, 30000, 2);
+      // Ncb equal to K - 2Z, so the buffer wraps right after the filler
+      13: return make_block(1, 40, 800, 800, 2, 1, 2000, 2);
+      // Aborted block, then a normal one
+      14: return make_block(1, 96, 2000, 0, 0, 4, 5000, 0, 1'b1);
+      15: return make_block(1, 96, 2000, 0, 0, 4, 5000, 0);
+      // Reset in mid-block, then a block offered in the first cycle after it
+      16: return make_block(2, 176, 1500, 0, 2, 6, 6000, 1, 1'b0, 1'b1);
+      default: return make_block(2, 176, 1500, 0, 2, 6, 6000, 1);
+    endcase
+  endfunction
+
+  function automatic block_t rate_directed_block(int unsigned k);
+    case (k)
+      0: return make_block(1, 384, 8448, 0, 0, 8, 25344, 0);
+      1: return make_block(1, 384, 8448, 0, 2, 2, 25344, 0);
+      2: return make_block(1, 384, 8448, 0, 1, 6, 25338, 0);
+      3: return make_block(2, 208, 2080, 0, 0, 4, 10400, 0);
+      4: return make_block(1, 128, 2816, 0, 0, 8, 8448, 0);
+      5: return make_block(1, 64, 1408, 0, 3, 2, 4224, 0);
+      // One stream at 32 values per cycle, and four chunks per column
+      6: return make_block(1, 384, 8448, 0, 2, 1, 25344, 0);
+      7: return make_block(1, 320, 7040, 0, 1, 4, 21120, 0);
+      // Every stream ends its columns in the same cycle, because E / Qm is a multiple of Z
+      8: return make_block(1, 352, 7744, 0, 0, 8, 8 * 352 * 8, 0);
+      default: return make_block(2, 352, 3520, 0, 3, 6, 6 * 352 * 7, 0);
+    endcase
+  endfunction
+
+  function automatic block_t random_block(bit do_abort);
     int unsigned bg = $urandom_range(1, 2);
     int unsigned z = LiftSizes[$urandom_range(50)];
     int unsigned k = sys_cols(bg) * z;
@@ -400,75 +477,70 @@ module abj_rate_rec_tb;
     endcase
     e = (e + qm - 1) / qm * qm;
     if (e > MaxE) e = MaxE / qm * qm;
-    run_case(bg, z, kprime, ncb, rv, qm, e, $urandom_range(2), do_abort);
-  endtask
+    return make_block(bg, z, kprime, ncb, rv, qm, e, $urandom_range(2), do_abort);
+  endfunction
+
+  // A block that takes every position at most once.
+  function automatic block_t rate_random_block(bit small_z);
+    int unsigned bg = $urandom_range(1, 2);
+    int unsigned z;
+    int unsigned k;
+    int unsigned n;
+    int unsigned kprime;
+    int unsigned ncb;
+    int unsigned qm = QmValues[$urandom_range(4)];
+    int unsigned lap;
+    int unsigned e;
+    do z = LiftSizes[$urandom_range(50)]; while (small_z ? z >= 64 : z < 64);
+    k = sys_cols(bg) * z;
+    n = all_cols(bg) * z;
+    kprime = ($urandom_range(1) != 0) ? k - $urandom_range(k - 2 * z - 1) : k;
+    ncb = ($urandom_range(1) != 0) ? $urandom_range(k - 2 * z, n) : 0;
+    lap = ((ncb == 0) ? n : ncb) - (k - kprime);
+    e = $urandom_range(lap / 2, lap) / qm * qm;
+    if (e == 0) begin
+      qm = 1;
+      e  = lap;
+    end
+    return make_block(bg, z, kprime, ncb, $urandom_range(3), qm, e, 0);
+  endfunction
 
   initial begin
     static int unsigned random_cases = 100;
+    static bit rate = $test$plusargs("rate");
+    static bit small_z = $test$plusargs("small");
+    static int unsigned directed = rate ? (small_z ? 0 : 10) : 18;
+    static int unsigned total;
+    static int unsigned slow = 0;
+    static real worst = 1.0;
     void'($value$plusargs("cases=%d", random_cases));
+    total = directed + random_cases;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // THROUGHPUT
-    // With the source never idle, every beat of a block with E at most Ncb should be taken in
-    // its own cycle.
-    if ($test$plusargs("rate")) begin
-      automatic int unsigned slow = 0;
+    // With the source never idle, every beat of a block without repetition should be taken in
+    // its own cycle. The random blocks of a throughput run cover every Qm, rv, filler and
+    // limited Ncb, with lifting sizes of 64 and up, or below 64 with +small.
+    if (rate) begin
       beat_rate = 100;
       req_rate  = 100;
       latency   = RateLatency;
-      for (int unsigned k = 0; k < 6; k++) begin
-        case (k)
-          0: run_case(1, 384, 8448, 0, 0, 8, 25344, 0);
-          1: run_case(1, 384, 8448, 0, 2, 2, 25344, 0);
-          2: run_case(1, 384, 8448, 0, 1, 6, 25338, 0);
-          3: run_case(2, 208, 2080, 0, 0, 4, 10400, 0);
-          4: run_case(1, 128, 2816, 0, 0, 8, 8448, 0);
-          default: run_case(1, 64, 1408, 0, 3, 2, 4224, 0);
-        endcase
-        $display("case %0d: %0d beats at %0.3f beats per cycle", cases - 1, beats_total, last_rate);
-        if (last_rate < 1.0) slow++;
-      end
-      if (slow != 0) $error("%0d of 6 blocks took less than one beat per cycle", slow);
-      if (failures != 0) $error("%0d code blocks differ from the model", failures);
-      if (slow == 0 && failures == 0) $display("PASS rate_rec_rate");
-      $finish;
     end
 
-    // DIRECTED
-    // Largest block, every position once
-    run_case(1, 384, 8448, 0, 0, 8, 25344 - 8, 1);
-    // Smallest lifting size, one stream, repetition
-    run_case(2, 2, 15, 0, 1, 1, 300, 0);
-    // Below 128 with lane replication, and not a multiple of 128 with two to four chunks
-    run_case(1, 36, 700, 0, 2, 6, 1800, 0);
-    run_case(2, 144, 1300, 0, 3, 4, 4000, 0);
-    run_case(1, 288, 6000, 0, 1, 2, 9000, 0);
-    run_case(1, 320, 7040, 0, 0, 6, 12000, 1);
-    run_case(2, 352, 3000, 0, 2, 8, 10000, 0);
-    // Limited buffer
-    run_case(1, 104, 2000, 4000, 2, 4, 3000, 0);
-    // Redundancy version 3, E shorter than the systematic part, filler inside the window
-    run_case(1, 128, 1500, 0, 3, 2, 1800, 0);
-    run_case(2, 64, 400, 0, 3, 6, 420, 0);
-    // Repetition past Ncb with several streams, saturating sums
-    run_case(1, 16, 300, 0, 0, 6, 2400, 2);
-    run_case(2, 56, 500, 2000, 1, 2, 5000, 2);
-    run_case(1, 384, 8448, 0, 3, 8, 30000, 2);
-    // Ncb equal to K - 2Z, so the buffer wraps right after the filler
-    run_case(1, 40, 800, 800, 2, 1, 2000, 2);
-    // Aborted block, then a normal one
-    run_case(1, 96, 2000, 0, 0, 4, 5000, 0, 1'b1);
-    run_case(1, 96, 2000, 0, 0, 4, 5000, 0);
-    // Reset in mid-block, then a block offered in the first cycle after it
-    run_case(2, 176, 1500, 0, 2, 6, 6000, 1, 1'b0, 1'b1);
-    run_case(2, 176, 1500, 0, 2, 6, 6000, 1);
+    for (int unsigned k = 0; k < total; k++) begin
+      block_t block;
+      if (rate) block = (k < directed) ? rate_directed_block(k) : rate_random_block(small_z);
+      else if (k < directed) block = directed_block(k);
+      else block = random_block(k - directed == random_cases / 2);
 
-    // RANDOM
-    for (int unsigned c = 0; c < random_cases; c++) begin
-      random_case(c == random_cases / 2);
-      if (c % 10 == 9) begin
+      run_case(block);
+
+      if (rate) begin
+        $display("case %0d: %0d beats at %0.3f beats per cycle", cases - 1, beats_total, last_rate);
+        if (last_rate < 1.0) slow++;
+        if (last_rate < worst) worst = last_rate;
+      end else if (k >= directed && (k - directed) % 10 == 9) begin
         beat_rate = $urandom_range(30, 100);
         req_rate  = $urandom_range(10, 100);
       end
@@ -476,7 +548,13 @@ module abj_rate_rec_tb;
 
     $display("%0d code blocks, %0d with repetition, %0d failed", cases, repeats, failures);
     if (failures != 0) $error("%0d code blocks differ from the model", failures);
-    else $display("PASS rate_rec_all");
+    if (rate) begin
+      $display("%0d blocks below one beat per cycle, lowest %0.3f", slow, worst);
+      if (slow != 0) $error("%0d of %0d blocks took less than one beat per cycle", slow, total);
+      if (slow == 0 && failures == 0) $display("PASS rate_rec_rate");
+    end else if (failures == 0) begin
+      $display("PASS rate_rec_all");
+    end
     $finish;
   end
 
