@@ -1,0 +1,224 @@
+// Pool write buffer draining up to two rows per cycle to banks left idle by reads.
+module abj_ldpc_wbuf #(
+    parameter int unsigned Depth = 8,
+    parameter int unsigned AddrBits = 9,
+    parameter int unsigned DataBits = 1024,
+    parameter int unsigned Banks = 4,
+    localparam int unsigned BankBits = $clog2(Banks),
+    localparam int unsigned RowBits = AddrBits - BankBits,
+    localparam int unsigned CountBits = $clog2(Depth + 1)
+) (
+    input logic clk_i,
+    // The lint counts the disable iff of the assertions as a synchronous use of the reset.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // posterior row
+    input logic                post_valid_i,
+    input logic [AddrBits-1:0] post_addr_i,
+    input logic [DataBits-1:0] post_data_i,
+
+    // record, two rows at consecutive addresses
+    input logic                  rec_valid_i,
+    input logic [  AddrBits-1:0] rec_addr_i,
+    input logic [2*DataBits-1:0] rec_data_i,
+
+    input logic [   Banks-1:0] busy_i,           // banks claimed by reads this cycle
+    input logic                awaited_valid_i,
+    input logic [AddrBits-1:0] awaited_addr_i,
+
+    output logic [    Banks-1:0]               wr_en_o,
+    output logic [    Banks-1:0][ RowBits-1:0] wr_row_o,
+    output logic [    Banks-1:0][DataBits-1:0] wr_data_o,
+    output logic [          1:0]               clr_valid_o,
+    output logic [          1:0][AddrBits-1:0] clr_addr_o,
+    output logic [CountBits-1:0]               count_o
+);
+
+  logic [   Depth-1:0]               valid_q;
+  logic [   Depth-1:0][AddrBits-1:0] addr_q;
+  logic [   Depth-1:0][DataBits-1:0] data_q;
+  logic [   Depth-1:0][   Depth-1:0] older_q;  // older_q[i][j]: slot i entered before slot j
+
+  // DRAIN SELECTION
+  logic [   Depth-1:0]               eligible;
+  logic [   Depth-1:0]               first_pick;
+  logic [   Depth-1:0]               second_pick;
+  logic [   Depth-1:0]               awaited_hit;
+  logic [   Depth-1:0]               eligible_second;
+  logic [BankBits-1:0]               first_bank;
+
+  function automatic logic [Depth-1:0] oldest(input logic [Depth-1:0] candidates,
+                                              input logic [Depth-1:0][Depth-1:0] older);
+    logic [Depth-1:0] pick;
+    for (int i = 0; i < Depth; i++) begin
+      pick[i] = candidates[i];
+      for (int j = 0; j < Depth; j++) begin
+        if (j != i && candidates[j] && older[j][i]) pick[i] = 1'b0;
+      end
+    end
+    return pick;
+  endfunction
+
+  for (genvar i = 0; i < Depth; i++) begin : gen_eligible
+    assign eligible[i] = valid_q[i] && !busy_i[addr_q[i][BankBits-1:0]];
+    assign awaited_hit[i] = eligible[i] && awaited_valid_i && addr_q[i] == awaited_addr_i;
+  end
+
+  assign first_pick = (awaited_hit != '0) ? awaited_hit : oldest(eligible, older_q);
+
+  always_comb begin
+    first_bank = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (first_pick[i]) first_bank = addr_q[i][BankBits-1:0];
+    end
+  end
+
+  for (genvar i = 0; i < Depth; i++) begin : gen_second
+    assign eligible_second[i] = eligible[i] && !first_pick[i] &&
+        addr_q[i][BankBits-1:0] != first_bank;
+  end
+
+  assign second_pick = oldest(eligible_second, older_q);
+
+  // DRAIN PORTS
+  always_comb begin
+    wr_en_o     = '0;
+    wr_row_o    = '0;
+    wr_data_o   = '0;
+    clr_valid_o = '0;
+    clr_addr_o  = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (first_pick[i]) begin
+        clr_valid_o[0] = 1'b1;
+        clr_addr_o[0]  = addr_q[i];
+      end
+      if (second_pick[i]) begin
+        clr_valid_o[1] = 1'b1;
+        clr_addr_o[1]  = addr_q[i];
+      end
+      if (first_pick[i] || second_pick[i]) begin
+        wr_en_o[addr_q[i][BankBits-1:0]]   = 1'b1;
+        wr_row_o[addr_q[i][BankBits-1:0]]  = addr_q[i][AddrBits-1:BankBits];
+        wr_data_o[addr_q[i][BankBits-1:0]] = data_q[i];
+      end
+    end
+  end
+
+  // SLOT ALLOCATION
+  // Up to three rows arrive in one cycle and take the lowest free slots.
+  logic [      2:0]               push;
+  logic [      2:0][AddrBits-1:0] push_addr;
+  logic [      2:0][DataBits-1:0] push_data;
+  logic [      2:0][   Depth-1:0] slot;
+  logic [Depth-1:0]               taken;
+  logic [Depth-1:0]               leaving;
+
+  assign push = {rec_valid_i, rec_valid_i, post_valid_i};
+  assign push_addr = {rec_addr_i + AddrBits'(1), rec_addr_i, post_addr_i};
+  assign push_data = {rec_data_i[DataBits+:DataBits], rec_data_i[0+:DataBits], post_data_i};
+  assign leaving = first_pick | second_pick;
+
+  always_comb begin
+    logic [Depth-1:0] used;
+    used = valid_q;
+    slot = '0;
+    for (int p = 0; p < 3; p++) begin
+      if (push[p]) begin
+        for (int i = Depth - 1; i >= 0; i--) begin
+          if (!used[i]) begin
+            slot[p] = '0;
+            slot[p][i] = 1'b1;
+          end
+        end
+        used = used | slot[p];
+      end
+    end
+    taken = slot[0] | slot[1] | slot[2];
+  end
+
+  // A new row is younger than every row held. Rows arriving together are ordered post,
+  // record row 0, record row 1.
+  logic [Depth-1:0][      1:0] rank;
+  logic [Depth-1:0][Depth-1:0] older_d;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      rank[i] = '0;
+      for (int p = 0; p < 3; p++) begin
+        if (slot[p][i]) rank[i] = 2'(p);
+      end
+    end
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = 0; j < Depth; j++) begin
+        if (taken[i] && taken[j]) older_d[i][j] = rank[i] < rank[j];
+        else if (taken[i]) older_d[i][j] = 1'b0;
+        else if (taken[j]) older_d[i][j] = valid_q[i] && !leaving[i];
+        else older_d[i][j] = older_q[i][j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      older_q <= '0;
+    end else begin
+      valid_q <= (valid_q & ~leaving) | taken;
+      older_q <= older_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Depth; i++) begin
+      for (int p = 0; p < 3; p++) begin
+        if (slot[p][i]) begin
+          addr_q[i] <= push_addr[p];
+          data_q[i] <= push_data[p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    count_o = '0;
+    for (int i = 0; i < Depth; i++) count_o += CountBits'(valid_q[i]);
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic [CountBits+1:0] arriving;
+
+  assign arriving = (CountBits + 2)'(post_valid_i) + (CountBits + 2)'({rec_valid_i, 1'b0});
+
+  no_overflow_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (CountBits + 2)'(count_o) + arriving <= (CountBits + 2)'(Depth))
+  else $error("abj_ldpc_wbuf: write buffer overflow");
+
+  distinct_banks_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      clr_valid_o
+  ) == $countones(
+      wr_en_o
+  ))
+  else $error("abj_ldpc_wbuf: two drains went to one bank");
+
+  drain_idle_bank_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_en_o & busy_i) == '0)
+  else $error("abj_ldpc_wbuf: drain to a bank claimed by a read");
+
+  unique_rows_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   post_valid_i |-> !(|(valid_q & ~leaving & addr_match(
+      post_addr_i
+  ))))
+  else $error("abj_ldpc_wbuf: row buffered twice");
+
+  function automatic logic [Depth-1:0] addr_match(input logic [AddrBits-1:0] addr);
+    for (int i = 0; i < Depth; i++) addr_match[i] = addr_q[i] == addr;
+  endfunction
+`endif
+
+endmodule
