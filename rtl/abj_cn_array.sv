@@ -199,6 +199,7 @@ module abj_cn_array #(
         .Cfg(Cfg)
     ) u_lane (
         .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
         .offset_i        (offset_i),
         .in_load_i       (accept),
         .in_first_i      (rd_first_i),

@@ -7,6 +7,7 @@ module abj_cn_lane #(
     localparam int unsigned OffsetBits = 2
 ) (
     input logic                  clk_i,
+    input logic                  rst_ni,   // assertions only
     input logic [OffsetBits-1:0] offset_i,
 
     // INPUT REGISTER
@@ -203,7 +204,7 @@ module abj_cn_lane #(
   assign wr_wide = int'($signed(wr_q_i)) + r_value(new_mag, new_neg);
 
   q_sat_a :
-  assert property (@(posedge clk_i) q_load_i && !q_deg1_i |-> int'($signed(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) q_load_i && !q_deg1_i |-> int'($signed(
       q_next
   )) == clamp_post(
       q_wide
@@ -211,19 +212,23 @@ module abj_cn_lane #(
   else $error("abj_cn_lane: Q = %0d for P - R_old = %0d", $signed(q_next), q_wide);
 
   q_sum_a :
-  assert property (@(posedge clk_i) q_load_i |-> int'(q_sum) == q_wide)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) q_load_i |-> int'(q_sum) == q_wide)
   else $error("abj_cn_lane: read adder wrapped");
 
   post_sat_a :
-  assert property (@(posedge clk_i) wr_load_i |-> int'($signed(wr_post)) == clamp_post(wr_wide))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_load_i |-> int'($signed(
+      wr_post
+  )) == clamp_post(
+      wr_wide
+  ))
   else $error("abj_cn_lane: P = %0d for Q + R = %0d", $signed(wr_post), wr_wide);
 
   post_sum_a :
-  assert property (@(posedge clk_i) wr_load_i |-> int'(wr_sum) == wr_wide)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_load_i |-> int'(wr_sum) == wr_wide)
   else $error("abj_cn_lane: write adder wrapped");
 
   min_order_a :
-  assert property (@(posedge clk_i) min_load_i && !min_first_i |-> rec_o.min1 <= rec_o.min2)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) min_load_i && !min_first_i |-> rec_o.min1 <= rec_o.min2)
   else $error("abj_cn_lane: min1 above min2");
 `endif
 
