@@ -7,7 +7,7 @@ SHIPPED ?= $(wildcard rtl/*.f)
 TOPS    := $(basename $(notdir $(SHIPPED)))
 list_of  = $(filter %/$(1).f,$(SHIPPED))
 
-.PHONY: all ci lint test elab mutants coverage synth area pnr equivalence clean FORCE
+.PHONY: all ci lint test elab mutants coverage formal synth area pnr equivalence clean FORCE
 all: ci
 
 # CONTINUOUS INTEGRATION
@@ -202,6 +202,49 @@ coverage: FORCE
 	  grep -qx "SF:$$source" $(COV_DIR)/all.info || { echo "coverage: no test reaches $$source"; status=1; }; \
 	done; \
 	exit $$status
+
+# FORMAL
+# Every task of every formal/*.sby runs in its own folder. Only a proof or cover that ends
+# PASS counts. A counterexample, an undecided proof, an error or a timeout fails the task.
+# Tasks named in formal/known_issues.list still run, and their failures are listed apart.
+FORMAL_DIR     := build/formal
+FORMAL_TIMEOUT ?= 600
+FORMAL_KNOWN   := formal/known_issues.list
+formal_tasks    = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]\+$$/p}' $(1))
+FORMAL_RUNS    := $(foreach f,$(wildcard formal/*.sby),$(addprefix $(FORMAL_DIR)/$(basename $(notdir $(f)))-,$(call formal_tasks,$(f))))
+FORMAL_UNNAMED := $(foreach f,$(wildcard formal/*.sby),$(if $(call formal_tasks,$(f)),,$(f)))
+
+$(FORMAL_DIR)/%.proof: FORCE
+	@mkdir -p $(@D); rm -f $@; \
+	name=$(firstword $(subst -, ,$*)); task=$(lastword $(subst -, ,$*)); start=$$(date +%s); \
+	timeout -k 10 $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$* formal/$$name.sby $$task > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	r=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=[0-9]*).*/\1/p' $(FORMAL_DIR)/$*.log | tail -n 1); \
+	if [ $$rc = 124 ] || [ $$rc = 137 ]; then r=TIMEOUT; elif [ -z "$$r" ]; then r=ERROR; \
+	elif [ $$r = PASS ] && [ $$rc != 0 ]; then r=ERROR; fi; \
+	echo $$r > $@; echo "$$r $$name $$task ($$(( $$(date +%s) - start )) s, $(FORMAL_DIR)/$*.log)"
+
+formal: $(FORMAL_RUNS:=.proof)
+	@$(if $(FORMAL_RUNS),,echo "no task in formal/*.sby" >&2; exit 1)
+	@$(if $(FORMAL_UNNAMED),echo "no [tasks] section in $(FORMAL_UNNAMED)" >&2; exit 1)
+	@known=""; \
+	if [ -f $(FORMAL_KNOWN) ]; then \
+	  bad=$$(grep -Env '^[[:space:]]*(#.*)?$$|^[A-Za-z0-9_]+[[:space:]]+#[[:space:]]*[^[:space:]]' $(FORMAL_KNOWN)); \
+	  if [ -n "$$bad" ]; then echo "$(FORMAL_KNOWN): each line must be NAME_TASK and a reason after '#':" >&2; \
+	    echo "$$bad" >&2; exit 1; fi; \
+	  known=$$(sed -n 's/^\([A-Za-z0-9_]*\)[[:space:]]*#.*/\1/p' $(FORMAL_KNOWN)); \
+	fi; \
+	pass=0; fail=0; kfail=0; \
+	for r in $^; do \
+	  res=$$(cat $$r 2>/dev/null || echo MISSING); id=$$(basename $$r .proof | tr - _); \
+	  case " $$(echo $$known) " in *" $$id "*) listed=1;; *) listed=0;; esac; \
+	  if [ "$$res" = PASS ]; then pass=$$((pass + 1)); \
+	    if [ $$listed = 1 ]; then echo "KNOWN-PASS $$id passes but is listed in $(FORMAL_KNOWN)"; fi; \
+	  elif [ $$listed = 1 ]; then kfail=$$((kfail + 1)); echo "KNOWN-FAIL $$res $$id"; \
+	  else fail=$$((fail + 1)); echo "$$res $$id"; fi; \
+	done; \
+	if [ $$kfail -gt 0 ]; then echo "$$kfail known formal issues failed and are not counted below"; fi; \
+	echo "$$pass formal tasks passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
 
 # SYNTHESIS
 # The LDPC core is synthesized on its own until the top level instantiates it.
