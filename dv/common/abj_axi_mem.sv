@@ -1,0 +1,315 @@
+module abj_axi_mem
+  import abj_dpi_pkg::*;
+#(
+  parameter int unsigned Ports = 2,
+  parameter type axi_req_t = abj_pkg::axi_req_t,
+  parameter type axi_rsp_t = abj_pkg::axi_rsp_t
+) (
+  input  logic     clk_i  [Ports],
+  input  logic     rst_ni [Ports],
+  input  axi_req_t req_i  [Ports],
+  output axi_rsp_t rsp_o  [Ports]
+);
+
+  localparam int unsigned MaxReads  = 16;
+  localparam int unsigned MaxWrites = 8;
+
+  // SETTINGS, WRITTEN BY THE TESTBENCH
+  int ar_ready_pct [Ports];
+  int aw_ready_pct [Ports];
+  int w_ready_pct  [Ports];
+  int r_valid_pct  [Ports];
+  int b_valid_pct  [Ports];
+  int read_lat_min [Ports];
+  int read_lat_max [Ports];
+  int write_lat_min[Ports];
+  int write_lat_max[Ports];
+  int reorder_pct  [Ports];
+
+  // OBSERVATIONS
+  longint cycle        [Ports];
+  int     ar_count     [Ports][16];
+  int     aw_count     [Ports][16];
+  int     ar_new       [Ports];  // address valids raised, for quiesce checks
+  int     aw_new       [Ports];
+  int     reads_open   [Ports];
+  int     writes_open  [Ports];
+  int     violations;
+
+  // COVER COUNTS
+  int     reordered    [Ports];  // bursts or responses served ahead of an older ID
+  int     most_reads   [Ports];
+  int     most_writes  [Ports];
+  int     stalled      [Ports];  // address or data valid held against ready
+
+  initial begin
+    violations = 0;
+    for (int p = 0; p < Ports; p++) begin
+      cycle[p]         = 0;
+      ar_new[p]        = 0;
+      aw_new[p]        = 0;
+      reads_open[p]    = 0;
+      writes_open[p]   = 0;
+      reordered[p]     = 0;
+      most_reads[p]    = 0;
+      most_writes[p]   = 0;
+      stalled[p]       = 0;
+      for (int id = 0; id < 16; id++) begin
+        ar_count[p][id] = 0;
+        aw_count[p][id] = 0;
+      end
+      ar_ready_pct[p]  = 100;
+      aw_ready_pct[p]  = 100;
+      w_ready_pct[p]   = 100;
+      r_valid_pct[p]   = 100;
+      b_valid_pct[p]   = 100;
+      read_lat_min[p]  = 1;
+      read_lat_max[p]  = 1;
+      write_lat_min[p] = 1;
+      write_lat_max[p] = 1;
+      reorder_pct[p]   = 50;
+    end
+  end
+
+  function automatic int draw(int stream, int lo, int hi);
+    if (hi <= lo) return lo;
+    return lo + int'(abj_rand(stream) % unsigned'(hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int stream, int pct);
+    return int'(abj_rand(stream) % 100) < pct;
+  endfunction
+
+  typedef struct {
+    logic [3:0]  id;
+    logic [47:0] addr;
+    int          len;
+    int          beat;
+    longint      due;
+    longint      aw_cycle;
+    int          resp;
+  } burst_t;
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port
+    burst_t   rd_q[$];
+    burst_t   wr_q[$];
+    burst_t   b_q[$];
+    axi_rsp_t rsp;
+    logic     ar_pending;  // valid seen without ready in the previous cycle
+    int       rd_sel = -1; // read burst being returned
+    int       b_sel = -1;  // write response being offered
+
+    // Oldest due burst of an ID that has nothing older waiting. IDs are served out of order
+    // when reorder_pct allows it, as AXI permits between IDs.
+    function automatic int pick(ref burst_t queue[$], input int stream);
+      int candidates[$];
+      bit [15:0] seen = '0;
+      int choice;
+      for (int k = 0; k < queue.size(); k++) begin
+        if (!seen[queue[k].id] && queue[k].due <= cycle[p]) candidates.push_back(k);
+        seen[queue[k].id] = 1'b1;
+      end
+      if (candidates.size() == 0) return -1;
+      if (!chance(stream, reorder_pct[p])) return candidates[0];
+      choice = int'(abj_rand(stream) % unsigned'(candidates.size()));
+      if (choice != 0) reordered[p]++;
+      return candidates[choice];
+    endfunction
+    logic     aw_pending;
+
+    assign rsp_o[p] = rsp;
+
+    function automatic void violation(string text);
+      violations++;
+      $error("abj_axi_mem port %0d: %s", p, text);
+    endfunction
+
+    function automatic void check_ax(abj_pkg::axi_ax_t ax, bit is_write);
+      int first;
+      if (ax.size != 3'd5) violation($sformatf("AxSIZE %0d", ax.size));
+      if (ax.burst != abj_pkg::AxiBurstIncr) violation("burst type is not INCR");
+      if (ax.len > 8'd15) violation($sformatf("AxLEN %0d above 15", ax.len));
+      first = int'(ax.addr[11:0]) & ~31;
+      if (first + 32 * (int'(ax.len) + 1) > 4096)
+        violation($sformatf("burst at 0x%h with %0d beats crosses 4 KB", ax.addr, ax.len + 1));
+      if (ax.lock != 1'b0 || ax.cache != 4'b0011 || ax.prot != 3'b000 || ax.qos != 4'd0)
+        violation("AxLOCK, AxCACHE, AxPROT or AxQOS not as specified");
+      if (!is_write && ax.id > 4'd3) violation($sformatf("read with ID %0d", ax.id));
+      if (is_write && (ax.id < 4'd4 || ax.id > 4'd7)) violation($sformatf("write with ID %0d", ax.id));
+    endfunction
+
+    function automatic int region_delay(logic [47:0] addr, int len, int kind);
+      int worst = 0;
+      for (int k = 0; k <= len; k++) begin
+        int v = abj_mem_region_value(p, longint'({addr[47:5], 5'd0}) + 32 * k, kind);
+        if (v > worst) worst = v;
+      end
+      return worst;
+    endfunction
+
+    function automatic abj_pkg::axi_data_t read_beat(longint beat_addr);
+      abj_pkg::axi_data_t d;
+      for (int w = 0; w < 8; w++) d[32*w+:32] = abj_mem_read32(beat_addr + 4 * w);
+      return d;
+    endfunction
+
+    always @(posedge clk_i[p] or negedge rst_ni[p]) begin
+      if (!rst_ni[p]) begin
+        rd_q.delete();
+        wr_q.delete();
+        b_q.delete();
+        rd_sel = -1;
+        b_sel = -1;
+        rsp <= '0;
+        ar_pending <= 1'b0;
+        aw_pending <= 1'b0;
+        reads_open[p] = 0;
+        writes_open[p] = 0;
+      end else begin
+        automatic bit aw_fire;
+        cycle[p]++;
+        if (reads_open[p] > most_reads[p]) most_reads[p] = reads_open[p];
+        if (writes_open[p] > most_writes[p]) most_writes[p] = writes_open[p];
+        if ((req_i[p].ar_valid && !rsp.ar_ready) || (req_i[p].aw_valid && !rsp.aw_ready) ||
+            (req_i[p].w_valid && !rsp.w_ready))
+          stalled[p]++;
+
+        // AR
+        if (req_i[p].ar_valid && !ar_pending) ar_new[p]++;
+        ar_pending <= req_i[p].ar_valid && !rsp.ar_ready;
+        if (req_i[p].ar_valid && rsp.ar_ready) begin
+          automatic burst_t b;
+          check_ax(req_i[p].ar, 1'b0);
+          b.id       = req_i[p].ar.id;
+          b.addr     = req_i[p].ar.addr;
+          b.len      = int'(req_i[p].ar.len);
+          b.beat     = 0;
+          b.aw_cycle = cycle[p];
+          b.resp     = 0;
+          b.due      = cycle[p] + longint'(draw(8 * p + 0, read_lat_min[p], read_lat_max[p])) +
+                       longint'(region_delay(b.addr, b.len, RegionReadDelay));
+          rd_q.push_back(b);
+          ar_count[p][b.id]++;
+          reads_open[p]++;
+          if (reads_open[p] > MaxReads) violation($sformatf("%0d reads outstanding", reads_open[p]));
+        end
+        rsp.ar_ready <= chance(8 * p + 1, ar_ready_pct[p]);
+
+        // R
+        if (rsp.r_valid && req_i[p].r_ready) begin
+          automatic longint beat_addr = longint'({rd_q[rd_sel].addr[47:5], 5'd0}) + 32 * rd_q[rd_sel].beat;
+          if (rd_q[rd_sel].id == 4'd0) abj_model_fetch_beat(p, beat_addr, int'(rsp.r.resp), cycle[p]);
+          rd_q[rd_sel].beat++;
+          if (rd_q[rd_sel].beat > rd_q[rd_sel].len) begin
+            rd_q.delete(rd_sel);
+            rd_sel = -1;
+            reads_open[p]--;
+          end
+        end
+        if (!rsp.r_valid || req_i[p].r_ready) begin
+          if (rd_sel < 0) rd_sel = pick(rd_q, 8 * p + 7);
+          if (rd_sel >= 0 && chance(8 * p + 2, r_valid_pct[p])) begin
+            automatic longint beat_addr = longint'({rd_q[rd_sel].addr[47:5], 5'd0}) + 32 * rd_q[rd_sel].beat;
+            rsp.r_valid <= 1'b1;
+            rsp.r.id    <= rd_q[rd_sel].id;
+            rsp.r.data  <= read_beat(beat_addr);
+            rsp.r.resp  <= 2'(abj_mem_region_value(p, beat_addr, RegionReadResp));
+            rsp.r.last  <= rd_q[rd_sel].beat == rd_q[rd_sel].len;
+          end else begin
+            rsp.r_valid <= 1'b0;
+          end
+        end
+
+        // AW
+        aw_fire = req_i[p].aw_valid && rsp.aw_ready;
+        if (req_i[p].aw_valid && !aw_pending) aw_new[p]++;
+        aw_pending <= req_i[p].aw_valid && !rsp.aw_ready;
+        if (aw_fire) begin
+          automatic burst_t b;
+          check_ax(req_i[p].aw, 1'b1);
+          b.id       = req_i[p].aw.id;
+          b.addr     = req_i[p].aw.addr;
+          b.len      = int'(req_i[p].aw.len);
+          b.beat     = 0;
+          b.aw_cycle = cycle[p];
+          b.resp     = 0;
+          b.due      = 0;
+          wr_q.push_back(b);
+          aw_count[p][b.id]++;
+          writes_open[p]++;
+          if (writes_open[p] > MaxWrites) violation($sformatf("%0d writes outstanding", writes_open[p]));
+        end
+        rsp.aw_ready <= chance(8 * p + 3, aw_ready_pct[p]);
+
+        // W
+        if (req_i[p].w_valid && wr_q.size() == 0) violation("W valid before its AW was accepted");
+        if (req_i[p].w_valid && rsp.w_ready && wr_q.size() != 0) begin
+          automatic longint beat_addr = longint'({wr_q[0].addr[47:5], 5'd0}) + 32 * wr_q[0].beat;
+          automatic int resp = abj_mem_region_value(p, beat_addr, RegionWriteResp);
+          if (resp > wr_q[0].resp) wr_q[0].resp = resp;
+          if (resp < 2) begin
+            for (int k = 0; k < 32; k++)
+              if (req_i[p].w.strb[k]) abj_mem_write8(beat_addr + longint'(k), int'(req_i[p].w.data[8*k+:8]));
+          end
+          if (req_i[p].w.last != (wr_q[0].beat == wr_q[0].len))
+            violation($sformatf("WLAST %0d on beat %0d of %0d", req_i[p].w.last, wr_q[0].beat, wr_q[0].len + 1));
+          wr_q[0].beat++;
+          if (req_i[p].w.last) begin
+            automatic burst_t b = wr_q.pop_front();
+            b.due = cycle[p] + longint'(draw(8 * p + 4, write_lat_min[p], write_lat_max[p])) +
+                    longint'(region_delay(b.addr, b.len, RegionWriteDelay));
+            b_q.push_back(b);
+          end
+        end
+        rsp.w_ready <= chance(8 * p + 5, w_ready_pct[p]);
+
+        // B
+        if (rsp.b_valid && req_i[p].b_ready) begin
+          automatic burst_t b = b_q[b_sel];
+          b_q.delete(b_sel);
+          b_sel = -1;
+          writes_open[p]--;
+          if (b.id == 4'd7) begin
+            if (abj_model_cpl_write(p, longint'(b.addr), b.resp, b.aw_cycle) != 0)
+              $error("abj_axi_mem port %0d: completion at 0x%h does not match the model", p, b.addr);
+          end
+        end
+        if (!rsp.b_valid || req_i[p].b_ready) begin
+          automatic int pick_b = pick(b_q, 8 * p + 7);
+          if (pick_b >= 0 && chance(8 * p + 6, b_valid_pct[p])) begin
+            b_sel = pick_b;
+            rsp.b_valid <= 1'b1;
+            rsp.b.id    <= b_q[b_sel].id;
+            rsp.b.resp  <= 2'(b_q[b_sel].resp);
+          end else begin
+            rsp.b_valid <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // HANDSHAKE STABILITY
+    logic     port_clk;
+    logic     port_rst_n;
+    axi_req_t port_req;
+    assign port_clk   = clk_i[p];
+    assign port_rst_n = rst_ni[p];
+    assign port_req   = req_i[p];
+
+    a_ar_stable :
+    assert property (@(posedge port_clk) disable iff (!port_rst_n)
+      port_req.ar_valid && !rsp.ar_ready |=> port_req.ar_valid && $stable(port_req.ar))
+    else violation("AR changed before ready");
+
+    a_aw_stable :
+    assert property (@(posedge port_clk) disable iff (!port_rst_n)
+      port_req.aw_valid && !rsp.aw_ready |=> port_req.aw_valid && $stable(port_req.aw))
+    else violation("AW changed before ready");
+
+    a_w_stable :
+    assert property (@(posedge port_clk) disable iff (!port_rst_n)
+      port_req.w_valid && !rsp.w_ready |=> port_req.w_valid && $stable(port_req.w))
+    else violation("W changed before ready");
+  end
+
+endmodule

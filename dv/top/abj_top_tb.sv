@@ -1,0 +1,709 @@
+module abj_top_tb;
+  import abj_pkg::*;
+  import abj_dpi_pkg::*;
+
+  localparam int Instances = 2;
+  localparam longint WatchdogDefault = 600_000;
+
+  // REGISTER MAP
+  localparam int RegId = 'h000, RegCaps = 'h004, RegCtrl = 'h008, RegStatus = 'h00C;
+  localparam int RegErrStatus = 'h010, RegIrqStatus = 'h014, RegIrqEnable = 'h018;
+  localparam int RegJobTimeout = 'h01C, RegDrainTimeout = 'h020, RegIrqThreshold = 'h024;
+  localparam int RegIrqTimer = 'h028, RegCplBaseLo = 'h040, RegCplBaseHi = 'h044;
+  localparam int RegCplSize = 'h048, RegCplProd = 'h04C, RegCplCons = 'h050, RegCplCtrl = 'h054;
+  localparam int QBaseLo = 'h00, QBaseHi = 'h04, QSize = 'h08, QHead = 'h0C, QTail = 'h10;
+  localparam int QCtrl = 'h14, QStatus = 'h18;
+
+  function automatic int qreg(int q, int offset);
+    return 'h100 + 'h20 * q + offset;
+  endfunction
+
+  localparam int StOk = 0, StDescError = 1, StUnsupported = 2, StAborted = 3, StTimeout = 4;
+  localparam int StSlvErr = 5, StDecErr = 6, StTableError = 8;
+  localparam int RespSlvErr = 2, RespDecErr = 3;
+
+  typedef logic [511:0] desc_t;
+
+  // CLOCKS AND RESETS
+  logic clk = 1'b0;
+  logic second_enable = 1'b0;  // instance 1 is clocked only where a test uses it
+  logic clk_inst[Instances];
+  logic rst_n[Instances];
+  logic mem_rst_n[Instances];
+
+  always #5ns clk = ~clk;
+  assign clk_inst[0] = clk;
+  assign clk_inst[1] = clk & second_enable;
+
+  // DESIGN, BUS MODELS AND MEMORY
+  axil_req_t axil_req[Instances];
+  axil_rsp_t axil_rsp[Instances];
+  axi_req_t  axi_req [Instances];
+  axi_rsp_t  axi_rsp [Instances];
+  logic      irq     [Instances];
+
+  for (genvar i = 0; i < Instances; i++) begin : g_inst
+    abj_top #(
+      .Cfg       (AbjDefaultCfg),
+      .axi_req_t (axi_req_t),
+      .axi_rsp_t (axi_rsp_t),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+    ) u_dut (
+      .clk_i       (clk_inst[i]),
+      .rst_ni      (rst_n[i]),
+      .s_axil_req_i(axil_req[i]),
+      .s_axil_rsp_o(axil_rsp[i]),
+      .m_axi_req_o (axi_req[i]),
+      .m_axi_rsp_i (axi_rsp[i]),
+      .irq_o       (irq[i])
+    );
+
+    abj_axil_bfm #(
+      .Inst      (i),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+    ) u_bfm (
+      .clk_i (clk_inst[i]),
+      .rst_ni(rst_n[i]),
+      .req_o (axil_req[i]),
+      .rsp_i (axil_rsp[i])
+    );
+  end
+
+  abj_axi_mem #(
+    .Ports    (Instances),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
+  ) u_mem (
+    .clk_i (clk_inst),
+    .rst_ni(mem_rst_n),
+    .req_i (axi_req),
+    .rsp_o (axi_rsp)
+  );
+
+  // STATE
+  longint cycle = 0;
+  longint watchdog_limit = WatchdogDefault;
+  int     errors = 0;
+  string  test_name;
+  int     seed;
+
+  longint ring_base [Instances][4];
+  int     ring_log2 [Instances][4];
+  int     sw_head   [Instances][4];
+  longint cpl_base  [Instances];
+  int     cpl_log2  [Instances];
+  int     sw_cons   [Instances];
+  longint table_base[Instances];
+  int     next_tag  [Instances];
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog_limit)
+      $fatal(1, "watchdog: test %s ran past %0d cycles", test_name, watchdog_limit);
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  function automatic void check(bit condition, string text);
+    if (!condition) fail(text);
+  endfunction
+
+  // RESET WINDOW
+  // Every port stays idle while rst_ni is low and for the two rising edges of the synchronizer.
+  for (genvar i = 0; i < Instances; i++) begin : g_reset_check
+    int edges_since_release = 0;
+    always @(posedge clk_inst[i]) begin
+      if (!rst_n[i]) edges_since_release <= 0;
+      else if (edges_since_release < 3) edges_since_release <= edges_since_release + 1;
+      if (!rst_n[i] || edges_since_release < 2) begin
+        if (axil_rsp[i].aw_ready || axil_rsp[i].w_ready || axil_rsp[i].b_valid || axil_rsp[i].ar_ready ||
+            axil_rsp[i].r_valid)
+          fail($sformatf("instance %0d: AXI-Lite ready or valid during reset (rst_ni %0b, edge %0d, %b)", i,
+                         rst_n[i], edges_since_release, {axil_rsp[i].aw_ready, axil_rsp[i].w_ready,
+                         axil_rsp[i].b_valid, axil_rsp[i].ar_ready, axil_rsp[i].r_valid}));
+        if (axi_req[i].aw_valid || axi_req[i].w_valid || axi_req[i].ar_valid || axi_req[i].r_ready ||
+            axi_req[i].b_ready)
+          fail($sformatf("instance %0d: AXI manager valid or ready during reset (rst_ni %0b, edge %0d, %b)", i,
+                         rst_n[i], edges_since_release, {axi_req[i].aw_valid, axi_req[i].w_valid,
+                         axi_req[i].ar_valid, axi_req[i].r_ready, axi_req[i].b_ready}));
+        if (irq[i]) fail($sformatf("instance %0d: irq_o during reset", i));
+      end
+    end
+  end
+
+  // REGISTER ACCESS
+  // Each instance has one process per direction that runs the bus model, so its tasks are
+  // expanded twice per instance rather than at every call site.
+  typedef struct {
+    int          ticket;
+    bit          compare;  // reads only, writes always compare the response
+    int          addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } reg_request_t;
+
+  typedef struct {
+    logic [31:0] data;
+    logic [1:0]  resp;
+    int          expect_resp;
+    int          expect_value;
+    int          expect_mask;
+  } reg_result_t;
+
+  reg_request_t write_requests[Instances][$];
+  reg_request_t read_requests [Instances][$];
+  reg_result_t  write_results [Instances][int];
+  reg_result_t  read_results  [Instances][int];
+  int           writes_issued [Instances] = '{default: 0};
+  int           writes_served [Instances] = '{default: 0};
+  int           reads_issued  [Instances] = '{default: 0};
+  int           reads_served  [Instances] = '{default: 0};
+
+  for (genvar i = 0; i < Instances; i++) begin : g_access
+    reg_request_t write_request;
+    reg_request_t read_request;
+    reg_result_t  write_result;
+    reg_result_t  read_result;
+
+    initial begin
+      forever begin
+        wait (writes_issued[i] > writes_served[i]);
+        write_request = write_requests[i].pop_front();
+        write_result = '{default: 0};
+        g_inst[i].u_bfm.write(12'(write_request.addr), write_request.data, write_request.strb,
+                              write_result.resp, write_result.expect_resp);
+        check(int'(write_result.resp) == write_result.expect_resp,
+              $sformatf("instance %0d: write 0x%03h response %0d, expected %0d", i, write_request.addr,
+                        write_result.resp, write_result.expect_resp));
+        write_results[i][write_request.ticket] = write_result;
+        writes_served[i]++;
+      end
+    end
+
+    initial begin
+      forever begin
+        wait (reads_issued[i] > reads_served[i]);
+        read_request = read_requests[i].pop_front();
+        read_result = '{default: 0};
+        g_inst[i].u_bfm.read(12'(read_request.addr), read_result.data, read_result.resp,
+                             read_result.expect_resp, read_result.expect_value, read_result.expect_mask);
+        if ((read_request.addr & 'hFFC) == RegStatus && read_result.data[0])
+          check(u_mem.reads_open[i] == 0 && u_mem.writes_open[i] == 0,
+                $sformatf("instance %0d: STATUS.IDLE with %0d reads and %0d writes open", i,
+                          u_mem.reads_open[i], u_mem.writes_open[i]));
+        if (read_request.compare) begin
+          check(int'(read_result.resp) == read_result.expect_resp,
+                $sformatf("instance %0d: read 0x%03h response %0d, expected %0d", i, read_request.addr,
+                          read_result.resp, read_result.expect_resp));
+          check(((read_result.data ^ read_result.expect_value) & read_result.expect_mask) == 0,
+                $sformatf("instance %0d: read 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h", i,
+                          read_request.addr, read_result.data, read_result.expect_value,
+                          read_result.expect_mask));
+        end
+        read_results[i][read_request.ticket] = read_result;
+        reads_served[i]++;
+      end
+    end
+  end
+
+  task automatic wr(int inst, int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    reg_request_t request;
+    reg_result_t result;
+    request.ticket = writes_issued[inst];
+    request.compare = 1'b1;
+    request.addr = addr;
+    request.data = data;
+    request.strb = strb;
+    write_requests[inst].push_back(request);
+    writes_issued[inst]++;
+    wait (writes_served[inst] > request.ticket);
+    result = write_results[inst][request.ticket];
+    write_results[inst].delete(request.ticket);
+  endtask
+
+  task automatic read_access(int inst, int addr, bit compare, output logic [31:0] data);
+    reg_request_t request;
+    reg_result_t result;
+    request.ticket = reads_issued[inst];
+    request.compare = compare;
+    request.addr = addr;
+    request.data = '0;
+    request.strb = '0;
+    read_requests[inst].push_back(request);
+    reads_issued[inst]++;
+    wait (reads_served[inst] > request.ticket);
+    result = read_results[inst][request.ticket];
+    read_results[inst].delete(request.ticket);
+    data = result.data;
+  endtask
+
+  task automatic rd(int inst, int addr, output logic [31:0] data);
+    read_access(inst, addr, 1'b1, data);
+  endtask
+
+  task automatic rd_check(int inst, int addr);
+    logic [31:0] data;
+    read_access(inst, addr, 1'b1, data);
+  endtask
+
+  task automatic rd_value(int inst, int addr, output logic [31:0] data);
+    read_access(inst, addr, 1'b0, data);
+  endtask
+
+  task automatic poll(int inst, int addr, logic [31:0] mask, logic [31:0] value, int limit, string what);
+    logic [31:0] data;
+    longint start = cycle;
+    forever begin
+      rd_value(inst, addr, data);
+      if ((data & mask) == value) break;
+      if (cycle - start > longint'(limit)) begin
+        fail($sformatf("instance %0d: %s not seen within %0d cycles (0x%03h = 0x%08h)", inst, what, limit, addr,
+                       data));
+        break;
+      end
+      wait_cycles(inst, 8);
+    end
+  endtask
+
+  task automatic wait_cycles(int inst, int n);
+    repeat (n) @(posedge clk_inst[inst]);
+  endtask
+
+  // MEMORY MODEL SETTINGS
+  task automatic mem_traffic(int port, int ready_pct, int lat_min, int lat_max);
+    u_mem.ar_ready_pct[port] = ready_pct;
+    u_mem.aw_ready_pct[port] = ready_pct;
+    u_mem.w_ready_pct[port] = ready_pct;
+    u_mem.r_valid_pct[port] = ready_pct;
+    u_mem.b_valid_pct[port] = ready_pct;
+    u_mem.read_lat_min[port] = lat_min;
+    u_mem.read_lat_max[port] = lat_max;
+    u_mem.write_lat_min[port] = lat_min;
+    u_mem.write_lat_max[port] = lat_max;
+  endtask
+
+  function automatic int draw(int lo, int hi);
+    if (hi <= lo) return lo;
+    return lo + int'(abj_rand(60) % unsigned'(hi - lo + 1));
+  endfunction
+
+  // DESCRIPTORS
+  function automatic desc_t d_code_load(bit bg2, int tag, longint table_addr);
+    desc_t d = '0;
+    d[31:0] = 32'd3 | 32'(bg2) << 8;
+    d[63:32] = tag;
+    d[128+:64] = table_addr;
+    return d;
+  endfunction
+
+  function automatic desc_t d_ldpc(bit bg2, int tag, int z, int kprime, int num_cb, int qm, int maxit, int harq,
+                                   int ncb, int layers);
+    desc_t d = '0;
+    d[31:0] = 32'd1 | 32'(bg2) << 8 | 32'(2) << 9 | 32'(qm) << 11 | 32'(harq) << 15 | 32'(1) << 17 |
+              32'(1) << 19 | 32'(maxit) << 21;
+    d[63:32] = tag;
+    d[95:64] = 32'(z) | 32'(kprime) << 16;
+    d[127:96] = 32'(ncb) | 32'(num_cb) << 16 | 32'(layers) << 24;
+    d[128+:64] = 64'h0000_0055_0000_0003;
+    d[192+:64] = 64'h0000_0055_1000_0001;
+    d[256+:64] = 64'h0000_0055_2000_0000;
+    d[320+:64] = 64'h0000_0055_3000_0000;
+    d[384+:64] = 64'h0000_0055_4000_0004;
+    d[448+:64] = 64'h0;
+    return d;
+  endfunction
+
+  function automatic desc_t d_ldpc_good(bit bg2, int tag, int harq);
+    if (bg2) return d_ldpc(1'b1, tag, 32, 200, 2, 4, 8, harq, 0, 0);
+    return d_ldpc(1'b0, tag, 64, 1000, 1, 2, 8, harq, 0, 0);
+  endfunction
+
+  // One field error per kind, numbered from 0
+  localparam int LdpcErrorKinds = 18;
+
+  // Fields are chosen first and the descriptor is built once, to keep the expanded code small.
+  function automatic desc_t d_ldpc_bad(int kind, int tag);
+    desc_t d;
+    bit bg2 = 1'b0;
+    int z = 64, kprime = 1000, num_cb = 1, qm = 2, maxit = 8, harq = 0, ncb = 0, layers = 0;
+    case (kind)
+      0: begin
+        z = 17;
+        kprime = 100;
+      end
+      1: qm = 3;
+      2: maxit = 0;
+      3: num_cb = 0;
+      4: harq = 3;
+      5: kprime = 128;
+      6: kprime = 1416;
+      7: ncb = 1279;
+      8: begin
+        bg2 = 1'b1;
+        z = 32;
+        kprime = 200;
+        num_cb = 2;
+        qm = 4;
+        ncb = 1601;
+      end
+      9: layers = 3;
+      10: layers = 47;
+      11: kprime = 1001;
+      default: ;
+    endcase
+    d = d_ldpc(bg2, tag, z, kprime, num_cb, qm, maxit, harq, ncb, layers);
+    case (kind)
+      12: d[128+48] = 1'b1;
+      13: d[448+63] = 1'b1;
+      14: d[192+49] = 1'b1;
+      15: d[256+55] = 1'b1;
+      16: d[320+48] = 1'b1;
+      17: d[384+60] = 1'b1;
+      default: ;
+    endcase
+    return d;
+  endfunction
+
+  function automatic desc_t d_turbo(int tag, int k, int maxit, int crc_sel);
+    desc_t d = '0;
+    d[31:0] = 32'd2 | 32'(8) << 16 | 32'(maxit) << 21 | 32'(crc_sel) << 26;
+    d[63:32] = tag;
+    d[95:64] = 32'(k);
+    d[127:96] = 32'(3) | 32'(10) << 16;
+    d[128+:64] = 64'h0000_0066_0000_0000;
+    d[192+:64] = 64'h0000_0066_1000_0000;
+    return d;
+  endfunction
+
+  localparam int TurboErrorKinds = 4;
+
+  function automatic desc_t d_turbo_bad(int kind, int tag);
+    desc_t d;
+    int k = 40, maxit = 6, crc_sel = 0;
+    case (kind)
+      0: k = 41;
+      1: maxit = 0;
+      2: crc_sel = 3;
+      default: ;
+    endcase
+    d = d_turbo(tag, k, maxit, crc_sel);
+    if (kind >= 3) d[192+50] = 1'b1;
+    return d;
+  endfunction
+
+  function automatic desc_t d_opcode(int opcode, int tag);
+    desc_t d = d_turbo(tag, 40, 4, 1);
+    d[7:0] = 8'(opcode);
+    return d;
+  endfunction
+
+  function automatic int new_tag(int inst);
+    next_tag[inst]++;
+    return 32'h7A00_0000 | inst << 20 | next_tag[inst];
+  endfunction
+
+  // A descriptor that commits at start: passes or fails its checks without reading anything
+  function automatic desc_t d_quick(int inst, int kind);
+    desc_t d;
+    int tag = new_tag(inst);
+    case (kind % 6)
+      0, 4: d = d_turbo(tag, kind % 6 == 4 ? 6144 : 40 + 8 * draw(0, 59), draw(1, 31), draw(0, 2));
+      1, 5: d = d_ldpc_bad(kind % 6 == 5 ? 11 : draw(0, LdpcErrorKinds - 1), tag);
+      2: d = d_turbo_bad(draw(0, TurboErrorKinds - 1), tag);
+      default: begin
+        d = d_opcode(draw(0, 1) != 0 ? 0 : draw(4, 255), tag);
+      end
+    endcase
+    return d;
+  endfunction
+
+  // CODE TABLES
+  // Variant 0 is a good header. Variants 1 to 5 break magic, graph, edges, rows and columns.
+  task automatic write_table(longint addr, bit bg2, int variant);
+    int words[8];
+    words[0] = 32'h4350_444C;
+    words[1] = bg2 ? 2 : 1;
+    words[2] = bg2 ? 197 : 316;
+    words[3] = bg2 ? (52 << 16 | 42) : (68 << 16 | 46);
+    for (int i = 4; i < 8; i++) words[i] = 0;
+    case (variant)
+      1: words[0] = 32'h4C44_5043;
+      2: words[1] = bg2 ? 1 : 2;
+      3: words[2] = bg2 ? 316 : 197;
+      4: words[3] = bg2 ? (52 << 16 | 46) : (68 << 16 | 42);
+      5: words[3] = bg2 ? (68 << 16 | 42) : (52 << 16 | 46);
+      default: ;
+    endcase
+    for (int i = 0; i < 8; i++) abj_mem_write32(addr + 4 * i, words[i]);
+  endtask
+
+  function automatic longint table_addr(int inst, int slot);
+    int offset = 'h100 * slot + 4 * (slot % 3);
+    return table_base[inst] + longint'(offset);
+  endfunction
+
+  // RINGS
+  task automatic setup_ring(int inst, int q, int log2, int prio);
+    wr(inst, qreg(q, QBaseLo), ring_base[inst][q][31:0]);
+    wr(inst, qreg(q, QBaseHi), 32'(ring_base[inst][q] >> 32));
+    wr(inst, qreg(q, QSize), log2);
+    wr(inst, qreg(q, QCtrl), prio << 4);
+    ring_log2[inst][q] = log2;
+  endtask
+
+  task automatic enable_ring(int inst, int q, int prio);
+    wr(inst, qreg(q, QCtrl), prio << 4 | 1);
+  endtask
+
+  task automatic setup_cpl(int inst, int log2);
+    wr(inst, RegCplCtrl, 0);
+    wr(inst, RegCplBaseLo, cpl_base[inst][31:0]);
+    wr(inst, RegCplBaseHi, 32'(cpl_base[inst] >> 32));
+    wr(inst, RegCplSize, log2);
+    abj_mem_fill(cpl_base[inst], 32 << 12, 'hA5);
+    cpl_log2[inst] = log2;
+    wr(inst, RegCplCtrl, 1);
+  endtask
+
+  function automatic int ring_entries(int log2);
+    return 1 << (log2 == 0 ? 1 : (log2 > 12 ? 12 : log2));
+  endfunction
+
+  task automatic post(int inst, int q, desc_t d);
+    int slot = sw_head[inst][q] % ring_entries(ring_log2[inst][q]);
+    for (int w = 0; w < 16; w++) abj_mem_write32(ring_base[inst][q] + 64 * slot + 4 * w, d[32*w+:32]);
+    sw_head[inst][q] = (sw_head[inst][q] + 1) & 'hFFFF;
+  endtask
+
+  task automatic doorbell(int inst, int q);
+    wr(inst, qreg(q, QHead), sw_head[inst][q]);
+  endtask
+
+  // Free slots as software sees them, from Q_TAIL
+  task automatic ring_space(int inst, int q, output int space);
+    logic [31:0] tail;
+    rd_value(inst, qreg(q, QTail), tail);
+    space = ring_entries(ring_log2[inst][q]) - ((sw_head[inst][q] - int'(tail[15:0])) & 'hFFFF);
+  endtask
+
+  // COMPLETIONS
+  // Consumed entries are refilled with a pattern before CPL_CONS moves, so a partial write shows up.
+  task automatic ack(int inst, int count = -1);
+    logic [31:0] prod;
+    int n;
+    int entries = ring_entries(cpl_log2[inst]);
+    rd_value(inst, RegCplProd, prod);
+    check(((abj_model_prod(inst) - int'(prod[15:0])) & 'hFFFF) < 'h100,
+          $sformatf("instance %0d: CPL_PROD %0d ahead of the %0d entries written", inst, prod[15:0],
+                    abj_model_prod(inst)));
+    n = (int'(prod[15:0]) - sw_cons[inst]) & 'hFFFF;
+    if (count >= 0 && count < n) n = count;
+    if (n == 0) return;
+    for (int i = 0; i < n; i++) begin
+      int offset = 32 * ((sw_cons[inst] + i) % entries);
+      abj_mem_fill(cpl_base[inst] + longint'(offset), 32, 'hA5);
+    end
+    sw_cons[inst] = (sw_cons[inst] + n) & 'hFFFF;
+    wr(inst, RegCplCons, sw_cons[inst]);
+  endtask
+
+  task automatic wait_done(int inst, int limit, bit acknowledge = 1'b1);
+    longint start = cycle;
+    while (abj_model_pending(inst) != 0) begin
+      if (cycle - start > longint'(limit)) begin
+        fail($sformatf("instance %0d: %0d completions still missing after %0d cycles", inst,
+                       abj_model_pending(inst), limit));
+        return;
+      end
+      wait_cycles(inst, 20);
+      if (acknowledge && abj_model_prod(inst) != sw_cons[inst]) ack(inst);
+    end
+    poll(inst, RegCplProd, 32'hFFFF, 32'(abj_model_prod(inst)), 200, "CPL_PROD reaching the entries written");
+    if (acknowledge) ack(inst);
+  endtask
+
+  // RESET
+  // Holds a register read across the release to measure the first accepted cycle.
+  task automatic reset_instance(int inst, bit with_memory, bit probe);
+    longint release_cycle, accept_cycle;
+    logic [31:0] data;
+    @(negedge clk);
+    rst_n[inst] = 1'b0;
+    if (with_memory) mem_rst_n[inst] = 1'b0;
+    abj_model_reset(inst);
+    sw_cons[inst] = 0;
+    for (int q = 0; q < 4; q++) begin
+      sw_head[inst][q] = 0;
+      ring_log2[inst][q] = 1;
+    end
+    cpl_log2[inst] = 1;
+    wait_cycles(inst, 5);
+    @(negedge clk);
+    if (inst == 0) release_cycle = g_inst[0].u_bfm.cycle;
+    else release_cycle = g_inst[1].u_bfm.cycle;
+    if (!probe) begin
+      rst_n[inst] = 1'b1;
+      mem_rst_n[inst] = 1'b1;
+      wait_cycles(inst, 2);
+      return;
+    end
+    fork
+      begin
+        #1ns;
+        rst_n[inst] = 1'b1;
+        mem_rst_n[inst] = 1'b1;
+      end
+      if (inst == 0) g_inst[0].u_bfm.read_across_reset(12'(RegId), data, accept_cycle);
+      else g_inst[1].u_bfm.read_across_reset(12'(RegId), data, accept_cycle);
+    join
+    check(accept_cycle == release_cycle + 3,
+          $sformatf("instance %0d: first read accepted %0d edges after reset release, expected 3", inst,
+                    accept_cycle - release_cycle));
+    check(data == 32'h414A_4201, $sformatf("instance %0d: ID read 0x%08h right after reset", inst, data));
+  endtask
+
+  task automatic reset_instance_write_probe(int inst);
+    longint release_cycle, accept_cycle;
+    @(negedge clk);
+    rst_n[inst] = 1'b0;
+    abj_model_reset(inst);
+    wait_cycles(inst, 5);
+    @(negedge clk);
+    if (inst == 0) release_cycle = g_inst[0].u_bfm.cycle;
+    else release_cycle = g_inst[1].u_bfm.cycle;
+    fork
+      begin
+        #1ns;
+        rst_n[inst] = 1'b1;
+      end
+      if (inst == 0) g_inst[0].u_bfm.write_across_reset(12'(RegIrqTimer), 32'h0000_1234, accept_cycle);
+      else g_inst[1].u_bfm.write_across_reset(12'(RegIrqTimer), 32'h0000_1234, accept_cycle);
+    join
+    check(accept_cycle == release_cycle + 3,
+          $sformatf("instance %0d: first write accepted %0d edges after reset release, expected 3", inst,
+                    accept_cycle - release_cycle));
+    rd_check(inst, RegIrqTimer);
+  endtask
+
+  task automatic setup_instance(int inst, int cpl_size_log2, int ring_size_log2);
+    setup_cpl(inst, cpl_size_log2);
+    for (int q = 0; q < 4; q++) setup_ring(inst, q, ring_size_log2, 0);
+  endtask
+
+  // Memory traffic by ID since the last snapshot
+  int ar_snapshot[Instances][16];
+  int aw_snapshot[Instances][16];
+
+  task automatic snapshot_ids(int inst);
+    for (int id = 0; id < 16; id++) begin
+      ar_snapshot[inst][id] = u_mem.ar_count[inst][id];
+      aw_snapshot[inst][id] = u_mem.aw_count[inst][id];
+    end
+  endtask
+
+  function automatic int reads_since(int inst, int id);
+    return u_mem.ar_count[inst][id] - ar_snapshot[inst][id];
+  endfunction
+
+  function automatic int writes_since(int inst, int id);
+    return u_mem.aw_count[inst][id] - aw_snapshot[inst][id];
+  endfunction
+
+  // END OF TEST
+  // The cover lines are collected over the suite and compared with the test plan.
+  task automatic print_cover(int inst);
+    string names[9] = '{"OK", "DESC_ERROR", "UNSUPPORTED", "ABORTED", "TIMEOUT", "SLVERR", "DECERR",
+                        "NO_CODE_TABLE", "TABLE_ERROR"};
+    for (int st = 0; st < 9; st++)
+      $display("cover %0d status_%s %0d", inst, names[st], abj_model_status_count(inst, st));
+    $display("cover %0d reordered_responses %0d", inst, u_mem.reordered[inst]);
+    $display("cover %0d most_reads_open %0d", inst, u_mem.most_reads[inst]);
+    $display("cover %0d most_writes_open %0d", inst, u_mem.most_writes[inst]);
+    $display("cover %0d stalled_cycles %0d", inst, u_mem.stalled[inst]);
+    $display("cover %0d order_checked_starts %0d", inst, abj_model_order_checked(inst));
+  endtask
+
+  task automatic finish_test(bit [1:0] used);
+    for (int i = 0; i < Instances; i++) begin
+      if (!used[i]) continue;
+      $display("instance %0d: %0d completions checked against the model", i, abj_model_completed(i));
+      print_cover(i);
+      check(abj_model_pending(i) == 0,
+            $sformatf("instance %0d: %0d descriptors have no completion", i, abj_model_pending(i)));
+      for (int id = 4; id < 7; id++)
+        check(u_mem.aw_count[i][id] == 0,
+              $sformatf("instance %0d: %0d data writes with ID %0d, and this build has no data writes", i,
+                        u_mem.aw_count[i][id], id));
+    end
+    check(abj_model_errors() == 0, $sformatf("%0d model mismatches", abj_model_errors()));
+    check(u_mem.violations == 0, $sformatf("%0d AXI manager violations", u_mem.violations));
+    check(g_inst[0].u_bfm.protocol_errors + g_inst[1].u_bfm.protocol_errors == 0,
+          "AXI-Lite protocol errors");
+    if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+    $display("PASS %s", test_name);
+    $finish;
+  endtask
+
+`include "abj_top_tests.svh"
+
+  // TEST SELECTION
+  initial begin
+    longint base_hi;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ring_basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    $display("abj_top_tb: test %s seed %0d", test_name, seed);
+    abj_mem_init(seed);
+    abj_model_set_verbose(int'($test$plusargs("verbose")));
+    for (int i = 0; i < Instances; i++) begin
+      base_hi = 64'h12 + 64'h22 * i;
+      for (int q = 0; q < 4; q++) ring_base[i][q] = base_hi << 32 | 64'h0100_0000 + 64'h0010_0000 * q;
+      cpl_base[i] = base_hi << 32 | 64'h0200_0000;
+      table_base[i] = base_hi << 32 | 64'h0300_0000;
+      next_tag[i] = 0;
+      sw_cons[i] = 0;
+      cpl_log2[i] = 1;
+      for (int q = 0; q < 4; q++) begin
+        sw_head[i][q] = 0;
+        ring_log2[i][q] = 1;
+      end
+      abj_model_reset(i);
+      rst_n[i] = 1'b1;
+      mem_rst_n[i] = 1'b1;
+    end
+
+    // A falling edge on the reset, so that the asynchronous reset acts before the first clock edge
+    #1ns;
+    for (int i = 0; i < Instances; i++) begin
+      rst_n[i] = 1'b0;
+      mem_rst_n[i] = 1'b0;
+    end
+    second_enable = test_name == "two_instances";
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    for (int i = 0; i < Instances; i++) begin
+      rst_n[i] = 1'b1;
+      mem_rst_n[i] = 1'b1;
+    end
+    repeat (3) @(posedge clk);
+    case (test_name)
+      "reg_reset": test_reg_reset();
+      "ring_basic": test_ring_basic();
+      "ring_wrap_full": test_ring_wrap_full();
+      "arbitration": test_arbitration();
+      "irq": test_irq();
+      "errors": test_errors();
+      "abort_timeout": test_abort_timeout();
+      "quiesce_reset": test_quiesce_reset();
+      "two_instances": test_two_instances();
+      "random": test_random();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  end
+
+endmodule

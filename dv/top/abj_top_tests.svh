@@ -1,0 +1,785 @@
+  // REGISTERS AND RESET
+  task automatic read_all_registers(int inst);
+    for (int a = 'h000; a <= 'h028; a += 4) rd_check(inst, a);
+    for (int a = 'h040; a <= 'h054; a += 4) rd_check(inst, a);
+    for (int q = 0; q < 4; q++)
+      for (int a = 0; a <= 'h18; a += 4) rd_check(inst, qreg(q, a));
+  endtask
+
+  task automatic test_reg_reset();
+    int unmapped[] = '{'h02C, 'h030, 'h038, 'h03C, 'h058, 'h080, 'h0FC, 'h11C, 'h13C, 'h15C, 'h17C, 'h180,
+                       'h1A0, 'h400, 'hFFC};
+    int plain[] = '{RegCtrl, RegIrqEnable, RegJobTimeout, RegDrainTimeout, RegIrqThreshold, RegIrqTimer,
+                    RegCplBaseLo, RegCplBaseHi, RegCplCons, 'h100, 'h104, 'h120, 'h124, 'h140, 'h144, 'h160,
+                    'h164};
+    int read_only[] = '{RegId, RegCaps, RegStatus, RegIrqStatus, RegCplProd, 'h110, 'h118, 'h130, 'h138,
+                        'h150, 'h158, 'h170, 'h178};
+    logic [31:0] data;
+    mem_traffic(0, 100, 1, 4);
+
+    // Reset values and aliases
+    read_all_registers(0);
+    for (int a = 1; a < 4; a++) rd_check(0, RegId + a);
+    for (int a = 1; a < 4; a++) rd_check(0, RegCaps + a);
+
+    // Unmapped addresses
+    foreach (unmapped[i]) begin
+      rd_check(0, unmapped[i]);
+      wr(0, unmapped[i], 32'hFFFF_FFFF);
+    end
+    read_all_registers(0);
+
+    // Read-write fields and strobes
+    foreach (plain[i]) begin
+      wr(0, plain[i], 32'hFFFF_FFFF);
+      rd_check(0, plain[i]);
+      wr(0, plain[i], 32'h0);
+      rd_check(0, plain[i]);
+      for (int k = 0; k < 4; k++) begin
+        wr(0, plain[i], abj_rand(61), 4'(abj_rand(62)));
+        rd_check(0, plain[i]);
+      end
+    end
+    for (int k = 0; k < 6; k++) begin
+      wr(0, RegCplSize, draw(1, 12));
+      rd_check(0, RegCplSize);
+      for (int q = 0; q < 4; q++) begin
+        wr(0, qreg(q, QSize), draw(1, 12));
+        rd_check(0, qreg(q, QSize));
+        wr(0, qreg(q, QCtrl), draw(0, 3) << 4);
+        rd_check(0, qreg(q, QCtrl));
+      end
+    end
+
+    // Read-only registers and W1C
+    foreach (read_only[i]) begin
+      wr(0, read_only[i], 32'hFFFF_FFFF);
+      rd_check(0, read_only[i]);
+    end
+    wr(0, RegErrStatus, 32'hFFFF_FFFF);
+    rd_check(0, RegErrStatus);
+
+    // Ring settings are frozen while enabled
+    wr(0, RegCplCtrl, 32'h3);
+    rd_check(0, RegCplCtrl);
+    wr(0, RegCplBaseLo, 32'h1234_5660);
+    wr(0, RegCplBaseHi, 32'h0000_0042);
+    wr(0, RegCplSize, 7);
+    rd_check(0, RegCplBaseLo);
+    rd_check(0, RegCplBaseHi);
+    rd_check(0, RegCplSize);
+    wr(0, RegCplCtrl, 32'h0);
+    wr(0, RegCplBaseLo, 32'h1234_5660);
+    rd_check(0, RegCplBaseLo);
+    for (int q = 0; q < 4; q++) begin
+      wr(0, qreg(q, QCtrl), 32'h31);
+      rd_check(0, qreg(q, QCtrl));
+      rd_check(0, qreg(q, QStatus));
+      wr(0, qreg(q, QBaseLo), 32'hABCD_EF40);
+      wr(0, qreg(q, QBaseHi), 32'h0000_0077);
+      wr(0, qreg(q, QSize), 5);
+      rd_check(0, qreg(q, QBaseLo));
+      rd_check(0, qreg(q, QBaseHi));
+      rd_check(0, qreg(q, QSize));
+      wr(0, qreg(q, QCtrl), 32'h20);
+      rd_check(0, qreg(q, QStatus));
+      wr(0, qreg(q, QBaseLo), 32'hABCD_EF40);
+      rd_check(0, qreg(q, QBaseLo));
+    end
+
+    // Read and write of one register in the same cycle
+    g_inst[0].u_bfm.gap_pct = 0;
+    g_inst[0].u_bfm.split_pct = 0;
+    for (int k = 0; k < 4; k++) begin
+      fork
+        wr(0, RegIrqTimer, abj_rand(63));
+        rd_check(0, RegIrqTimer);
+      join
+    end
+    g_inst[0].u_bfm.split_pct = 30;
+
+    // Doorbell on a disabled ring is only recorded
+    wr(0, qreg(3, QHead), 32'h5);
+    rd_check(0, qreg(3, QHead));
+    rd_check(0, qreg(3, QTail));
+
+    // Reset with an access waiting
+    reset_instance(0, 1'b1, 1'b1);
+    read_all_registers(0);
+    reset_instance_write_probe(0);
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask
+
+  // DESCRIPTOR KINDS
+  task automatic test_ring_basic();
+    int count;
+    mem_traffic(0, 70, 1, 30);
+    setup_instance(0, 5, 3);
+
+    // Field errors make no data transfer
+    snapshot_ids(0);
+    count = 0;
+    for (int kind = 0; kind < LdpcErrorKinds; kind++) begin
+      post(0, count % 4, d_ldpc_bad(kind, new_tag(0)));
+      count++;
+    end
+    for (int kind = 0; kind < TurboErrorKinds; kind++) begin
+      post(0, count % 4, d_turbo_bad(kind, new_tag(0)));
+      count++;
+    end
+    post(0, count++ % 4, d_opcode(0, new_tag(0)));
+    post(0, count++ % 4, d_opcode(4, new_tag(0)));
+    post(0, count++ % 4, d_opcode(255, new_tag(0)));
+    begin
+      desc_t d = d_code_load(1'b0, new_tag(0), table_addr(0, 0));
+      d[128+48] = 1'b1;
+      post(0, count++ % 4, d);
+    end
+    for (int q = 0; q < 4; q++) begin
+      doorbell(0, q);
+      enable_ring(0, q, 0);
+    end
+    wait_done(0, 40_000);
+    for (int id = 1; id < 4; id++)
+      check(reads_since(0, id) == 0, $sformatf("%0d reads with ID %0d for failed descriptors",
+                                               reads_since(0, id), id));
+    for (int id = 4; id < 7; id++)
+      check(writes_since(0, id) == 0, $sformatf("%0d writes with ID %0d for failed descriptors",
+                                                writes_since(0, id), id));
+    check(abj_model_status_count(0, StDescError) == count,
+          $sformatf("%0d DESC_ERROR completions of %0d", abj_model_status_count(0, StDescError), count));
+
+    // Code tables, good and bad
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+    for (int v = 1; v <= 5; v++) begin
+      write_table(table_addr(0, 2 * v), 1'b0, v);
+      write_table(table_addr(0, 2 * v + 1), 1'b1, v);
+    end
+    post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+    post(0, 1, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
+    for (int v = 1; v <= 5; v++) begin
+      post(0, 2, d_code_load(1'b0, new_tag(0), table_addr(0, 2 * v)));
+      post(0, 3, d_code_load(1'b1, new_tag(0), table_addr(0, 2 * v + 1)));
+    end
+    for (int q = 0; q < 4; q++) doorbell(0, q);
+    wait_done(0, 40_000);
+    rd_check(0, RegStatus);
+    check(abj_model_status_count(0, StTableError) == 10, "TABLE_ERROR count");
+
+    // Bad headers keep the earlier registration
+    post(0, 2, d_code_load(1'b0, new_tag(0), table_addr(0, 2)));
+    doorbell(0, 2);
+    wait_done(0, 20_000);
+    rd_check(0, RegStatus);
+
+    // Valid LDPC and TURBO jobs, HARQ modes
+    for (int q = 0; q < 4; q++) begin
+      post(0, q, d_ldpc_good(1'b0, new_tag(0), 0));
+      post(0, q, d_ldpc_good(1'b1, new_tag(0), 0));
+      post(0, q, d_ldpc_good(q[0], new_tag(0), 1));
+      post(0, q, d_ldpc_good(q[1], new_tag(0), 2));
+      post(0, q, d_turbo(new_tag(0), 40, 6, 1));
+      post(0, q, d_turbo(new_tag(0), 6144, 1, 0));
+      post(0, q, d_turbo(new_tag(0), 1056 + 64 * q, 31, 2));
+      doorbell(0, q);
+    end
+    wait_done(0, 60_000);
+    check(abj_model_status_count(0, StUnsupported) == 28, "UNSUPPORTED count");
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask
+
+  // WRAP AND FULL RINGS
+  task automatic run_wrap(int per_ring, int hold_cycles);
+    int posted[4] = '{0, 0, 0, 0};
+    int space;
+    int total = 0;
+    longint start = cycle;
+    while (total < 4 * per_ring) begin
+      for (int q = 0; q < 4; q++) begin
+        bit rang = 0;
+        if (posted[q] == per_ring) continue;
+        ring_space(0, q, space);
+        while (space > 0 && posted[q] < per_ring) begin
+          post(0, q, d_quick(0, draw(0, 5)));
+          posted[q]++;
+          total++;
+          space--;
+          rang = 1;
+        end
+        if (rang) doorbell(0, q);
+      end
+      if (draw(0, 3) == 0) ack(0, draw(1, 2));
+      if (cycle - start > 200_000) begin
+        fail("ring wrap: descriptors could not be posted");
+        return;
+      end
+    end
+
+    // Full completion ring holds the remaining jobs
+    if (hold_cycles > 0) begin
+      logic [31:0] prod;
+      wait_cycles(0, hold_cycles);
+      rd_value(0, RegCplProd, prod);
+      check(((int'(prod[15:0]) - sw_cons[0]) & 'hFFFF) == ring_entries(cpl_log2[0]),
+            $sformatf("completion ring not full after %0d cycles: CPL_PROD %0d CPL_CONS %0d", hold_cycles,
+                      prod[15:0], sw_cons[0]));
+      rd_check(0, RegCplProd);
+    end
+    wait_done(0, 200_000);
+  endtask
+
+  task automatic test_ring_wrap_full();
+    logic [31:0] prod;
+    mem_traffic(0, 60, 1, 25);
+    setup_cpl(0, 1);
+    setup_ring(0, 0, 1, 0);
+    setup_ring(0, 1, 1, 1);
+    setup_ring(0, 2, 2, 2);
+    setup_ring(0, 3, 3, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, q == 0 ? 0 : q);
+    run_wrap(20, 0);
+
+    // Fill the completion ring and leave it full
+    for (int q = 0; q < 4; q++) begin
+      post(0, q, d_quick(0, q));
+      doorbell(0, q);
+    end
+    wait_cycles(0, 2000);
+    rd_value(0, RegCplProd, prod);
+    check(((int'(prod[15:0]) - sw_cons[0]) & 'hFFFF) == 2, "completion ring of two entries not full");
+    check(abj_model_pending(0) == 2, $sformatf("%0d completions pending behind a full ring, expected 2",
+                                              abj_model_pending(0)));
+
+    // CPL_CONS writes that would overrun are ignored
+    wr(0, RegCplCons, (int'(prod[15:0]) + 1) & 'hFFFF);
+    rd_check(0, RegCplCons);
+    wr(0, RegCplCons, (int'(prod[15:0]) - 3) & 'hFFFF);
+    rd_check(0, RegCplCons);
+    wr(0, RegCplCons, (sw_cons[0] + 1) & 'hFFFF, 4'b0001);
+    sw_cons[0] = (sw_cons[0] + 1) & 'hFFFF;
+    abj_mem_fill(cpl_base[0] + (sw_cons[0] % 2 == 1 ? 64'd0 : 64'd32), 32, 'hA5);
+    rd_check(0, RegCplCons);
+    wait_done(0, 20_000);
+
+    // Larger rings, and CPL_SIZE 0 acting as two entries
+    setup_cpl(0, 4);
+    run_wrap(24, 0);
+    wr(0, RegCplCtrl, 0);
+    wr(0, RegCplSize, 0);
+    cpl_log2[0] = 0;
+    wr(0, RegCplCtrl, 1);
+    run_wrap(8, 3000);
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask
+
+  // ARBITRATION
+  // Either QUIESCE holds the fetches until every ring is set up, or the completion ring is
+  // disabled so that the job slots fill while every ring prefetches.
+  task automatic run_arbitration(int priorities[4], int per_ring, bit hold_slots);
+    int start_checked = abj_model_order_checked(0);
+    int start_ambiguous = abj_model_ambiguous(0);
+    int checked, ambiguous;
+    abj_model_set_order_check(0, 1);
+    wr(0, hold_slots ? RegCplCtrl : RegCtrl, hold_slots ? 0 : 1);
+    for (int q = 0; q < 4; q++) begin
+      for (int k = 0; k < per_ring; k++) post(0, q, d_quick(0, draw(0, 5)));
+      doorbell(0, q);
+      enable_ring(0, q, priorities[q]);
+    end
+    if (hold_slots) wait_cycles(0, 400);
+    wr(0, hold_slots ? RegCplCtrl : RegCtrl, hold_slots ? 1 : 0);
+    wait_done(0, 200_000);
+    abj_model_set_order_check(0, 0);
+    checked = abj_model_order_checked(0) - start_checked;
+    ambiguous = abj_model_ambiguous(0) - start_ambiguous;
+    $display("arbitration: priorities %p, %0d starts checked, %0d left open by fetch timing", priorities,
+             checked, ambiguous);
+    check(checked == 4 * per_ring, $sformatf("%0d of %0d starts checked", checked, 4 * per_ring));
+    check(4 * ambiguous <= checked, "fetch timing left too many starts unchecked");
+  endtask
+
+  task automatic test_arbitration();
+    // Fast descriptor fetches and slow completion writes keep every ring ready at each start.
+    mem_traffic(0, 100, 1, 3);
+    u_mem.write_lat_min[0] = 150;
+    u_mem.write_lat_max[0] = 200;
+    setup_instance(0, 7, 4);
+    run_arbitration('{1, 3, 1, 0}, 12, 1'b0);
+    run_arbitration('{2, 2, 2, 2}, 12, 1'b0);
+    run_arbitration('{0, 0, 1, 1}, 12, 1'b1);
+    run_arbitration('{3, 0, 0, 3}, 10, 1'b1);
+    run_arbitration('{1, 2, 2, 1}, 12, 1'b1);
+    finish_test(2'b01);
+  endtask
+
+  // INTERRUPTS
+  task automatic check_irq_line(int inst);
+    logic [31:0] status, enable;
+    wait_cycles(inst, 4);
+    rd(inst, RegIrqStatus, status);
+    rd(inst, RegIrqEnable, enable);
+    wait_cycles(inst, 3);
+    check(irq[inst] == |(status[1:0] & enable[1:0]),
+          $sformatf("irq_o %0b with IRQ_STATUS 0x%0h and IRQ_ENABLE 0x%0h", irq[inst], status, enable));
+  endtask
+
+  task automatic expect_timer_irq(int timer);
+    longint start, rise;
+    longint earliest = longint'(timer) - 2;
+    longint latest = longint'(timer) + 12;
+    longint limit = longint'(timer) + 200;
+    int done_before = abj_model_completed(0);
+    post(0, 0, d_quick(0, 0));
+    doorbell(0, 0);
+    while (abj_model_completed(0) == done_before) @(posedge clk);
+    start = cycle;
+    while (!irq[0] && cycle - start < limit) @(posedge clk);
+    rise = cycle - start;
+    check(irq[0] && rise >= earliest && rise <= latest,
+          $sformatf("timer interrupt rose %0d cycles after the completion, IRQ_TIMER %0d", rise, timer));
+  endtask
+
+  task automatic test_irq();
+    longint start;
+    int done_before;
+    mem_traffic(0, 80, 1, 10);
+    setup_instance(0, 5, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+
+    // Count threshold
+    wr(0, RegIrqThreshold, 3);
+    wr(0, RegIrqEnable, 1);
+    for (int k = 0; k < 2; k++) post(0, 1, d_quick(0, k));
+    doorbell(0, 1);
+    wait_done(0, 20_000, 1'b0);
+    check_irq_line(0);
+    check(!irq[0], "interrupt below the count threshold");
+    post(0, 2, d_quick(0, 2));
+    doorbell(0, 2);
+    wait_done(0, 20_000, 1'b0);
+    check_irq_line(0);
+    check(irq[0], "no interrupt at the count threshold");
+
+    // Masking
+    wr(0, RegIrqEnable, 0);
+    check_irq_line(0);
+    wr(0, RegIrqEnable, 3);
+    check_irq_line(0);
+
+    // Partial and full acknowledge
+    ack(0, 1);
+    check_irq_line(0);
+    ack(0);
+    check_irq_line(0);
+    wr(0, RegIrqThreshold, 0);
+    for (int k = 0; k < 5; k++) post(0, 3, d_quick(0, k));
+    doorbell(0, 3);
+    wait_done(0, 20_000, 1'b0);
+    check_irq_line(0);
+    ack(0);
+
+    // Timer
+    wr(0, RegIrqTimer, 300);
+    expect_timer_irq(300);
+    check_irq_line(0);
+
+    // An acknowledge that leaves entries pending restarts the timer.
+    post(0, 0, d_quick(0, 1));
+    doorbell(0, 0);
+    wait_done(0, 20_000, 1'b0);
+    ack(0, 1);
+    start = cycle;
+    wait_cycles(0, 5);
+    check(!irq[0], "timer interrupt stayed after a valid CPL_CONS write");
+    while (!irq[0] && cycle - start < 600) @(posedge clk);
+    check(irq[0] && cycle - start >= 285 && cycle - start <= 315,
+          $sformatf("restarted timer expired after %0d cycles, IRQ_TIMER 300", cycle - start));
+    ack(0);
+    check_irq_line(0);
+    wr(0, RegIrqTimer, 40);
+    expect_timer_irq(40);
+    ack(0);
+    wr(0, RegIrqTimer, 0);
+
+    // Both triggers
+    wr(0, RegIrqThreshold, 2);
+    wr(0, RegIrqTimer, 500);
+    done_before = abj_model_completed(0);
+    post(0, 1, d_quick(0, 3));
+    post(0, 1, d_quick(0, 4));
+    doorbell(0, 1);
+    wait_done(0, 20_000, 1'b0);
+    check_irq_line(0);
+    ack(0);
+    wr(0, RegIrqTimer, 0);
+
+    // ERR interrupt from a fetch error
+    wr(0, RegIrqEnable, 2);
+    begin
+      int slot = sw_head[0][2] % ring_entries(ring_log2[0][2]);
+      int region = abj_mem_add_region(0, ring_base[0][2] + 64 * slot, ring_base[0][2] + 64 * slot + 64,
+                                      RegionReadResp, RespDecErr);
+      post(0, 2, d_quick(0, 0));
+      doorbell(0, 2);
+      wait_done(0, 20_000);
+      abj_mem_remove_region(region);
+    end
+    check_irq_line(0);
+    check(irq[0], "no ERR interrupt after a fetch error");
+    rd_check(0, RegErrStatus);
+    rd_check(0, qreg(2, QStatus));
+    wr(0, RegErrStatus, 32'h10 << 2, 4'b0001);
+    check_irq_line(0);
+    wr(0, RegErrStatus, 32'hFFF);
+    check_irq_line(0);
+    check(!irq[0], "ERR interrupt after clearing ERR_STATUS");
+    enable_ring(0, 2, 0);
+    rd_check(0, qreg(2, QStatus));
+    finish_test(2'b01);
+  endtask
+
+  // AXI ERRORS
+  task automatic fetch_error_case(int q, int resp);
+    int slot;
+    int region;
+    logic [31:0] data;
+    for (int k = 0; k < 5; k++) post(0, q, d_quick(0, k));
+    slot = (sw_head[0][q] - 4) % ring_entries(ring_log2[0][q]);
+    region = abj_mem_add_region(0, ring_base[0][q] + 64 * slot, ring_base[0][q] + 64 * slot + 64,
+                                RegionReadResp, resp);
+    doorbell(0, q);
+    poll(0, qreg(q, QStatus), 32'h4, 32'h4, 20_000, "FETCH_STOPPED");
+    wait_cycles(0, 1500);
+    ack(0);
+    check(abj_model_pending_queue(0, q) == 3,
+          $sformatf("ring %0d: %0d descriptors pending after the fetch error, expected 3", q,
+                    abj_model_pending_queue(0, q)));
+    rd_check(0, qreg(q, QTail));
+    rd_check(0, qreg(q, QStatus));
+    rd_check(0, RegErrStatus);
+    abj_mem_remove_region(region);
+    wait_cycles(0, 500);
+    check(abj_model_pending_queue(0, q) == 3, "ring fetched again done_before ENABLE was set");
+    enable_ring(0, q, 0);
+    rd_check(0, qreg(q, QStatus));
+    wait_done(0, 20_000);
+    rd_check(0, qreg(q, QTail));
+    wr(0, RegErrStatus, 32'h10 << q);
+    rd_check(0, RegErrStatus);
+  endtask
+
+  task automatic test_errors();
+    int region;
+    longint failed_entry;
+    int entry_offset;
+    logic [31:0] prod;
+    mem_traffic(0, 75, 1, 20);
+    setup_instance(0, 4, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+
+    // Descriptor fetch
+    fetch_error_case(0, RespSlvErr);
+    fetch_error_case(1, RespDecErr);
+    check(abj_model_status_count(0, StSlvErr) == 1 && abj_model_status_count(0, StDecErr) == 1,
+          "fetch error completions");
+
+    // Code table read
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+    region = abj_mem_add_region(0, table_addr(0, 0), table_addr(0, 0) + 32, RegionReadResp, RespSlvErr);
+    void'(abj_mem_add_region(0, table_addr(0, 1) + 16, table_addr(0, 1) + 20, RegionReadResp, RespDecErr));
+    post(0, 2, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+    post(0, 2, d_quick(0, 0));
+    post(0, 3, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
+    post(0, 3, d_quick(0, 1));
+    doorbell(0, 2);
+    doorbell(0, 3);
+    wait_done(0, 20_000);
+    rd_check(0, RegErrStatus);
+    rd_check(0, RegStatus);
+    abj_mem_clear_regions();
+    wr(0, RegErrStatus, 32'hFFF);
+    rd_check(0, RegErrStatus);
+
+    // Completion write
+    prod = abj_model_prod(0);
+    entry_offset = 32 * ((int'(prod) + 2) % 16);
+    failed_entry = cpl_base[0] + longint'(entry_offset);
+    region = abj_mem_add_region(0, failed_entry, failed_entry + 32,
+                                RegionWriteResp, RespSlvErr);
+    for (int k = 0; k < 6; k++) post(0, k % 4, d_quick(0, k));
+    for (int q = 0; q < 4; q++) doorbell(0, q);
+    poll(0, RegStatus, 32'h4, 32'h4, 20_000, "STATUS.CPL_STOPPED");
+    wait_cycles(0, 1000);
+    rd_check(0, RegCplProd);
+    check(abj_model_prod(0) == ((prod + 2) & 'hFFFF), "CPL_PROD moved past the failed entry");
+    rd_check(0, RegErrStatus);
+    rd_check(0, RegStatus);
+    abj_mem_remove_region(region);
+    wait_cycles(0, 300);
+    check(abj_model_prod(0) == ((prod + 2) & 'hFFFF), "completion writes went on without RESTART");
+    ack(0);
+    wr(0, RegCplCtrl, 32'h3);
+    rd_check(0, RegCplCtrl);
+    wait_done(0, 20_000);
+    rd_check(0, RegStatus);
+    wr(0, RegErrStatus, 32'h1);
+    rd_check(0, RegErrStatus);
+    finish_test(2'b01);
+  endtask
+
+  // ABORT AND TIMEOUT
+  task automatic test_abort_timeout();
+    int region;
+    int index;
+    logic [31:0] data;
+    mem_traffic(0, 80, 1, 15);
+    setup_instance(0, 4, 3);
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+
+    // Abort of a ring that never ran
+    for (int k = 0; k < 6; k++) post(0, 1, d_quick(0, k));
+    doorbell(0, 1);
+    wr(0, RegCplCtrl, 0);
+    wr(0, qreg(1, QCtrl), 32'h100);
+    rd_check(0, qreg(1, QStatus));
+    wr(0, qreg(1, QCtrl), 32'h1);
+    rd_check(0, qreg(1, QCtrl));
+    wait_cycles(0, 500);
+    rd_value(0, qreg(1, QStatus), data);
+    check(data[1], "Q_STATUS.ABORTING cleared done_before its entries were written");
+    wr(0, RegCplCtrl, 1);
+    wait_done(0, 20_000);
+    poll(0, qreg(1, QStatus), 32'h2, 32'h0, 2000, "ABORTING clearing");
+    rd_check(0, qreg(1, QTail));
+    check(abj_model_status_count(0, StAborted) == 6, "six ABORTED completions");
+
+    // Abort while a code load waits on slow memory
+    region = abj_mem_add_region(0, table_addr(0, 0), table_addr(0, 0) + 32, RegionReadDelay, 3000);
+    enable_ring(0, 0, 0);
+    snapshot_ids(0);
+    index = sw_head[0][0];
+    post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+    for (int k = 0; k < 4; k++) post(0, 0, d_quick(0, k));
+    doorbell(0, 0);
+    while (reads_since(0, 1) == 0) @(posedge clk);
+    wait_cycles(0, 50);
+    abj_model_expect_status(0, 0, index, StAborted);
+    wr(0, qreg(0, QCtrl), 32'h100);
+    wait_done(0, 20_000);
+    rd_check(0, qreg(0, QStatus));
+    rd_check(0, RegStatus);
+    abj_mem_remove_region(region);
+
+    // Job timeout on the same slow read
+    // The jobs behind it make no reads, because a read with the same ID would queue behind the slow one.
+    region = abj_mem_add_region(0, table_addr(0, 1), table_addr(0, 1) + 32, RegionReadDelay, 3000);
+    wr(0, RegJobTimeout, 400);
+    enable_ring(0, 2, 0);
+    index = sw_head[0][2];
+    post(0, 2, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
+    post(0, 2, d_quick(0, 0));
+    post(0, 2, d_quick(0, 3));
+    doorbell(0, 2);
+    abj_model_expect_status(0, 2, index, StTimeout);
+    wait_done(0, 20_000);
+    rd_check(0, RegStatus);
+    abj_mem_remove_region(region);
+
+    // A full completion ring does not count toward the time limit
+    setup_cpl(0, 1);
+    wr(0, RegJobTimeout, 30);
+    enable_ring(0, 3, 0);
+    for (int k = 0; k < 8; k++) post(0, 3, d_quick(0, k));
+    doorbell(0, 3);
+    wait_cycles(0, 3000);
+    wait_done(0, 20_000);
+    wr(0, RegJobTimeout, 0);
+    setup_cpl(0, 4);
+
+    // Abort racing completions
+    for (int round = 0; round < 6; round++) begin
+      int q = round % 4;
+      enable_ring(0, q, 0);
+      for (int k = 0; k < 6; k++) post(0, q, d_quick(0, k));
+      if (round % 2 == 1) post(0, q, d_code_load(round % 4 == 1, new_tag(0), table_addr(0, round % 2)));
+      doorbell(0, q);
+      wait_cycles(0, draw(0, 120));
+      wr(0, qreg(q, QCtrl), 32'h100);
+      wait_done(0, 20_000);
+      poll(0, qreg(q, QStatus), 32'h2, 32'h0, 2000, "ABORTING clearing");
+      rd_check(0, qreg(q, QTail));
+    end
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask
+
+  // QUIESCE AND RESET
+  task automatic start_traffic(int inst, int per_ring);
+    for (int q = 0; q < 4; q++) begin
+      for (int k = 0; k < per_ring; k++) begin
+        if (k % 3 == 1) post(inst, q, d_code_load(k % 2 == 1, new_tag(inst), table_addr(inst, k % 2)));
+        else post(inst, q, d_quick(inst, draw(0, 5)));
+      end
+      doorbell(inst, q);
+    end
+  endtask
+
+  task automatic quiesce_check(int inst);
+    int ar_before, aw_before;
+    logic [31:0] data;
+    wr(inst, RegCtrl, 1);
+    wait_cycles(inst, 3);
+    ar_before = u_mem.ar_new[inst];
+    aw_before = u_mem.aw_new[inst];
+    poll(inst, RegStatus, 32'h1, 32'h1, 20_000, "STATUS.IDLE under QUIESCE");
+    wait_cycles(inst, 800);
+    rd_check(inst, RegStatus);
+    rd_value(inst, RegStatus, data);
+    check(data[0], "STATUS.IDLE dropped while quiesced");
+    check(u_mem.ar_new[inst] == ar_before && u_mem.aw_new[inst] == aw_before,
+          $sformatf("instance %0d: %0d reads and %0d writes started under QUIESCE", inst,
+                    u_mem.ar_new[inst] - ar_before, u_mem.aw_new[inst] - aw_before));
+  endtask
+
+  task automatic test_quiesce_reset();
+    logic [31:0] data;
+    mem_traffic(0, 60, 1, 40);
+    setup_instance(0, 4, 3);
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, q);
+
+    // Quiesce in mid-traffic, then resume
+    start_traffic(0, 6);
+    wait_cycles(0, 150);
+    quiesce_check(0);
+    wr(0, RegCtrl, 0);
+    rd_value(0, RegStatus, data);
+    check(!data[0], "STATUS.IDLE with QUIESCE clear");
+    wait_done(0, 60_000);
+
+    // Reset together with the memory port in mid-traffic
+    start_traffic(0, 6);
+    wait_cycles(0, 120);
+    reset_instance(0, 1'b1, 1'b1);
+    read_all_registers(0);
+    setup_instance(0, 4, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 3 - q);
+    start_traffic(0, 4);
+    wait_done(0, 60_000);
+    rd_check(0, RegStatus);
+
+    // Reset alone after quiesce
+    start_traffic(0, 6);
+    wait_cycles(0, 100);
+    quiesce_check(0);
+    reset_instance(0, 1'b0, 1'b1);
+    read_all_registers(0);
+    setup_instance(0, 3, 2);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 1);
+    start_traffic(0, 4);
+    wait_done(0, 60_000);
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask
+
+  // TWO INSTANCES ON ONE MEMORY
+  task automatic test_two_instances();
+    mem_traffic(0, 70, 1, 30);
+    mem_traffic(1, 60, 1, 40);
+    for (int i = 0; i < 2; i++) begin
+      setup_instance(i, 4, 3);
+      write_table(table_addr(i, 0), 1'b0, 0);
+      write_table(table_addr(i, 1), 1'b1, 0);
+      for (int q = 0; q < 4; q++) enable_ring(i, q, (q + i) % 4);
+    end
+    fork
+      begin
+        start_traffic(0, 6);
+        wait_done(0, 80_000);
+      end
+      begin
+        start_traffic(1, 6);
+        wait_done(1, 80_000);
+      end
+    join
+
+    // One instance is quiesced and reset while the other runs
+    for (int alone = 0; alone < 2; alone++) begin
+      int other = 1 - alone;
+      fork
+        begin
+          start_traffic(other, 8);
+          wait_done(other, 120_000);
+        end
+        begin
+          start_traffic(alone, 4);
+          wait_cycles(alone, 100);
+          quiesce_check(alone);
+          reset_instance(alone, 1'b0, 1'b1);
+          read_all_registers(alone);
+          setup_instance(alone, 4, 3);
+          for (int q = 0; q < 4; q++) enable_ring(alone, q, 2);
+          start_traffic(alone, 3);
+          wait_done(alone, 80_000);
+        end
+      join
+    end
+    read_all_registers(0);
+    read_all_registers(1);
+    finish_test(2'b11);
+  endtask
+
+  // RANDOM TRAFFIC
+  task automatic test_random();
+    int total = 0;
+    int target = 240;
+    int priorities[4];
+    longint start = cycle;
+    mem_traffic(0, draw(40, 90), 1, draw(5, 60));
+    setup_cpl(0, draw(1, 6));
+    for (int q = 0; q < 4; q++) begin
+      priorities[q] = draw(0, 3);
+      setup_ring(0, q, draw(1, 5), priorities[q]);
+    end
+    for (int s = 0; s < 12; s++) write_table(table_addr(0, s), s % 2 == 1, s < 2 ? 0 : draw(0, 5));
+    post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+    post(0, 0, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
+    doorbell(0, 0);
+    enable_ring(0, 0, priorities[0]);
+    wait_done(0, 20_000);
+    abj_model_set_order_check(0, 1);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, priorities[q]);
+    while (total < target) begin
+      int q = draw(0, 3);
+      int space;
+      int n;
+      ring_space(0, q, space);
+      n = draw(0, space);
+      for (int k = 0; k < n && total < target; k++) begin
+        int kind = draw(0, 9);
+        if (kind < 6) post(0, q, d_quick(0, kind));
+        else if (kind < 8) post(0, q, d_code_load(kind[0], new_tag(0), table_addr(0, draw(0, 11))));
+        else post(0, q, d_ldpc_good(kind[0], new_tag(0), draw(0, 2)));
+        total++;
+      end
+      if (n > 0) doorbell(0, q);
+      if (draw(0, 2) == 0) ack(0, draw(1, 8));
+      wait_cycles(0, draw(0, 60));
+      if (cycle - start > 400_000) begin
+        fail("random: descriptors could not be posted");
+        break;
+      end
+    end
+    wait_done(0, 200_000);
+    $display("random: %0d completions, %0d starts order-checked, %0d left open by fetch timing",
+             abj_model_completed(0), abj_model_order_checked(0), abj_model_ambiguous(0));
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask
