@@ -1,0 +1,143 @@
+Code-block control
+==================
+
+``abj_cb_ctrl`` carries one LDPC job from the channel LLRs in memory to the
+decoded bytes, the code-block results and the job result. It contains the
+rate recovery (``abj_rate_rec``), the decoder core (``abj_ldpc_core``) and
+the glue around them. The job controller hands it a started job and gets one
+result back per job.
+
+Structure
+---------
+
+We split the job into a loader side and a decoder side, so that the loader
+can run one code block ahead of the decoder, also into the next job.
+
+* ``abj_cb_load`` computes C, L, M and the landed column count ceil(Ncb/Z)
+  at job start, reads E of each code block from word 0 of its table entry,
+  and runs rate recovery into the landing buffer once the buffer is empty.
+  It commits the buffer and queues one record per code block (decode or
+  skip), then an end record.
+* ``abj_cb_seq`` takes jobs in start order. It waits until the decoder holds
+  no code block, starts the edge-list intake, feeds it the edge array of the
+  job's set (and the order table, when there is one), then works through the
+  records: it starts each decode, answers CRC stop requests, runs the final
+  output pass and writes the result words.
+* ``abj_cb_outpass`` reads the hard decisions of the systematic columns
+  through the core's output port, gathers the C chunks of a column, and
+  streams the code block's bits 64 per cycle through a 512-bit ring. The CRC
+  of the code block (CRC24B for C > 1, the transport-block CRC for C = 1)
+  runs on the same words.
+* ``abj_out_pack`` places the output bits into 32-byte beats of the
+  transport-block bit stream and writes each beat that holds decoded bits
+  with one DMA request. The transport-block CRC runs on the beats.
+* ``abj_dma_rd_share`` lets the loader and the decoder side share the table
+  client. It keeps the owner of every issued request and routes the beats
+  back in order.
+
+The edge array of set i_LS is read at ``table_addr + 32 + 4·E·i_LS``. The set
+index is the odd part a of Z = a·2^j shifted right by one (a = 1 gives 0).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``start_valid_i``, ``start_ready_o``, ``start_i``
+     - in, out, in
+     - Job hand-off (``job_t``). Ready does not depend on valid
+   * - ``result_valid_o``, ``result_o``
+     - out
+     - One-cycle result (``job_result_t``) per job, in start order
+   * - ``job_kill_i``
+     - in
+     - Per slot, held from the stop until the result
+   * - ``table_addr_i``
+     - in
+     - Registered code table address of BG1 and BG2
+   * - ``table_*``
+     - DMA
+     - Read client ``DmaTable``: E values, edge array, order table
+   * - ``llr_*``
+     - DMA
+     - Read client ``DmaLlr``, driven by rate recovery
+   * - ``out_*``
+     - DMA
+     - Write client ``DmaOut``, one request per output beat
+   * - ``result_*``
+     - DMA
+     - Write client ``DmaResult``, 12 bytes at ``CB_ADDR + 16·r + 4``
+
+Output bytes
+------------
+
+Output bit b goes to byte ``OUT_ADDR + b/8`` at bit 7 − (b mod 8). Because the
+packer works on the transport-block bit stream, a byte shared by two code
+blocks is written once, with the bits of both. A beat covers the bytes from
+its first to its last decoded byte. The bytes of a code block with E = 0 are
+not written, and a byte shared with such a block carries 0 in its bits.
+
+Kill and AXI errors
+-------------------
+
+The first SLVERR or DECERR of a job is kept per slot. A killed or failed job
+issues no new request and drains what it issued. The decoder core cannot be
+stopped, so a decode that has started runs to its end. A landing buffer that
+was committed for a stopped job is still copied by a one-iteration decode,
+because the copy is what empties it. The result of a killed job carries
+ABORTED, which the job controller replaces by its own stop status.
+
+Verification
+------------
+
+The testbench in ``dv/cb_ctrl`` connects the unit to ``abj_dma`` and an AXI
+memory of its own. ``cb_ctrl_cases.py`` writes the job vectors through
+``dv/scripts/ldpc_vectors.py``, whose expected writes and completion come
+from the C reference model. Every test compares the job result with the
+model's completion entry and every written byte with the model's writes, and
+fails on any other write outside the performance words of the code-block
+table. Every committed landing image is compared with the model's rate
+recovery over DPI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Job
+   * - ``cb_ctrl_one_cb``, ``cb_ctrl_one_cb_noisy``
+     - BG1, Z = 384, one code block, noiseless and at 0 dB
+   * - ``cb_ctrl_two_cb``, ``cb_ctrl_two_cb_noisy``
+     - BG1, Z = 384, two code blocks
+   * - ``cb_ctrl_bg2_one_cb``, ``cb_ctrl_bg2_two_cb``
+     - BG2, Z = 384, CRC16 on the transport block in the second
+   * - ``cb_ctrl_crc_stop``
+     - CRC early stop only
+   * - ``cb_ctrl_skip_cb``
+     - Three code blocks, the middle one with E = 0
+   * - ``cb_ctrl_jobs``
+     - Three jobs offered back to back
+   * - ``cb_ctrl_stall``
+     - Two jobs, 100-cycle read latency, 30 % ready and valid stalls
+   * - ``cb_ctrl_kill``
+     - Kill during the first job, then a full job
+   * - ``cb_ctrl_llr_error``, ``cb_ctrl_out_error``
+     - SLVERR on the last LLRs or on an output write, then a full job
+
+Known limits
+------------
+
+* The landing buffer in ``abj_mem`` has no loader read port. Rate recovery
+  reads back a row when two streams or a repetition meet in it, and that
+  read returns 0 here. The tests use E = 2·m·Z at Qm = 2 without filler,
+  where no row is read back, and count read-backs.
+* Z = 320 and 352 (four chunks) are rejected by the decoder core and complete
+  as UNSUPPORTED.
+* A beat whose decoded bytes are split by a short undecoded code block (less
+  than 32 bytes) is written as one range, so the bytes between them are
+  written as 0.
+* Each output beat is its own write request, which costs a second bus beat
+  when OUT_ADDR is not 32-byte aligned.

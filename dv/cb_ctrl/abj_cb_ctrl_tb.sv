@@ -1,0 +1,591 @@
+module abj_cb_ctrl_tb;
+  import abj_pkg::*;
+
+  localparam longint Watchdog = 400_000;
+  localparam int Slots = AbjDefaultCfg.JobSlots;
+  localparam logic [47:0] TableBg1 = 48'h1_0000;
+  localparam logic [47:0] TableBg2 = 48'h2_0000;
+  localparam int JobDesc = 2;  // the two code loads come first in the vector files
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5ns clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DESIGN
+  axi_req_t                     axi_req;
+  axi_rsp_t                     axi_rsp;
+
+  logic        [DmaClients-1:0] rd_req_valid;
+  logic        [DmaClients-1:0] rd_req_ready;
+  dma_req_t    [DmaClients-1:0] rd_req;
+  logic        [DmaClients-1:0] rd_valid;
+  logic        [DmaClients-1:0] rd_ready;
+  dma_rd_t     [DmaClients-1:0] rd;
+  logic        [DmaClients-1:0] wr_req_valid;
+  logic        [DmaClients-1:0] wr_req_ready;
+  dma_req_t    [DmaClients-1:0] wr_req;
+  logic        [DmaClients-1:0] wr_valid;
+  logic        [DmaClients-1:0] wr_ready;
+  dma_wr_t     [DmaClients-1:0] wr;
+  logic        [DmaClients-1:0] wr_rsp_valid;
+  logic        [DmaClients-1:0] wr_rsp_ready;
+  dma_wr_rsp_t [DmaClients-1:0] wr_rsp;
+
+  logic                         start_valid = 1'b0;
+  logic                         start_ready;
+  job_t                         start_job;
+  logic                         result_valid;
+  job_result_t                  result;
+  logic        [     Slots-1:0] job_kill = '0;
+  axi_addr_t   [           1:0] table_addr;
+
+  assign table_addr = {TableBg2, TableBg1};
+
+  abj_cb_ctrl u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .start_valid_i     (start_valid),
+      .start_ready_o     (start_ready),
+      .start_i           (start_job),
+      .result_valid_o    (result_valid),
+      .result_o          (result),
+      .job_kill_i        (job_kill),
+      .table_addr_i      (table_addr),
+      .table_req_valid_o (rd_req_valid[DmaTable]),
+      .table_req_ready_i (rd_req_ready[DmaTable]),
+      .table_req_o       (rd_req[DmaTable]),
+      .table_valid_i     (rd_valid[DmaTable]),
+      .table_ready_o     (rd_ready[DmaTable]),
+      .table_i           (rd[DmaTable]),
+      .llr_req_valid_o   (rd_req_valid[DmaLlr]),
+      .llr_req_ready_i   (rd_req_ready[DmaLlr]),
+      .llr_req_o         (rd_req[DmaLlr]),
+      .llr_valid_i       (rd_valid[DmaLlr]),
+      .llr_ready_o       (rd_ready[DmaLlr]),
+      .llr_i             (rd[DmaLlr]),
+      .out_req_valid_o   (wr_req_valid[DmaOut]),
+      .out_req_ready_i   (wr_req_ready[DmaOut]),
+      .out_req_o         (wr_req[DmaOut]),
+      .out_valid_o       (wr_valid[DmaOut]),
+      .out_ready_i       (wr_ready[DmaOut]),
+      .out_o             (wr[DmaOut]),
+      .out_rsp_valid_i   (wr_rsp_valid[DmaOut]),
+      .out_rsp_ready_o   (wr_rsp_ready[DmaOut]),
+      .out_rsp_i         (wr_rsp[DmaOut]),
+      .result_req_valid_o(wr_req_valid[DmaResult]),
+      .result_req_ready_i(wr_req_ready[DmaResult]),
+      .result_req_o      (wr_req[DmaResult]),
+      .result_wr_valid_o (wr_valid[DmaResult]),
+      .result_wr_ready_i (wr_ready[DmaResult]),
+      .result_wr_o       (wr[DmaResult]),
+      .result_rsp_valid_i(wr_rsp_valid[DmaResult]),
+      .result_rsp_ready_o(wr_rsp_ready[DmaResult]),
+      .result_rsp_i      (wr_rsp[DmaResult])
+  );
+
+  for (genvar c = 0; c < DmaClients; c++) begin : g_idle
+    if (c != DmaTable && c != DmaLlr) begin : g_rd
+      assign rd_req_valid[c] = 1'b0;
+      assign rd_req[c]       = '0;
+      assign rd_ready[c]     = 1'b1;
+    end
+    if (c != DmaOut && c != DmaResult) begin : g_wr
+      assign wr_req_valid[c] = 1'b0;
+      assign wr_req[c]       = '0;
+      assign wr_valid[c]     = 1'b0;
+      assign wr[c]           = '0;
+      assign wr_rsp_ready[c] = 1'b1;
+    end
+  end
+
+  abj_dma u_dma (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .quiesce_i     (1'b0),
+      .idle_o        (),
+      .job_kill_i    (job_kill),
+      .rd_req_valid_i(rd_req_valid),
+      .rd_req_ready_o(rd_req_ready),
+      .rd_req_i      (rd_req),
+      .rd_valid_o    (rd_valid),
+      .rd_ready_i    (rd_ready),
+      .rd_o          (rd),
+      .wr_req_valid_i(wr_req_valid),
+      .wr_req_ready_o(wr_req_ready),
+      .wr_req_i      (wr_req),
+      .wr_valid_i    (wr_valid),
+      .wr_ready_o    (wr_ready),
+      .wr_i          (wr),
+      .wr_rsp_valid_o(wr_rsp_valid),
+      .wr_rsp_ready_i(wr_rsp_ready),
+      .wr_rsp_o      (wr_rsp),
+      .m_axi_req_o   (axi_req),
+      .m_axi_rsp_i   (axi_rsp)
+  );
+
+  // MEMORY
+  byte unsigned mem               [longint];
+  bit           written           [longint];
+  int           read_latency = 20;
+  int           stall_pct = 0;
+
+  typedef struct {
+    longint addr;
+    int     beats;
+    int     id;
+    longint due;
+  } burst_t;
+
+  burst_t read_q                                           [$];
+  burst_t write_q                                          [$];
+  longint err_lo = -1;  // SLVERR region of the fault tests
+  longint err_hi = -1;
+  bit     err_on_write = 1'b0;
+  int     b_q                                              [$];
+  bit     b_err_q                                          [$];
+  bit     w_err = 1'b0;
+  int     r_beat = 0;
+  int     w_beat = 0;
+
+  function automatic bit stall();
+    return stall_pct > 0 && ($urandom % 100) < stall_pct;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_rsp <= '0;
+      read_q.delete();
+      write_q.delete();
+      b_q.delete();
+      b_err_q.delete();
+      r_beat <= 0;
+      w_beat <= 0;
+    end else begin
+      // address channels
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        read_q.push_back('{addr: longint'(axi_req.ar.addr), beats: int'(axi_req.ar.len) + 1,
+                         id: int'(axi_req.ar.id), due: cycle + longint'(read_latency)});
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        write_q.push_back('{addr: longint'(axi_req.aw.addr), beats: int'(axi_req.aw.len) + 1,
+                          id: int'(axi_req.aw.id), due: 0});
+      end
+      axi_rsp.ar_ready <= !stall();
+      axi_rsp.aw_ready <= !stall();
+
+      // read data
+      if (!axi_rsp.r_valid || axi_req.r_ready) begin
+        axi_rsp.r_valid <= 1'b0;
+        if (read_q.size() > 0 && read_q[0].due <= cycle && !stall()) begin
+          automatic burst_t head = read_q[0];
+          automatic longint base = head.addr + 32 * r_beat;
+          axi_rsp.r_valid <= 1'b1;
+          axi_rsp.r.id <= axi_id_t'(head.id);
+          axi_rsp.r.resp  <= (!err_on_write && base + 32 > err_lo && base < err_hi) ?
+                             AxiRespSlvErr : AxiRespOkay;
+          axi_rsp.r.last <= r_beat == head.beats - 1;
+          for (int b = 0; b < 32; b++) begin
+            axi_rsp.r.data[8*b+:8] <= mem.exists(base + longint'(b)) ? mem[base+longint'(b)] :
+                8'hA5;
+          end
+          if (r_beat == head.beats - 1) begin
+            r_beat <= 0;
+            void'(read_q.pop_front());
+          end else begin
+            r_beat <= r_beat + 1;
+          end
+        end
+      end
+
+      // write data
+      axi_rsp.w_ready <= !stall();
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        if (write_q.size() == 0) begin
+          $error("W beat before its AW");
+        end else begin
+          automatic longint base = write_q[0].addr + 32 * w_beat;
+          for (int b = 0; b < 32; b++) begin
+            if (axi_req.w.strb[b]) begin
+              automatic longint a = base + longint'(b);
+              if (written.exists(a)) $error("byte %0h written twice", a);
+              mem[a] = axi_req.w.data[8*b+:8];
+              written[a] = 1'b1;
+              if (err_on_write && a >= err_lo && a < err_hi) w_err = 1'b1;
+            end
+          end
+          if (axi_req.w.last != (w_beat == write_q[0].beats - 1)) $error("WLAST misplaced");
+          if (w_beat == write_q[0].beats - 1) begin
+            b_q.push_back(write_q[0].id);
+            b_err_q.push_back(w_err);
+            w_err = 1'b0;
+            void'(write_q.pop_front());
+            w_beat <= 0;
+          end else begin
+            w_beat <= w_beat + 1;
+          end
+        end
+      end
+
+      // write responses
+      if (!axi_rsp.b_valid || axi_req.b_ready) begin
+        axi_rsp.b_valid <= 1'b0;
+        if (b_q.size() > 0 && !stall()) begin
+          axi_rsp.b_valid <= 1'b1;
+          axi_rsp.b.id    <= axi_id_t'(b_q.pop_front());
+          axi_rsp.b.resp  <= b_err_q.pop_front() ? AxiRespSlvErr : AxiRespOkay;
+        end
+      end
+    end
+  end
+
+  // VECTOR FILES
+  function automatic void load_image(string path, ref byte unsigned image[longint]);
+    int fd;
+    string token;
+    longint addr = 0;
+    int value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
+      if (token[0] == "@") begin
+        void'($sscanf(token.substr(1, token.len() - 1), "%h", addr));
+      end else begin
+        void'($sscanf(token, "%h", value));
+        image[addr] = byte'(value);
+        addr++;
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void load_bytes(string path, int count, ref byte unsigned data[]);
+    int fd;
+    int value;
+    data = new[count];
+    fd   = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, "%h", value) != 1) $fatal(1, "%s ends after %0d bytes", path, i);
+      data[i] = byte'(value);
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic int unsigned word_at(byte unsigned data[], int offset);
+    return {data[offset+3], data[offset+2], data[offset+1], data[offset]};
+  endfunction
+
+  // TEST
+  // Every job runs the same descriptor in the next slot. Jobs are offered back to back, so
+  // the loader starts a job while the decoder side still works on the one before.
+  string test_name;
+  string run_name;
+  string prefix;
+  int errors = 0;
+  int jobs = 1;
+  longint kill_after = -1;  // kill the first job this many cycles after its start
+  bit llr_error = 1'b0;  // SLVERR on the LLRs of the last code block of the first job
+  bit out_error = 1'b0;  // SLVERR on a write of the first output byte
+  bit fault_job = 1'b0;  // the first job ends with a stop
+  byte unsigned expected[longint];
+  byte unsigned descs[];
+  byte unsigned cpls[];
+  job_t job;
+  longint cb_addr;
+  longint in_addr;
+  longint out_addr;
+  longint llr_addr;
+  int num_cb;
+  longint first_start = 0;
+
+  task automatic check(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  function automatic job_t job_in_slot(int n);
+    job_t value = job;
+    value.id = job_id_t'((n + 1) % Slots);
+    return value;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "one_cb";
+    if (!$value$plusargs("name=%s", run_name)) run_name = test_name;
+    void'($value$plusargs("latency=%d", read_latency));
+    void'($value$plusargs("stall=%d", stall_pct));
+    void'($value$plusargs("jobs=%d", jobs));
+    void'($value$plusargs("kill=%d", kill_after));
+    llr_error = $test$plusargs("llr_error");
+    out_error = $test$plusargs("out_error");
+    fault_job = kill_after >= 0 || llr_error || out_error;
+    prefix = {"build/cbctl/vectors/", test_name};
+    if ($system({"python3 dv/cb_ctrl/cb_ctrl_cases.py --out build/cbctl/vectors ", test_name}) != 0)
+      $fatal(1, "vector generation failed for %s", test_name);
+    load_image({prefix, ".mem"}, mem);
+    load_image({prefix, ".exp"}, expected);
+    load_bytes({prefix, ".desc"}, 64 * (JobDesc + 1), descs);
+    load_bytes({prefix, ".cpl"}, 32 * (JobDesc + 1), cpls);
+
+    job = '0;
+    job.index = 16'(JobDesc);
+    for (int b = 0; b < 64; b++) job.desc[8*b+:8] = descs[64*JobDesc+b];
+    cb_addr  = longint'(job.desc[48*8+:48]);
+    in_addr  = longint'(job.desc[16*8+:48]);
+    out_addr = longint'(job.desc[24*8+:48]);
+    num_cb   = int'(job.desc[14*8+:8]);
+    llr_addr = in_addr;
+    if (llr_error) begin
+      err_lo = in_addr;
+      for (int r = 0; r < num_cb - 1; r++) err_lo += longint'(cb_e(r));
+      err_hi = err_lo + longint'(cb_e(num_cb - 1));
+    end
+    if (out_error) begin
+      err_on_write = 1'b1;
+      err_lo = out_addr;
+      err_hi = out_addr + 1;
+    end
+    start_job = job_in_slot(0);
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Handshakes are sampled at the falling edge, where every design output has settled.
+    start_valid <= 1'b1;
+    for (int n = 0; n < jobs; n++) begin
+      start_job <= job_in_slot(n);
+      do @(negedge clk); while (!start_ready);
+      @(posedge clk);
+      if (n == 0) first_start = cycle;
+    end
+    start_valid <= 1'b0;
+  end
+
+  // KILL
+  // The slot stays killed until its result, as the job controller holds it in its stop state.
+  initial begin
+    @(posedge rst_n);
+    if (kill_after >= 0) begin
+      wait (first_start > 0);
+      while (cycle < first_start + kill_after) @(posedge clk);
+      job_kill[1] <= 1'b1;
+      do @(negedge clk); while (!(result_valid && result.id == job_id_t'(1)));
+      @(posedge clk);
+      job_kill[1] <= 1'b0;
+    end
+  end
+
+  // RESULT CHECKS
+  task automatic check_memory(int n);
+    foreach (expected[a]) begin
+      if (!written.exists(a)) begin
+        check(0, $sformatf("job %0d: byte %0h not written", n, a));
+      end else if (mem[a] != expected[a]) begin
+        check(0, $sformatf("job %0d: byte %0h is %02h, model %02h", n, a, mem[a], expected[a]));
+      end
+    end
+    foreach (written[a]) begin
+      if (!expected.exists(a)) begin
+        automatic longint offset = a - cb_addr;
+        automatic bit perf = offset >= 0 && offset < 16 * longint'(num_cb) && (offset % 16) >= 8;
+        check(perf, $sformatf("job %0d: unexpected write at %0h", n, a));
+      end
+    end
+    check(written.size() > 0, $sformatf("job %0d wrote nothing", n));
+  endtask
+
+  initial begin
+    int unsigned w1;
+    int unsigned w2;
+    int unsigned w3;
+    int unsigned w4;
+    @(posedge rst_n);
+    w1 = word_at(cpls, 32 * JobDesc + 4);
+    w2 = word_at(cpls, 32 * JobDesc + 8);
+    w3 = word_at(cpls, 32 * JobDesc + 12);
+    w4 = word_at(cpls, 32 * JobDesc + 16);
+    for (int n = 0; n < jobs; n++) begin
+      do @(negedge clk); while (!result_valid);
+      $display(
+          "job %0d at cycle %0d: status %0d tb_crc_ok %0d cb_crc_all %0d cb_done %0d iterations %0d max %0d weight %0d decode_cycles %0d hazard %0d bank %0d",
+          n, cycle, result.status, result.tb_crc_ok, result.cb_crc_all, result.cb_done,
+          result.total_iterations, result.max_iterations, result.syndrome_weight,
+          result.decode_cycles, result.hazard_stalls, result.bank_stalls);
+      for (int r = 0; r < num_cb; r++) begin
+        $display("  code block %0d: word 1 %08h, model %08h", r, {
+                 mem[cb_addr+16*r+7], mem[cb_addr+16*r+6], mem[cb_addr+16*r+5], mem[cb_addr+16*r+4]
+                 }, {expected[cb_addr+16*r+7], expected[cb_addr+16*r+6], expected[cb_addr+16*r+5],
+                     expected[cb_addr+16*r+4]});
+      end
+      check(result.id == job_id_t'((n + 1) % Slots), $sformatf(
+            "job %0d: result for slot %0d", n, result.id));
+      if (n == 0 && fault_job) begin
+        if (kill_after >= 0) begin
+          check(result.status == 8'(StAborted), $sformatf("killed job has status %0d", result.status
+                ));
+        end else begin
+          check(result.status == 8'(StSlvErr), $sformatf(
+                "job with an AXI error has status %0d", result.status));
+        end
+        err_lo = -1;
+        err_hi = -1;
+      end else begin
+        check(result.status == w1[7:0], $sformatf("status %0d, model %0d", result.status, w1[7:0]));
+        check(result.tb_crc_ok == w1[24], "TB_CRC_OK differs from the model");
+        check(result.cb_crc_all == w1[25], "CB_CRC_ALL differs from the model");
+        check(result.harq_incomplete == w1[26], "HARQ_INCOMPLETE differs from the model");
+        check(result.cb_done == w2[31:16], $sformatf(
+              "CB_DONE %0d, model %0d", result.cb_done, w2[31:16]));
+        check(result.total_iterations == w3[15:0], $sformatf(
+              "ITERATIONS %0d, model %0d", result.total_iterations, w3[15:0]));
+        check(result.max_iterations == w3[23:16], $sformatf(
+              "MAX_ITERATIONS %0d, model %0d", result.max_iterations, w3[23:16]));
+        check(result.syndrome_weight == w4, $sformatf(
+              "SYNDROME_WEIGHT %0d, model %0d", result.syndrome_weight, w4));
+        check_memory(n);
+      end
+      written.delete();
+    end
+
+    // nothing may move after the last result
+    repeat (200) @(posedge clk);
+    check(written.size() == 0, "writes after the last result");
+    $display("landing: %0d blocks checked, %0d read-backs", landed_blocks, landing_reads);
+    if (errors > 0) $fatal(1, "%0d mismatches in %s", errors, test_name);
+    $display("PASS cb_ctrl_%s (%0d jobs, %0d cycles)", run_name, jobs, cycle);
+    $finish;
+  end
+
+  int results_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && result_valid) begin
+      if (results_seen == jobs) $error("result beyond the jobs started");
+      results_seen <= results_seen + 1;
+    end
+  end
+
+  // LANDING IMAGE PER CODE BLOCK
+  // Rows written by rate recovery are kept here and compared with the model's landing image
+  // when the block is committed. Read-backs are counted, because the decoder memory has no
+  // loader read port and an accumulated row then comes out wrong.
+  import "DPI-C" function int abj_model_ldpc_rate_recover_dpi(
+    input int bg,
+    input int z,
+    input int kprime,
+    input int ncb,
+    input int rv,
+    input int qm,
+    input int e,
+    input byte in_llr[131072],
+    output byte llr[26112]
+  );
+  import "DPI-C" function int abj_model_ldpc_landing_dpi(
+    input  int  bg,
+    input  int  z,
+    input  byte llr [26112],
+    output byte rows[33792]
+  );
+
+  localparam int LandRows = 264;
+
+  logic [127:0][5:0] landing           [LandRows];
+  int                landing_reads = 0;
+  int                landed_blocks = 0;
+  int                cb_index = 0;
+
+  function automatic int unsigned cb_e(int r);
+    longint a = cb_addr + 16 * longint'(r);
+    return {mem[a+3], mem[a+2], mem[a+1], mem[a]};
+  endfunction
+
+  job_id_t landing_job = '0;
+
+  task automatic check_landing();
+    byte in_llr[131072];
+    byte llr[26112];
+    byte rows[33792];
+    int e;
+    int count;
+    int bad = 0;
+    ldpc_desc_t d;
+    d = ldpc_desc_t'(job.desc);
+    if (u_dut.load_job != landing_job) begin
+      landing_job = u_dut.load_job;
+      cb_index    = 0;
+      llr_addr    = in_addr;
+    end
+    while (cb_e(
+        cb_index
+    ) == 0) begin
+      cb_index++;
+    end
+    e = int'(cb_e(cb_index));
+    for (int i = 0; i < e; i++) in_llr[i] = byte'(mem[llr_addr+longint'(i)]);
+    if (abj_model_ldpc_rate_recover_dpi(
+            d.ctrl.bg2 ? 2 : 1,
+            int'(d.z),
+            int'(d.kprime),
+            int'(d.ncb),
+            int'(d.ctrl.rv),
+            int'(d.ctrl.qm),
+            e,
+            in_llr,
+            llr
+        ) != 0)
+      $fatal(1, "model refused the rate recovery of code block %0d", cb_index);
+    count = abj_model_ldpc_landing_dpi(d.ctrl.bg2 ? 2 : 1, int'(d.z), llr, rows);
+    for (int r = 0; r < count; r++) begin
+      for (int i = 0; i < 128; i++) begin
+        if (byte'($signed(landing[r][i])) != rows[128*r+i]) bad++;
+      end
+    end
+    check(bad == 0, $sformatf(
+          "code block %0d: %0d landing values differ from the model", cb_index, bad));
+    llr_addr += longint'(e);
+    cb_index++;
+    landed_blocks++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.lb_en) begin
+      if (u_dut.lb_we) landing[u_dut.lb_addr] <= u_dut.lb_wdata;
+      else landing_reads <= landing_reads + 1;
+    end
+    if (rst_n && u_dut.land_commit) check_landing();
+  end
+
+  // TRACE
+  bit trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (u_dut.start_fire) $display("%0d: job in slot %0d taken", cycle, start_job.id);
+
+      if (u_dut.u_load.state_q != $past(u_dut.u_load.state_q))
+        $display("%0d: loader %s", cycle, u_dut.u_load.state_q.name());
+      if (u_dut.u_seq.state_q != $past(u_dut.u_seq.state_q))
+        $display("%0d: decoder side %s", cycle, u_dut.u_seq.state_q.name());
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > Watchdog) begin
+      $display("loader %s, decoder side %s, output pass %s, landing empty %0d",
+               u_dut.u_load.state_q.name(), u_dut.u_seq.state_q.name(),
+               u_dut.u_outpass.state_q.name(), u_dut.land_empty);
+      $fatal(1, "watchdog: no result after %0d cycles", cycle);
+    end
+  end
+
+endmodule
