@@ -78,7 +78,8 @@ Parameters of ``abj_top``:
 Reset
 ~~~~~
 
-``rst_ni`` resets every control register, ring pointer, job and outstanding
+``rst_ni`` is asserted asynchronously: the internal reset follows its falling
+edge at once. It resets every control register, ring pointer, job and outstanding
 transaction count. Memory contents (SRAMs, descriptor buffers, datapath
 registers) are not reset and nothing depends on them. The internal reset is
 released two rising edges of ``clk_i`` after ``rst_ni`` rises.
@@ -322,7 +323,8 @@ to trigger (reads 0).
      - [0] ENABLED, [1] ABORTING, [2] FETCH_STOPPED
 
 Q_BASE_LO, Q_BASE_HI and Q_SIZE writes are ignored while Q_STATUS.ENABLED or
-Q_STATUS.ABORTING is 1. CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE writes are ignored while
+Q_STATUS.ABORTING is 1. Q_SIZE and CPL_SIZE read back the value written; the
+clamping to 1 to 12 applies only to their use. CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE writes are ignored while
 CPL_CTRL.ENABLE is 1.
 
 The register header ``sw/include/abj_regs.h`` carries the same offsets and
@@ -351,7 +353,7 @@ as soon as one of the four job slots is free. When descriptors of several
 rings are ready in the same cycle, arbitration picks one: the highest
 Q_CTRL.PRIORITY wins, and among rings of equal priority the choice is
 round-robin, starting after the ring that started the previous job of that
-priority. Tests that check the arbitration order keep the four job slots
+priority (after reset, ring 0 comes first). Tests that check the arbitration order keep the four job slots
 occupied while the rings prefetch.
 
 A job starts when arbitration picks it. Jobs of all rings start one at a time
@@ -765,7 +767,9 @@ model and tests compare them only against limits.
      - CODE_LOAD header check failed
 
 Only OK completions carry meaningful CRC flags, iterations and weights. The
-other statuses write 0 there.
+other statuses write 0 there. A job that ends before any data transfer
+(DESC_ERROR, UNSUPPORTED, NO_CODE_TABLE) reports HARQ_INCOMPLETE as 0, and its
+HARQ write buffer is untouched.
 
 Code-block results
 ~~~~~~~~~~~~~~~~~~
