@@ -59,6 +59,32 @@ module abj_dma_arb #(
   take_needs_grant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> valid_o)
   else $error("abj_dma_arb: take without a grant");
+  idle_index_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o |-> index_o == '0)
+  else $error("abj_dma_arb: index moves while nothing is granted");
+
+  // A waiting port sees at most Ports - 1 grants to other ports before its own
+  logic [Ports-1:0][IndexBits:0] passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        if (!request_i[port] || (take_i && valid_o && index_o == IndexBits'(port))) begin
+          passed_q[port] <= '0;
+        end else if (take_i && valid_o) begin
+          passed_q[port] <= passed_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : g_fair
+    round_robin_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(passed_q[port]) < Ports)
+    else $error("abj_dma_arb: port %0d passed over %0d times", port, passed_q[port]);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

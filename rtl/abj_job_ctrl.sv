@@ -395,6 +395,13 @@ module abj_job_ctrl
     end
   end
 
+  for (genvar s = 0; s < Slots; s++) begin : g_timer_check
+    timer_stops_at_commit_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        timer_on_q[s] |-> state_q[s] inside {JobRun, JobStop})
+    else $error("abj_job_ctrl: timer of slot %0d runs outside run and stop", s);
+  end
+
   free_in_start_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_i |-> free_job_i == retire_q)
   else $error("abj_job_ctrl: completion out of start order");
