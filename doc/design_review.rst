@@ -30,9 +30,9 @@ is listed in ``doc/test_plan.rst`` for when it is.
      - high
      - A stalled read claims no bank. The write buffer drains oldest first and
        a write whose row a read waits for goes first.
-     - Not built at the top level. Planned: LDPC core test with an order table
-       that has a same-row dependency at every layer boundary, and an
-       assertion that every marked row clears within a bound.
+     - ``ldpc_core_order`` (an order table with a same-row dependency at every
+       row boundary) and the scoreboard assertion that every marked row clears
+       within 4,096 cycles, active in every LDPC core test.
    * - 3
      - Record reads and writes were left out of the cycle budget. With one read
        stream an iteration at BG1 Z = 384 takes at least 1,224 cycles (77.5 %
@@ -40,22 +40,25 @@ is listed in ``doc/test_plan.rst`` for when it is.
      - high
      - Records are prefetched through a second read path from another bank,
        and the write buffer drains up to two rows per cycle.
-     - ``scripts/ldpc_cycle_model.py`` and the LDPC utilization test.
+     - ``scripts/ldpc_cycle_model.py`` and ``ldpc_core_util`` (87.8 %) and
+       ``ldpc_core_util_order`` (90.0 %), which report edge, hazard-stall and
+       bank-stall cycles.
    * - 4
      - Sign-memory reads of later sub-layers collide with the write phase of
        an earlier one on alternating single-port banks.
      - medium
      - The sign memory uses one-read one-write register files.
-     - Single-port access assertion on every single-port RAM in all LDPC
-       tests, including degree-3 rows at Z below 128.
+     - The bank collision assertions of ``abj_mem`` and the scheduler in every
+       LDPC core test, including ``ldpc_core_z36`` with degree-3 rows.
    * - 5
      - The syndrome used the channel sign of degree-1 columns, so a converged
        block with one wrong-sign degree-1 LLR never stopped.
      - medium
      - The read-time posterior of a degree-1 edge is LLR + R_old. The
        specification and the reference model use the same rule.
-     - LDPC core test with a wrong-sign degree-1 LLR, stop iteration and
-       weight compared with the model.
+     - ``ldpc_core_deg1``: stop iteration and weight compared with the model.
+       A degree-1 LLR saturated at ±31 with the wrong sign still blocks the
+       syndrome stop (see the specification, "LDPC decoding").
    * - 6
      - Counted in 2:1 mux bits, the shifter and turbo networks came to 1.502
        times a plain rotator, above the 1.5 limit.
@@ -71,7 +74,8 @@ is listed in ``doc/test_plan.rst`` for when it is.
      - medium
      - The DMA read buffer holds 128 beats. The loader floor is stated: the
        decoder never waits for the loader at two or more iterations.
-     - DMA unit tests for the buffer; loader test not built.
+     - ``dma_perf`` (one beat per cycle at 40 and 100 cycles of latency).
+       The loader test is not built.
    * - 8
      - Instance A is reset with a write burst half sent while B shares the
        memory, so B's writes stall behind A's missing beats.

@@ -104,3 +104,11 @@ Coverage
 ``make coverage`` runs every test under Verilator with line coverage and fails
 if the RTL is below 90% of its lines or branches, or if a file of a shipped
 build is reached by no test. It is not yet part of CI.
+
+Formal
+------
+
+``make formal`` runs every task of ``formal/*.sby``. The properties, engines
+and depths are listed in ``doc/formal.rst``. Each property is also written as a
+concurrent assertion and run in simulation by the ``formal_sva_*`` tests. The
+formal target is not yet part of ``make ci``.
