@@ -105,6 +105,30 @@ simulators from ``dv/top/tests.mk``.
      - 240 random descriptors over rings of random size and priority, random
        acknowledges and memory timing, with the order check on
 
+Planned LDPC tests
+------------------
+
+These top-level cases wait for the LDPC path in ``abj_top``. Each comes from a
+fault found in the architecture (``doc/design_review.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+   * - BG1 at Z = 320 and 352 with every column present, combined over two rv,
+       between Z = 384 jobs
+     - Output, results and HARQ buffer equal the model
+   * - Back-to-back BG1 Z = 352 blocks with E = Ncb and HARQ combining at two
+       iterations, 100 cycles of memory latency
+     - The decoder never waits for the loader
+   * - Four code blocks with E = 0, E, 0, E in one transport block
+     - Unscheduled blocks read no LLRs; results and TB CRC equal the model
+   * - Abort and SLVERR during HARQ write-back, then a retransmission
+     - Combining reads the intact buffer; HARQ_INCOMPLETE is set
+   * - Back-to-back maximum code blocks at MAXIT 2, 100 cycles of latency
+     - Decoder idle cycles between blocks are 0
+
 Cover points
 ------------
 
