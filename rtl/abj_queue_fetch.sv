@@ -103,6 +103,7 @@ module abj_queue_fetch
   logic        [RingBits-1:0]                     pick_ring_q;
   logic        [        11:0]                     pick_index_q;
   logic                                           return_last;
+  logic                                           fifo_full;
 
   for (genvar q = 0; q < Queues; q++) begin : gen_eligible
     logic want_normal;
@@ -113,7 +114,9 @@ module abj_queue_fetch
   end
 
   // A pick waits while a descriptor return updates the ring pointers.
-  assign pick_allowed = !quiesce_i && !fatal_i && !pick_valid_q && !return_last;
+  // It also waits for room in the return-order FIFO, which keeps entries of reads whose ring
+  // was stopped until their data returns.
+  assign pick_allowed = !quiesce_i && !fatal_i && !pick_valid_q && !return_last && !fifo_full;
 
   always_comb begin
     pick_ring = rr_q;
@@ -175,8 +178,10 @@ module abj_queue_fetch
   logic       [FifoBits-1:0] fifo_wr_q;
   logic       [FifoBits-1:0] fifo_rd_q;
   logic       [  FifoBits:0] fifo_count_q;
-  fetch_tag_t                ret;
-  logic                      ret_current;
+
+  assign fifo_full = 32'(fifo_count_q) >= InFlight;
+  fetch_tag_t ret;
+  logic       ret_current;
 
   function automatic logic [FifoBits-1:0] fifo_next(logic [FifoBits-1:0] ptr);
     return (32'(ptr) == InFlight - 1) ? '0 : ptr + 1'b1;

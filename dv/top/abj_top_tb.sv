@@ -115,12 +115,17 @@ module abj_top_tb;
 
   // RESET WINDOW
   // Every port stays idle while rst_ni is low and for the two rising edges of the synchronizer.
+  // The check starts at the second edge of the first reset. A register that powers up with the
+  // synchronizer output already low sees no reset edge, so in simulation it takes the reset only
+  // at its first clock edge, where silicon holds it from the start.
   for (genvar i = 0; i < Instances; i++) begin : g_reset_check
     int edges_since_release = 0;
+    bit armed = 0;
     always @(posedge clk_inst[i]) begin
       if (!rst_n[i]) edges_since_release <= 0;
       else if (edges_since_release < 3) edges_since_release <= edges_since_release + 1;
-      if (!rst_n[i] || edges_since_release < 2) begin
+      if (!rst_n[i]) armed <= 1;
+      if (armed && (!rst_n[i] || edges_since_release < 2)) begin
         if (axil_rsp[i].aw_ready || axil_rsp[i].w_ready || axil_rsp[i].b_valid || axil_rsp[i].ar_ready ||
             axil_rsp[i].r_valid)
           fail($sformatf("instance %0d: AXI-Lite ready or valid during reset (rst_ni %0b, edge %0d, %b)", i,
