@@ -102,7 +102,7 @@ machine.
      - ``abj_queue_fetch``
      - test ``formal_sva_fetch``, seeds 1 to 3
      - 40,000 cycles
-     - FAIL, known issue
+     - PASS
 
 Queue order at four entries
 ---------------------------
@@ -172,33 +172,21 @@ next ring index of q, counted from 0 after reset. The cover task reaches the
 first start of a ring in 6 cycles and the second in 10, so the bounded task
 sees one or two starts per ring.
 
-Known issue
-~~~~~~~~~~~
+Fault found and fixed
+~~~~~~~~~~~~~~~~~~~~~
 
-The unbounded task cannot pass, because the property fails in simulation. The
-return-order FIFO of ``abj_queue_fetch`` holds eight entries, one per slot.
-When a read returns killed or with an error, the entries of that ring's later
-reads stay in the FIFO as stale entries, and the ring may refetch at once.
-With eight reads in flight the refetch writes a ninth entry over the oldest
-one. Later returns are then matched to the wrong slots. A directed testbench
-run by hand, which is not kept in the repository, showed this sequence:
+The first version of ``abj_queue_fetch`` let a ring refetch while its
+return-order FIFO was full. When a read returned killed or with an error, the
+entries of that ring's later reads stayed in the FIFO until their data came
+back, and with eight reads in flight a refetch wrote a ninth entry over the
+oldest one. Later returns were then matched to the wrong slots, and in
+``formal_sva_fetch`` a ring started the same index twice. The sequence needs
+about 25 cycles, past the bounded task's depth, so it was found by the
+concurrent form in simulation. A pick now waits for room in the FIFO, and
+``formal_sva_fetch`` passes on seeds 1 to 3 under both simulators.
 
-1. Four rings are enabled with descriptors pending, and the descriptor reads
-   are accepted but not yet returned, so eight reads are in flight, all tagged
-   with job slot 0.
-2. Job slot 0 is stopped (``job_kill_i[0]`` is asserted), and the first read
-   (ring 0, index 0) returns killed.
-3. Ring 0 refetches indices 0 and 1 with job slot 1, and the FIFO count reaches
-   9, which fires ``fifo_no_overflow_a`` in ``abj_queue_fetch``.
-4. The killed returns of rings 1 to 3 are then taken as ring 0 returns. Ring 0
-   refetches again on each of them, and rings 1 to 3 get no descriptor in
-   the 400 cycles that were run.
-
-In the random test ``formal_sva_fetch`` the same overflow is followed by a
-ring that starts each index twice (for example index 605 when 607 was due).
-The sequence needs about 25 cycles, which is past the bounded task's depth.
-Both the task and the test are listed as known issues until the prefetch is
-fixed.
+The unbounded task still ends undecided: neither k-induction nor PDR converges
+within the time limit. It stays in ``formal/known_issues.list``.
 
 Sanity checks
 -------------
