@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
+import ldpc_tables  # noqa: E402
+import ldpc_vectors  # noqa: E402
+
+SHAPE = ldpc_vectors.SHAPE
+FIELDS = ("bg", "z", "kprime", "num_cb", "rv", "qm", "ncb", "offset", "stop_syn", "stop_crc",
+          "maxit", "tb_crc16", "layers")
+DEFAULTS = dict(bg=1, z=384, num_cb=1, rv=0, qm=2, ncb=0, offset=1, stop_syn=1, stop_crc=0,
+                maxit=8, tb_crc16=0, layers=0, snr_db=1.0, order=None)
+
+
+def job(**fields):
+    spec = dict(DEFAULTS)
+    spec.update(fields)
+    spec.setdefault("kprime", SHAPE[spec["bg"]]["sys"] * spec["z"])
+    return spec
+
+
+# Reversed rows with the edges of each row reversed as well
+def reversed_order(bg, z, layers=0):
+    edges = ldpc_tables.edge_words(bg, ldpc_tables.set_index(z))
+    rows = layers or SHAPE[bg]["rows"]
+    order = []
+    for row in reversed(range(rows)):
+        order.extend(reversed([i for i, word in enumerate(edges) if word >> 24 == row]))
+    return order
+
+
+def shuffled_order(bg, z, layers, rng):
+    edges = ldpc_tables.edge_words(bg, ldpc_tables.set_index(z))
+    rows = layers or SHAPE[bg]["rows"]
+    order = []
+    for row in rng.permutation(rows):
+        order.extend(rng.permutation([i for i, word in enumerate(edges) if word >> 24 == row]))
+    return [int(i) for i in order]
+
+
+# FIXED CASES
+# Z = 384 throughout. BG1 has K = 8448 and N = 25344, BG2 has K = 3840 and N = 19200.
+CASES = {
+    "single_cb": [
+        job(bg=1, e=[25344], snr_db=1.0),
+        job(bg=2, e=[19200], snr_db=-1.5),
+        job(bg=1, kprime=6000, e=[16000], qm=4, snr_db=1.5),
+    ],
+    "multi_cb": [
+        job(bg=1, num_cb=3, qm=4, e=[25344, 25348, 25340], snr_db=1.0),
+        job(bg=2, num_cb=2, e=[19200, 19202], tb_crc16=1, snr_db=-1.5),
+        job(bg=1, kprime=8004, num_cb=2, qm=6, e=[24000, 24006], snr_db=1.0),
+    ],
+    "qm_rv": [
+        job(bg=1, kprime=6000, qm=1, rv=1, e=[12001], snr_db=1.0),
+        job(bg=2, kprime=3000, qm=4, rv=2, e=[9000], snr_db=2.0),
+        job(bg=1, qm=6, rv=3, e=[27000], snr_db=0.0),
+        job(bg=2, qm=8, rv=0, e=[16000], snr_db=0.0),
+        job(bg=2, kprime=2000, num_cb=2, qm=8, rv=3, e=[8000, 8008], snr_db=3.0),
+        job(bg=1, kprime=4000, qm=2, rv=2, e=[10000], snr_db=3.0),
+        job(bg=2, kprime=1000, qm=1, rv=3, e=[4001], snr_db=2.0),
+        job(bg=1, kprime=2400, qm=8, rv=1, e=[6000], snr_db=5.0),
+    ],
+    # The window of rv 3 wraps into the systematic part and crosses the filler before E runs out.
+    "rv3_filler": [
+        job(bg=1, kprime=2000, rv=3, e=[6000], snr_db=4.0),
+        job(bg=2, kprime=1200, qm=6, rv=3, e=[3600], snr_db=4.0),
+        job(bg=1, kprime=3000, qm=4, rv=3, ncb=20000, e=[7000], snr_db=4.0),
+        job(bg=2, kprime=1920, num_cb=2, qm=2, rv=3, ncb=5000, e=[3000, 2998], snr_db=6.0),
+    ],
+    "long_e": [
+        job(bg=2, e=[30000], snr_db=-3.0),
+        job(bg=1, qm=4, rv=1, ncb=12000, e=[16000], snr_db=4.0),
+        job(bg=1, kprime=1000, qm=2, rv=2, ncb=7680, e=[20000], snr_db=0.0),
+    ],
+    # Ncb = K - 2Z leaves no parity in the buffer, so the last two jobs cannot converge.
+    "limited_ncb": [
+        job(bg=1, ncb=15000, rv=2, e=[14000], snr_db=5.0),
+        job(bg=2, ncb=6000, rv=1, qm=4, e=[8000], snr_db=3.0),
+        job(bg=1, kprime=5000, ncb=7680, rv=0, e=[9000], snr_db=2.0, maxit=2),
+        job(bg=2, kprime=3000, ncb=3072, rv=3, qm=6, e=[4200], snr_db=6.0, maxit=2),
+    ],
+    # One block under several stop rules, then blocks that do not decode.
+    "stop_modes": [
+        job(bg=1, e=[25344], snr_db=0.3, stop_syn=1, stop_crc=0, llr="shared"),
+        job(bg=1, e=[25344], snr_db=0.3, stop_syn=0, stop_crc=1, llr="shared"),
+        job(bg=1, e=[25344], snr_db=0.3, stop_syn=1, stop_crc=1, llr="shared"),
+        job(bg=1, e=[25344], snr_db=0.3, stop_syn=0, stop_crc=0, maxit=5, llr="shared"),
+        job(bg=1, e=[25344], snr_db=0.3, stop_syn=1, maxit=1, llr="shared"),
+        job(bg=1, e=[25344], snr_db=0.3, offset=0, llr="shared"),
+        job(bg=1, e=[25344], snr_db=0.3, offset=3, llr="shared"),
+        job(bg=1, e=[25344], snr_db=0.3, order="reversed", llr="shared"),
+        job(bg=1, e=[25344], snr_db=0.3, layers=30, stop_syn=0, maxit=3, llr="shared"),
+        job(bg=2, num_cb=2, e=[19200, 19200], snr_db=-1.5, stop_syn=0, stop_crc=1),
+        job(bg=2, e=[19200], snr_db=-9.0, stop_syn=1, maxit=6),
+        job(bg=2, e=[19200], snr_db=-9.0, stop_crc=1, stop_syn=0, maxit=4, tb_crc16=1),
+    ],
+    "unscheduled": [
+        job(bg=2, num_cb=3, e=[19200, 0, 19200], snr_db=-1.5),
+        job(bg=1, num_cb=2, e=[0, 25344], snr_db=1.0),
+        job(bg=2, kprime=1000, num_cb=1, e=[0]),
+        job(bg=1, kprime=1000, num_cb=3, e=[3000, 0, 3002], snr_db=3.0),
+        job(bg=1, kprime=1004, num_cb=2, e=[0, 3002], snr_db=3.0),
+        job(bg=2, kprime=2024, num_cb=4, e=[0, 6000, 0, 6000], snr_db=2.0),
+    ],
+    "queues": [
+        job(bg=2, kprime=1600, e=[4800], snr_db=3.0),
+        job(bg=2, kprime=2000, qm=4, e=[6000], snr_db=3.0),
+        job(bg=1, kprime=1200, qm=2, rv=2, e=[4000], snr_db=3.0),
+        job(bg=2, kprime=1024, num_cb=2, e=[3000, 3000], snr_db=4.0),
+        job(bg=1, kprime=2000, qm=6, e=[6000], snr_db=3.0),
+        job(bg=2, kprime=3840, e=[9600], snr_db=2.0),
+        job(bg=2, kprime=1200, rv=1, e=[3600], snr_db=3.0),
+        job(bg=1, kprime=3000, qm=8, e=[8000], snr_db=6.0),
+        job(bg=2, kprime=800, qm=2, e=[2400], snr_db=4.0),
+        job(bg=2, kprime=2400, qm=4, rv=3, e=[6400], snr_db=4.0),
+        job(bg=1, kprime=1600, qm=1, e=[4800], snr_db=2.0),
+        job(bg=2, kprime=1800, num_cb=2, e=[2000, 2400], snr_db=5.0),
+    ],
+    # The first block decodes for a fixed 20 iterations, so a reset lands inside it.
+    "reset_mid": [
+        job(bg=1, num_cb=2, e=[25344, 25344], snr_db=-1.0, stop_syn=0, maxit=20),
+        job(bg=2, num_cb=2, e=[19200, 19200], snr_db=-1.5),
+    ],
+    "utilization": [
+        job(bg=1, e=[25344], snr_db=-1.0, stop_syn=0, stop_crc=0, maxit=4),
+        job(bg=1, e=[25344], snr_db=1.0, stop_syn=0, stop_crc=0, maxit=6),
+    ],
+}
+
+
+def random_pool(rng, count):
+    jobs = []
+    for _ in range(count):
+        bg = int(rng.choice([1, 2]))
+        z = 384
+        k = SHAPE[bg]["sys"] * z
+        n = (SHAPE[bg]["cols"] - 2) * z
+        num_cb = int(rng.choice([1, 1, 2, 3]))
+        l_cb = 24 if num_cb > 1 else 0
+        while True:
+            kprime = int(rng.integers(2 * z + 1 + l_cb, k + 1))
+            if (num_cb * (kprime - l_cb)) % 8 == 0:
+                break
+        qm = int(rng.choice([1, 2, 4, 6, 8]))
+        ncb = 0 if rng.random() < 0.6 else int(rng.integers(k - 2 * z, n + 1))
+        layers = 0 if rng.random() < 0.8 else int(rng.integers(4, SHAPE[bg]["rows"] + 1))
+        e = []
+        for _ in range(num_cb):
+            if num_cb > 1 and rng.random() < 0.1:
+                e.append(0)
+            else:
+                e.append(qm * int(rng.integers(max(kprime // 2, 64) // qm, 30000 // qm + 1)))
+        order = None
+        if rng.random() < 0.2:
+            order = shuffled_order(bg, z, layers, rng)
+        stop = int(rng.integers(0, 4))
+        jobs.append(job(bg=bg, z=z, kprime=kprime, num_cb=num_cb, rv=int(rng.integers(0, 4)),
+                        qm=qm, ncb=ncb, offset=int(rng.integers(0, 4)), stop_syn=stop & 1,
+                        stop_crc=stop >> 1, maxit=int(rng.integers(1, 9)),
+                        tb_crc16=int(rng.integers(0, 2)), layers=layers, e=e,
+                        snr_db=float(rng.uniform(-2.0, 6.0)), order=order))
+    return jobs
+
+
+# LLRs of the scheduled code blocks and the transport block that was sent, packed MSB first
+def llr_stream(spec, rng):
+    bg, z, kprime, num_cb = spec["bg"], spec["z"], spec["kprime"], spec["num_cb"]
+    blocks, tb = ldpc_vectors.transport_block(bg, z, kprime, num_cb, spec["tb_crc16"], rng)
+    parts = []
+    for block, e in zip(blocks, spec["e"]):
+        if e == 0:
+            continue
+        sent = ldpc_vectors.rate_match(bg, z, kprime, spec["ncb"], spec["rv"], spec["qm"], e,
+                                       ldpc_vectors.encode(bg, z, block))
+        parts.append(ldpc_vectors.llr_bytes(sent, rng, spec["snr_db"]))
+    stream = np.concatenate(parts) if parts else np.zeros(0, dtype=np.int8)
+    return stream, np.packbits(tb)
+
+
+def write_case(out, jobs, rng):
+    out.mkdir(parents=True, exist_ok=True)
+    for bg in (1, 2):
+        (out / f"code_table_bg{bg}.bin").write_bytes(ldpc_tables.code_table(bg))
+    shared = {}
+    lines = []
+    for index, spec in enumerate(jobs):
+        if len(spec["e"]) != spec["num_cb"] or any(e % spec["qm"] for e in spec["e"]):
+            raise ValueError(f"job {index}: E list does not fit num_cb and Qm")
+        l_cb = 24 if spec["num_cb"] > 1 else 0
+        if spec["num_cb"] * (spec["kprime"] - l_cb) % 8:
+            raise ValueError(f"job {index}: the output is no whole number of bytes")
+        key = spec.get("llr")
+        if key is not None and key in shared:
+            llr_name = shared[key]
+        else:
+            llr_name = f"job{index}.llr"
+            stream, sent = llr_stream(spec, rng)
+            (out / llr_name).write_bytes(stream.tobytes())
+            (out / f"job{index}.tb").write_bytes(sent.tobytes())
+            if key is not None:
+                shared[key] = llr_name
+        order = spec["order"]
+        if order == "reversed":
+            order = reversed_order(spec["bg"], spec["z"], spec["layers"])
+        order_name = "-"
+        if order is not None:
+            order_name = f"job{index}.order"
+            (out / order_name).write_bytes(np.asarray(order, dtype="<u2").tobytes())
+        fields = " ".join(str(spec[f]) for f in FIELDS)
+        lines.append(f"job{index} {llr_name} {order_name} {fields} " +
+                     " ".join(str(e) for e in spec["e"]))
+    (out / "jobs.txt").write_text("\n".join(lines) + "\n")
+    return len(lines)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the inputs of the top-level LDPC tests.")
+    parser.add_argument("--out", default="build/test/top_ldpc")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--pool", type=int, default=24, help="jobs in the random pool")
+    parser.add_argument("cases", nargs="*", help="case names (and random), all when empty")
+    args = parser.parse_args()
+    names = args.cases or list(CASES) + ["random"]
+    for name in names:
+        rng = np.random.default_rng([args.seed, sum(map(ord, name))])
+        if name == "random":
+            jobs = random_pool(rng, args.pool)
+        elif name in CASES:
+            jobs = CASES[name]
+        else:
+            parser.error(f"unknown case {name}")
+        count = write_case(pathlib.Path(args.out) / name, jobs, rng)
+        print(f"{name}: {count} jobs")
+
+
+if __name__ == "__main__":
+    main()
