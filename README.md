@@ -94,7 +94,7 @@ the turbo decoder (TURBO descriptors complete with UNSUPPORTED).
   (`doc/physical.rst`); only two small blocks have been laid out.
 * The ring-order property of the descriptor prefetch is proved only to a
   bound of 11 cycles.
-* CI takes about half an hour, mostly Verilator builds of the large
+* CI took 16 minutes on eight cores, mostly Verilator builds of the large
   testbenches, against an aim of ten minutes. Coverage and formal are not yet
   in CI.
 * Not yet checked at the top level: completion words 5 to 7, the
