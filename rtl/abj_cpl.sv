@@ -77,6 +77,20 @@ module abj_cpl
   assign index_mask = 12'((13'd1 << size_i) - 13'd1);
   assign offset = {req_idx_q[11:0] & index_mask, 5'd0};
 
+  // ENTRY ADDRESS
+  // Only the low bits wait for the ring offset. Their carry picks the upper base bits or
+  // their increment.
+  localparam int unsigned OffsetBits = $bits(offset);
+
+  logic      [            OffsetBits:0] addr_low;
+  logic      [AxiAddrBits-1:OffsetBits] addr_high_step;
+  axi_addr_t                            entry_addr;
+
+  assign addr_low = {1'b0, base_i[OffsetBits-1:0]} + {1'b0, offset};
+  assign addr_high_step = base_i[AxiAddrBits-1:OffsetBits] + 1'b1;
+  assign entry_addr = addr_low[OffsetBits] ? {addr_high_step, addr_low[OffsetBits-1:0]} :
+                      {base_i[AxiAddrBits-1:OffsetBits], addr_low[OffsetBits-1:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
@@ -89,7 +103,7 @@ module abj_cpl
 
   always_ff @(posedge clk_i) begin
     if (req_load) begin
-      req_q.addr <= base_i + AxiAddrBits'(offset);
+      req_q.addr <= entry_addr;
       req_q.len  <= DmaLenWidth'(CplBytes);
       req_q.job  <= req_ptr_q;
     end

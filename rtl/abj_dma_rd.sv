@@ -53,8 +53,8 @@ module abj_dma_rd
   logic       [NumClients-1:0] ar_candidate;
   logic       [NumClients-1:0] record_full;
   burst_len_t [NumClients-1:0] take_beats;
-  fill_t      [NumClients-1:0] held_q;  // buffer beats reserved per client
-  fill_t                       reserved_q;
+  fill_t      [NumClients-1:0] quota_q;  // buffer beats a client may still reserve
+  fill_t                       unreserved_q;  // buffer beats not reserved by any client
 
   for (genvar c = 0; c < NumClients; c++) begin : g_split
     if (Clients[c]) begin : g_on
@@ -83,24 +83,34 @@ module abj_dma_rd
     end
 
     // ROOM IN THE READ BUFFER
-    fill_t room;
+    // The counters are compared from their registers. Their minimum only sets the length of
+    // a cut burst.
     fill_t want;
+    logic fits;
+    logic cut_fits;
+    burst_len_t room;
 
     assign want = fill_t'(burst[c].shape.beats);
-    assign room = ((fill_t'(BufBeats) - reserved_q) < (fill_t'(ClientCap) - held_q[c])) ?
-                  (fill_t'(BufBeats) - reserved_q) : (fill_t'(ClientCap) - held_q[c]);
-    assign take_beats[c] = (burst[c].shape.killed || room >= want) ? burst[c].shape.beats :
-                           burst_len_t'(room);
+    assign fits = (unreserved_q >= want) && (quota_q[c] >= want);
+    assign cut_fits = (unreserved_q >= fill_t'(MinCutBeats)) &&
+                      (quota_q[c] >= fill_t'(MinCutBeats));
+    assign room = (unreserved_q < quota_q[c]) ? burst_len_t'(unreserved_q) :
+                  burst_len_t'(quota_q[c]);
+    assign take_beats[c] = (burst[c].shape.killed || fits) ? burst[c].shape.beats : room;
 
     assign kill_take[c] = burst_valid[c] && burst[c].shape.killed && !record_full[c];
     assign ar_candidate[c] = burst_valid[c] && !burst[c].shape.killed && !record_full[c] &&
-                             ((room >= want) || (room >= fill_t'(MinCutBeats)));
+                             (fits || cut_fits);
   end
 
   // AR ARBITRATION
   logic                              ar_q_valid;
   logic                              ar_shown_q;
   abj_pkg::axi_ax_t                  ar_q;
+  logic                              ar_next_valid_q;
+  abj_pkg::axi_ax_t                  ar_next_q;
+  abj_pkg::axi_ax_t                  ar_new;
+  logic                              ar_head_free;
   logic             [  ReadBits-1:0] inflight_q;  // AR loaded and last R not yet received
   logic                              ar_accept;
   logic                              ar_room;
@@ -110,8 +120,9 @@ module abj_dma_rd
   beat_addr_t                        ar_beat_addr;
   burst_len_t                        ar_beats;
 
-  assign ar_room = run_i && !quiesce_i && (32'(inflight_q) < MaxReads) &&
-                   (!ar_q_valid || ar_accept);
+  // A burst is loaded whenever the second AR entry is free, so ARREADY, which arrives late
+  // from the bus, stays out of the arbitration and the buffer reservation.
+  assign ar_room = run_i && !quiesce_i && (32'(inflight_q) < MaxReads) && !ar_next_valid_q;
 
   abj_dma_arb #(
       .Ports(NumClients)
@@ -132,38 +143,49 @@ module abj_dma_rd
     assign burst_take[c] = kill_take[c] || (ar_load && (arb_index == ClientBits'(c)));
   end
 
-  // AR REGISTER
-  // An AR loaded just before quiesce_i rises is held back until quiesce_i falls,
+  // AR REGISTERS
+  // An AR loaded before quiesce_i rises and not yet shown is held back until quiesce_i falls,
   // because no new address may appear on the bus while quiesced.
-  assign ar_valid_o = ar_q_valid && (ar_shown_q || !quiesce_i);
-  assign ar_accept  = ar_valid_o && ar_ready_i;
-  assign ar_o       = ar_q;
+  assign ar_valid_o   = ar_q_valid && (ar_shown_q || !quiesce_i);
+  assign ar_accept    = ar_valid_o && ar_ready_i;
+  assign ar_o         = ar_q;
+  assign ar_head_free = !ar_q_valid || ar_accept;
 
+  always_comb begin
+    ar_new       = '0;
+    ar_new.id    = abj_pkg::axi_id_t'(arb_index);
+    ar_new.addr  = {ar_beat_addr, OffsetBits'(0)};
+    ar_new.len   = 8'(ar_beats - 1'b1);
+    ar_new.size  = 3'(OffsetBits);
+    ar_new.burst = abj_pkg::AxiBurstIncr;
+    ar_new.cache = CacheModifiable;
+  end
+
+  // A load while the second entry is full cannot happen, because ar_room needs it empty.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_q_valid <= 1'b0;
-      ar_shown_q <= 1'b0;
+      ar_q_valid      <= 1'b0;
+      ar_next_valid_q <= 1'b0;
+      ar_shown_q      <= 1'b0;
     end else begin
-      if (ar_load) begin
-        ar_q_valid <= 1'b1;
-      end else if (ar_accept) begin
-        ar_q_valid <= 1'b0;
+      if (ar_head_free) begin
+        ar_q_valid      <= ar_next_valid_q || ar_load;
+        ar_next_valid_q <= 1'b0;
+      end else if (ar_load) begin
+        ar_next_valid_q <= 1'b1;
       end
       ar_shown_q <= ar_valid_o && !ar_ready_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ar_load) begin
-      ar_q.id    <= abj_pkg::axi_id_t'(arb_index);
-      ar_q.addr  <= {ar_beat_addr, OffsetBits'(0)};
-      ar_q.len   <= 8'(ar_beats - 1'b1);
-      ar_q.size  <= 3'(OffsetBits);
-      ar_q.burst <= abj_pkg::AxiBurstIncr;
-      ar_q.lock  <= 1'b0;
-      ar_q.cache <= CacheModifiable;
-      ar_q.prot  <= '0;
-      ar_q.qos   <= '0;
+    if (ar_head_free && ar_next_valid_q) begin
+      ar_q <= ar_next_q;
+    end else if (ar_head_free && ar_load) begin
+      ar_q <= ar_new;
+    end
+    if (!ar_head_free && ar_load) begin
+      ar_next_q <= ar_new;
     end
   end
 
@@ -203,23 +225,38 @@ module abj_dma_rd
     end
   end
 
-  assign idle_o = (inflight_q == '0) || ((inflight_q == ReadBits'(1)) && ar_q_valid && !ar_valid_o);
+  // Addresses that quiesce keeps off the bus do not count as outstanding.
+  logic [ReadBits-1:0] held_off;
+
+  assign held_off = ar_valid_o ? '0 : ReadBits'(ar_q_valid) + ReadBits'(ar_next_valid_q);
+  assign idle_o   = (inflight_q == held_off);
 
   // SLOT ALLOCATION
   logic  [BufBeats-1:0] free_q;
   slot_t                alloc_slot;
   logic                 alloc_found;
 
+  // The lowest free slot comes from a tree of pairwise picks, because a linear search of
+  // 128 slots leaves no time for the slot decode behind it.
+  logic  [BufBeats-1:0] pick_found  [SlotBits+1];
+  slot_t [BufBeats-1:0] pick_slot   [SlotBits+1];
+
   always_comb begin
-    alloc_found = 1'b0;
-    alloc_slot  = '0;
-    for (int unsigned slot = 0; slot < BufBeats; slot++) begin
-      if (!alloc_found && free_q[slot]) begin
-        alloc_found = 1'b1;
-        alloc_slot  = slot_t'(slot);
+    pick_found[0] = free_q;
+    pick_slot[0]  = '0;
+    for (int unsigned level = 0; level < SlotBits; level++) begin
+      pick_found[level+1] = '0;
+      pick_slot[level+1]  = '0;
+      for (int unsigned node = 0; node < (BufBeats >> (level + 1)); node++) begin
+        pick_found[level+1][node] = pick_found[level][2*node] || pick_found[level][2*node+1];
+        pick_slot[level+1][node]  = pick_found[level][2*node] ? pick_slot[level][2*node] :
+                                    (pick_slot[level][2*node+1] | slot_t'(1 << level));
       end
     end
   end
+
+  assign alloc_found = pick_found[SlotBits][0];
+  assign alloc_slot  = pick_slot[SlotBits][0];
 
   // LANDED BEAT LISTS
   // Each client keeps its landed beats as a linked list through next_q, in
@@ -289,27 +326,39 @@ module abj_dma_rd
   end
 
   // BUFFER RESERVATION
-  for (genvar c = 0; c < NumClients; c++) begin : g_held
-    logic reserve;
-    logic release_beat;
+  // Both outcomes of each counter are built before the grant, which then only drives the
+  // final select.
+  fill_t [NumClients-1:0] unreserved_taken;
+  fill_t                  unreserved_kept;
 
-    assign reserve      = ar_load && (arb_index == ClientBits'(c));
-    assign release_beat = pop_valid && (pop_client == ClientBits'(c));
+  assign unreserved_kept = unreserved_q + fill_t'(pop_valid);
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_quota
+    logic  reserve;
+    logic  release_beat;
+    fill_t quota_kept;
+    fill_t quota_taken;
+
+    assign reserve             = ar_load && (arb_index == ClientBits'(c));
+    assign release_beat        = pop_valid && (pop_client == ClientBits'(c));
+    assign quota_kept          = quota_q[c] + fill_t'(release_beat);
+    assign quota_taken         = quota_kept - fill_t'(take_beats[c]);
+    assign unreserved_taken[c] = unreserved_kept - fill_t'(take_beats[c]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        held_q[c] <= '0;
+        quota_q[c] <= fill_t'(ClientCap);
       end else begin
-        held_q[c] <= held_q[c] + (reserve ? fill_t'(take_beats[c]) : '0) - fill_t'(release_beat);
+        quota_q[c] <= reserve ? quota_taken : quota_kept;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_q <= '0;
+      unreserved_q <= fill_t'(BufBeats);
     end else begin
-      reserved_q <= reserved_q + (ar_load ? fill_t'(ar_beats) : '0) - fill_t'(pop_valid);
+      unreserved_q <= ar_load ? unreserved_taken[arb_index] : unreserved_kept;
     end
   end
 
@@ -368,6 +417,10 @@ module abj_dma_rd
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  if (BufBeats != (1 << SlotBits)) begin : g_buffer_size
+    $error("abj_dma_rd: the slot tree needs a power-of-two read buffer");
+  end
+
   // The checks sample the reset in their clocked disable condition, which builds no flop.
   // verilator lint_off SYNCASYNCNET
   ar_stable_a :
@@ -376,6 +429,9 @@ module abj_dma_rd
       ar_o
   ))
   else $error("abj_dma_rd: AR changed before it was accepted");
+  ar_entries_in_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_next_valid_q |-> ar_q_valid)
+  else $error("abj_dma_rd: second AR entry filled before the first");
   ar_not_quiesced_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !$past(
       ar_valid_o && !ar_ready_i
@@ -401,8 +457,13 @@ module abj_dma_rd
     r_valid_i && r_ready_o |-> Clients[ClientBits'(r_i.id)])
   else $error("abj_dma_rd: R beat for ID %0d", r_i.id);
   reserve_limit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q) <= BufBeats)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(unreserved_q) <= BufBeats)
   else $error("abj_dma_rd: read buffer over-reserved");
+  for (genvar c = 0; c < NumClients; c++) begin : g_quota_assert
+    quota_limit_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(quota_q[c]) <= ClientCap)
+    else $error("abj_dma_rd: client %0d over its share of the read buffer", c);
+  end
   buffer_room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r0_valid |-> alloc_found)
   else $error("abj_dma_rd: read buffer overflow");

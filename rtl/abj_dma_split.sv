@@ -72,6 +72,39 @@ module abj_dma_split
 
   assign req_ready_o              = run_i && !active_q;
 
+  // NEXT BURST ADDRESS
+  // Only the offset within the page waits for the late take. The page number or its
+  // increment, built from the register alone, is picked by the carry of that add.
+  localparam int unsigned PageNumberBits = BeatAddrBits - PageBits;
+
+  logic       [        PageBits:0] page_offset_next;
+  logic       [PageNumberBits-1:0] page_number_step;
+  beat_addr_t                      beat_addr_next;
+  logic                            take_ends;
+
+  assign page_offset_next = {1'b0, beat_addr_q[PageBits-1:0]} + (PageBits + 1)'(take_beats_i);
+  assign page_number_step = beat_addr_q[BeatAddrBits-1:PageBits] + 1'b1;
+  assign beat_addr_next = page_offset_next[PageBits] ?
+                          {page_number_step, page_offset_next[PageBits-1:0]} :
+                          {beat_addr_q[BeatAddrBits-1:PageBits], page_offset_next[PageBits-1:0]};
+
+  // The count left is split the same way. The take borrows at most once from the upper
+  // bits, whose decrement is built from the register alone.
+  localparam int unsigned LeftHighBits = ReqBeatBits - BurstBits;
+
+  logic [     BurstBits:0] left_low_next;
+  logic [LeftHighBits-1:0] left_high_step;
+  logic [ ReqBeatBits-1:0] beats_left_next;
+
+  assign left_low_next = {1'b0, beats_left_q[BurstBits-1:0]} - {1'b0, take_beats_i};
+  assign left_high_step = beats_left_q[ReqBeatBits-1:BurstBits] - 1'b1;
+  assign beats_left_next = left_low_next[BurstBits] ?
+                           {left_high_step, left_low_next[BurstBits-1:0]} :
+                           {beats_left_q[ReqBeatBits-1:BurstBits], left_low_next[BurstBits-1:0]};
+
+  // Same as comparing beats_left_q with the take, because a take never exceeds the burst.
+  assign take_ends = burst_o.shape.last && (take_beats_i == burst_beats);
+
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,7 +114,7 @@ module abj_dma_split
       active_q <= 1'b1;
       killed_q <= 1'b0;
     end else if (active_q) begin
-      if (take_i && (beats_left_q == ReqBeatBits'(take_beats_i))) begin
+      if (take_i && take_ends) begin
         active_q <= 1'b0;
       end
       killed_q <= kill_now;
@@ -100,8 +133,8 @@ module abj_dma_split
                       ((OffsetBits + 1)'(req_offset) + req_tail_bytes <= (OffsetBits + 1)'(BeatBytes));
       job_q <= req_i.job;
     end else if (take_i) begin
-      beat_addr_q  <= beat_addr_q + BeatAddrBits'(take_beats_i);
-      beats_left_q <= beats_left_q - ReqBeatBits'(take_beats_i);
+      beat_addr_q  <= beat_addr_next;
+      beats_left_q <= beats_left_next;
       first_q      <= 1'b0;
     end
   end

@@ -152,6 +152,22 @@ module abj_queue_fetch
   assign ring_offset = {pick_index_q & index_mask, 6'd0};
   assign req_load    = pick_valid_q && (!req_valid_q || rd_req_ready_i);
 
+  // DESCRIPTOR ADDRESS
+  // Only the low bits wait for the ring offset. Their carry picks the upper base bits or
+  // their increment.
+  localparam int unsigned OffsetBits = $bits(ring_offset);
+
+  logic [AxiAddrBits-1:0] pick_base;
+  logic [   OffsetBits:0] addr_low;
+  logic [AxiAddrBits-1:OffsetBits] addr_high_step;
+  logic [AxiAddrBits-1:0] desc_addr;
+
+  assign pick_base = base_i[pick_ring_q];
+  assign addr_low = {1'b0, pick_base[OffsetBits-1:0]} + {1'b0, ring_offset};
+  assign addr_high_step = pick_base[AxiAddrBits-1:OffsetBits] + 1'b1;
+  assign desc_addr = addr_low[OffsetBits] ? {addr_high_step, addr_low[OffsetBits-1:0]} :
+                     {pick_base[AxiAddrBits-1:OffsetBits], addr_low[OffsetBits-1:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
@@ -164,7 +180,7 @@ module abj_queue_fetch
 
   always_ff @(posedge clk_i) begin
     if (req_load) begin
-      req_q.addr <= base_i[pick_ring_q] + AxiAddrBits'(ring_offset);
+      req_q.addr <= desc_addr;
       req_q.len  <= DmaLenWidth'(DescBytes);
       req_q.job  <= fetch_job;
     end

@@ -347,8 +347,13 @@ module abj_regs
   logic [ErrBits-1:0] err_set;
   logic [ErrBits-1:0] err_clear;
 
+  // The consumer check merges the strobes into CPL_CONS itself. The merge through the
+  // decode and read multiplexer leaves no time for the subtract and compare.
+  logic [       15:0] cpl_cons_merged;
+
+  assign cpl_cons_merged = 16'(apply_strobe({16'd0, cpl_cons_q}, write_data, write_strb));
   assign cpl_ring_entries = 16'd1 << effective_size(cpl_size_q);
-  assign cpl_cons_ok = (cpl_prod_i - write_merged[15:0]) <= cpl_ring_entries;
+  assign cpl_cons_ok = (cpl_prod_i - cpl_cons_merged) <= cpl_ring_entries;
   assign err_set = {err_axi_job_i, err_fetch_i, 2'b00, err_drain_timeout_i, err_cpl_write_i};
   assign err_clear        = (global_write && write_dec.global_addr == AddrErrStatus)
                             ? write_data[ErrBits-1:0] & {{4{write_strb[1]}}, {4{write_strb[0]}},
@@ -403,7 +408,7 @@ module abj_regs
           end
           AddrCplCons: begin
             if (cpl_cons_ok) begin
-              cpl_cons_q       <= write_merged[15:0];
+              cpl_cons_q       <= cpl_cons_merged;
               cpl_cons_write_o <= 1'b1;
             end
           end
