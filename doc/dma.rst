@@ -23,12 +23,15 @@ arbiter grants a burst when all of these hold:
   reserved.
 * The client's reservation stays within 112 beats.
 * The client's burst record queue has a free entry.
+* The second entry of the AR queue is free.
 
-Room is reserved at AR time, so RREADY stays high and the R channel never
-waits on the DMA. When the room left is short of a whole burst but at least 8
-beats, the burst is cut to fit, and the rest of it becomes the next burst. We
-added the cut because a 16-beat reservation step left the buffer a quarter
-idle at 100 cycles of memory latency.
+Granted bursts wait in a two-entry AR queue in grant order, and a grant never
+depends on ARREADY in the same cycle. Room is reserved at AR time, so RREADY
+stays high and the R channel never waits on the DMA. When the room left is
+short of a whole burst but at least 8 beats, the burst is cut to fit, and the
+rest of it becomes the next burst. We added the cut because a 16-beat
+reservation step left the buffer a quarter idle at 100 cycles of memory
+latency.
 
 The 112-beat limit keeps the last 16 beats of the buffer for other clients.
 The loader reads LLRs and HARQ values together, and one stream may stall
@@ -91,10 +94,11 @@ bursts of a request are always its tail:
   ``resp`` covers the bursts that were sent.
 * Bursts that won arbitration before the kill finish normally.
 
-While ``quiesce_i`` is 1, no new AR or AW is loaded. An address that was
-loaded in the cycle before ``quiesce_i`` rose is held off the bus until
-``quiesce_i`` falls, so no address appears for the first time while
-``quiesce_i`` is 1. ``idle_o`` is 1 when every AR on the bus has its last R
+While ``quiesce_i`` is 1, no new AR or AW is loaded. Addresses that were
+loaded before ``quiesce_i`` rose and have not yet been shown on the bus are
+held off until ``quiesce_i`` falls, so no address appears for the first time
+while ``quiesce_i`` is 1. Up to two read addresses and one write address can
+be held off. ``idle_o`` is 1 when every AR on the bus has its last R
 and every AW its B. Held-off addresses do not count. Write data cannot be
 pending without an outstanding AW.
 
@@ -239,6 +243,9 @@ Measured by ``make test`` (``dma_perf``, seed 1, both simulators):
 The test fails below 0.99 beats per cycle. One client keeps the full rate up
 to about 100 cycles of latency. Above that, its 112-beat share of the read
 buffer and the 8 outstanding writes of 16 beats set the limit.
+
+The DMA is timed with the top level, and its figures are in the physical
+design notes.
 
 Limits
 ------

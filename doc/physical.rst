@@ -127,7 +127,7 @@ and include the macros.
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 6,314 um², of which 1,101 um² in 4 macros
+     - 6,238 um², of which 1,101 um² in 4 macros
      -
      - ``make synth``
    * - ``abj_ldpc_core`` cell area
@@ -139,11 +139,11 @@ and include the macros.
      - under 1,048,576 bits
      - ``make synth``
    * - Setup slack at WC, layout estimate
-     - 18.7 ps (``abj_top``), 2.9 ps (``abj_ldpc_core``)
+     - 8.2 ps (``abj_top``), 2.9 ps (``abj_ldpc_core``)
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair
-     - -124.9 ps (``abj_top``), -663.6 ps (``abj_ldpc_core``)
+     - 223.6 ps (``abj_top``), -663.6 ps (``abj_ldpc_core``)
      -
      - ``make synth``
    * - Row shifter against plain rotator
@@ -159,6 +159,10 @@ and include the macros.
      - equivalent
      - equivalent
      - ``make pnr BLOCK=abj_ldpc_shift``
+   * - ``abj_top`` layout
+     - 353 router DRC violations left, see below
+     - no violation
+     - ``make pnr BLOCK=abj_top``
 
 The shifter ratio covers the LDPC row shifter alone, because the turbo
 networks are not built yet.
@@ -166,6 +170,7 @@ networks are not built yet.
 Synthesis trades spare time for area, so the estimated slack is close to zero
 by design. The slack before repair has no buffers on wide nets. We still list
 where it is negative, because these paths are the first to fail after layout.
+The top level has no such path.
 
 .. list-table::
    :header-rows: 1
@@ -190,31 +195,61 @@ where it is negative, because these paths are the first to fail after layout.
      - ``b_q_q``
      - 2
      - -68.1 ps
-   * - ``abj_dma_rd``
-     - ``free_q``
-     - ``free_q``, ``resp_q``, ``head_q``, ``next_q``, ``tail_q`` and the
-       write address of the read buffer
-     - 94
-     - -124.9 ps
-   * - ``abj_dma_rd``, ``abj_dma_split``
-     - ``reserved_q``
-     - ``beat_addr_q`` of the read splitters
-     - 5
-     - -119.6 ps
-   * - ``abj_dma_wr``, ``abj_dma_split``
-     - ``beat_addr_q``
-     - ``beat_addr_q`` of the write splitters
-     - 2
-     - -84.7 ps
-   * - ``abj_queue_fetch``
-     - ``pick_ring_q``
-     - ``req_q``
-     - 1
-     - -16.8 ps
 
 The pool paths start at a port that carries 30% of the period as input delay
 and run through the row address arithmetic into 16 macros of each bank. The
 full lists are in ``build/synth/<top>.failing`` after ``make synth``.
 
-Only ``abj_ldpc_shift`` has been placed and routed so far besides ``abj_crc``.
-The top level and the LDPC core have not been laid out.
+The top level does not close in layout yet. Detailed routing leaves 353
+violations (cut spacing and end-of-line keep-out on M4, M5 and V6), most of
+them in one area near the right edge of the core, so the flow stops before its
+final report and the equivalence check does not run. Hold repair already
+reaches its buffer limit at clock tree synthesis. Two netlists from earlier
+steps of the changes below routed without DRC violations. One of them had no
+setup or hold violation and the other missed hold at 64 endpoints, so the
+result moves with small netlist changes.
+An earlier run that reached the equivalence step stopped there, because the
+reference netlist is read without the register-file macros of the DMA read
+buffer. ``abj_ldpc_shift`` and ``abj_crc`` have no macros. The LDPC core has
+not been laid out.
+
+Top-level paths
+---------------
+
+Four groups of top-level paths missed the clock before repair, by up to
+124.9 ps. They were fixed in the RTL, with the clock and the constraints
+unchanged:
+
+* The read buffer slot of an R beat is the lowest free slot of a 128-bit map.
+  ``abj_dma_rd`` finds it with a tree of pairwise picks instead of a linear
+  search, which was the longest chain in front of the slot decode.
+* The room check of the AR arbiter compares two down-counters (beats not
+  reserved, and the client's remaining share) straight from their registers.
+* Granted read bursts wait in a two-entry AR queue. A grant only needs the
+  second entry free, so ARREADY, which carries 30% of the period as input
+  delay, no longer reaches the arbiter and the reservation counters.
+* A burst never crosses a 4 KB page, so ``abj_dma_split`` adds the taken beats
+  to the offset within the page alone. The page number or its increment is
+  picked by the carry of that add. The count of beats left is split in the
+  same way at the width of a burst length.
+* The descriptor and completion addresses in ``abj_queue_fetch`` and
+  ``abj_cpl`` use the same split around the ring offset.
+* ``abj_regs`` checks a CPL_CONS write against the strobe-merged register
+  value directly, not through the register read multiplexer.
+
+The last two were not among the failing paths at first. Once the DMA paths
+were fixed, synthesis spent their spare time on area, and in that run they
+ended between -41.9 ps and 3.4 ps.
+
+After these changes ``make synth`` reports no top-level endpoint with negative
+slack before repair. Two endpoints still keep less than 10% of the period, at
+223.6 ps and 247.4 ps. Both are ``slot_state_q`` of ``abj_queue_fetch``, fed by
+the response fields of a returning descriptor beat, which leave the output
+queue of the DMA read path through its read pointer. The pointer fans out to
+every bit of the queue, and that fan-out takes most of the path. The next group
+is the room counters of ``abj_dma_rd`` at 252.7 ps.
+
+Synthesis spends spare time on area, so the slack of a path before repair
+also moves when unrelated logic changes. One DMA path moved by 366 ps after a
+change in ``abj_queue_fetch`` alone. The layout estimate of the top level
+stayed positive in every run.
