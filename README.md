@@ -74,8 +74,8 @@ the turbo decoder (TURBO descriptors complete with UNSUPPORTED).
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.375 for the shifter alone; the turbo networks are not built | `make area` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5; the turbo block is not covered | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner | met after buffering in the synthesis estimate for `abj_top` (+18.7 ps) and `abj_ldpc_core` (+2.9 ps); several paths miss before buffering (`doc/physical.rst`) | `make synth` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | `abj_crc` and `abj_ldpc_shift` only | `make pnr BLOCK=...` |
+| 400 MHz at the ASAP7 slow corner | `abj_top` meets before buffering (+223.6 ps); `abj_ldpc_core`, synthesized alone, misses before buffering (-539 ps) and meets only in the estimate after buffering (+1.2 ps) | `make synth` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | `abj_crc` and `abj_ldpc_shift` pass; `abj_top` leaves 353 routing violations and the equivalence step lacks the register-file macros | `make pnr BLOCK=...` |
 
 ## Known issues
 
@@ -90,8 +90,10 @@ the turbo decoder (TURBO descriptors complete with UNSUPPORTED).
   Z/32 (`rate_rec_rate_small`). Both tests stay in the suite as known issues.
 * A degree-1 LLR saturated at ±31 with the wrong sign blocks the syndrome
   stop when OFFSET is 1 or more, so such a block runs to MAXIT.
-* Several paths have negative slack before buffering at 400 MHz
-  (`doc/physical.rst`); only two small blocks have been laid out.
+* The LDPC core misses 400 MHz before buffering (`doc/physical.rst`).
+  `abj_top` does not yet route cleanly (353 cut-spacing and end-of-line
+  violations on M4 to V6), hold repair reaches its buffer limit, and the
+  equivalence step has no model of the register-file macros.
 * The ring-order property of the descriptor prefetch is proved only to a
   bound of 11 cycles.
 * CI took 16 minutes on eight cores, mostly Verilator builds of the large
