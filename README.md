@@ -88,6 +88,10 @@ the turbo decoder (TURBO descriptors complete with UNSUPPORTED).
   design attempts: 11 of 110 blocks with filler run at 0.900 to 0.993 beats
   per cycle (`rate_rec_rate`), and lifting sizes below 64 run slower, down to
   Z/32 (`rate_rec_rate_small`). Both tests stay in the suite as known issues.
+* `top_two_instances` passes under the simulator but fails under Verilator:
+  the memory model reports an AR change before ready on the second
+  instance's port. A scheduling race of the testbench's gated second clock is
+  suspected but not confirmed, so an RTL cause is not excluded.
 * A degree-1 LLR saturated at ±31 with the wrong sign blocks the syndrome
   stop when OFFSET is 1 or more, so such a block runs to MAXIT.
 * The LDPC core misses 400 MHz before buffering (`doc/physical.rst`).
