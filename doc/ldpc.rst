@@ -193,14 +193,14 @@ three iterations.
      - 263
      - 120
      - 87.8 %
-     - ``make build/test/poppy/ldpc_core_util/1.result``
+     - ``make test TESTS=ldpc_core_util``
    * - order table ("late")
      - 3,160
      - 2,844
      - 186
      - 118
      - 90.0 %
-     - ``make build/test/poppy/ldpc_core_util_order/1.result``
+     - ``make test TESTS=ldpc_core_util_order``
 
 Core tests
 ----------
