@@ -174,18 +174,20 @@ package abj_pkg;
 
   // DMA CLIENTS
   // Each client owns one AXI ID, so its transactions return in issue order.
-  typedef enum logic [2:0] {
-    DmaDesc   = 3'd0,  // descriptor fetch
-    DmaTable  = 3'd1,  // code table, edge list, order table, code-block table
-    DmaLlr    = 3'd2,  // channel LLRs
-    DmaHarqRd = 3'd3,  // HARQ soft buffer read
-    DmaHarqWr = 3'd4,  // HARQ soft buffer write
-    DmaOut    = 3'd5,  // decoded bytes
-    DmaResult = 3'd6,  // code-block results
-    DmaCpl    = 3'd7   // completion entries
+  typedef enum logic [3:0] {
+    DmaDesc     = 4'd0,  // descriptor fetch
+    DmaTable    = 4'd1,  // code table, edge list, order table, code-block table
+    DmaLlr      = 4'd2,  // channel LLRs
+    DmaHarqRd   = 4'd3,  // HARQ soft buffer read
+    DmaHarqWr   = 4'd4,  // HARQ soft buffer write
+    DmaOut      = 4'd5,  // decoded bytes
+    DmaResult   = 4'd6,  // code-block results
+    DmaCpl      = 4'd7,  // completion entries
+    DmaTurboIn  = 4'd8,  // turbo input streams
+    DmaTurboOut = 4'd9   // turbo decoded bytes
   } dma_client_e;
 
-  localparam int unsigned DmaClients    = 8;
+  localparam int unsigned DmaClients    = 10;
   localparam int unsigned DmaLenWidth   = 24;  // bytes per request
   localparam int unsigned JobIdWidth    = 2;
 
@@ -399,6 +401,41 @@ package abj_pkg;
   // LDPC ARITHMETIC
   localparam int signed LlrMax  = 31;
   localparam int signed PostMax = 127;
+
+  // TURBO
+  localparam int unsigned TurboMaxK       = 6144;
+  localparam int unsigned TurboKBits      = 13;
+  localparam int unsigned TurboStepBits   = 10;   // step within a segment, M = K/8 <= 768
+  localparam int unsigned TurboWindow     = 32;   // sliding-window length in steps
+  localparam int unsigned TurboStates     = 8;
+  localparam int unsigned TurboInBits     = 6;    // channel values, sat6 of the input bytes
+  localparam int unsigned TurboExtBits    = 8;    // stored extrinsic values
+  localparam int unsigned TurboMetricBits = 12;   // state metrics, held modulo 2^12
+  localparam int signed   TurboMetricInf  = 512;  // start metric of the excluded states
+
+  // MEMORY OVERRIDE PORTS
+  // The turbo decoder drives the shared macros directly while it owns them. One request per
+  // single-port macro, or per read and write side of a register file.
+  localparam int unsigned MacroBits     = 64;
+  localparam int unsigned PoolMacros    = 64;     // 4 banks of 16, 128 words each
+  localparam int unsigned LandMacros    = 12;     // 256 words each
+  localparam int unsigned QFifoBits     = 1152;   // turbo share of the Q FIFO entry
+  localparam int unsigned QFifoWords    = 32;
+
+  typedef struct packed {
+    logic                 en;
+    logic                 we;
+    logic [7:0]           addr;   // word; pool macros use bits 6:0
+    logic [MacroBits-1:0] wdata;
+  } macro_req_t;
+
+  typedef struct packed {
+    logic                 re;
+    logic [4:0]           raddr;
+    logic                 we;
+    logic [4:0]           waddr;
+    logic [QFifoBits-1:0] wdata;
+  } qfifo_req_t;
 
 endpackage
 // verilator lint_on UNUSEDPARAM

@@ -3,7 +3,10 @@
 // verilator lint_off WIDTHTRUNC
 module abj_dma_mem
   import abj_dma_tb_pkg::*;
-(
+#(
+    // AXI IDs that only write; every other ID only reads
+    parameter logic [15:0] WriteIds = 16'h03E0
+) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  abj_pkg::axi_req_t req_i,
@@ -50,8 +53,8 @@ module abj_dma_mem
           ax.prot,
           ax.qos
       );
-    if (is_write && ax.id < 4) $error("mem: AW with read client ID %0d", ax.id);
-    if (!is_write && ax.id >= 4) $error("mem: AR with write client ID %0d", ax.id);
+    if (is_write && !WriteIds[ax.id]) $error("mem: AW with read client ID %0d", ax.id);
+    if (!is_write && WriteIds[ax.id]) $error("mem: AR with write client ID %0d", ax.id);
   endfunction
 
   // Oldest burst of its ID whose latency has passed

@@ -4,12 +4,15 @@
 module abj_dma_tb;
   import abj_dma_tb_pkg::*;
 
-  localparam int unsigned Clients = 8;
+  localparam int unsigned Clients = abj_pkg::DmaClients;
   localparam int unsigned RdFirst = 0;
-  localparam int unsigned WrFirst = 4;
+  localparam int unsigned WrFirst = 5;
   localparam longint Watchdog = 400_000;
-  // Descriptor fetch and completion writes ignore job_kill_i.
-  localparam logic [Clients-1:0] KillClients = 8'b0111_1110;
+  // The first reader and the last writer ignore job_kill_i, as descriptor fetch and completion
+  // writes do.
+  localparam logic [Clients-1:0] RdClients = 10'b00_0001_1111;
+  localparam logic [Clients-1:0] WrClients = 10'b11_1110_0000;
+  localparam logic [Clients-1:0] KillClients = 10'b01_1111_1110;
 
   // CLOCK AND CONTROL
   logic        clk = 1'b0;
@@ -44,7 +47,11 @@ module abj_dma_tb;
   abj_pkg::axi_req_t                    axi_req;
   abj_pkg::axi_rsp_t                    axi_rsp;
 
-  abj_dma u_dut (
+  abj_dma #(
+      .RdClients  (RdClients),
+      .WrClients  (WrClients),
+      .KillClients(KillClients)
+  ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_ni),
       .quiesce_i     (quiesce),
@@ -587,13 +594,13 @@ module abj_dma_tb;
       for (int unsigned rest = 0; rest < 32; rest++) begin
         int unsigned len;
         len = 1 + rest + 32 * $urandom_range(3);
-        add_read(RdFirst + (offset + rest) % 4, read_base(0) + 4096 * $urandom_range(1000
+        add_read(RdFirst + (offset + rest) % (WrFirst - RdFirst), read_base(0) + 4096 * $urandom_range(1000
                  ) + 32 * $urandom_range(127) + offset, len, 0);
-        add_write(WrFirst + (offset + rest) % 4, offset, len, 0);
+        add_write(WrFirst + (offset + rest) % (WrFirst - RdFirst), offset, len, 0);
       end
-      add_read(RdFirst + offset % 4, read_base(1) + 4096 * $urandom_range(1000
+      add_read(RdFirst + offset % (WrFirst - RdFirst), read_base(1) + 4096 * $urandom_range(1000
                ) + 4096 - 32 * $urandom_range(20, 1) + offset, 4096 + $urandom_range(4096), 0);
-      add_write(WrFirst + offset % 4, offset, 4096 + $urandom_range(4096), 0, 1'b1);
+      add_write(WrFirst + offset % (WrFirst - RdFirst), offset, 4096 + $urandom_range(4096), 0, 1'b1);
     end
     wait_done();
   endtask

@@ -99,9 +99,9 @@ package abj_dma_tb_pkg;
     int unsigned tag;
   } req_t;
 
-  req_t todo[8][$];
-  int unsigned open_count[8];  // accepted, not yet checked
-  int unsigned done_count[8];
+  req_t todo[abj_pkg::DmaClients][$];
+  int unsigned open_count[abj_pkg::DmaClients];  // accepted, not yet checked
+  int unsigned done_count[abj_pkg::DmaClients];
 
   // KILL BOOKKEEPING AND STATISTICS
   longint unsigned cycle;
