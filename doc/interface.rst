@@ -168,6 +168,10 @@ AXI4 manager
      - Code-block result writes
    * - 7
      - Completion entry writes
+   * - 8
+     - Turbo input reads
+   * - 9
+     - Turbo decoded output writes
 
 A response of SLVERR or DECERR on any beat is charged to the job that issued
 the transaction (see `Errors`_). EXOKAY is treated as OKAY.
@@ -277,6 +281,19 @@ to trigger (reads 0).
      - RW, W1S
      - 0
      - [0] ENABLE (RW), [1] RESTART (W1S)
+   * - 0x060
+     - LOADER_WAIT
+     - RO
+     - 0
+     - Performance count, saturating at 2^32 − 1: cycles in which a
+       decoder was free and a started code block of any job was waiting
+       for its inputs to finish landing. Cleared by reset and by a write
+       of any value to LOADER_WAIT_CLR.
+   * - 0x064
+     - LOADER_WAIT_CLR
+     - WO
+     - 0
+     - A write clears LOADER_WAIT
 
 .. list-table:: Registers of submission ring q (q = 0 to 3), at 0x100 + 0x20·q
    :header-rows: 1
@@ -937,8 +954,91 @@ position 7 − (b mod 8). The transport-block CRC is checked over all B bits.
 Turbo decoding
 ~~~~~~~~~~~~~~
 
-Turbo decoding uses max-log-MAP with eight SISOs on K/8 steps each. This build
-completes every TURBO descriptor that passes its checks with UNSUPPORTED.
+A TURBO job decodes one LTE code block of K bits, coded as in 36.212 section
+5.1.3.2 (two 8-state RSC encoders, g0 = 1 + D^2 + D^3, g1 = 1 + D + D^3,
+and the QPP interleaver π(i) = (f1·i + f2·i²) mod K). A positive value means
+bit 0. The decoder runs max-log-MAP on integers.
+
+Inputs. The three streams d(0), d(1) and d(2) at IN_ADDR, each K + 4 signed
+bytes, are saturated to L = sat6(x). For k < K the systematic value is
+Ls(k) = L(d(0)_k), the first parity Lp1(k) = L(d(1)_k) and the second parity
+Lp2(k) = L(d(2)_k). The tail values are read as 36.212 section 5.1.3.2.2
+places them:
+
+.. list-table:: Tail steps
+   :header-rows: 1
+
+   * - Encoder
+     - Step K
+     - Step K + 1
+     - Step K + 2
+   * - 1 (systematic, parity)
+     - d(0)_K, d(1)_K
+     - d(2)_K, d(0)_(K+1)
+     - d(1)_(K+1), d(2)_(K+1)
+   * - 2 (systematic, parity)
+     - d(0)_(K+2), d(1)_(K+2)
+     - d(2)_(K+2), d(0)_(K+3)
+     - d(1)_(K+3), d(2)_(K+3)
+
+Trellis. The state is (s1, s2, s3), the register contents from the newest.
+For input bit u the feedback bit is a = u ⊕ s2 ⊕ s3, the parity bit is
+p = a ⊕ s1 ⊕ s3 and the next state is (a, s1, s2). In a tail step u equals
+s2 ⊕ s3, so each state has one branch. The branch metric of a branch with
+input u and parity p is
+
+   γ = (u = 0 ? Ls + La : 0) + (p = 0 ? Lp : 0)
+
+with La = 0 in the tail steps.
+
+Half-iterations. Iteration i (1 to MAXIT) is half-iteration 2i − 1, decoder 1
+on the natural order, followed by half-iteration 2i, decoder 2 on the
+interleaved order. Decoder 1 uses Ls(k), Lp1(k) and La(k) = Le2(k), the
+value decoder 2 last stored for natural position k. Decoder 2 at its step k
+uses Ls(π(k)), Lp2(k) and La = Le1(π(k)). Every La is 0 in half-iteration 1,
+and Le2 is 0 until decoder 2 has run.
+
+Segments and windows. With M = K/8, step k belongs to segment j = k div M.
+A segment is cut into windows of 32 steps from its start, and its last window
+holds the remaining steps (M mod 32, or 32). Metrics are unbounded integers.
+
+* α runs forward through the whole segment: α_(k+1)(s') = max over the
+  branches s → s' of α_k(s) + γ. At step 0, α(0) = 0 and every other state
+  has −512. At the start of segment j > 0, α is the vector that segment j − 1
+  reached at that step in the previous run of the same decoder, or all 0 in
+  its first run.
+* β runs backward inside each window only: β_k(s) = max over the branches
+  s → s' of γ + β_(k+1)(s'). At the end of the last window of segment 7
+  (step K), β is the result of the three tail steps from β_(K+3) = 0 in
+  every state. At every other window end, β is the vector that the window
+  starting at that step reached at its first step in the previous run of
+  the same decoder, or all 0 in its first run.
+* A common offset added to a start vector changes no result, so an
+  implementation may store these vectors relative to one state and may hold
+  metrics modulo 2^12. Their spread stays below 2^11.
+
+Outputs of step k. With Λ0 and Λ1 the largest α_k(s) + (p = 0 ? Lp : 0) +
+β_(k+1)(s') over the branches with u = 0 and with u = 1,
+
+* the raw extrinsic value is e = Λ0 − Λ1;
+* the stored extrinsic value is Le = sat8(floor(e · S / 16)), where S is
+  EXT_SCALE, and 16 when EXT_SCALE is 0;
+* the a-posteriori value is Λ = Ls + La + e, using the same Ls and La as the
+  branch metrics. Its hard decision is 1 when Λ < 0.
+
+Hard decisions and stopping. The hard decisions of iteration i are those of
+half-iteration 2i (decoder 2), placed at natural position π(k). After each
+iteration, with STOP_CRC set and CRC_SEL 1 (CRC24A) or 2 (CRC24B), the K hard
+decisions are checked, and decoding stops when the remainder is 0. Decoding
+stops after MAXIT iterations in any case. STOP_CRC with CRC_SEL 0 has no
+effect.
+
+Results. The output is the hard decisions of the last iteration run, bit b at
+byte OUT_ADDR + b/8, bit position 7 − (b mod 8), K/8 bytes. The completion
+entry has ITERATIONS and MAX_ITERATIONS set to the iterations run, CB_DONE 1,
+TB_CRC_OK and CB_CRC_ALL both set when CRC_SEL is not 0 and the output passes
+the selected CRC, and SYNDROME_WEIGHT 0. A TURBO job makes no HARQ,
+code-block table or result transfer, so HARQ_INCOMPLETE is 0.
 
 Jobs, ordering and errors
 -------------------------

@@ -21,6 +21,8 @@
 #define ABJ_CPL_PROD        0x04Cu
 #define ABJ_CPL_CONS        0x050u
 #define ABJ_CPL_CTRL        0x054u
+#define ABJ_LOADER_WAIT     0x060u
+#define ABJ_LOADER_WAIT_CLR 0x064u
 
 /* SUBMISSION RING REGISTERS */
 #define ABJ_QUEUES          4u
