@@ -97,14 +97,10 @@ again, as the Q FIFO of ``abj_cn_array`` does. The flop arrays of small
 wrappers still hold their read data, but no unit may rely on that either,
 because a change of configuration can move an array onto macros.
 
-``abj_ldpc_sched`` breaks this rule at present. Its D stage keeps using the
-edge-list word while it stalls, and its B stage keeps offering the pool word to
-``abj_cn_array`` while it stalls, also across write-backs to the same bank. With
-the macro models every ``ldpc_core`` test fails, in the simulator on X and in
-Verilator on wrong iteration counts or on the stall assertion of
-``abj_cn_array``. With models whose output holds through idle cycles
-and writes, the four of them that we ran (``bg1``, ``z36``, ``deg1``, ``order``)
-pass again, and holding through idle cycles alone still fails ``bg1``.
+``abj_ldpc_sched`` keeps its own copy of the words it needs while it stalls.
+Its D stage holds the edge-list word and its B stage holds the pool word that
+it offers to ``abj_cn_array``, so a stall across a write-back to the same bank
+does not lose them. The ``ldpc_core`` tests run with the macro models above.
 
 Two details of the platform's behavioural Verilog are not copied into the
 models. Its write ORs the new word into the old one, which no Liberty function
