@@ -44,7 +44,8 @@ build/elab/%: FORCE
 
 # REFERENCE MODEL CHECKS
 # The model against py3gpp and against a second decoder, and a short accuracy sweep.
-MODEL_CHECKS := ldpc_check_rr ldpc_check_decode ldpc_check_job
+MODEL_CHECKS := ldpc_check_rr ldpc_check_decode ldpc_check_job lte_qpp turbo_check_encoder \
+                turbo_check_decode
 
 model-check:
 	@status=0; \
@@ -52,11 +53,13 @@ model-check:
 	  $(PYTHON) dv/scripts/$$check.py || { echo "FAIL $$check"; status=1; }; \
 	done; \
 	$(PYTHON) dv/scripts/accuracy.py --quick || { echo "FAIL accuracy_quick"; status=1; }; \
+	$(PYTHON) dv/scripts/turbo_accuracy.py --quick || { echo "FAIL turbo_accuracy_quick"; status=1; }; \
 	exit $$status
 
 # Full sweep at 1,000 blocks per point, outside CI.
 accuracy:
 	$(PYTHON) dv/scripts/accuracy.py
+	$(PYTHON) dv/scripts/turbo_accuracy.py
 
 # TESTS
 TEST_DIR     ?= build/test

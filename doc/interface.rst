@@ -740,14 +740,18 @@ Completion entry
    * - 6
      - 31:0
      - HAZARD_STALLS
-     - performance count
+     - performance count; TURBO: HALF_ITERATION_MAX
    * - 7
      - 31:0
      - BANK_STALLS
-     - performance count
+     - performance count; TURBO: bank-conflict stalls
 
 Words 5 to 7 are performance counts. They are not part of the reference
-model and tests compare them only against limits.
+model and tests compare them only against limits. For TURBO jobs
+DECODE_CYCLES runs from the first fetch of the first half-iteration to the
+last extrinsic write of the last one, HALF_ITERATION_MAX is the largest cycle
+count of one half-iteration (first fetch to last extrinsic write), and word 7
+counts cycles in which an access waited for a memory bank.
 
 .. list-table:: Status codes
    :header-rows: 1

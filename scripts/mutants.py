@@ -181,7 +181,11 @@ def run_mutant(row, args):
     lines = target.read_text().splitlines(keepends=True) if target.exists() else []
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "STALE"
+        # Edits above the line move it. A text that now stands on exactly one line is taken there.
+        moved = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(moved) != 1:
+            return "STALE"
+        number = moved[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = (indent + row["new"]).rstrip() + "\n"
     target.write_text("".join(lines))
