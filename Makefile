@@ -7,7 +7,7 @@ SHIPPED ?= $(wildcard rtl/*.f)
 TOPS    := $(basename $(notdir $(SHIPPED)))
 list_of  = $(filter %/$(1).f,$(SHIPPED))
 
-.PHONY: all ci lint test elab mutants coverage formal synth area pnr equivalence clean FORCE
+.PHONY: all ci lint test elab mutants coverage formal synth area turbo-clique pnr equivalence clean FORCE
 all: ci
 
 # CONTINUOUS INTEGRATION
@@ -43,17 +43,19 @@ build/elab/%: FORCE
 
 
 # REFERENCE MODEL CHECKS
-# The model against py3gpp and against a second decoder, and a short accuracy sweep.
+# The models against py3gpp and independent implementations, short accuracy sweeps and the
+# turbo clique test.
 MODEL_CHECKS := ldpc_check_rr ldpc_check_decode ldpc_check_job lte_qpp turbo_check_encoder \
                 turbo_check_decode
 
 model-check:
-	@status=0; \
+	@mkdir -p build; status=0; \
 	for check in $(MODEL_CHECKS); do \
 	  $(PYTHON) dv/scripts/$$check.py || { echo "FAIL $$check"; status=1; }; \
 	done; \
 	$(PYTHON) dv/scripts/accuracy.py --quick || { echo "FAIL accuracy_quick"; status=1; }; \
 	$(PYTHON) dv/scripts/turbo_accuracy.py --quick || { echo "FAIL turbo_accuracy_quick"; status=1; }; \
+	$(PYTHON) scripts/turbo_clique.py > build/turbo_clique.log || { echo "FAIL turbo_clique"; status=1; }; \
 	exit $$status
 
 # Full sweep at 1,000 blocks per point, outside CI.
@@ -308,22 +310,31 @@ synth: FORCE
 	  END { printf "SRAM %d bits per instance, specification limit under %d\n", bits, limit; exit (bits >= limit) }' || status=1; \
 	exit $$status
 
-# The reference rotator is built with the same libraries, constraints and options as the shifter.
+# The reference rotator is built with the same libraries, constraints and options as the shifter
+# and the two turbo networks.
 AREA_LIMIT := 1.5
 
 area: FORCE
 	@test -f rtl/abj_ldpc_shift.f || { echo "area: rtl/abj_ldpc_shift.f is missing" >&2; exit 1; }
 	@test -f syn/abj_ref_barrel.sv || { echo "area: syn/abj_ref_barrel.sv is missing" >&2; exit 1; }
+	@test -f syn/abj_turbo_nets.sv || { echo "area: syn/abj_turbo_nets.sv is missing" >&2; exit 1; }
 	@$(call syn_list,abj_ldpc_shift)
 	@printf 'rtl/abj_pkg.sv\nsyn/abj_ref_barrel.sv\n' > $(SYN_DIR)/abj_ref_barrel.f
-	$(MAKE) --no-print-directory $(SYN_DIR)/abj_ldpc_shift.stat $(SYN_DIR)/abj_ref_barrel.stat
+	@printf 'rtl/abj_pkg.sv\nrtl/abj_turbo_il_pkg.sv\nrtl/abj_turbo_net.sv\nsyn/abj_turbo_nets.sv\n' > $(SYN_DIR)/abj_turbo_nets.f
+	$(MAKE) --no-print-directory $(SYN_DIR)/abj_ldpc_shift.stat $(SYN_DIR)/abj_ref_barrel.stat $(SYN_DIR)/abj_turbo_nets.stat
 	@shifter=$$($(call SYNTH_AREA,abj_ldpc_shift,$(SYN_DIR)/abj_ldpc_shift.stat)) && \
+	nets=$$($(call SYNTH_AREA,abj_turbo_nets,$(SYN_DIR)/abj_turbo_nets.stat)) && \
 	barrel=$$($(call SYNTH_AREA,abj_ref_barrel,$(SYN_DIR)/abj_ref_barrel.stat)) && \
-	echo "abj_ldpc_shift $$shifter um^2, abj_ref_barrel $$barrel um^2" && \
-	awk -v s=$$shifter -v b=$$barrel -v limit=$(AREA_LIMIT) 'BEGIN { \
-	  if (s <= 0 || b <= 0) { print "area: an area is zero"; exit 1 } \
-	  printf "ratio %.3f, specification limit %.1f (LDPC shifter alone, the turbo network is not built yet)\n", s / b, limit; \
-	  exit (s / b > limit) }'
+	echo "abj_ldpc_shift $$shifter um^2, abj_turbo_nets $$nets um^2, abj_ref_barrel $$barrel um^2" && \
+	awk -v s=$$shifter -v n=$$nets -v b=$$barrel -v limit=$(AREA_LIMIT) 'BEGIN { \
+	  if (s <= 0 || n <= 0 || b <= 0) { print "area: an area is zero"; exit 1 } \
+	  printf "ratio %.3f (shifter and turbo networks against the plain rotator), specification limit %.1f\n", (s + n) / b, limit; \
+	  exit ((s + n) / b > limit) }'
+
+# TURBO BANK MAPPING
+# Clique test of the eight parallel accesses over every LTE block size.
+turbo-clique: FORCE
+	$(PYTHON) scripts/turbo_clique.py
 
 # PLACE AND ROUTE
 # One block at a time from the same config and SDC, for example make pnr BLOCK=abj_crc.
