@@ -7,7 +7,8 @@ contains the edge-list intake, the scheduler, the rotator, the check-node
 array and the shared memories (``abj_mem``). The code-block control drives
 it through three groups of ports: job setup with the edge list, the
 landing-buffer handshake, and the code block with its CRC stop and output
-pass.
+pass. A fourth group hands the pool, the landing buffer and the Q FIFO to the
+turbo decoder while the LDPC side is idle.
 
 We use the terms of the specification: Z lifting size, C chunks per
 circulant, L = Z/C lanes per chunk, M replicated lanes.
@@ -39,6 +40,59 @@ The landing copy at code-block start writes every column row, with zero rows
 for columns 0 and 1 and for columns the loader did not land. It owns the pool
 while it runs, and the decoder starts after it.
 
+Four chunks
+-----------
+
+Z = 320 and 352 use C = 4 with L = 80 or 88. Every column in the pool would
+take 272 column rows and 368 record rows at BG1, more than the 512 rows of
+the pool, and 264 landing rows, more than the 256 of the landing buffer. At
+four chunks the pool therefore holds the core columns and the records only,
+and the degree-1 columns stay in the landing buffer for the whole decode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Memory
+     - Address
+   * - core column col (col < 26 at BG1, 14 at BG2)
+     - pool
+     - col·4 + chunk
+   * - record of sub-layer n
+     - pool
+     - core_cols·4 + 2n and core_cols·4 + 2n + 1
+   * - degree-1 column col
+     - landing buffer
+     - (col − core_cols)·4 + chunk
+
+At BG1 this takes 104 column rows and 368 record rows of the pool and 168
+landing rows. The sign memory needs 316·4 = 1,264 of its 1,280 rows.
+
+The loader writes the landed core rows straight into the pool through the
+landing port with ``land_pool_i`` set, and the landed degree-1 rows into the
+landing buffer with ``land_pool_i`` clear. A pool access takes the same
+port timing as a landing access, and a pool row read with ``land_re_i``
+returns the low six bits of each lane. The copy at code-block start then
+writes only the zero rows: columns 0 and 1 and unlanded core columns into the
+pool, and unlanded degree-1 columns into the landing buffer.
+
+The scheduler reads a degree-1 edge or an output-pass read of a degree-1
+column from the landing buffer and sign-extends it to 8 bits. Such a read
+claims no pool bank. The landing buffer stays full until the decode ends
+(``land_empty_o`` rises with ``cb_done_o``), not until the copy ends.
+
+The loader must keep these rules at four chunks, because the core does not
+see the output pass end:
+
+* it writes or reads the pool only while the decoder is idle and after the
+  output pass of the previous code block has ended;
+* after a four-chunk code block it writes the landing buffer again only after
+  that block's output pass, which still reads the degree-1 rows.
+
+So a four-chunk code block is landed after the previous one is read out, and
+the load does not overlap a decode. Assertions in ``abj_ldpc_core`` fire on a
+pool access by the loader during a copy or a decode.
+
 Frame offsets
 -------------
 
@@ -67,7 +121,8 @@ The scheduler issues one edge per cycle through four stages:
    * - D
      - pool address, frame, sign-memory row and record address from the entry
    * - I
-     - scoreboard check, λ look-up and rotation amount; pool and sign read
+     - scoreboard check, λ look-up and rotation amount; pool and sign read,
+       or a landing-buffer read for a degree-1 edge at four chunks
    * - B
      - pool data through the rotator into the check-node array, with the
        prefetched record on the first edge of a sub-layer
@@ -84,6 +139,15 @@ the read.
 
 Hazards and the write buffer
 ----------------------------
+
+The scoreboard keeps the marks of the rows that the I stage and the record
+prefetch will read in registers: the I-stage row, loaded from the D stage,
+and both rows of the next record and of the record after it. Each follows the
+marks and clears of its rows, so the issue and prefetch decisions never wait
+for a look-up among the 512 marks. These decisions drive the bank choice of
+the write buffer and the pool enables in the same cycle, and with the look-up
+in front the path missed the clock. Assertions compare every registered mark
+with the mark table in every cycle.
 
 A scoreboard bit per pool row (``abj_ldpc_scoreboard``) is set when a core
 row is issued and when the last edge of a sub-layer is issued (for its two
@@ -103,7 +167,12 @@ Banks
 -----
 
 Up to three reads share the four banks in a cycle: the issued edge, one row
-of the next sub-layer's record, and an output-pass read. The record prefetch
+of the next sub-layer's record, and an output-pass read. An output-pass
+request is registered with its pool address and read one cycle later, so it
+reaches the pool from a register rather than from the input port. The core
+accepts a request every other cycle and answers each one with
+``out_valid_o`` two cycles after it was accepted, before the next request is
+taken. The record prefetch
 (``abj_ldpc_recfetch``) starts from the second iteration (the first one
 reads zero records), reads only unmarked rows, and avoids the banks of the
 issued edge, of a held B stage and of an output-pass read. An issue that
@@ -202,6 +271,41 @@ three iterations.
      - 90.0 %
      - ``make test TESTS=ldpc_core_util_order``
 
+Landing read port and shared memories
+-------------------------------------
+
+The loader reads landing rows back for read-modify-write through its own
+port, one cycle after ``land_re_i``. It never reads and writes in the same
+cycle.
+
+While ``turbo_sel_i`` is 1 the turbo decoder drives the macros directly, and
+the LDPC side must be idle. The macro count and sizes are those of the LDPC
+decoder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Macros
+     - Mapping
+   * - ``turbo_pool_req_i``, ``turbo_pool_rdata_o``
+     - 64 pool macros of 128 × 64
+     - macro m is bank m/16, 64-bit slice m mod 16; address bits 6 to 0
+   * - ``turbo_land_req_i``, ``turbo_land_rdata_o``
+     - 12 landing macros of 256 × 64
+     - macro g holds bits 64g to 64g + 63 of a landing row, whose lane i
+       sits in bits 6i to 6i + 5
+   * - ``turbo_qf_req_i``, ``turbo_qf_rdata_o``
+     - Q FIFO register file, 32 words
+     - the low 1,152 bits of each entry; a write clears the bits above
+
+Read data returns one cycle after the read. A read of a register-file word
+written in the same cycle returns X, as for the LDPC side. Assertions check
+that the LDPC side makes no access to a shared macro while
+``turbo_sel_i`` is 1, and that every single-port macro of the pool and the
+landing buffer sees at most one access per cycle from all its clients. The
+edge-list RAMs have one client each by construction.
+
 Core tests
 ----------
 
@@ -245,10 +349,25 @@ they are sampled.
    * - ``ldpc_core_two_jobs``
      - job setup and landing of the next block during the current decode,
        across four job changes of Z and base graph
+   * - ``ldpc_core_override``
+     - before each job the turbo side fills every shared macro and mixes
+       random reads and writes, each read checked; the requests stay active
+       with random writes while the LDPC side owns the macros; the landing
+       rows are written by read-modify-write and read back (seeds 1 and 2)
+   * - ``ldpc_core_four``
+     - Z = 320 and 352 at BG1 and BG2, with the override run and the
+       read-modify-write landing through the pool, LAYERS of 12, and two
+       blocks that land only part of their columns after a full block, so the
+       copy must clear the stale rows
+   * - ``ldpc_core_four_mix``
+     - four-chunk jobs between Z = 384 jobs, with a CRC stop, two code blocks
+       of one job, an order table, and a Z = 384 block that lands 30 columns
 
 Limits
 ------
 
-* Z = 320 and 352 need four chunks and raise ``job_unsupported_o``.
+* ``job_unsupported_o`` is always 0, because every lifting size decodes.
 * An output-pass read is answered by a one-cycle ``out_valid_o`` without
-  backpressure.
+  backpressure, and the output pass reads one chunk every other cycle.
+* At four chunks the loader cannot land a code block during the previous
+  decode and output pass.

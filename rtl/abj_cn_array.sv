@@ -44,7 +44,12 @@ module abj_cn_array #(
     output logic                             rec_valid_o,
     output abj_pkg::cn_rec_t [    Lanes-1:0] rec_o,
     output logic                             syn_valid_o,
-    output logic             [CountBits-1:0] syn_unsat_o
+    output logic             [CountBits-1:0] syn_unsat_o,
+
+    // turbo decoder override of the Q FIFO
+    input  logic                                         turbo_sel_i,
+    input  abj_pkg::qfifo_req_t                          turbo_qf_req_i,
+    output logic                [abj_pkg::QFifoBits-1:0] turbo_qf_rdata_o
 );
 
   localparam int unsigned Depth = Cfg.QFifoDepth;
@@ -253,18 +258,51 @@ module abj_cn_array #(
           q: r2_q
       };
 
+  // The turbo decoder takes the low QFifoBits of every entry while it owns the FIFO.
+  localparam int unsigned EntryBits = $bits(entry_t);
+
+  logic                 fifo_re;
+  logic [  PtrBits-1:0] fifo_raddr;
+  logic                 fifo_we;
+  logic [  PtrBits-1:0] fifo_waddr;
+  logic [EntryBits-1:0] fifo_wdata;
+  logic [EntryBits-1:0] fifo_rdata;
+
+  always_comb begin
+    if (turbo_sel_i) begin
+      fifo_re    = turbo_qf_req_i.re;
+      fifo_raddr = PtrBits'(turbo_qf_req_i.raddr);
+      fifo_we    = turbo_qf_req_i.we;
+      fifo_waddr = PtrBits'(turbo_qf_req_i.waddr);
+      fifo_wdata = EntryBits'(turbo_qf_req_i.wdata);
+    end else begin
+      fifo_re    = ram_read;
+      fifo_raddr = ram_raddr;
+      fifo_we    = r2_advance;
+      fifo_waddr = wr_ptr_q;
+      fifo_wdata = r2_entry;
+    end
+  end
+
   abj_ram_1r1w #(
       .Words(Depth),
-      .Bits ($bits(entry_t))
+      .Bits (EntryBits)
   ) u_q_fifo (
       .clk_i  (clk_i),
-      .re_i   (ram_read),
-      .raddr_i(ram_raddr),
-      .rdata_o(w1_entry),
-      .we_i   (r2_advance),
-      .waddr_i(wr_ptr_q),
-      .wdata_i(r2_entry)
+      .re_i   (fifo_re),
+      .raddr_i(fifo_raddr),
+      .rdata_o(fifo_rdata),
+      .we_i   (fifo_we),
+      .waddr_i(fifo_waddr),
+      .wdata_i(fifo_wdata)
   );
+
+  assign w1_entry = fifo_rdata;
+  assign turbo_qf_rdata_o = fifo_rdata[abj_pkg::QFifoBits-1:0];
+
+  if (EntryBits < abj_pkg::QFifoBits || Depth != abj_pkg::QFifoWords) begin : gen_qfifo_size
+    $error("abj_cn_array: Q FIFO of %0d x %0d cannot hold the turbo words", Depth, EntryBits);
+  end
 
   // OUTPUT REGISTER
   always_ff @(posedge clk_i) begin
@@ -382,6 +420,10 @@ module abj_cn_array #(
       if (accept) in_sublayer_q <= !rd_last_i;
     end
   end
+
+  turbo_ldpc_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) turbo_sel_i |-> !ram_read && !r2_advance)
+  else $error("abj_cn_array: Q FIFO access while the turbo decoder owns it");
 
   held_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_q <= HeldBits'(Depth))

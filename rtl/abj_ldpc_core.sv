@@ -3,7 +3,11 @@ module abj_ldpc_core #(
     parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
     localparam int unsigned Lanes = Cfg.Lanes,
     localparam int unsigned LandBits = Lanes * Cfg.LlrWidth,
-    localparam int unsigned LandAddrBits = $clog2(Cfg.LandingRows)
+    localparam int unsigned LandAddrBits = $clog2(Cfg.LandingRows),
+    localparam int unsigned MacroBits = abj_pkg::MacroBits,
+    localparam int unsigned PoolMacros = Cfg.PoolBanks * Lanes * Cfg.PostWidth / MacroBits,
+    localparam int unsigned LandMacros = LandBits / MacroBits,
+    localparam int unsigned QFifoBits = abj_pkg::QFifoBits
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,6 +35,11 @@ module abj_ldpc_core #(
     input  logic [LandAddrBits-1:0] land_addr_i,
     input  logic [    LandBits-1:0] land_wdata_i,
     input  logic                    land_commit_i,
+    input  logic                    land_re_i,
+    input  logic [LandAddrBits-1:0] land_raddr_i,
+    output logic [    LandBits-1:0] land_rdata_o,
+    // A loader without four-chunk support leaves this port open.
+    input  logic                    land_pool_i = 1'b0, // the access goes to pool row addr
 
     // code block
     input  logic        cb_start_i,
@@ -60,7 +69,16 @@ module abj_ldpc_core #(
     input  logic [      6:0] out_col_i,
     input  logic [      1:0] out_chunk_i,
     output logic             out_valid_o,
-    output logic [Lanes-1:0] out_hard_o
+    output logic [Lanes-1:0] out_hard_o,
+
+    // turbo decoder override of the shared macros
+    input  logic                                                turbo_sel_i,
+    input  abj_pkg::macro_req_t [PoolMacros-1:0]                turbo_pool_req_i,
+    output logic                [PoolMacros-1:0][MacroBits-1:0] turbo_pool_rdata_o,
+    input  abj_pkg::macro_req_t [LandMacros-1:0]                turbo_land_req_i,
+    output logic                [LandMacros-1:0][MacroBits-1:0] turbo_land_rdata_o,
+    input  abj_pkg::qfifo_req_t                                 turbo_qf_req_i,
+    output logic                [ QFifoBits-1:0]                turbo_qf_rdata_o
 );
 
   localparam int unsigned Banks = Cfg.PoolBanks;
@@ -92,32 +110,31 @@ module abj_ldpc_core #(
   abj_ldpc_intake #(
       .Cfg(Cfg)
   ) u_intake (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (job_start_i),
-      .bg2_i        (bg2_i),
-      .z_i          (z_i),
-      .layers_i     (layers_i),
-      .order_i      (order_i),
-      .tbl_valid_i  (tbl_valid_i),
-      .tbl_ready_o  (tbl_ready_o),
-      .tbl_data_i   (tbl_data_i),
-      .tbl_last_i   (tbl_last_i),
-      .edge_en_o    (intake_en),
-      .edge_we_o    (intake_we),
-      .edge_addr_o  (intake_addr),
-      .edge_wdata_o (intake_wdata),
-      .edge_rdata_i (intake_rdata),
-      .busy_o       (job_busy_o),
-      .done_o       (job_done_o),
-      .error_o      (job_error_o),
-      .unsupported_o(job_unsupported_o),
-      .chunks_o     (next_chunks),
-      .lanes_o      (next_lanes),
-      .gap_o        (next_gap),
-      .bg2_o        (next_bg2),
-      .num_layers_o (next_layers),
-      .layer_deg_o  (next_deg)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (job_start_i),
+      .bg2_i       (bg2_i),
+      .z_i         (z_i),
+      .layers_i    (layers_i),
+      .order_i     (order_i),
+      .tbl_valid_i (tbl_valid_i),
+      .tbl_ready_o (tbl_ready_o),
+      .tbl_data_i  (tbl_data_i),
+      .tbl_last_i  (tbl_last_i),
+      .edge_en_o   (intake_en),
+      .edge_we_o   (intake_we),
+      .edge_addr_o (intake_addr),
+      .edge_wdata_o(intake_wdata),
+      .edge_rdata_i(intake_rdata),
+      .busy_o      (job_busy_o),
+      .done_o      (job_done_o),
+      .error_o     (job_error_o),
+      .chunks_o    (next_chunks),
+      .lanes_o     (next_lanes),
+      .gap_o       (next_gap),
+      .bg2_o       (next_bg2),
+      .num_layers_o(next_layers),
+      .layer_deg_o (next_deg)
   );
 
   // CURRENT JOB
@@ -134,14 +151,21 @@ module abj_ldpc_core #(
   logic [  LayerBits:0]      cur_layers_q;
   logic [MaxLayers-1:0][4:0] cur_deg_q;
   logic [          6:0]      columns;
+  logic [          6:0]      pool_columns;
+  logic                      four;
   logic [          6:0]      core_cols;
   logic [LayerBits-1:0]      layer;
+
+  // Every lifting size decodes, so no job is refused.
+  assign job_unsupported_o = 1'b0;
 
   assign swap = cb_start_i && pending_q;
   assign chunks_o = cur_chunks_q;
   assign lanes_o = cur_lanes_q;
   assign columns = cur_bg2_q ? 7'(abj_pkg::Bg2Cols) : 7'(abj_pkg::Bg1Cols);
   assign core_cols = cur_bg2_q ? 7'(CoreCols2) : 7'(CoreCols1);
+  assign four = cur_chunks_q == 3'd4;
+  assign pool_columns = four ? core_cols : columns;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,7 +178,7 @@ module abj_ldpc_core #(
       cur_layers_q <= '0;
     end else begin
       if (job_start_i || swap) pending_q <= 1'b0;
-      if (job_done_o && !job_error_o && !job_unsupported_o) pending_q <= 1'b1;
+      if (job_done_o && !job_error_o) pending_q <= 1'b1;
       if (swap) begin
         edge_next_q  <= !edge_next_q;
         cur_bg2_q    <= next_bg2;
@@ -169,6 +193,10 @@ module abj_ldpc_core #(
   always_ff @(posedge clk_i) begin
     if (swap) cur_deg_q <= next_deg;
   end
+
+  logic [4:0] layer_deg;
+
+  assign layer_deg = (layer < LayerBits'(MaxLayers)) ? cur_deg_q[layer] : '0;
 
   // CODE-BLOCK SEQUENCE
   typedef enum logic [1:0] {
@@ -236,6 +264,9 @@ module abj_ldpc_core #(
   logic                                                   sign_we;
   logic             [SignAddrBits-1:0]                    sign_waddr;
   logic             [       Lanes-1:0]                    sign_wdata;
+  logic                                                   dec_land_re;
+  logic             [LandAddrBits-1:0]                    dec_land_raddr;
+  logic             [    LandBits-1:0]                    dec_land_rdata;
   logic             [       Lanes-1:0][Cfg.PostWidth-1:0] shift_in;
   logic             [       Lanes-1:0][Cfg.PostWidth-1:0] shift_out;
   logic             [             6:0]                    shift_q;
@@ -270,11 +301,11 @@ module abj_ldpc_core #(
       .rst_ni         (rst_ni),
       .chunks_i       (cur_chunks_q),
       .lanes_i        (cur_lanes_q),
-      .columns_i      (columns),
+      .columns_i      (pool_columns),
       .core_cols_i    (core_cols),
       .num_layers_i   (cur_layers_q),
       .layer_o        (layer),
-      .layer_deg_i    (cur_deg_q[layer]),
+      .layer_deg_i    (layer_deg),
       .start_i        (sched_start),
       .maxit_i        (maxit_q),
       .stop_syn_i     (stop_syn_q),
@@ -309,6 +340,9 @@ module abj_ldpc_core #(
       .sign_waddr_o   (sign_waddr),
       .sign_wdata_o   (sign_wdata),
       .sign_rdata_i   (sign_rdata),
+      .land_re_o      (dec_land_re),
+      .land_raddr_o   (dec_land_raddr),
+      .land_rdata_i   (dec_land_rdata),
       .shift_data_o   (shift_in),
       .shift_q_o      (shift_q),
       .rd_valid_o     (rd_valid),
@@ -353,72 +387,90 @@ module abj_ldpc_core #(
       .Cfg    (Cfg),
       .TagBits(TagBits)
   ) u_cn (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .offset_i    (offset_q),
-      .lanes_i     (cur_lanes_q),
-      .rd_valid_i  (rd_valid),
-      .rd_ready_o  (rd_ready),
-      .rd_first_i  (rd_first),
-      .rd_last_i   (rd_last),
-      .rd_deg1_i   (rd_deg1),
-      .rd_edge_i   (rd_edge),
-      .rd_post_i   (shift_out),
-      .rd_sign_i   (rd_sign),
-      .rd_rec_i    (rd_rec),
-      .rd_tag_i    (rd_tag),
-      .wr_valid_o  (wr_valid),
-      .wr_ready_i  (wr_ready),
-      .wr_first_o  (wr_first),
-      .wr_last_o   (wr_last),
-      .wr_deg1_o   (wr_deg1),
-      .wr_post_o   (wr_post),
-      .wr_sign_o   (wr_sign),
-      .wr_changed_o(wr_changed),
-      .wr_tag_o    (wr_tag),
-      .rec_valid_o (rec_valid),
-      .rec_o       (rec),
-      .syn_valid_o (syn_valid),
-      .syn_unsat_o (syn_unsat)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .offset_i        (offset_q),
+      .lanes_i         (cur_lanes_q),
+      .rd_valid_i      (rd_valid),
+      .rd_ready_o      (rd_ready),
+      .rd_first_i      (rd_first),
+      .rd_last_i       (rd_last),
+      .rd_deg1_i       (rd_deg1),
+      .rd_edge_i       (rd_edge),
+      .rd_post_i       (shift_out),
+      .rd_sign_i       (rd_sign),
+      .rd_rec_i        (rd_rec),
+      .rd_tag_i        (rd_tag),
+      .wr_valid_o      (wr_valid),
+      .wr_ready_i      (wr_ready),
+      .wr_first_o      (wr_first),
+      .wr_last_o       (wr_last),
+      .wr_deg1_o       (wr_deg1),
+      .wr_post_o       (wr_post),
+      .wr_sign_o       (wr_sign),
+      .wr_changed_o    (wr_changed),
+      .wr_tag_o        (wr_tag),
+      .rec_valid_o     (rec_valid),
+      .rec_o           (rec),
+      .syn_valid_o     (syn_valid),
+      .syn_unsat_o     (syn_unsat),
+      .turbo_sel_i     (turbo_sel_i),
+      .turbo_qf_req_i  (turbo_qf_req_i),
+      .turbo_qf_rdata_o(turbo_qf_rdata_o)
   );
 
   // MEMORIES
   abj_mem #(
       .Cfg(Cfg)
   ) u_mem (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .land_empty_o  (land_empty_o),
-      .land_we_i     (land_we_i),
-      .land_addr_i   (land_addr_i),
-      .land_wdata_i  (land_wdata_i),
-      .land_commit_i (land_commit_i),
-      .copy_start_i  (copy_start),
-      .copy_chunks_i (cur_chunks_q),
-      .copy_landed_i (landed_q),
-      .copy_columns_i(columns),
-      .copy_busy_o   (copy_busy),
-      .copy_done_o   (copy_done),
-      .pool_en_i     (pool_en),
-      .pool_we_i     (pool_we),
-      .pool_row_i    (pool_row),
-      .pool_wdata_i  (pool_wdata),
-      .pool_rdata_o  (pool_rdata),
-      .sign_re_i     (sign_re),
-      .sign_raddr_i  (sign_raddr),
-      .sign_rdata_o  (sign_rdata),
-      .sign_we_i     (sign_we),
-      .sign_waddr_i  (sign_waddr),
-      .sign_wdata_i  (sign_wdata),
-      .edge_next_i   (edge_next_q),
-      .edge_en_i     (intake_en),
-      .edge_we_i     (intake_we),
-      .edge_addr_i   (intake_addr),
-      .edge_wdata_i  (intake_wdata),
-      .edge_rdata_o  (intake_rdata),
-      .list_en_i     (sched_edge_en),
-      .list_pos_i    (sched_edge_addr),
-      .list_rdata_o  (sched_edge_rdata)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .land_empty_o      (land_empty_o),
+      .land_we_i         (land_we_i),
+      .land_addr_i       (land_addr_i),
+      .land_wdata_i      (land_wdata_i),
+      .land_commit_i     (land_commit_i),
+      .land_re_i         (land_re_i),
+      .land_raddr_i      (land_raddr_i),
+      .land_rdata_o      (land_rdata_o),
+      .land_pool_i       (land_pool_i),
+      .land_release_i    (four ? sched_done : copy_done),
+      .copy_start_i      (copy_start),
+      .copy_chunks_i     (cur_chunks_q),
+      .copy_landed_i     (landed_q),
+      .copy_columns_i    (columns),
+      .copy_core_cols_i  (core_cols),
+      .copy_busy_o       (copy_busy),
+      .copy_done_o       (copy_done),
+      .dec_busy_i        (sched_busy),
+      .dec_land_re_i     (dec_land_re),
+      .dec_land_raddr_i  (dec_land_raddr),
+      .dec_land_rdata_o  (dec_land_rdata),
+      .pool_en_i         (pool_en),
+      .pool_we_i         (pool_we),
+      .pool_row_i        (pool_row),
+      .pool_wdata_i      (pool_wdata),
+      .pool_rdata_o      (pool_rdata),
+      .sign_re_i         (sign_re),
+      .sign_raddr_i      (sign_raddr),
+      .sign_rdata_o      (sign_rdata),
+      .sign_we_i         (sign_we),
+      .sign_waddr_i      (sign_waddr),
+      .sign_wdata_i      (sign_wdata),
+      .edge_next_i       (edge_next_q),
+      .edge_en_i         (intake_en),
+      .edge_we_i         (intake_we),
+      .edge_addr_i       (intake_addr),
+      .edge_wdata_i      (intake_wdata),
+      .edge_rdata_o      (intake_rdata),
+      .list_en_i         (sched_edge_en),
+      .list_pos_i        (sched_edge_addr),
+      .list_rdata_o      (sched_edge_rdata),
+      .turbo_sel_i       (turbo_sel_i),
+      .turbo_pool_req_i  (turbo_pool_req_i),
+      .turbo_pool_rdata_o(turbo_pool_rdata_o),
+      .turbo_land_req_i  (turbo_land_req_i),
+      .turbo_land_rdata_o(turbo_land_rdata_o)
   );
 
 `ifndef SYNTHESIS
@@ -443,6 +495,21 @@ module abj_ldpc_core #(
   copy_outside_decode_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_busy |-> pool_en == '0)
   else $error("abj_ldpc_core: decoder touched the pool during the landing copy");
+
+  turbo_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) turbo_sel_i |-> !sched_busy && !copy_busy)
+  else $error("abj_ldpc_core: turbo decoder took the shared memories during a decode");
+
+  // At four chunks the decoder reads the landed degree-1 rows until it ends, and the loader
+  // writes core rows straight into the pool.
+  four_landing_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) four && sched_busy |-> !land_empty_o)
+  else $error("abj_ldpc_core: landing buffer released during a four-chunk decode");
+
+  pool_landing_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   land_pool_i && (land_we_i || land_re_i) |-> !sched_busy && !copy_busy)
+  else $error("abj_ldpc_core: loader access to the pool during a copy or a decode");
 
   first_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid && wr_first |-> !$isunknown(

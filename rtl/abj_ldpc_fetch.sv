@@ -46,11 +46,14 @@ module abj_ldpc_fetch #(
     output logic                    first_o,
     output logic                    last_o,
     output logic                    deg1_o,
+    output logic                    land_o,       // degree-1 row read from the landing buffer
     output logic [             4:0] edge_o,
     output logic [    AddrBits-1:0] addr_o,
     output logic [             6:0] frame_o,
     output logic [SignAddrBits-1:0] sign_o,
-    output logic [    AddrBits-1:0] rec_o
+    output logic [    AddrBits-1:0] rec_o,
+    output logic                    next_load_o,  // the issue stage takes next_addr_o
+    output logic [    AddrBits-1:0] next_addr_o
 );
 
   typedef struct packed {
@@ -128,12 +131,28 @@ module abj_ldpc_fetch #(
   logic [         2:0] d_row;
   logic [         7:0] d_frame;
   logic [AddrBits-1:0] d_addr;
+  logic                d_deg1;
+  logic                d_land;
 
-  assign d_sum = {1'b0, d_entry.sr} + d_chunk_q;
-  assign d_wrap = d_sum >= chunks_i;
-  assign d_row = d_wrap ? d_sum - chunks_i : d_sum;
+  assign d_sum   = {1'b0, d_entry.sr} + d_chunk_q;
+  assign d_wrap  = d_sum >= chunks_i;
+  assign d_row   = d_wrap ? d_sum - chunks_i : d_sum;
   assign d_frame = {1'b0, d_entry.sq} + 8'(d_wrap);
-  assign d_addr = AddrBits'(d_entry.col) * AddrBits'(chunks_i) + AddrBits'(d_row);
+  assign d_deg1  = d_entry.col >= core_cols_i;
+  assign d_land  = d_deg1 && chunks_i == 3'd4;
+
+  // At four chunks the pool holds the core columns only, and degree-1 row (col - core_cols) * 4
+  // + chunk is read from the landing buffer.
+  always_comb begin
+    if (d_land) begin
+      d_addr = AddrBits'({d_entry.col - core_cols_i, 2'b00}) + AddrBits'(d_row);
+    end else begin
+      d_addr = AddrBits'(d_entry.col) * AddrBits'(chunks_i) + AddrBits'(d_row);
+    end
+  end
+
+  assign next_load_o = d_advance;
+  assign next_addr_o = d_addr;
 
   assign d_free = !d_valid_q || d_advance;
   assign d_advance = d_valid_q && (!i_valid_q || issue_i);
@@ -144,7 +163,8 @@ module abj_ldpc_fetch #(
       it0_o   <= d_it0_q;
       first_o <= d_first_q;
       last_o  <= d_last_q;
-      deg1_o  <= d_entry.col >= core_cols_i;
+      deg1_o  <= d_deg1;
+      land_o  <= d_land;
       edge_o  <= d_edge_q;
       addr_o  <= d_addr;
       frame_o <= (d_frame == lanes_i) ? '0 : d_frame[6:0];

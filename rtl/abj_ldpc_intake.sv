@@ -36,11 +36,10 @@ module abj_ldpc_intake #(
     // job tables
     output logic                      busy_o,
     output logic                      done_o,
-    output logic                      error_o,        // order table rejected
-    output logic                      unsupported_o,  // lifting size needs the four-chunk layout
+    output logic                      error_o,       // order table rejected
     output logic [          2:0]      chunks_o,
-    output logic [          6:0]      lanes_o,        // L, 0 stands for 128
-    output logic [          2:0]      gap_o,          // (128 - M) / 8
+    output logic [          6:0]      lanes_o,       // L, 0 stands for 128
+    output logic [          2:0]      gap_o,         // (128 - M) / 8
     output logic                      bg2_o,
     output logic [  LayerBits:0]      num_layers_o,
     output logic [MaxLayers-1:0][4:0] layer_deg_o
@@ -98,7 +97,6 @@ module abj_ldpc_intake #(
 
   assign unused_lanes = lanes_q[8];
   assign gap_o = 3'((8'd128 - active_q) >> 3);
-  assign unsupported_o = chunks_q == 3'd4;
 
   // SHIFT REDUCTION PIPELINE
   // Stage k < 9 subtracts Z << (8 - k) when it fits, which leaves V mod Z. The next seven
@@ -203,10 +201,17 @@ module abj_ldpc_intake #(
   logic                             decoded_out;
   logic [ PosBits-1:0]              out_pos;
   logic [         8:0]              out_index;
+  logic                             out_seen;
+  logic [ PosBits-1:0]              out_place;
+  logic                             order_seen;
 
+  // The index never passes the edge count, but the guard keeps the read defined in the netlist.
   assign out_index = index_s[Stages];
+  assign out_seen = (out_index < 9'(MaxEdges)) && seen_q[out_index];
+  assign out_place = (out_index < 9'(MaxEdges)) ? position_q[out_index] : '0;
   assign decoded_out = entry_out.row < rows_q;
-  assign out_pos = order_q ? position_q[out_index] : place_q;
+  assign out_pos = order_q ? out_place : place_q;
+  assign order_seen = (tbl_data_i[8:0] < 9'(MaxEdges)) && seen_q[tbl_data_i[8:0]];
 
   // EDGE RAM PORT
   // Two entries share a word and the RAM has no write mask, so each entry is a read followed
@@ -224,7 +229,7 @@ module abj_ldpc_intake #(
 
   assign scan_read = state_q == StLayers && scan_q < decoded_q;
   // An edge missing from the order table has no position, which already fails the job.
-  assign merge_read = valid_s[Stages] && decoded_out && (!order_q || seen_q[out_index]);
+  assign merge_read = valid_s[Stages] && decoded_out && (!order_q || out_seen);
   assign edge_en_o = merge_read || merge_q || scan_read;
   assign edge_we_o = merge_q;
   assign edge_addr_o = merge_q ? merge_pos_q[PosBits-1:1] :
@@ -245,6 +250,9 @@ module abj_ldpc_intake #(
   logic [  LayerBits:0]      layer_count_q;
   logic [          5:0]      scan_row_q;
   logic [          5:0]      scan_entry_row;
+  logic                      scan_row_seen;
+  logic [LayerBits-1:0]      last_layer;
+  logic [          4:0]      last_deg;
   // Only the row field of an entry is read back.
   // verilator lint_off UNUSEDSIGNAL
   logic [         31:0]      scan_half;
@@ -252,6 +260,9 @@ module abj_ldpc_intake #(
 
   assign scan_half = scan_pos_q[0] ? edge_rdata_i[63:32] : edge_rdata_i[31:0];
   assign scan_entry_row = scan_half[$bits(edge_entry_t)-1-:6];
+  assign scan_row_seen = scan_entry_row < 6'(MaxLayers) && row_seen_q[scan_entry_row];
+  assign last_layer = layer_count_q[LayerBits-1:0] - 1'b1;
+  assign last_deg = (last_layer < LayerBits'(MaxLayers)) ? deg_q[last_layer] : '0;
   assign num_layers_o = layer_count_q;
   assign layer_deg_o = deg_q;
 
@@ -337,7 +348,7 @@ module abj_ldpc_intake #(
         end
         StOrder: begin
           if (tbl_valid_i) begin
-            if (tbl_data_i[15:0] >= 16'(total_edges) || seen_q[tbl_data_i[8:0]]) begin
+            if (tbl_data_i[15:0] >= 16'(total_edges) || order_seen) begin
               error_q <= 1'b1;
             end else begin
               seen_q[tbl_data_i[8:0]] <= 1'b1;
@@ -361,12 +372,12 @@ module abj_ldpc_intake #(
           if (!scan_read && !scan_valid_q) state_q <= StDone;
           if (scan_valid_q) begin
             if (scan_pos_q == '0 || scan_entry_row != scan_row_q) begin
-              if (row_seen_q[scan_entry_row]) error_q <= 1'b1;
+              if (scan_row_seen) error_q <= 1'b1;
               row_seen_q[scan_entry_row] <= 1'b1;
               deg_q[layer_count_q[LayerBits-1:0]] <= 5'd1;
               layer_count_q <= layer_count_q + 1'b1;
             end else begin
-              deg_q[layer_count_q[LayerBits-1:0]-1] <= deg_q[layer_count_q[LayerBits-1:0]-1] + 5'd1;
+              deg_q[last_layer] <= last_deg + 5'd1;
             end
             scan_row_q <= scan_entry_row;
           end
@@ -382,7 +393,7 @@ module abj_ldpc_intake #(
           decoded_q <= decoded_q + 1'b1;
           if (!order_q) place_q <= place_q + 1'b1;
         end
-        if (order_q && (decoded_out != seen_q[out_index])) error_q <= 1'b1;
+        if (order_q && (decoded_out != out_seen)) error_q <= 1'b1;
       end
     end
   end

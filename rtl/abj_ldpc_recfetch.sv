@@ -23,7 +23,9 @@ module abj_ldpc_recfetch #(
     input  logic [   Banks-1:0]               taken_banks_i,  // banks of other reads
     output logic                              read_o,
     output logic [AddrBits-1:0]               addr_o,
-    input  logic                              marked_i,       // addr_o waits for a write
+    output logic [AddrBits-1:0]               record_o,       // first row of the record
+    output logic [AddrBits-1:0]               record_next_o,  // and of the one after it
+    input  logic [         1:0]               marked_i,       // row waits for a write
     input  logic [   Banks-1:0][DataBits-1:0] pool_rdata_i,
 
     output logic                     ready_o,  // the next sub-layer's record is held
@@ -43,9 +45,11 @@ module abj_ldpc_recfetch #(
 
   // The first iteration reads zero records, so nothing is fetched for it.
   assign ready_o = it_q == '0 || have_q == 2'd2;
+  assign record_o = next_q;
+  assign record_next_o = (sub_q == subs_i - 1'b1) ? base_q : next_q + AddrBits'(2);
   assign addr_o = next_q + AddrBits'(rows_q[0]);
   assign bank = addr_o[BankBits-1:0];
-  assign read_o = running_i && it_q != '0 && it_q < maxit_i && rows_q != 2'd2 && !marked_i &&
+  assign read_o = running_i && it_q != '0 && it_q < maxit_i && rows_q != 2'd2 && !marked_i[rows_q[0]] &&
       !taken_banks_i[bank];
 
   always_ff @(posedge clk_i) begin

@@ -11,7 +11,9 @@ module abj_ldpc_sched #(
     localparam int unsigned SignAddrBits = $clog2(Cfg.SignRows),
     localparam int unsigned PosBits = $clog2(2 * Cfg.EdgeListRows),
     localparam int unsigned LayerBits = $clog2(abj_pkg::Bg1Rows),
-    localparam int unsigned TagBits = AddrBits + SignAddrBits
+    localparam int unsigned TagBits = AddrBits + SignAddrBits,
+    localparam int unsigned LandBits = Lanes * Cfg.LlrWidth,
+    localparam int unsigned LandAddrBits = $clog2(Cfg.LandingRows)
 ) (
     input logic clk_i,
     // The lint counts the disable iff of the assertions as a synchronous use of the reset.
@@ -74,6 +76,11 @@ module abj_ldpc_sched #(
     output logic [       Lanes-1:0] sign_wdata_o,
     input  logic [       Lanes-1:0] sign_rdata_i,
 
+    // degree-1 rows in the landing buffer at four chunks
+    output logic                    land_re_o,
+    output logic [LandAddrBits-1:0] land_raddr_o,
+    input  logic [    LandBits-1:0] land_rdata_i,
+
     // rotator
     output logic [PoolBits-1:0] shift_data_o,
     output logic [         6:0] shift_q_o,
@@ -128,6 +135,7 @@ module abj_ldpc_sched #(
   logic                    i_first_q;
   logic                    i_last_q;
   logic                    i_deg1_q;
+  logic                    i_land_q;
   logic [             4:0] i_edge_q;
   logic [    AddrBits-1:0] i_addr_q;
   logic [             6:0] i_frame_q;
@@ -137,6 +145,8 @@ module abj_ldpc_sched #(
   logic [             4:0] f_it;
   logic                    d_valid;
   logic                    issue;
+  logic                    i_load;
+  logic [    AddrBits-1:0] i_next_addr;
 
   abj_ldpc_fetch #(
       .Cfg    (Cfg),
@@ -167,11 +177,14 @@ module abj_ldpc_sched #(
       .first_o     (i_first_q),
       .last_o      (i_last_q),
       .deg1_o      (i_deg1_q),
+      .land_o      (i_land_q),
       .edge_o      (i_edge_q),
       .addr_o      (i_addr_q),
       .frame_o     (i_frame_q),
       .sign_o      (i_sign_q),
-      .rec_o       (i_rec_q)
+      .rec_o       (i_rec_q),
+      .next_load_o (i_load),
+      .next_addr_o (i_next_addr)
   );
 
   // SCOREBOARD AND FRAME OFFSETS
@@ -188,7 +201,9 @@ module abj_ldpc_sched #(
   logic [         1:0]               clr_valid;
   logic [         1:0][AddrBits-1:0] clr_addr;
   logic                              i_marked;
-  logic                              pf_marked;
+  logic [         1:0]               pf_marked;
+  logic [AddrBits-1:0]               pf_record;
+  logic [AddrBits-1:0]               pf_record_next;
   logic [         6:0]               i_row_lambda;
   logic [         6:0]               out_row_lambda;
 
@@ -196,23 +211,28 @@ module abj_ldpc_sched #(
       .Rows      (Cfg.PoolRows),
       .LambdaRows(LambdaRows)
   ) u_board (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_frames_i   (begin_cb),
-      .post_mark_i      (issue && !i_deg1_q),
-      .post_addr_i      (i_addr_q),
-      .post_frame_i     (i_frame_q),
-      .rec_mark_i       (issue && i_last_q),
-      .rec_addr_i       (i_rec_q),
-      .clr_valid_i      (clr_valid),
-      .clr_addr_i       (clr_addr),
-      .issue_addr_i     (i_addr_q),
-      .issue_marked_o   (i_marked),
-      .issue_lambda_o   (i_row_lambda),
-      .prefetch_addr_i  (pf_read_addr),
-      .prefetch_marked_o(pf_marked),
-      .out_row_i        (out_addr[6:0]),
-      .out_lambda_o     (out_row_lambda)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_frames_i    (begin_cb),
+      .post_mark_i       (issue && !i_deg1_q),
+      .post_addr_i       (i_addr_q),
+      .post_frame_i      (i_frame_q),
+      .rec_mark_i        (issue && i_last_q),
+      .rec_addr_i        (i_rec_q),
+      .clr_valid_i       (clr_valid),
+      .clr_addr_i        (clr_addr),
+      .issue_load_i      (i_load),
+      .issue_next_i      (i_next_addr),
+      .issue_addr_i      (i_addr_q),
+      .issue_marked_o    (i_marked),
+      .issue_lambda_o    (i_row_lambda),
+      .prefetch_addr_i   (pf_record),
+      .prefetch_next_i   (pf_record_next),
+      .prefetch_move_i   (consumed),
+      .prefetch_restart_i(begin_cb),
+      .prefetch_marked_o (pf_marked),
+      .out_row_i         (out_addr[6:0]),
+      .out_lambda_o      (out_row_lambda)
   );
 
   logic [6:0] i_lambda;
@@ -231,6 +251,7 @@ module abj_ldpc_sched #(
   logic                b_advance;
   logic                b_it0_q;
   logic [BankBits-1:0] b_bank_q;
+  logic                b_land_q;
   logic [         6:0] b_q_q;
   logic                b_first_q;
   logic                b_last_q;
@@ -243,14 +264,14 @@ module abj_ldpc_sched #(
   // WRITE CREDITS
   // Each sub-layer whose last edge has issued holds two rows for its record, because the
   // check-node array offers the record without a handshake.
-  logic        [CountBits-1:0] wbuf_count;
-  logic        [          1:0] pend_rec_q;
-  logic signed [CountBits+2:0] avail;
-  logic                        wbuf_room;
+  logic [CountBits-1:0] wbuf_count;
+  logic [          1:0] pend_rec_q;
+  logic [CountBits+1:0] used_q;  // rows held plus the reserved rows
+  logic                 wbuf_room;
 
-  assign avail = (CountBits + 3)'(WbufDepth) - (CountBits + 3)'(wbuf_count) -
-      (CountBits + 3)'({pend_rec_q, 1'b0});
-  assign wbuf_room = avail >= 3;
+  // The rows held and reserved are counted in one register, so the room check is a compare
+  // of a register. A record moves two rows from reserved to held, which leaves the sum alone.
+  assign wbuf_room = used_q <= (CountBits + 2)'(WbufDepth - 3);
 
   // ISSUE
   logic i_can;
@@ -262,14 +283,51 @@ module abj_ldpc_sched #(
   assign issue = i_valid && i_can && !i_hazard;
   assign stall = i_valid && !issue;
 
-  // Output-pass reads use the same path while the decoder holds no edge in flight.
-  logic [6:0] out_lambda;
+  // OUTPUT-PASS READS
+  // Output-pass reads use the same path while the decoder holds no edge in flight. A request
+  // is registered with its pool address and read in the next cycle, because the address and
+  // bank decode behind the input port did not meet the clock. The next request is taken one
+  // cycle later, so the data of each read returns before the next one is accepted.
+  logic                out_take;
+  logic                out_valid_q;
+  logic [AddrBits-1:0] out_addr_q;
+  logic                out_deg1_q;
+  logic                out_land_q;
+  logic                out_land;
+  logic [         6:0] out_lambda;
 
-  assign out_ready_o = out_allowed && !i_valid && !d_valid && (!b_valid_q || b_advance);
-  assign out_issue = out_valid_i && out_ready_o;
-  assign out_addr = AddrBits'(out_col_i) * AddrBits'(chunks_i) + AddrBits'(out_chunk_i);
-  assign out_lambda = (out_col_i >= core_cols_i) ? '0 : out_row_lambda;
+  assign out_ready_o = out_allowed && !i_valid && !d_valid && !out_valid_q &&
+      (!b_valid_q || b_advance);
+  assign out_take = out_valid_i && out_ready_o;
+  assign out_issue = out_valid_q;
+  assign out_addr = out_addr_q;
+  assign out_lambda = out_deg1_q ? '0 : out_row_lambda;
   assign out_valid_o = b_valid_q && b_out_q;
+
+  assign out_land = chunks_i == 3'd4 && out_col_i >= core_cols_i;
+
+  always_ff @(posedge clk_i) begin
+    if (out_take) begin
+      if (out_land) begin
+        out_addr_q <= AddrBits'({out_col_i - core_cols_i, 2'b00}) + AddrBits'(out_chunk_i);
+      end else begin
+        out_addr_q <= AddrBits'(out_col_i) * AddrBits'(chunks_i) + AddrBits'(out_chunk_i);
+      end
+      out_deg1_q <= out_col_i >= core_cols_i;
+      out_land_q <= out_land;
+    end
+  end
+
+  // Reads of the landing buffer claim no pool bank.
+  logic issue_pool;
+  logic issue_land;
+  logic out_pool;
+
+  assign issue_pool = issue && !i_land_q;
+  assign issue_land = issue && i_land_q;
+  assign out_pool = out_issue && !out_land_q;
+  assign land_re_o = issue_land || (out_issue && out_land_q);
+  assign land_raddr_o = issue_land ? LandAddrBits'(i_addr_q) : LandAddrBits'(out_addr_q);
 
   // RECORD PREFETCH
   assign consumed = rd_valid_o && rd_ready_i && rd_first_o;
@@ -278,9 +336,9 @@ module abj_ldpc_sched #(
   // The prefetch keeps off the banks of the issued edge, a held B stage and an output read.
   always_comb begin
     pf_taken = '0;
-    if (issue) pf_taken[i_addr_q[BankBits-1:0]] = 1'b1;
-    if (b_valid_q && !b_advance) pf_taken[b_bank_q] = 1'b1;
-    if (out_issue) pf_taken[out_addr[BankBits-1:0]] = 1'b1;
+    if (issue_pool) pf_taken[i_addr_q[BankBits-1:0]] = 1'b1;
+    if (b_valid_q && !b_advance && !b_land_q) pf_taken[b_bank_q] = 1'b1;
+    if (out_pool) pf_taken[out_addr[BankBits-1:0]] = 1'b1;
   end
 
   abj_ldpc_recfetch #(
@@ -300,6 +358,8 @@ module abj_ldpc_sched #(
       .taken_banks_i(pf_taken),
       .read_o       (pf_read),
       .addr_o       (pf_read_addr),
+      .record_o     (pf_record),
+      .record_next_o(pf_record_next),
       .marked_i     (pf_marked),
       .pool_rdata_i (pool_rdata_i),
       .ready_o      (rec_ok),
@@ -314,8 +374,8 @@ module abj_ldpc_sched #(
 
   always_comb begin
     read_banks = '0;
-    if (issue) read_banks[i_addr_q[BankBits-1:0]] = 1'b1;
-    if (out_issue) read_banks[out_addr[BankBits-1:0]] = 1'b1;
+    if (issue_pool) read_banks[i_addr_q[BankBits-1:0]] = 1'b1;
+    if (out_pool) read_banks[out_addr[BankBits-1:0]] = 1'b1;
     if (pf_read) read_banks[pf_bank] = 1'b1;
   end
 
@@ -324,11 +384,11 @@ module abj_ldpc_sched #(
     pool_we_o    = drain_en;
     pool_row_o   = drain_row;
     pool_wdata_o = drain_data;
-    if (issue) begin
+    if (issue_pool) begin
       pool_en_o[i_addr_q[BankBits-1:0]]  = 1'b1;
       pool_row_o[i_addr_q[BankBits-1:0]] = i_addr_q[AddrBits-1:BankBits];
     end
-    if (out_issue) begin
+    if (out_pool) begin
       pool_en_o[out_addr[BankBits-1:0]]  = 1'b1;
       pool_row_o[out_addr[BankBits-1:0]] = out_addr[AddrBits-1:BankBits];
     end
@@ -342,11 +402,18 @@ module abj_ldpc_sched #(
   assign sign_raddr_o = i_sign_q;
 
   // CHECK-NODE READ PORT
-  logic                b_fresh_q;  // the pool and sign outputs belong to the B stage
+  logic b_fresh_q;  // the pool and sign outputs belong to the B stage
   logic [PoolBits-1:0] b_hold_q;
-  logic [   Lanes-1:0] b_sign_hold_q;
+  logic [Lanes-1:0] b_sign_hold_q;
 
-  assign shift_data_o = b_fresh_q ? pool_rdata_i[b_bank_q] : b_hold_q;
+  logic [Lanes-1:0][Cfg.PostWidth-1:0] land_row;
+
+  for (genvar i = 0; i < Lanes; i++) begin : gen_land_extend
+    localparam int unsigned Lw = Cfg.LlrWidth;
+    assign land_row[i] = Cfg.PostWidth'($signed(land_rdata_i[i*Lw+:Lw]));
+  end
+
+  assign shift_data_o = !b_fresh_q ? b_hold_q : b_land_q ? land_row : pool_rdata_i[b_bank_q];
   assign rd_sign_o = b_fresh_q ? sign_rdata_i : b_sign_hold_q;
 
   always_ff @(posedge clk_i) begin
@@ -369,6 +436,7 @@ module abj_ldpc_sched #(
     if (issue) begin
       b_it0_q   <= i_it0_q;
       b_bank_q  <= i_addr_q[BankBits-1:0];
+      b_land_q  <= i_land_q;
       b_q_q     <= i_q;
       b_first_q <= i_first_q;
       b_last_q  <= i_last_q;
@@ -377,6 +445,7 @@ module abj_ldpc_sched #(
       b_tag_q   <= {i_addr_q, i_sign_q};
     end else if (out_issue) begin
       b_bank_q <= out_addr[BankBits-1:0];
+      b_land_q <= out_land_q;
       b_q_q    <= (out_lambda == '0) ? '0 : 7'(lanes_full - {1'b0, out_lambda});
     end
   end
@@ -466,12 +535,15 @@ module abj_ldpc_sched #(
   // PIPELINE CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_valid_q  <= 1'b0;
-      b_out_q    <= 1'b0;
-      b_fresh_q  <= 1'b0;
-      pend_rec_q <= '0;
+      b_valid_q   <= 1'b0;
+      b_out_q     <= 1'b0;
+      out_valid_q <= 1'b0;
+      b_fresh_q   <= 1'b0;
+      pend_rec_q  <= '0;
+      used_q      <= '0;
     end else begin
-      b_fresh_q <= issue || out_issue;
+      out_valid_q <= out_take;
+      b_fresh_q   <= issue || out_issue;
       if (issue || out_issue) begin
         b_valid_q <= 1'b1;
         b_out_q   <= out_issue;
@@ -481,6 +553,9 @@ module abj_ldpc_sched #(
 
       // record credits
       pend_rec_q <= pend_rec_q + 2'(issue && i_last_q) - 2'(rec_valid_i);
+      used_q <= used_q + (CountBits + 2)'(wr_take && !wr_deg1_i) +
+          (CountBits + 2)'({issue && i_last_q, 1'b0}) - (CountBits + 2)'(clr_valid[0]) -
+          (CountBits + 2)'(clr_valid[1]);
 
       // record write addresses
       if (rec_valid_i) begin
@@ -509,12 +584,28 @@ module abj_ldpc_sched #(
   read_banks_distinct_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
       read_banks
-  ) == 32'(issue) + 32'(out_issue) + 32'(pf_read))
+  ) == 32'(issue_pool) + 32'(out_pool) + 32'(pf_read))
   else $error("abj_ldpc_sched: two reads claimed one bank");
 
   drain_read_apart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (drain_en & read_banks) == '0)
   else $error("abj_ldpc_sched: a write and a read met on one bank");
+
+  out_read_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_issue |-> !issue && (!b_valid_q || b_advance))
+  else $error("abj_ldpc_sched: output-pass read met an edge issue or a held B stage");
+
+  used_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(used_q) == 32'(wbuf_count) + 2 * 32'(pend_rec_q))
+  else
+    $error(
+        "abj_ldpc_sched: write-buffer use %0d against %0d rows and %0d records",
+        used_q,
+        wbuf_count,
+        pend_rec_q
+    );
 
   record_credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_i |-> pend_rec_q != '0)

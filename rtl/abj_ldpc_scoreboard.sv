@@ -26,11 +26,16 @@ module abj_ldpc_scoreboard #(
     input logic [1:0][AddrBits-1:0] clr_addr_i,
 
     // lookups
+    input  logic                  issue_load_i,        // the issue stage takes issue_next_i
+    input  logic [  AddrBits-1:0] issue_next_i,
     input  logic [  AddrBits-1:0] issue_addr_i,
     output logic                  issue_marked_o,
     output logic [           6:0] issue_lambda_o,
-    input  logic [  AddrBits-1:0] prefetch_addr_i,
-    output logic                  prefetch_marked_o,
+    input  logic [  AddrBits-1:0] prefetch_addr_i,     // first row of the record
+    input  logic [  AddrBits-1:0] prefetch_next_i,     // first row of the record after it
+    input  logic                  prefetch_move_i,     // prefetch_addr_i takes prefetch_next_i
+    input  logic                  prefetch_restart_i,  // both records change
+    output logic [           1:0] prefetch_marked_o,   // per row, or not known yet
     input  logic [LambdaBits-1:0] out_row_i,
     output logic [           6:0] out_lambda_o
 );
@@ -38,8 +43,78 @@ module abj_ldpc_scoreboard #(
   logic [      Rows-1:0]      marked_q;
   logic [LambdaRows-1:0][6:0] lambda_q;
 
-  assign issue_marked_o = marked_q[issue_addr_i];
-  assign prefetch_marked_o = marked_q[prefetch_addr_i];
+  // ISSUE-STAGE MARK
+  // The mark of the issue-stage row is kept in a register and follows the marks and clears of
+  // the row, so that the issue decision does not wait for a lookup in the 512 marks.
+  logic                       issue_marked_q;
+  logic                       track_marked;
+  logic [  AddrBits-1:0]      track_addr;
+  logic                       track_hit_clear;
+  logic                       track_hit_mark;
+
+  assign track_addr = issue_load_i ? issue_next_i : issue_addr_i;
+  assign track_marked = issue_load_i ? marked_q[issue_next_i] : issue_marked_q;
+  assign track_hit_clear = (clr_valid_i[0] && clr_addr_i[0] == track_addr) ||
+      (clr_valid_i[1] && clr_addr_i[1] == track_addr);
+  assign track_hit_mark = (post_mark_i && post_addr_i == track_addr) ||
+      (rec_mark_i && (rec_addr_i == track_addr || rec_addr_i + 1'b1 == track_addr));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) issue_marked_q <= 1'b0;
+    else issue_marked_q <= (track_marked && !track_hit_clear) || track_hit_mark;
+  end
+
+  // PREFETCH MARKS
+  // The marks of both rows of the record to prefetch, and of the record after it, are kept in
+  // registers in the same way. When the prefetch moves on, the marks of the following record
+  // become current, so the prefetch never waits for a lookup. A following record looked up
+  // in the cycle of a move is not known yet, and its rows then count as marked for a cycle.
+  logic [1:0]               cur_marked_q;
+  logic                     cur_known_q;
+  logic [1:0]               next_marked_q;
+  logic                     next_known_q;
+  logic [3:0][AddrBits-1:0] prefetch_row;
+  logic [3:0]               prefetch_hit_clear;
+  logic [3:0]               prefetch_hit_mark;
+  logic [3:0]               prefetch_seen;
+
+  assign prefetch_seen = {next_marked_q, cur_marked_q};
+
+  for (genvar k = 0; k < 4; k++) begin : gen_prefetch_row
+    assign prefetch_row[k] = (k < 2) ? prefetch_addr_i + AddrBits'(k) :
+        prefetch_next_i + AddrBits'(k - 2);
+    assign prefetch_hit_clear[k] = (clr_valid_i[0] && clr_addr_i[0] == prefetch_row[k]) ||
+        (clr_valid_i[1] && clr_addr_i[1] == prefetch_row[k]);
+    assign prefetch_hit_mark[k] = (post_mark_i && post_addr_i == prefetch_row[k]) ||
+        (rec_mark_i && (rec_addr_i == prefetch_row[k] || rec_addr_i + 1'b1 == prefetch_row[k]));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_marked_q  <= '0;
+      cur_known_q   <= 1'b0;
+      next_marked_q <= '0;
+      next_known_q  <= 1'b0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (prefetch_move_i) begin
+          cur_marked_q[k] <= (prefetch_seen[k+2] && !prefetch_hit_clear[k+2]) ||
+              prefetch_hit_mark[k+2];
+        end else begin
+          cur_marked_q[k] <= (prefetch_seen[k] && !prefetch_hit_clear[k]) || prefetch_hit_mark[k];
+        end
+        next_marked_q[k] <= (marked_q[prefetch_row[k+2]] && !prefetch_hit_clear[k+2]) ||
+            prefetch_hit_mark[k+2];
+      end
+      cur_known_q  <= !prefetch_restart_i && (prefetch_move_i ? next_known_q : cur_known_q);
+      next_known_q <= !prefetch_restart_i && !prefetch_move_i;
+    end
+  end
+
+  assign prefetch_marked_o = cur_known_q ? cur_marked_q : 2'b11;
+
+  // LOOKUPS
+  assign issue_marked_o = issue_marked_q;
   assign issue_lambda_o = lambda_q[issue_addr_i[LambdaBits-1:0]];
   assign out_lambda_o = lambda_q[out_row_i];
 
@@ -68,6 +143,41 @@ module abj_ldpc_scoreboard #(
   post_unmarked_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) post_mark_i |-> !marked_q[post_addr_i])
   else $error("abj_ldpc_scoreboard: read of a row whose write is in flight");
+
+  logic issue_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) issue_loaded_q <= 1'b0;
+    else if (issue_load_i) issue_loaded_q <= 1'b1;
+  end
+
+  issue_mark_tracks_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue_loaded_q |-> issue_marked_q == marked_q[issue_addr_i])
+  else
+    $error("abj_ldpc_scoreboard: issue-stage mark differs from the mark of row %0d", issue_addr_i);
+
+  // The prefetch row is defined from the first code-block start on.
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) started_q <= 1'b0;
+    else if (clear_frames_i) started_q <= 1'b1;
+  end
+
+  prefetch_mark_tracks_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   started_q && cur_known_q |->
+                   cur_marked_q == {marked_q[prefetch_row[1]], marked_q[prefetch_row[0]]})
+  else
+    $error("abj_ldpc_scoreboard: prefetch marks differ from the marks of row %0d", prefetch_addr_i);
+
+  prefetch_next_tracks_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   started_q && next_known_q |->
+                   next_marked_q == {marked_q[prefetch_row[3]], marked_q[prefetch_row[2]]})
+  else
+    $error("abj_ldpc_scoreboard: marks of the following record differ at row %0d", prefetch_next_i);
 
   post_in_frame_rows_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

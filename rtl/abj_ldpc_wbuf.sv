@@ -181,9 +181,19 @@ module abj_ldpc_wbuf #(
     end
   end
 
-  always_comb begin
-    count_o = '0;
-    for (int i = 0; i < Depth; i++) count_o += CountBits'(valid_q[i]);
+  // The count is kept in a register, because a count of valid_q sat in front of the issue
+  // decision of the scheduler.
+  logic [CountBits-1:0] count_q;
+
+  assign count_o = count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + CountBits'(post_valid_i) + CountBits'({rec_valid_i, 1'b0}) -
+          CountBits'(clr_valid_o[0]) - CountBits'(clr_valid_o[1]);
+    end
   end
 
 `ifndef SYNTHESIS
@@ -196,6 +206,10 @@ module abj_ldpc_wbuf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (CountBits + 2)'(count_o) + arriving <= (CountBits + 2)'(Depth))
   else $error("abj_ldpc_wbuf: write buffer overflow");
+
+  count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) == $countones(valid_q))
+  else $error("abj_ldpc_wbuf: count %0d for %0d rows held", count_q, $countones(valid_q));
 
   distinct_banks_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(

@@ -44,57 +44,64 @@ module abj_cn_array_tb;
   } wr_item_t;
 
   // DUT
-  logic                   clk = 1'b0;
-  logic                   rst_n = 1'b1;
-  logic     [        1:0] offset = '0;
-  logic     [        6:0] lanes = '0;
-  logic                   rd_valid = 1'b0;
-  logic                   rd_ready;
-  rd_item_t               rd_item;
-  logic                   wr_valid;
-  logic                   wr_ready = 1'b0;
-  logic                   wr_first;
-  logic                   wr_last;
-  logic                   wr_deg1;
-  row_t                   wr_post;
-  logic     [  Lanes-1:0] wr_sign;
-  logic                   wr_changed;
-  logic     [TagBits-1:0] wr_tag;
-  logic                   rec_valid;
-  rec_row_t               rec;
-  logic                   syn_valid;
-  logic     [        7:0] syn_unsat;
+  logic                                         clk = 1'b0;
+  logic                                         rst_n = 1'b1;
+  logic                [                   1:0] offset = '0;
+  logic                [                   6:0] lanes = '0;
+  logic                                         rd_valid = 1'b0;
+  logic                                         rd_ready;
+  rd_item_t                                     rd_item;
+  logic                                         wr_valid;
+  logic                                         wr_ready = 1'b0;
+  logic                                         wr_first;
+  logic                                         wr_last;
+  logic                                         wr_deg1;
+  row_t                                         wr_post;
+  logic                [             Lanes-1:0] wr_sign;
+  logic                                         wr_changed;
+  logic                [           TagBits-1:0] wr_tag;
+  logic                                         rec_valid;
+  rec_row_t                                     rec;
+  logic                                         syn_valid;
+  logic                [                   7:0] syn_unsat;
+
+  // The override request stays active with the FIFO owned by the array, which must ignore it.
+  abj_pkg::qfifo_req_t                          turbo_qf_req = '{1'b1, 5'd0, 1'b1, 5'd0, '1};
+  logic                [abj_pkg::QFifoBits-1:0] unused_turbo_qf_rdata;
 
   abj_cn_array #(
       .TagBits(TagBits)
   ) dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .offset_i    (offset),
-      .lanes_i     (lanes),
-      .rd_valid_i  (rd_valid),
-      .rd_ready_o  (rd_ready),
-      .rd_first_i  (rd_item.first),
-      .rd_last_i   (rd_item.last),
-      .rd_deg1_i   (rd_item.deg1),
-      .rd_edge_i   (rd_item.edge_pos),
-      .rd_post_i   (rd_item.post),
-      .rd_sign_i   (rd_item.sign),
-      .rd_rec_i    (rd_item.rec),
-      .rd_tag_i    (rd_item.tag),
-      .wr_valid_o  (wr_valid),
-      .wr_ready_i  (wr_ready),
-      .wr_first_o  (wr_first),
-      .wr_last_o   (wr_last),
-      .wr_deg1_o   (wr_deg1),
-      .wr_post_o   (wr_post),
-      .wr_sign_o   (wr_sign),
-      .wr_changed_o(wr_changed),
-      .wr_tag_o    (wr_tag),
-      .rec_valid_o (rec_valid),
-      .rec_o       (rec),
-      .syn_valid_o (syn_valid),
-      .syn_unsat_o (syn_unsat)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .offset_i        (offset),
+      .lanes_i         (lanes),
+      .rd_valid_i      (rd_valid),
+      .rd_ready_o      (rd_ready),
+      .rd_first_i      (rd_item.first),
+      .rd_last_i       (rd_item.last),
+      .rd_deg1_i       (rd_item.deg1),
+      .rd_edge_i       (rd_item.edge_pos),
+      .rd_post_i       (rd_item.post),
+      .rd_sign_i       (rd_item.sign),
+      .rd_rec_i        (rd_item.rec),
+      .rd_tag_i        (rd_item.tag),
+      .wr_valid_o      (wr_valid),
+      .wr_ready_i      (wr_ready),
+      .wr_first_o      (wr_first),
+      .wr_last_o       (wr_last),
+      .wr_deg1_o       (wr_deg1),
+      .wr_post_o       (wr_post),
+      .wr_sign_o       (wr_sign),
+      .wr_changed_o    (wr_changed),
+      .wr_tag_o        (wr_tag),
+      .rec_valid_o     (rec_valid),
+      .rec_o           (rec),
+      .syn_valid_o     (syn_valid),
+      .syn_unsat_o     (syn_unsat),
+      .turbo_sel_i     (1'b0),
+      .turbo_qf_req_i  (turbo_qf_req),
+      .turbo_qf_rdata_o(unused_turbo_qf_rdata)
   );
 
   always #5 clk = ~clk;

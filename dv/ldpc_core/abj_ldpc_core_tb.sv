@@ -98,6 +98,25 @@ module abj_ldpc_core_tb;
   logic [      1:0] out_chunk = '0;
   logic             out_hard_valid;
   logic [Lanes-1:0] out_hard;
+  logic             land_re = 1'b0;
+  logic             land_pool = 1'b0;
+  logic [      7:0] land_raddr = '0;
+  logic [    767:0] land_rdata;
+
+  localparam int unsigned PoolMacros = abj_pkg::PoolMacros;
+  localparam int unsigned LandMacros = abj_pkg::LandMacros;
+  localparam int unsigned PoolWords = 128;
+  localparam int unsigned LandWords = 256;
+  localparam int unsigned QfWords = abj_pkg::QFifoWords;
+  localparam int unsigned QfBits = abj_pkg::QFifoBits;
+
+  logic                                       turbo_sel = 1'b0;
+  abj_pkg::macro_req_t [PoolMacros-1:0]       turbo_pool_req = '0;
+  logic                [PoolMacros-1:0][63:0] turbo_pool_rdata;
+  abj_pkg::macro_req_t [LandMacros-1:0]       turbo_land_req = '0;
+  logic                [LandMacros-1:0][63:0] turbo_land_rdata;
+  abj_pkg::qfifo_req_t                        turbo_qf_req = '0;
+  logic                [    QfBits-1:0]       turbo_qf_rdata;
 
   abj_ldpc_core u_dut (
       .clk_i             (clk),
@@ -122,6 +141,10 @@ module abj_ldpc_core_tb;
       .land_addr_i       (land_addr),
       .land_wdata_i      (land_wdata),
       .land_commit_i     (land_commit),
+      .land_re_i         (land_re),
+      .land_raddr_i      (land_raddr),
+      .land_rdata_o      (land_rdata),
+      .land_pool_i       (land_pool),
       .cb_start_i        (cb_start),
       .cb_landed_i       (cb_landed),
       .cb_offset_i       (cb_offset),
@@ -144,7 +167,14 @@ module abj_ldpc_core_tb;
       .out_col_i         (out_col),
       .out_chunk_i       (out_chunk),
       .out_valid_o       (out_hard_valid),
-      .out_hard_o        (out_hard)
+      .out_hard_o        (out_hard),
+      .turbo_sel_i       (turbo_sel),
+      .turbo_pool_req_i  (turbo_pool_req),
+      .turbo_pool_rdata_o(turbo_pool_rdata),
+      .turbo_land_req_i  (turbo_land_req),
+      .turbo_land_rdata_o(turbo_land_rdata),
+      .turbo_qf_req_i    (turbo_qf_req),
+      .turbo_qf_rdata_o  (turbo_qf_rdata)
   );
 
   // WATCHDOG
@@ -176,6 +206,8 @@ module abj_ldpc_core_tb;
     int reset_after;
     int reset_word;
     int overlap;
+    int override;
+    int landed;
   } block_t;
 
   string                   test_name;
@@ -207,7 +239,7 @@ module abj_ldpc_core_tb;
       block_t p;
       rc = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           p.bg,
           p.z,
           p.layers,
@@ -222,9 +254,11 @@ module abj_ldpc_core_tb;
           p.error,
           p.reset_after,
           p.reset_word,
-          p.overlap
+          p.overlap,
+          p.override,
+          p.landed
       );
-      if (rc != 15) $fatal(1, "params.txt of %s is malformed at block %0d", test_name, b);
+      if (rc != 17) $fatal(1, "params.txt of %s is malformed at block %0d", test_name, b);
       blocks[b] = p;
       $readmemh($sformatf("%s/edges%0d.hex", dir, b), edge_mem, 0, p.num_edges - 1);
       $readmemh($sformatf("%s/order%0d.hex", dir, b), order_mem, 0,
@@ -244,7 +278,7 @@ module abj_ldpc_core_tb;
   // LANE LAYOUT
   function automatic void layout(input int z_value, output int c, output int l, output int m);
     int period;
-    c = (z_value + 127) / 128;
+    c = (z_value == 320 || z_value == 352) ? 4 : (z_value + 127) / 128;
     l = z_value / c;
     period = l;
     while (period % 8 != 0) period += l;
@@ -284,31 +318,207 @@ module abj_ldpc_core_tb;
   endtask
 
   // Landing rows follow the lane layout: lane i < M holds element (i mod L) * C + chunk.
+  // At four chunks the core columns go straight into pool row col * 4 + chunk, and degree-1
+  // column col into landing row (col - core columns) * 4 + chunk.
+  // A block with the override flag lands every row as the loader's read-modify-write does,
+  // low half first, and reads all rows back before the commit.
+  function automatic int core_columns_of(input int bg);
+    return (bg == 1) ? 26 : 14;
+  endfunction
+
+  function automatic int landed_end(input int b);
+    return (blocks[b].landed != 0) ? blocks[b].landed + 2 : columns_of(blocks[b].bg);
+  endfunction
+
   task automatic fill_landing(input int b);
     int c, l, m;
+    int rows;
+    logic [767:0] expected[272];
+    logic [7:0] exp_addr[272];
+    logic exp_pool[272];
     layout(blocks[b].z, c, l, m);
+    rows = 0;
     while (!land_empty) @(negedge clk);
-    for (int col = 2; col < columns_of(blocks[b].bg); col++) begin
+    for (int col = 2; col < landed_end(b); col++) begin
       for (int chunk = 0; chunk < c; chunk++) begin
         logic [767:0] row;
         row = '0;
         for (int i = 0; i < m; i++) row[6*i+:6] = 6'(llr[b][col*blocks[b].z+(i%l)*c+chunk]);
+        if (c == 4) begin
+          land_pool = col < core_columns_of(blocks[b].bg);
+          land_addr = land_pool ? 8'(col * 4 + chunk) :
+              8'((col - core_columns_of(blocks[b].bg)) * 4 + chunk);
+        end else begin
+          land_pool = 1'b0;
+          land_addr = 8'((col - 2) * c + chunk);
+        end
+        expected[rows] = row;
+        exp_addr[rows] = land_addr;
+        exp_pool[rows] = land_pool;
+        rows++;
+        if (blocks[b].override != 0) begin
+          land_we    = 1'b1;
+          land_wdata = {384'(0), row[383:0]};
+          @(negedge clk);
+          land_we    = 1'b0;
+          land_re    = 1'b1;
+          land_raddr = land_addr;
+          @(negedge clk);
+          land_re = 1'b0;
+          if (land_rdata !== {384'(0), row[383:0]}) begin
+            $error("landing row %0d (pool %0b): read-back of the low half differs", land_addr,
+                   land_pool);
+            errors++;
+          end
+          row[383:0] = land_rdata[383:0];
+        end
         land_we    = 1'b1;
-        land_addr  = 8'((col - 2) * c + chunk);
         land_wdata = row;
         @(negedge clk);
       end
     end
-    land_we     = 1'b0;
+    land_we = 1'b0;
+    if (blocks[b].override != 0) begin
+      for (int r = 0; r < rows; r++) begin
+        land_re    = 1'b1;
+        land_raddr = exp_addr[r];
+        land_pool  = exp_pool[r];
+        @(negedge clk);
+        if (land_rdata !== expected[r]) begin
+          $error("landing row %0d (pool %0b): read-back differs", exp_addr[r], exp_pool[r]);
+          errors++;
+        end
+      end
+      land_re = 1'b0;
+      $display("%s block %0d: %0d landing rows read back", test_name, b, rows);
+    end
+    land_pool   = 1'b0;
     land_commit = 1'b1;
     @(negedge clk);
     land_commit = 1'b0;
+  endtask
+
+  // TURBO OVERRIDE
+  // Fills every pool and landing macro and the Q FIFO through the override ports, then mixes
+  // random reads and writes and checks each read one cycle later against a copy.
+  localparam int unsigned TurboMixCycles = 600;
+
+  function automatic logic [63:0] random_word();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [QfBits-1:0] random_entry();
+    logic [QfBits-1:0] entry;
+    for (int i = 0; i < QfBits / 32; i++) entry[32*i+:32] = $urandom();
+    return entry;
+  endfunction
+
+  logic [63:0] pool_copy[PoolMacros][PoolWords];
+  logic [63:0] land_copy[LandMacros][LandWords];
+  logic [QfBits-1:0] qf_copy[QfWords];
+
+  task automatic turbo_exercise(input int b);
+    int reads = 0;
+    int fill = LandWords;
+    turbo_sel = 1'b1;
+    for (int cycle = 0; cycle < fill + TurboMixCycles; cycle++) begin
+      for (int k = 0; k < PoolMacros; k++) begin
+        abj_pkg::macro_req_t request;
+        request.wdata = random_word();
+        if (cycle < fill) begin
+          request.en   = cycle < PoolWords;
+          request.we   = 1'b1;
+          request.addr = 8'(cycle % PoolWords);
+        end else begin
+          request.en   = $urandom_range(3) != 0;
+          request.we   = $urandom_range(1) != 0;
+          request.addr = 8'($urandom_range(PoolWords - 1));
+        end
+        turbo_pool_req[k] = request;
+      end
+      for (int k = 0; k < LandMacros; k++) begin
+        abj_pkg::macro_req_t request;
+        request.wdata = random_word();
+        if (cycle < fill) begin
+          request.en   = 1'b1;
+          request.we   = 1'b1;
+          request.addr = 8'(cycle);
+        end else begin
+          request.en   = $urandom_range(3) != 0;
+          request.we   = $urandom_range(1) != 0;
+          request.addr = 8'($urandom_range(LandWords - 1));
+        end
+        turbo_land_req[k] = request;
+      end
+      turbo_qf_req.wdata = random_entry();
+      if (cycle < fill) begin
+        turbo_qf_req.re    = 1'b0;
+        turbo_qf_req.we    = cycle < QfWords;
+        turbo_qf_req.waddr = 5'(cycle % QfWords);
+      end else begin
+        // The register file returns X for a read of the word written in the same cycle.
+        turbo_qf_req.re    = $urandom_range(3) != 0;
+        turbo_qf_req.raddr = 5'($urandom_range(QfWords - 1));
+        turbo_qf_req.we    = $urandom_range(1) != 0;
+        turbo_qf_req.waddr = turbo_qf_req.raddr + 5'($urandom_range(1, QfWords - 1));
+      end
+
+      @(negedge clk);
+
+      for (int k = 0; k < PoolMacros; k++) begin
+        abj_pkg::macro_req_t request = turbo_pool_req[k];
+        if (request.en && !request.we) begin
+          reads++;
+          if (turbo_pool_rdata[k] !== pool_copy[k][request.addr[6:0]]) begin
+            $error("pool macro %0d word %0d: read %h, written %h", k, request.addr,
+                   turbo_pool_rdata[k], pool_copy[k][request.addr[6:0]]);
+            errors++;
+          end
+        end
+        if (request.en && request.we) pool_copy[k][request.addr[6:0]] = request.wdata;
+      end
+      for (int k = 0; k < LandMacros; k++) begin
+        abj_pkg::macro_req_t request = turbo_land_req[k];
+        if (request.en && !request.we) begin
+          reads++;
+          if (turbo_land_rdata[k] !== land_copy[k][request.addr]) begin
+            $error("landing macro %0d word %0d: read %h, written %h", k, request.addr,
+                   turbo_land_rdata[k], land_copy[k][request.addr]);
+            errors++;
+          end
+        end
+        if (request.en && request.we) land_copy[k][request.addr] = request.wdata;
+      end
+      if (turbo_qf_req.re) begin
+        reads++;
+        if (turbo_qf_rdata !== qf_copy[turbo_qf_req.raddr]) begin
+          $error("Q FIFO word %0d: read differs from the word written", turbo_qf_req.raddr);
+          errors++;
+        end
+      end
+      if (turbo_qf_req.we) qf_copy[turbo_qf_req.waddr] = turbo_qf_req.wdata;
+    end
+
+    // The LDPC side must ignore the override requests once it owns the macros again, so they
+    // stay active with random writes through the next decode.
+    turbo_sel = 1'b0;
+    for (int k = 0; k < PoolMacros; k++)
+      turbo_pool_req[k] = '{1'b1, 1'b1, 8'($urandom()), random_word()};
+    for (int k = 0; k < LandMacros; k++)
+      turbo_land_req[k] = '{1'b1, 1'b1, 8'($urandom()), random_word()};
+    turbo_qf_req = '{1'b1, 5'd3, 1'b1, 5'd3, random_entry()};
+    $display("%s block %0d: %0d override reads checked", test_name, b, reads);
+    if (reads < PoolMacros * TurboMixCycles / 3) begin
+      $error("block %0d: only %0d override reads", b, reads);
+      errors++;
+    end
   endtask
 
   // An overlapped block must finish its job setup and landing while the block before it still
   // decodes, or the test would not show the overlap.
   task automatic prepare(input int b);
     logic error;
+    if (blocks[b].override != 0) turbo_exercise(b);
     if (blocks[b].new_job != 0) begin
       setup_job(b, error);
       if (error) $fatal(1, "block %0d: edge list rejected", b);
@@ -432,8 +642,11 @@ module abj_ldpc_core_tb;
     job_start   = 1'b0;
     tbl_valid   = 1'b0;
     land_we     = 1'b0;
+    land_re     = 1'b0;
+    land_pool   = 1'b0;
     land_commit = 1'b0;
     cb_start    = 1'b0;
+    turbo_sel   = 1'b0;
     out_valid   = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -531,7 +744,7 @@ module abj_ldpc_core_tb;
       current_block = b;
       crc_requests  = 0;
       cb_start      = 1'b1;
-      cb_landed     = 7'(columns_of(blocks[b].bg) - 2);
+      cb_landed     = 7'(landed_end(b) - 2);
       cb_offset     = 2'(blocks[b].offset);
       cb_maxit      = 5'(blocks[b].maxit);
       cb_stop_syn   = blocks[b].stop_syn != 0;

@@ -20,7 +20,7 @@ def block(bg, z, maxit=8, stop_syn=1, snr_db=1.2, seed=1, **extra):
     spec = {"bg": bg, "z": z, "maxit": maxit, "stop_syn": stop_syn, "snr_db": snr_db,
             "seed": seed, "layers": 0, "offset": 1, "order": None, "stop_crc": 0,
             "new_job": 1, "error": 0, "reset_after": 0, "reset_word": 0, "overlap": 0,
-            "flip_deg1": False}
+            "flip_deg1": False, "override": 0, "landed": 0}
     spec.update(extra)
     return spec
 
@@ -28,6 +28,9 @@ def block(bg, z, maxit=8, stop_syn=1, snr_db=1.2, seed=1, **extra):
 # Blocks run in list order. overlap: the job setup and the landing of this block run while
 # the block before it decodes. reset_after: reset this many cycles into the decode.
 # reset_word: reset while the table word of this index is offered, with the landing buffer full.
+# override: the turbo side uses the shared memories before the job, and the landing buffer is
+# filled by read-modify-write and read back.
+# landed: columns landed from column 2 (0 for all); the LLRs of the others are 0.
 CASES = {
     "bg1": [block(1, 384, snr_db=1.2, seed=1)],
     "bg2": [block(2, 384, snr_db=0.2, seed=2)],
@@ -61,6 +64,22 @@ CASES = {
                  block(2, 208, maxit=5, snr_db=0.6, seed=21, overlap=1),
                  block(1, 36, maxit=4, stop_syn=0, seed=22, order="late", overlap=1),
                  block(2, 384, maxit=2, stop_syn=0, seed=23, overlap=1)],
+    "four": [block(1, 320, maxit=8, snr_db=1.2, seed=27),
+             block(1, 352, maxit=8, snr_db=1.2, seed=28),
+             block(2, 352, maxit=8, snr_db=0.4, seed=29),
+             block(2, 320, maxit=3, stop_syn=0, seed=30, override=1),
+             block(1, 352, maxit=4, stop_syn=0, seed=31, layers=12, override=1),
+             block(1, 352, maxit=4, stop_syn=0, seed=38, landed=40),
+             block(2, 320, maxit=4, stop_syn=0, seed=39, landed=9)],
+    "four_mix": [block(1, 384, maxit=4, snr_db=1.2, seed=32),
+                 block(1, 352, maxit=6, stop_syn=1, stop_crc=1, snr_db=1.1, seed=33),
+                 block(1, 352, maxit=6, snr_db=1.1, seed=34, new_job=0),
+                 block(2, 384, maxit=4, snr_db=0.4, seed=35),
+                 block(2, 320, maxit=4, snr_db=0.4, seed=36, order="late"),
+                 block(1, 64, maxit=4, snr_db=1.5, seed=37),
+                 block(1, 384, maxit=3, stop_syn=0, seed=40, landed=30)],
+    "override": [block(1, 64, maxit=6, snr_db=1.5, seed=25, override=1),
+                 block(2, 384, maxit=3, stop_syn=0, seed=26, override=1)],
 }
 
 
@@ -157,6 +176,8 @@ def main():
         llr = ldpc_vectors.llr_bytes(codeword, rng, spec["snr_db"], scale=1.0).astype(int)
         llr = np.clip(llr, -LLR_MAX, LLR_MAX)
         llr[:2 * z] = 0
+        if spec["landed"]:
+            llr[(spec["landed"] + 2) * z:] = 0
         if spec["flip_deg1"]:
             # One degree-1 bit arrives weak and with the wrong sign.
             bit = (cols - 1) * z + 5
@@ -168,7 +189,8 @@ def main():
 
         fields = [bg, z, spec["layers"], spec["maxit"], spec["stop_syn"], spec["stop_crc"],
                   spec["offset"], num_edges, len(sequence), k, spec["new_job"], spec["error"],
-                  spec["reset_after"], spec["reset_word"], spec["overlap"]]
+                  spec["reset_after"], spec["reset_word"], spec["overlap"], spec["override"],
+                  spec["landed"]]
         lines.append(" ".join(str(f) for f in fields) + "\n")
         (out / f"edges{index}.hex").write_text("".join(f"{int(w):08x}\n" for w in words))
         (out / f"order{index}.hex").write_text(

@@ -89,3 +89,24 @@ ldpc_core_two_jobs_TOP := abj_ldpc_core_tb
 ldpc_core_two_jobs_SEEDS := 1
 ldpc_core_two_jobs_ARGS = +test=two_jobs +cases=$(@D)
 ldpc_core_two_jobs_C := dv/model/abj_model_ldpc.c dv/ldpc_core/ldpc_core_dpi.c
+
+TESTS += ldpc_core_override
+ldpc_core_override_FILES := dv/ldpc_core/tb.f
+ldpc_core_override_TOP := abj_ldpc_core_tb
+ldpc_core_override_SEEDS := 1 2
+ldpc_core_override_ARGS = +test=override +cases=$(@D)
+ldpc_core_override_C := dv/model/abj_model_ldpc.c dv/ldpc_core/ldpc_core_dpi.c
+
+TESTS += ldpc_core_four
+ldpc_core_four_FILES := dv/ldpc_core/tb.f
+ldpc_core_four_TOP := abj_ldpc_core_tb
+ldpc_core_four_SEEDS := 1
+ldpc_core_four_ARGS = +test=four +cases=$(@D)
+ldpc_core_four_C := dv/model/abj_model_ldpc.c dv/ldpc_core/ldpc_core_dpi.c
+
+TESTS += ldpc_core_four_mix
+ldpc_core_four_mix_FILES := dv/ldpc_core/tb.f
+ldpc_core_four_mix_TOP := abj_ldpc_core_tb
+ldpc_core_four_mix_SEEDS := 1
+ldpc_core_four_mix_ARGS = +test=four_mix +cases=$(@D)
+ldpc_core_four_mix_C := dv/model/abj_model_ldpc.c dv/ldpc_core/ldpc_core_dpi.c
