@@ -127,7 +127,7 @@ and include the macros.
      -
      - ``make synth``
    * - ``abj_ldpc_core`` cell area
-     - 61,700 um², of which 39,293 um² in 124 macros
+     - 63,358 um², including 124 macros
      -
      - ``make synth``
    * - SRAM per instance
@@ -135,15 +135,15 @@ and include the macros.
      - under 1,048,576 bits
      - ``make synth``
    * - Setup slack at WC, layout estimate
-     - 8.2 ps (``abj_top``), 2.9 ps (``abj_ldpc_core``)
+     - 8.2 ps (``abj_top``), 3.1 ps (``abj_ldpc_core``)
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair
-     - 223.6 ps (``abj_top``), -663.6 ps (``abj_ldpc_core``)
+     - 223.6 ps (``abj_top``), 20.4 ps (``abj_ldpc_core``)
      -
      - ``make synth``
-   * - Row shifter against plain rotator
-     - 1,285 um² against 935 um², ratio 1.375
+   * - Row shifter and turbo networks against plain rotator
+     - 1,285 um² and 56 um² against 935 um², ratio 1.435
      - 1.5 or less
      - ``make area``
    * - ``abj_ldpc_shift`` layout
@@ -160,41 +160,28 @@ and include the macros.
      - no violation
      - ``make pnr BLOCK=abj_top``
 
-The shifter ratio covers the LDPC row shifter alone, because the turbo
-networks are not built yet.
-
 Synthesis trades spare time for area, so the estimated slack is close to zero
-by design. The slack before repair has no buffers on wide nets. We still list
+by design. The slack before repair has no buffers on wide nets, and we list
 where it is negative, because these paths are the first to fail after layout.
-The top level has no such path.
 
-.. list-table::
-   :header-rows: 1
+The LDPC core had 5,187 endpoints with negative slack before repair, down to
+-353.6 ps, from the output-pass request into the pool macros and the
+scoreboard. They were closed in the RTL, with the clock and the constraints
+unchanged:
 
-   * - Unit
-     - Start
-     - End
-     - Endpoints
-     - Worst slack
-   * - ``abj_ldpc_core`` output pass
-     - input ``out_chunk_i``
-     - address, enables and write data of the 64 pool macros
-     - 4,672
-     - -663.6 ps
-   * - ``abj_ldpc_scoreboard``
-     - input ``out_chunk_i``
-     - ``marked_q``
-     - 512
-     - -338.3 ps
-   * - ``abj_ldpc_sched``
-     - input ``out_chunk_i``
-     - ``b_q_q``
-     - 2
-     - -68.1 ps
+* The core registers the output-pass request before it reaches the pool
+  address arithmetic. An output-pass read is answered two cycles after it is
+  accepted, and one is accepted every other cycle.
+* The scoreboard mark of the issuing row, the prefetch marks and the
+  write-buffer fill count are kept in registers beside the mark table, and
+  assertions compare them with it every cycle.
+* The room check of the write buffer reads one counter register instead of
+  adding up the valid bits.
 
-The pool paths start at a port that carries 30% of the period as input delay
-and run through the row address arithmetic into 16 macros of each bank. The
-full lists are in ``build/synth/<top>.failing`` after ``make synth``.
+After these changes the core has no endpoint with negative slack before
+repair. Its worst path, at 20.4 ps, runs from the record count of
+``abj_cn_array`` into the pool write data. The margin is thin, and it comes
+from two runs of the same netlist.
 
 The top level does not close in layout yet. Detailed routing leaves 353
 violations (cut spacing and end-of-line keep-out on M4, M5 and V6), most of
