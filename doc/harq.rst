@@ -1,0 +1,279 @@
+HARQ combiner
+=============
+
+``abj_harq`` combines the soft values of one LDPC code block with the HARQ
+read buffer and writes the result to the HARQ write buffer, following the
+interface specification, section "HARQ". It sits in the loader behind rate
+recovery. Rate recovery writes its landing rows as before; once it reports the
+block done, the combiner reads the rows back one block column at a time, adds
+the stored values, writes the rows again and sends the column to the write
+buffer. The landing buffer is committed after the combiner's pass.
+
+We combine after rate recovery rather than inside its row engine because a
+landing row is final only when rate recovery is done with the block. The row
+engine writes some rows twice (the column shared by two streams, and every row
+under repetition), and sat6(old + new) must be applied once to the final sum.
+
+Datapath
+--------
+
+A block column is Z consecutive positions of the circular buffer, so it is
+C landing rows and 6Z consecutive bits of each soft buffer. Every column goes
+through three stages, each with a column register of its own, so that three
+columns are in flight:
+
+* Gather (``abj_harq_gather``) collects the column's read beats. The read is
+  one DMA request per column that starts at the byte holding the column's first
+  element. The DMA realigns it to that byte, so only a shift of 0, 2, 4 or 6
+  bits remains. Filler elements and elements at or past Ncb are set to 0.
+* Combine (``abj_harq_comb``) forms the row of stored values for each chunk
+  with rate recovery's own lane mapping (``abj_rr_row``), adds it lane by lane
+  to the landing row with 6-bit saturation, writes the row back and spreads it
+  into a column of combined values. Reads and writes alternate on the single
+  row port, two chunks apart, which takes 2C cycles per column.
+* Pack (``abj_harq_pack``) turns the column into a bit string and sends it as
+  one write request. A request covers whole bytes only, because a strobe cannot
+  split a byte. The bits of the column's last, partial byte are carried into
+  the next column's request, and the last column of the block writes its final
+  byte with zeros above 6·Ncb.
+
+Two column walkers (``abj_harq_walk``) step through the block: one ahead for the
+read requests and one for the gather stage. Each keeps the remaining positions,
+the bit address and the filler bounds relative to the column start, so a step
+is a few subtractions and no position is divided. The block setup computes Ncb,
+the filler range and the buffer offset r·S with a shift-and-add over the bits
+of r, in 4 to 12 cycles.
+
+.. list-table:: Modes
+   :header-rows: 1
+
+   * - HARQ
+     - E_r
+     - Read buffer
+     - Landing rows
+     - Write buffer
+   * - 2
+     - above 0
+     - read
+     - read, sat6(row + stored), written back
+     - combined values
+   * - 1
+     - above 0
+     - not read
+     - read only
+     - rate recovery's values
+   * - 2
+     - 0
+     - read
+     - written: stored values, +31 at filler
+     - stored values (saturated to ±31)
+   * - 1
+     - 0
+     - not read
+     - written: 0, +31 at filler
+     - zeros
+
+Filler positions are +31 in the rows and 0 in the write buffer in every mode.
+A stored value of −32 becomes −31, as sat6 requires.
+
+Ordering and write responses
+----------------------------
+
+Read requests wait while any job other than the block's own has a HARQ write
+without its response. The loader takes jobs in start order and a slot is
+reused only after its completion, so these writes are exactly the earlier
+jobs' writes. Reads of the same job do not wait, because the blocks of a job
+use disjoint parts of both buffers.
+
+Write responses return in request order. A tag FIFO keeps the slot of every
+open request and marks the last request of a block. Per slot we keep the count
+of open requests and the count of blocks whose requests all returned OKAY
+without a kill. A block that was cut short never sends its last request and
+is never counted, so HARQ_INCOMPLETE of a job with HARQ on is
+``blocks_ok[slot] != NUM_CB`` once ``wr_open[slot]`` is low.
+
+While rate recovery runs, the read requests keep within 16 bus beats of the
+DMA read buffer. The DMA gives one client at most 112 of its 128 beats, so the
+LLR reads keep their full share. After rate recovery the combiner reserves up
+to 112 beats.
+
+An abort stops new requests. Read beats of issued requests are taken and
+dropped, and a write request that is on offer or accepted is finished with all
+its beats, because the DMA consumes the beats of every request it accepted.
+``cb_ready_o`` returns when nothing is left open apart from write responses.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``cb_valid_i``, ``cb_ready_o``, ``cb_i``
+     - in, out, in
+     - Code block (``abj_harq_pkg::harq_cb_t``), taken while the unit is idle.
+       Ready does not depend on valid
+   * - ``land_done_i``
+     - in
+     - Rate recovery has written every landing row of the block (its
+       ``cb_done_o``). Not needed when ``cb_i.e_zero`` is 1
+   * - ``cb_done_o``
+     - out
+     - One-cycle pulse: every row combined, every write request and beat sent
+   * - ``abort_i``
+     - in
+     - Stop the block, drain, then return to idle without ``cb_done_o``
+   * - ``job_clear_i``, ``job_clear_id_i``
+     - in
+     - A job starts in this slot. Clears the slot's block count
+   * - ``wr_open_o``
+     - out
+     - Per slot, HARQ writes await their response
+   * - ``blocks_ok_o``
+     - out
+     - Per slot, 8-bit count of blocks whose writes all returned OKAY
+   * - ``rd_err_valid_o``, ``rd_err_resp_o``
+     - out
+     - SLVERR or DECERR on a read beat of the current block
+   * - ``wr_err_valid_o``, ``wr_err_job_o``, ``wr_err_resp_o``
+     - out
+     - SLVERR or DECERR on a write response, with its slot
+   * - ``rd_req_*``, ``rd_*``
+     - DMA
+     - Read client ``DmaHarqRd``, one request per column
+   * - ``wr_req_*``, ``wr_*``, ``wr_rsp_*``
+     - DMA
+     - Write client ``DmaHarqWr``, one request per column
+   * - ``lb_en_o``, ``lb_we_o``, ``lb_addr_o``, ``lb_wdata_o``, ``lb_rdata_i``
+     - out, in
+     - Landing row port, the same as rate recovery's
+
+The DMA request and response structs are type parameters. ``PrefetchBeats``
+(16), ``ReadBeats`` (112) and ``OpenWrites`` (16) set the read reservations and
+the depth of the tag FIFO.
+
+Throughput
+----------
+
+A column of Z = 384 is 9 read beats, 3 row reads, 3 row writes and 9 or 10
+write beats. The read stage sets one column every 9 to 10 cycles when the
+DMA is not the limit. The writes are the limit with a slow memory, because a
+column is one burst of 9 or 10 beats and the DMA keeps at most 8 write bursts
+open.
+
+``harq_rate`` runs one BG1 block of Z = 384 and Ncb = N against a memory with
+100 cycles of read and write latency and no stalls. Rate recovery is replaced
+by a 900-cycle wait before ``land_done_i``. Measured by
+``make test TESTS=harq_rate`` with seed 1 (the simulator counts one cycle less
+than Verilator):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Cycles from final rows to ``cb_done_o``
+     - Cycles per column
+   * - HARQ = 2, E = Ncb
+     - 1,080
+     - 16.4
+   * - HARQ = 1, E = Ncb
+     - 985
+     - 14.9
+   * - HARQ = 2, E = 0 (from ``cb_valid_i``)
+     - 1,108
+     - 16.8
+
+The throughput requirement of the specification is that the decoder never
+waits for the loader at two iterations, E = Ncb and 100 cycles of latency.
+Rate recovery takes about 900 cycles for such a block (792 beats and its
+setup), and the decoder core measured 3,239 cycles for three iterations in
+``ldpc_core_util``, so about 2,160 for two. This leaves about 1,100 cycles for
+the combining pass, and ``harq_rate`` fails above that. The margin is small and
+this estimate has not been measured at the top level.
+
+Verification
+------------
+
+The testbench in ``dv/harq`` connects the unit to ``abj_dma`` and the DMA's
+AXI memory model (``dv/dma/abj_dma_mem.sv``) with random latency up to 40
+cycles and random ready and valid on every channel. A landing buffer model
+returns read data one cycle after a read. The reference is written in the
+testbench from the specification: landing layout, packing, sat6, filler and
+the four modes. It keeps an expected image of every byte of the soft buffers
+and 48 bytes around each write buffer, and takes the stored values of a
+combining block from that image, so that a retransmission is checked against
+what the earlier job must have written. Every landing row of a block is
+compared, including the rows past the landed columns, which must be untouched.
+The monitor fails on a read request of one job while a write of another job
+has no response, on any landing access before ``land_done_i``, and on a row
+write in first transmission. The block counts are compared with a count of
+blocks whose OKAY responses cover all their bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it runs
+   * - ``harq_sizes``
+     - Every lifting size in both base graphs and both modes, 1 or 2 blocks,
+       random K', Ncb and E = 0, byte addresses of any alignment
+   * - ``harq_chain``
+     - Chains of four jobs, each combining the buffer the previous one wrote,
+       started without waiting for write responses, some in place
+   * - ``harq_random``
+     - 40 random jobs of up to 4 blocks, one in five in place, one in three
+       starting at a random r up to 251
+   * - ``harq_errors``
+     - SLVERR in the last bytes of a block's write buffer, then SLVERR on a read,
+       each job stopped on its error, then a clean job
+   * - ``harq_kill``
+     - Kill and abort during write-back, in mid-block and right after a block's
+       last request, then the retransmission that reads the cut buffer while the
+       killed writes drain. Cut bytes must hold their old or new value
+   * - ``harq_reset``
+     - Reset of the unit, the DMA and the memory in mid-traffic, then a clean
+       job that reads the interrupted buffer
+   * - ``harq_rate``
+     - The throughput measurement above
+
+These are deliberate test bugs, planted by hand in copies of the RTL under the
+build folder and not part of the mutant flow. Each was run under Verilator with
+seed 1 against the tests named:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted bug
+     - Caught by
+   * - Adder wraps instead of saturating
+     - ``harq_sizes`` (adder assertion)
+   * - Tail bits not carried to the next column
+     - ``harq_sizes`` (byte compare)
+   * - Reads ignore other jobs' open writes
+     - ``harq_chain``, ``harq_kill`` (order monitor)
+   * - Block counted although a write failed
+     - ``harq_errors``, ``harq_kill`` (block count)
+   * - r·S drops the terms of 65,536 bytes and up
+     - ``harq_random`` (blocks up to r = 254)
+
+Known limits
+------------
+
+* The unit holds four column registers (read beats, stored values, combined
+  values and the write string) of about 2,300 to 2,600 bits each. Synthesized
+  alone at the ASAP7 slow corner with the project constraints, it takes
+  about 10,090 um² in 77,000 cells, 12,660 of them registers (synthesis rule of
+  the Makefile with ``SYN_DIR`` in a build folder, not part of CI).
+* The layout estimate meets the 2.5 ns clock with only 10 ps to spare, on the
+  walker's 48-bit address add from the column's bit address to its request.
+  Adding the byte offset in two registered halves would give it room.
+* Write bursts of 9 or 10 beats use the 8 open write bursts of the DMA poorly
+  at long latency. A write stream over the whole block in 16-beat bursts would
+  need a bit aligner across columns, which we left out for its area.
+* The unit does not check that the read and write buffers of a job stay apart.
+  In-place combining works, because a column's write never covers bytes that
+  a later column still has to read.
+* Z = 320 and 352 (four chunks) are combined and tested here, but the decoder
+  core rejects them.

@@ -1,0 +1,950 @@
+// HARQ combiner against the DMA and an AXI memory, checked with a reference of its own.
+// Testbench arithmetic mixes 32-bit counters with 64-bit addresses on purpose.
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+module abj_harq_tb;
+  import abj_dma_tb_pkg::*;
+  import abj_harq_pkg::*;
+
+  localparam int unsigned Lanes = 128;
+  localparam int unsigned Rows = 264;
+  localparam int unsigned MaxPos = 66 * 384;
+  localparam int unsigned Slots = 4;
+  localparam longint unsigned Watchdog = 3_000_000;
+  localparam int unsigned Margin = 48;  // bytes checked on each side of a write buffer
+
+  localparam int unsigned LiftSizes[51] = '{
+      2,
+      3,
+      4,
+      5,
+      6,
+      7,
+      8,
+      9,
+      10,
+      11,
+      12,
+      13,
+      14,
+      15,
+      16,
+      18,
+      20,
+      22,
+      24,
+      26,
+      28,
+      30,
+      32,
+      36,
+      40,
+      44,
+      48,
+      52,
+      56,
+      60,
+      64,
+      72,
+      80,
+      88,
+      96,
+      104,
+      112,
+      120,
+      128,
+      144,
+      160,
+      176,
+      192,
+      208,
+      224,
+      240,
+      256,
+      288,
+      320,
+      352,
+      384
+  };
+
+  // CLOCK, RESET AND CONTROL
+  logic clk = 1'b0;
+  logic rst_ni = 1'b1;
+  logic [3:0] job_kill = '0;
+  string test_name;
+  int unsigned checks = 0;
+  int unsigned failures = 0;
+
+  function automatic void fail(string text);
+    failures++;
+    $error("FAIL %s", text);
+  endfunction
+
+  always #1ns clk = !clk;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) begin
+      fail($sformatf("watchdog: %0d cycles", cycle));
+      $finish;
+    end
+  end
+
+  // DUT
+  logic                                    cb_valid = 1'b0;
+  logic                                    cb_ready;
+  harq_cb_t                                cb;
+  logic                                    land_done = 1'b0;
+  logic                                    cb_done;
+  logic                                    abort = 1'b0;
+  logic                                    job_clear = 1'b0;
+  abj_pkg::job_id_t                        job_clear_id = '0;
+  logic             [      Slots-1:0]      wr_open;
+  logic             [      Slots-1:0][7:0] blocks_ok;
+  logic                                    rd_err_valid;
+  logic             [            1:0]      rd_err_resp;
+  logic                                    wr_err_valid;
+  abj_pkg::job_id_t                        wr_err_job;
+  logic             [            1:0]      wr_err_resp;
+  logic                                    lb_en;
+  logic                                    lb_we;
+  logic             [RowAddrBits-1:0]      lb_addr;
+  logic             [      Lanes-1:0][5:0] lb_wdata;
+  logic             [      Lanes-1:0][5:0] lb_rdata;
+
+  localparam int unsigned Clients = abj_pkg::DmaClients;
+  localparam int unsigned RdClient = abj_pkg::DmaHarqRd;
+  localparam int unsigned WrClient = abj_pkg::DmaHarqWr;
+
+  wire                    [Clients-1:0] rd_req_valid;
+  logic                   [Clients-1:0] rd_req_ready;
+  wire abj_pkg::dma_req_t [Clients-1:0] rd_req;
+  logic                   [Clients-1:0] rd_valid;
+  wire                    [Clients-1:0] rd_ready;
+  abj_pkg::dma_rd_t       [Clients-1:0] rd;
+  wire                    [Clients-1:0] wr_req_valid;
+  logic                   [Clients-1:0] wr_req_ready;
+  wire abj_pkg::dma_req_t [Clients-1:0] wr_req;
+  wire                    [Clients-1:0] wr_valid;
+  logic                   [Clients-1:0] wr_ready;
+  wire abj_pkg::dma_wr_t  [Clients-1:0] wr;
+  logic                   [Clients-1:0] wr_rsp_valid;
+  wire                    [Clients-1:0] wr_rsp_ready;
+  abj_pkg::dma_wr_rsp_t   [Clients-1:0] wr_rsp;
+  abj_pkg::axi_req_t                    axi_req;
+  abj_pkg::axi_rsp_t                    axi_rsp;
+  logic                                 dma_idle;
+
+  abj_harq u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .cb_valid_i    (cb_valid),
+      .cb_ready_o    (cb_ready),
+      .cb_i          (cb),
+      .land_done_i   (land_done),
+      .cb_done_o     (cb_done),
+      .abort_i       (abort),
+      .job_clear_i   (job_clear),
+      .job_clear_id_i(job_clear_id),
+      .wr_open_o     (wr_open),
+      .blocks_ok_o   (blocks_ok),
+      .rd_err_valid_o(rd_err_valid),
+      .rd_err_resp_o (rd_err_resp),
+      .wr_err_valid_o(wr_err_valid),
+      .wr_err_job_o  (wr_err_job),
+      .wr_err_resp_o (wr_err_resp),
+      .rd_req_valid_o(rd_req_valid[RdClient]),
+      .rd_req_ready_i(rd_req_ready[RdClient]),
+      .rd_req_o      (rd_req[RdClient]),
+      .rd_valid_i    (rd_valid[RdClient]),
+      .rd_ready_o    (rd_ready[RdClient]),
+      .rd_i          (rd[RdClient]),
+      .wr_req_valid_o(wr_req_valid[WrClient]),
+      .wr_req_ready_i(wr_req_ready[WrClient]),
+      .wr_req_o      (wr_req[WrClient]),
+      .wr_valid_o    (wr_valid[WrClient]),
+      .wr_ready_i    (wr_ready[WrClient]),
+      .wr_o          (wr[WrClient]),
+      .wr_rsp_valid_i(wr_rsp_valid[WrClient]),
+      .wr_rsp_ready_o(wr_rsp_ready[WrClient]),
+      .wr_rsp_i      (wr_rsp[WrClient]),
+      .lb_en_o       (lb_en),
+      .lb_we_o       (lb_we),
+      .lb_addr_o     (lb_addr),
+      .lb_wdata_o    (lb_wdata),
+      .lb_rdata_i    (lb_rdata)
+  );
+
+  // Only the two HARQ clients are driven.
+  for (genvar c = 0; c < Clients; c++) begin : g_idle_client
+    if (c != RdClient) begin : g_rd
+      assign rd_req_valid[c] = 1'b0;
+      assign rd_req[c]       = '0;
+      assign rd_ready[c]     = 1'b0;
+    end
+    if (c != WrClient) begin : g_wr
+      assign wr_req_valid[c] = 1'b0;
+      assign wr_req[c]       = '0;
+      assign wr_valid[c]     = 1'b0;
+      assign wr[c]           = '0;
+      assign wr_rsp_ready[c] = 1'b0;
+    end
+  end
+
+  abj_dma u_dma (
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .quiesce_i     (1'b0),
+      .idle_o        (dma_idle),
+      .job_kill_i    (job_kill),
+      .rd_req_valid_i(rd_req_valid),
+      .rd_req_ready_o(rd_req_ready),
+      .rd_req_i      (rd_req),
+      .rd_valid_o    (rd_valid),
+      .rd_ready_i    (rd_ready),
+      .rd_o          (rd),
+      .wr_req_valid_i(wr_req_valid),
+      .wr_req_ready_o(wr_req_ready),
+      .wr_req_i      (wr_req),
+      .wr_valid_i    (wr_valid),
+      .wr_ready_o    (wr_ready),
+      .wr_i          (wr),
+      .wr_rsp_valid_o(wr_rsp_valid),
+      .wr_rsp_ready_i(wr_rsp_ready),
+      .wr_rsp_o      (wr_rsp),
+      .m_axi_req_o   (axi_req),
+      .m_axi_rsp_i   (axi_rsp)
+  );
+
+  abj_dma_mem #(
+      .WriteIds(16'h02F0)
+  ) u_mem (
+      .clk_i (clk),
+      .rst_ni(rst_ni),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  // LANDING BUFFER
+  logic [5:0] land[Rows][Lanes];
+
+  always @(posedge clk) begin
+    if (lb_en && lb_we) begin
+      for (int i = 0; i < Lanes; i++) land[lb_addr][i] <= lb_wdata[i];
+    end
+    if (lb_en && !lb_we) begin
+      for (int i = 0; i < Lanes; i++) lb_rdata[i] <= land[lb_addr][i];
+    end
+  end
+
+  // BLOCK PARAMETERS
+  typedef struct {
+    int              bg2;
+    int              z;
+    int              kprime;
+    int              ncb_field;
+    int              mode;
+    int              e0;
+    int              job;
+    int              index;
+    longint unsigned rd_addr;
+    longint unsigned wr_addr;
+    int              ncb;
+    int              fill_lo;
+    int              fill_hi;
+    int              chunks;
+    int              lanes;
+    int              active;
+    int              landed;
+    int              stride;
+    int              nbytes;
+  } blk_t;
+
+  function automatic blk_t derive(blk_t b);
+    int period;
+    b.ncb     = (b.ncb_field != 0) ? b.ncb_field : (b.bg2 ? 50 : 66) * b.z;
+    b.fill_lo = b.kprime - 2 * b.z;
+    b.fill_hi = (b.bg2 ? 8 : 20) * b.z;
+    if (b.z <= 128) begin
+      b.chunks = 1;
+    end else if (b.z <= 256) begin
+      b.chunks = 2;
+    end else if (b.z == 320 || b.z == 352) begin
+      b.chunks = 4;
+    end else begin
+      b.chunks = 3;
+    end
+    b.lanes = b.z / b.chunks;
+    if (b.lanes % 2 == 1) period = 8 * b.lanes;
+    else if (b.lanes % 4 == 2) period = 4 * b.lanes;
+    else if (b.lanes % 8 == 4) period = 2 * b.lanes;
+    else period = b.lanes;
+    b.active = (128 / period) * period;
+    b.landed = (b.ncb + b.z - 1) / b.z;
+    b.nbytes = (6 * b.ncb + 7) / 8;
+    b.stride = (b.nbytes + 31) / 32 * 32;
+    return b;
+  endfunction
+
+  function automatic harq_cb_t command(blk_t b);
+    harq_cb_t c;
+    c.mode    = (b.mode == 2) ? abj_pkg::HarqCombine : abj_pkg::HarqFirst;
+    c.e_zero  = b.e0[0];
+    c.job     = abj_pkg::job_id_t'(b.job);
+    c.index   = 8'(b.index);
+    c.bg2     = b.bg2[0];
+    c.z       = 9'(b.z);
+    c.chunks  = 3'(b.chunks);
+    c.lanes   = 8'(b.lanes);
+    c.active  = 8'(b.active);
+    c.kprime  = 14'(b.kprime);
+    c.ncb     = 16'(b.ncb_field);
+    c.rd_addr = abj_pkg::axi_addr_t'(b.rd_addr);
+    c.wr_addr = abj_pkg::axi_addr_t'(b.wr_addr);
+    return c;
+  endfunction
+
+  function automatic bit is_filler(blk_t b, int p);
+    return p >= b.fill_lo && p < b.fill_hi;
+  endfunction
+
+  function automatic int sat6(int v);
+    if (v > 31) return 31;
+    if (v < -31) return -31;
+    return v;
+  endfunction
+
+  // EXPECTED MEMORY
+  // The bytes every write should leave, kept apart from the memory so that a retransmission's
+  // stored values come from what the earlier job must have written, not from what has landed.
+  byte unsigned exp_mem[addr_t];
+  int index_base = 0;  // r of a job's first block, so that every bit of r * S is used
+
+  function automatic byte unsigned expected_byte(addr_t a);
+    if (!exp_mem.exists(a)) exp_mem[a] = mem_read(a);
+    return exp_mem[a];
+  endfunction
+
+  function automatic int stored_value(addr_t base, int p);
+    int v = 0;
+    for (int t = 0; t < 6; t++) begin
+      int bit_index = 6 * p + t;
+      v |= ((expected_byte(base + bit_index / 8) >> (bit_index % 8)) & 1) << t;
+    end
+    return (v >= 32) ? v - 64 : v;
+  endfunction
+
+  // Bytes of a disrupted write: each must end as its old or its new value.
+  typedef struct {
+    addr_t        addr;
+    byte unsigned old_value;
+    byte unsigned new_value;
+    int           job;
+  } either_t;
+
+  either_t uncertain[$];
+
+  // REFERENCE
+  int fresh_value[MaxPos];  // rate recovery's soft values of the current block
+  int combined[MaxPos];
+  logic [5:0] land_before[Rows][Lanes];
+
+  function automatic int row_value(blk_t b, int row, int lane, ref int values[MaxPos]);
+    int col;
+    int chunk;
+    int p;
+    if (lane >= b.active) return 0;
+    col   = row / b.chunks;
+    chunk = row % b.chunks;
+    p     = col * b.z + (lane % b.lanes) * b.chunks + chunk;
+    return (p < b.ncb) ? values[p] : 0;
+  endfunction
+
+  // Rate recovery's part: values with heavy ends so that sums saturate, +31 at filler.
+  task automatic make_soft(blk_t b);
+    for (int p = 0; p < MaxPos; p++) begin
+      int pick;
+      pick = $urandom_range(9);
+      if (p >= b.ncb) fresh_value[p] = 0;
+      else if (is_filler(b, p)) fresh_value[p] = 31;
+      else if (pick < 2) fresh_value[p] = 31;
+      else if (pick < 4) fresh_value[p] = -31;
+      else if (pick == 4) fresh_value[p] = 0;
+      else fresh_value[p] = $urandom_range(62) - 31;
+    end
+    for (int row = 0; row < Rows; row++) begin
+      for (int i = 0; i < Lanes; i++) begin
+        if (!b.e0 && row < b.landed * b.chunks)
+          land[row][i] = 6'(row_value(b, row, i, fresh_value));
+        else land[row][i] = 6'($urandom);
+        land_before[row][i] = land[row][i];
+      end
+    end
+  endtask
+
+  // Combined values and the bytes the block writes, from the expected memory.
+  task automatic make_reference(blk_t b, output byte unsigned bytes[$]);
+    addr_t rd_base = b.rd_addr + longint'(b.index) * b.stride;
+    bytes.delete();
+    for (int p = 0; p < b.ncb; p++) begin
+      int fresh = b.e0 ? 0 : fresh_value[p];
+      if (is_filler(b, p)) combined[p] = 31;
+      else if (b.mode == 2) combined[p] = sat6(stored_value(rd_base, p) + fresh);
+      else combined[p] = fresh;
+    end
+    for (int k = 0; k < b.nbytes; k++) bytes.push_back(8'h00);
+    for (int p = 0; p < b.ncb; p++) begin
+      int v = is_filler(b, p) ? 0 : combined[p] & 63;
+      for (int t = 0; t < 6; t++) begin
+        int bit_index = 6 * p + t;
+        bytes[bit_index/8] |= 8'(((v >> t) & 1) << (bit_index % 8));
+      end
+    end
+  endtask
+
+  task automatic check_rows(blk_t b, string what);
+    int errors = 0;
+    for (int row = 0; row < Rows; row++) begin
+      for (int i = 0; i < Lanes; i++) begin
+        int want;
+        want = (row < b.landed * b.chunks) ? (row_value(b, row, i, combined) & 63) :
+            int'(land_before[row][i]);
+        if (int'(land[row][i]) != want) begin
+          if (errors < 5)
+            fail($sformatf(
+                 "%s: landing row %0d lane %0d is %0d, expected %0d",
+                 what,
+                 row,
+                 i,
+                 $signed(
+                     land[row][i]
+                 ),
+                 $signed(
+                     6'(want)
+                 )
+                 ));
+          errors++;
+        end
+      end
+    end
+    checks++;
+  endtask
+
+  // CLIENT MONITOR
+  // Write requests belong to the block the combiner holds. A block's buffer is complete when
+  // OKAY responses without a kill cover all its bytes.
+  typedef struct {
+    int job;
+    int block;
+    int len;
+  } open_wr_t;
+
+  open_wr_t open_writes               [    $];
+  int       block_id = -1;
+  int       block_job                 [int];
+  int       block_bytes_ok            [int];
+  int       block_bytes_need          [int];
+  bit       block_bad                 [int];
+  int       expected_ok               [Slots];
+  int       write_requests = 0;
+  bit       land_final = 1'b0;
+  bit       land_write_allowed = 1'b0;
+  bit       done_seen = 1'b0;
+  bit       rd_err_seen = 1'b0;
+  bit       wr_err_seen = 1'b0;
+  int       wr_err_job_seen = -1;
+  int       current_job = -1;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      if (rd_req_valid[RdClient] && rd_req_ready[RdClient]) begin
+        foreach (open_writes[k]) begin
+          if (open_writes[k].job != int'(rd_req[RdClient].job))
+            fail($sformatf(
+                 "order: read of job %0d while a write of job %0d has no response",
+                 rd_req[RdClient].job,
+                 open_writes[k].job
+                 ));
+        end
+      end
+      if (wr_req_valid[WrClient] && wr_req_ready[WrClient]) begin
+        open_writes.push_back('{job: int'(wr_req[WrClient].job), block: block_id,
+                              len: int'(wr_req[WrClient].len)});
+        write_requests++;
+      end
+      if (wr_rsp_valid[WrClient] && wr_rsp_ready[WrClient]) begin
+        open_wr_t w;
+        if (open_writes.size() == 0) begin
+          fail($sformatf("write response with no request open"));
+        end else begin
+          w = open_writes.pop_front();
+          if (wr_rsp[WrClient].killed || wr_rsp[WrClient].resp[1]) begin
+            block_bad[w.block] = 1'b1;
+          end else begin
+            block_bytes_ok[w.block] += w.len;
+            if (!block_bad[w.block] && block_bytes_ok[w.block] == block_bytes_need[w.block])
+              expected_ok[w.job]++;
+          end
+        end
+      end
+      if (lb_en && !land_final)
+        fail($sformatf("landing row %0d accessed before it was final", lb_addr));
+      if (lb_en && lb_we && !land_write_allowed)
+        fail($sformatf("landing row %0d written in first transmission", lb_addr));
+      if (cb_done) done_seen = 1'b1;
+      if (rd_err_valid) rd_err_seen = 1'b1;
+      if (wr_err_valid) begin
+        wr_err_seen = 1'b1;
+        wr_err_job_seen = int'(wr_err_job);
+      end
+    end
+  end
+
+  task automatic clear_monitor();
+    open_writes.delete();
+    for (int s = 0; s < Slots; s++) expected_ok[s] = 0;
+  endtask
+
+  // SEQUENCING
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Waits for every write response, then settles the disrupted bytes and compares memory.
+  task automatic settle(string what);
+    while (wr_open != '0 || open_writes.size() != 0 || mem_writes_open != 0 || mem_reads_open != 0)
+      @(negedge clk);
+    wait_cycles(2);
+    resolve(-1);
+    foreach (exp_mem[a]) begin
+      if (mem_read(a) != exp_mem[a]) begin
+        fail($sformatf("%s: byte at %h is %h, expected %h", what, a, mem_read(a), exp_mem[a]));
+        break;
+      end
+    end
+    for (int s = 0; s < Slots; s++) begin
+      if (int'(blocks_ok[s]) != expected_ok[s])
+        fail($sformatf(
+             "%s: slot %0d counts %0d written blocks, expected %0d",
+             what,
+             s,
+             blocks_ok[s],
+             expected_ok[s]
+             ));
+    end
+    checks++;
+  endtask
+
+  // Disrupted bytes of jobs other than keep_job are settled; they must be old or new.
+  task automatic resolve(int keep_job);
+    either_t rest[$];
+    foreach (uncertain[k]) begin
+      either_t u = uncertain[k];
+      if (u.job == keep_job) begin
+        rest.push_back(u);
+      end else begin
+        byte unsigned seen = mem_read(u.addr);
+        if (seen != u.old_value && seen != u.new_value)
+          fail($sformatf(
+               "byte at %h is %h, neither old %h nor new %h", u.addr, seen, u.old_value, u.new_value
+               ));
+        exp_mem[u.addr] = seen;
+      end
+    end
+    uncertain = rest;
+  endtask
+
+  task automatic start_job(int slot);
+    while (wr_open[slot]) @(negedge clk);
+    @(negedge clk);
+    job_clear    = 1'b1;
+    job_clear_id = abj_pkg::job_id_t'(slot);
+    expected_ok[slot] = 0;
+    @(negedge clk);
+    job_clear = 1'b0;
+  endtask
+
+  // Registers the write buffer and its margins, so that stray bytes are caught.
+  task automatic watch_buffer(blk_t b, int blocks);
+    addr_t first = b.wr_addr + longint'(index_base) * b.stride - Margin;
+    addr_t last = b.wr_addr + longint'(index_base + blocks) * b.stride + Margin;
+    for (addr_t a = first; a < last; a++) void'(expected_byte(a));
+  endtask
+
+  int land_delay_fixed = -1;  // cycles of rate recovery, drawn when negative
+
+  typedef enum int {
+    RunClean,
+    RunKill,
+    RunAbortOnError,
+    RunReset
+  } disrupt_e;
+
+  // Runs one code block. Returns 1 when it completed, 0 when it was stopped.
+  task automatic run_block(blk_t b, disrupt_e disrupt, int trigger, output bit completed);
+    byte unsigned bytes[$];
+    addr_t wr_base = b.wr_addr + longint'(b.index) * b.stride;
+    int land_delay = (land_delay_fixed >= 0) ? land_delay_fixed : $urandom_range(400);
+    longint unsigned start_cycle;
+    bit stopped = 1'b0;
+    int requests_at_start;
+
+    make_soft(b);
+    block_id++;
+    block_job[block_id] = b.job;
+    block_bytes_ok[block_id] = 0;
+    block_bytes_need[block_id] = b.nbytes;
+    block_bad[block_id] = 1'b0;
+    land_final = b.e0[0];
+    land_write_allowed = b.e0[0] || b.mode == 2;
+    done_seen = 1'b0;
+    rd_err_seen = 1'b0;
+    wr_err_seen = 1'b0;
+    current_job = b.job;
+    requests_at_start = write_requests;
+
+    @(negedge clk);
+    cb_valid = 1'b1;
+    cb = command(b);
+    while (!cb_ready) @(negedge clk);
+    @(negedge clk);
+    cb_valid = 1'b0;
+    cb = command(derive('{default: 0, z: 2, kprime: 5}));
+    start_cycle = cycle;
+
+    while (!done_seen && !stopped) begin
+      if (!b.e0 && !land_final && cycle >= start_cycle + land_delay) begin
+        land_final = 1'b1;
+        land_done  = 1'b1;
+      end else begin
+        land_done = 1'b0;
+      end
+      case (disrupt)
+        RunKill: begin
+          if (write_requests - requests_at_start >= trigger && !done_seen) begin
+            job_kill[b.job] = 1'b1;
+            abort = 1'b1;
+            stopped = 1'b1;
+          end
+        end
+        RunAbortOnError: begin
+          if (rd_err_seen || (wr_err_seen && wr_err_job_seen == b.job)) begin
+            abort   = 1'b1;
+            stopped = 1'b1;
+          end
+        end
+        RunReset: begin
+          if (write_requests - requests_at_start >= trigger) stopped = 1'b1;
+        end
+        default: ;
+      endcase
+      @(negedge clk);
+    end
+    land_done = 1'b0;
+
+    if (stopped && disrupt == RunReset) begin
+      rst_ni = 1'b0;
+      wait_cycles($urandom_range(4, 1));
+      rst_ni = 1'b1;
+      clear_monitor();
+      block_bad[block_id] = 1'b1;
+    end else if (stopped) begin
+      while (!cb_ready) @(negedge clk);
+      abort = 1'b0;
+      // The kill stays until the job's writes have drained, while the next job may start.
+      if (disrupt == RunKill) begin
+        fork
+          begin
+            int job = b.job;
+            while (wr_open[job]) @(negedge clk);
+            job_kill[job] = 1'b0;
+          end
+        join_none
+      end
+      if (done_seen) fail($sformatf("block %0d reported done after an abort", block_id));
+    end
+    completed = !stopped;
+
+    // The stored values of a combining block are read after every earlier job's writes, so
+    // those are settled before the reference reads them.
+    if (b.mode == 2 && !stopped) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (s != b.job && wr_open[s])
+          fail($sformatf("order: block of job %0d done while job %0d has writes open", b.job, s));
+      end
+      resolve(b.job);
+    end
+    make_reference(b, bytes);
+    if (!stopped) check_rows(b, $sformatf("block %0d (job %0d, r %0d)", block_id, b.job, b.index));
+
+    for (int k = 0; k < b.nbytes; k++) begin
+      addr_t a = wr_base + k;
+      logic [1:0] resp = beat_resp(a);
+      byte unsigned old_value = expected_byte(a);
+      if (resp[1]) continue;
+      if (stopped)
+        uncertain.push_back('{addr: a, old_value: old_value, new_value: bytes[k], job: b.job});
+      else exp_mem[a] = bytes[k];
+    end
+  endtask
+
+  // BLOCK DRAWING
+  function automatic blk_t draw_block(int bg2, int z, int mode);
+    blk_t b = '{default: 0};
+    int   k;
+    int   n;
+    b.bg2  = bg2;
+    b.z    = z;
+    b.mode = mode;
+    k      = (bg2 ? 10 : 22) * z;
+    n      = (bg2 ? 50 : 66) * z;
+    case ($urandom_range(
+        3
+    ))
+      0: b.kprime = k;
+      1: b.kprime = 2 * z + 1 + $urandom_range(k - 2 * z - 1);
+      default: b.kprime = k - $urandom_range(z);
+    endcase
+    if (b.kprime < 2 * z + 1) b.kprime = 2 * z + 1;
+    if ($urandom_range(2) == 0) b.ncb_field = (k - 2 * z) + $urandom_range(n - (k - 2 * z));
+    return derive(b);
+  endfunction
+
+  longint unsigned next_region = 64'h0000_0100_0000;
+
+  function automatic addr_t region(int bytes, bit aligned);
+    addr_t a = next_region + (aligned ? 0 : $urandom_range(31) + 32 * $urandom_range(7));
+    next_region += ((bytes + 8191) / 4096) * 4096 + 4096 * $urandom_range(3);
+    return a;
+  endfunction
+
+  // Runs a job of several blocks; returns with its writes possibly still open.
+  task automatic run_job(blk_t proto, int slot, int blocks, int e0_pct, disrupt_e disrupt,
+                         int stop_block, int trigger);
+    bit completed;
+    start_job(slot);
+    for (int r = 0; r < blocks; r++) begin
+      blk_t b = proto;
+      b.job   = slot;
+      b.index = index_base + r;
+      b.e0    = ($urandom_range(99) < e0_pct);
+      run_block(b, (r == stop_block || stop_block < -1) ? disrupt : RunClean, trigger, completed);
+      if (!completed) break;
+    end
+  endtask
+
+  // TESTS
+  // Every lifting size in both base graphs and modes, at random byte addresses.
+  task automatic test_sizes();
+    for (int i = 0; i < 51; i++) begin
+      for (int mode = 1; mode <= 2; mode++) begin
+        blk_t b = draw_block(i % 2, LiftSizes[i], mode);
+        int   blocks = 1 + $urandom_range(1);
+        b.rd_addr = region(blocks * b.stride, i % 5 == 0);
+        b.wr_addr = region(blocks * b.stride, i % 7 == 0);
+        watch_buffer(b, blocks);
+        run_job(b, (2 * i + mode) % Slots, blocks, 20, RunClean, -1, 0);
+      end
+    end
+    settle("sizes");
+  endtask
+
+  // Retransmissions: each job combines the buffer the previous job wrote, so the order of
+  // write responses and reads decides the data.
+  task automatic test_chain();
+    for (int chain = 0; chain < 6; chain++) begin
+      blk_t b = draw_block($urandom_range(1), LiftSizes[$urandom_range(50)], 1);
+      int blocks = 1 + $urandom_range(2);
+      addr_t buffers[2];
+      buffers[0] = region(blocks * b.stride, 1'b0);
+      buffers[1] = region(blocks * b.stride, 1'b0);
+      for (int t = 0; t < 4; t++) begin
+        blk_t j = b;
+        j.mode    = (t == 0) ? 1 : 2;
+        j.rd_addr = buffers[(t+1)%2];
+        j.wr_addr = (t == 3 && chain % 2 == 1) ? buffers[(t+1)%2] : buffers[t%2];
+        watch_buffer(j, blocks);
+        run_job(j, (4 * chain + t) % Slots, blocks, 10, RunClean, -1, 0);
+      end
+    end
+    settle("chain");
+  endtask
+
+  task automatic test_random();
+    for (int n = 0; n < 40; n++) begin
+      blk_t b = draw_block($urandom_range(1), LiftSizes[$urandom_range(50)], 1 + $urandom_range(1));
+      int blocks = 1 + $urandom_range(3);
+      index_base = ($urandom_range(2) == 0) ? $urandom_range(251) : 0;
+      b.rd_addr = region((index_base + blocks) * b.stride, $urandom_range(3) == 0);
+      b.wr_addr = ($urandom_range(4) == 0) ? b.rd_addr :
+          region((index_base + blocks) * b.stride, $urandom_range(3) == 0);
+      watch_buffer(b, blocks);
+      run_job(b, n % Slots, blocks, 15, RunClean, -1, 0);
+      if (n % 10 == 9) settle("random");
+    end
+    index_base = 0;
+    settle("random");
+  endtask
+
+  // SLVERR on a HARQ write, then a read that meets an error beat; both jobs stop. The error map
+  // has a bad beat every 61 or 67 beats, so two blocks must fit in fewer than 61 beats.
+  task automatic test_errors();
+    blk_t  b;
+    addr_t a;
+    err_enable = 1'b1;
+    // The bad beat holds only bytes of the last column of block 1 (bytes 780 to 791), so the
+    // block sends all its requests before the error returns.
+    b = derive('{default: 0, bg2: 0, z: 16, kprime: 22 * 16, mode: 1});
+    do
+      a = region(3 * b.stride, 1'b0);
+    while (span_resp(
+        a, b.stride + b.nbytes - 12
+    ) != 2'b00 || span_resp(
+        a + b.stride + b.nbytes - 12, 12
+    ) != 2'b10);
+    b.wr_addr = a;
+    watch_buffer(b, 3);
+    run_job(b, 1, 3, 0, RunAbortOnError, -2, 0);
+    settle("write error");
+    if (!wr_err_seen) fail("no write error reported");
+    if (blocks_ok[1] != 1)
+      fail($sformatf("write error: %0d blocks counted, expected 1", blocks_ok[1]));
+
+    b = derive('{default: 0, bg2: 1, z: 12, kprime: 10 * 12 - 7, mode: 2});
+    do
+      a = region(2 * b.stride, 1'b1);
+    while (span_resp(
+        a + b.stride, b.nbytes
+    ) == 2'b00 || span_resp(
+        a, b.nbytes
+    ) != 2'b00);
+    b.rd_addr = a;
+    do a = region(2 * b.stride, 1'b0); while (span_resp(a, b.nbytes) != 2'b00);
+    b.wr_addr = a;
+    watch_buffer(b, 2);
+    run_job(b, 2, 2, 0, RunAbortOnError, 1, 0);
+    settle("read error");
+    if (!rd_err_seen) fail("no read error reported");
+    if (blocks_ok[2] != 1)
+      fail($sformatf("read error: %0d blocks counted, expected 1", blocks_ok[2]));
+    err_enable = 1'b0;
+
+    b = draw_block(0, 96, 2);
+    b.rd_addr = region(2 * b.stride, 1'b0);
+    b.wr_addr = region(2 * b.stride, 1'b0);
+    watch_buffer(b, 2);
+    run_job(b, 3, 2, 0, RunClean, -1, 0);
+    settle("after errors");
+    if (blocks_ok[3] != 2) fail($sformatf("clean job counts %0d blocks", blocks_ok[3]));
+  endtask
+
+  // A kill during write-back, then the retransmission that reads the cut buffer.
+  task automatic test_kill();
+    for (int n = 0; n < 4; n++) begin
+      blk_t  b = draw_block(n % 2, (n < 2) ? 384 : LiftSizes[30+$urandom_range(20)], 2);
+      blk_t  retry;
+      addr_t first_buffer = region(3 * b.stride, 1'b0);
+      b.rd_addr = first_buffer;
+      b.wr_addr = region(3 * b.stride, n % 2 == 1);
+      watch_buffer(b, 3);
+      run_job(b, n % Slots, 3, 0, RunKill, 1, (n % 2 == 0) ? 1 + $urandom_range(b.landed - 2
+              ) : b.landed);
+      if (blocks_ok[n%Slots] >= 3) fail($sformatf("killed job counts every block written"));
+      retry = b;
+      retry.rd_addr = b.wr_addr;
+      retry.wr_addr = first_buffer;
+      watch_buffer(retry, 3);
+      run_job(retry, (n + 1) % Slots, 3, 0, RunClean, -1, 0);
+      settle("kill");
+      if (expected_ok[n%Slots] >= 3) fail($sformatf("killed job wrote every byte"));
+    end
+  endtask
+
+  // Resets of the combiner, the DMA and the memory in mid-traffic, each followed by a clean job.
+  task automatic test_reset();
+    for (int n = 0; n < 3; n++) begin
+      blk_t b = draw_block(n % 2, 384 - 32 * n, 2);
+      b.rd_addr = region(2 * b.stride, 1'b0);
+      b.wr_addr = region(2 * b.stride, 1'b0);
+      watch_buffer(b, 2);
+      run_job(b, 0, 2, 0, RunReset, n % 2, 2 + $urandom_range(10));
+      resolve(-1);
+      b.rd_addr = b.wr_addr;
+      b.wr_addr = region(2 * b.stride, 1'b1);
+      watch_buffer(b, 2);
+      run_job(b, 1, 2, 0, RunClean, -1, 0);
+      settle("reset");
+    end
+  endtask
+
+  // Combining pass at BG1, Z = 384, Ncb = N against a memory of 100 cycles and no stalls.
+  // The pass budget is the two-iteration decode time less rate recovery, see doc/harq.rst.
+  localparam int unsigned PassBudget = 1100;
+
+  task automatic test_rate();
+    int mode_of[3] = '{2, 1, 2};
+    int e0_of  [3] = '{0, 0, 1};
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_valid_pct = 100;
+    b_valid_pct = 100;
+    lat_min = 100;
+    lat_max = 100;
+    land_delay_fixed = 900;
+    for (int k = 0; k < 3; k++) begin
+      blk_t b = derive('{default: 0, bg2: 0, z: 384, kprime: 22 * 384, mode: mode_of[k]});
+      longint unsigned go_cycle;
+      longint unsigned end_cycle;
+      bit completed;
+      b.rd_addr = region(b.stride, 1'b1);
+      b.wr_addr = region(b.stride, 1'b1);
+      b.e0 = e0_of[k];
+      watch_buffer(b, 1);
+      start_job(k);
+      b.job = k;
+      fork
+        begin
+          if (b.e0) @(posedge cb_valid);
+          else @(posedge land_done);
+          go_cycle = cycle;
+          @(posedge cb_done);
+          end_cycle = cycle;
+        end
+        run_block(b, RunClean, 0, completed);
+      join
+      $display("rate: mode %0d, E = %s: %0d cycles from final rows to done, %0d columns", b.mode,
+               b.e0 ? "0" : "Ncb", end_cycle - go_cycle, b.landed);
+      if (!b.e0 && b.mode == 2 && end_cycle - go_cycle > PassBudget)
+        fail($sformatf(
+             "combining pass takes %0d cycles, budget %0d", end_cycle - go_cycle, PassBudget));
+      settle("rate");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sizes";
+    pattern_seed = {$urandom, $urandom};
+    cb = '0;
+    #0.25ns rst_ni = 1'b0;
+    wait_cycles(5);
+    @(negedge clk) rst_ni = 1'b1;
+    wait_cycles(2);
+    case (test_name)
+      "sizes":  test_sizes();
+      "chain":  test_chain();
+      "random": test_random();
+      "errors": test_errors();
+      "kill":   test_kill();
+      "reset":  test_reset();
+      "rate":   test_rate();
+      default:  $fatal(1, "unknown test %s", test_name);
+    endcase
+    $display("done: %0d blocks, %0d checks, %0d write requests in %0d cycles", block_id + 1,
+             checks, write_requests, cycle);
+    if (failures == 0) $display("PASS %s", test_name);
+    else $display("%0d checks failed", failures);
+    $finish;
+  end
+
+endmodule

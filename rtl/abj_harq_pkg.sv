@@ -1,0 +1,46 @@
+// Code-block command and column record of the HARQ combiner.
+package abj_harq_pkg;
+
+  localparam int unsigned Elements = 384;  // largest lifting size
+  localparam int unsigned ElemBits = $clog2(Elements);
+  localparam int unsigned PosBits = 15;  // circular-buffer position, Ncb <= 25,344
+  localparam int unsigned BitPosBits = 18;  // bit of the soft buffer, 6 Ncb
+  localparam int unsigned ByteBits = 15;  // byte of the soft buffer
+  localparam int unsigned ColLenBits = 9;  // bytes of one column, at most 289
+  localparam int unsigned ColBeats = 10;  // client beats of one column
+  localparam int unsigned CostBits = 4;  // bus beats of one column read
+  localparam int unsigned RowAddrBits = 9;
+  localparam int unsigned SoftBits = 6;
+
+  // One code block, handed over by the loader together with its rate recovery
+  typedef struct packed {
+    abj_pkg::harq_mode_e mode;     // HarqFirst or HarqCombine
+    logic                e_zero;   // E_r = 0: no channel values, the rows come from the buffer
+    abj_pkg::job_id_t    job;
+    logic [7:0]          index;    // code block r
+    logic                bg2;
+    logic [8:0]          z;
+    logic [2:0]          chunks;   // C
+    logic [7:0]          lanes;    // L
+    logic [7:0]          active;   // M
+    logic [13:0]         kprime;
+    logic [15:0]         ncb;      // 0 means the full N
+    abj_pkg::axi_addr_t  rd_addr;  // HARQ_RD_ADDR of the job
+    abj_pkg::axi_addr_t  wr_addr;  // HARQ_WR_ADDR of the job
+  } harq_cb_t;
+
+  // One block column: its landing rows and its bytes in both soft buffers
+  typedef struct packed {
+    logic                   last;
+    logic [RowAddrBits-1:0] row;      // landing row of chunk 0
+    logic [ElemBits:0]      count;    // elements below Ncb, 1 to Z
+    logic [ElemBits:0]      fill;     // first filler element, all ones for none
+    logic [2:0]             offset;   // bit of element 0 within its byte
+    abj_pkg::axi_addr_t     rd_addr;
+    logic [ColLenBits-1:0]  rd_len;
+    logic [CostBits-1:0]    rd_cost;  // bus beats the read reserves
+    abj_pkg::axi_addr_t     wr_addr;  // byte that holds element 0
+    logic [ColLenBits-1:0]  wr_len;   // whole bytes, the tail goes with the next column
+  } harq_col_t;
+
+endpackage
