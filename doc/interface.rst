@@ -894,7 +894,9 @@ becomes sat6(old + new) before step 5; filler positions stay +31. The buffer
 of code block r starts at byte ``r · S`` with S = ceil(6·Ncb/8) rounded up to
 a multiple of 32. Position p occupies bits 6p to 6p + 5 of that buffer as a
 little-endian bit string, two's complement. Filler positions are written
-as 0.
+as 0. The write covers bytes 0 to ceil(6·Ncb/8) − 1 of the code block's
+buffer. Bits above 6·Ncb in its last byte are written as 0, and the bytes up
+to S are not written.
 
 A job's HARQ reads start only after every earlier HARQ write of the instance
 has its B response. HARQ_INCOMPLETE is set when any write to HARQ_WR_ADDR of
