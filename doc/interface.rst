@@ -747,10 +747,10 @@ Completion entry
      - performance count; TURBO: bank-conflict stalls
 
 Words 5 to 7 are performance counts. They are not part of the reference
-model and tests compare them only against limits. For TURBO jobs
-DECODE_CYCLES runs from the first fetch of the first half-iteration to the
-last extrinsic write of the last one, HALF_ITERATION_MAX is the largest cycle
-count of one half-iteration (first fetch to last extrinsic write), and word 7
+model and tests compare them only against limits. For TURBO jobs the
+cycle count of a half-iteration runs from its first fetch to its last
+extrinsic write. DECODE_CYCLES is the sum of these counts over the
+half-iterations run, HALF_ITERATION_MAX is the largest of them, and word 7
 counts cycles in which an access waited for a memory bank.
 
 .. list-table:: Status codes
