@@ -7,6 +7,16 @@ rate recovery (``abj_rate_rec``), the decoder core (``abj_ldpc_core``) and
 the glue around them. The job controller hands it a started job and gets one
 result back per job.
 
+In ``abj_top`` the unit takes its jobs from ``abj_dispatch``, which sits
+between the decoder start and result ports of ``abj_queue`` and the two
+engines, in the section marked QUEUE TO ENGINES. It owns the DMA clients
+``DmaLlr``, ``DmaOut`` and ``DmaResult``. The table client ``DmaTable`` is
+shared with the CODE_LOAD header reads of the queue through a second
+``abj_dma_rd_share`` in ``abj_top`` (queue first on a tie). The job
+controller dispatches an LDPC job only while no CODE_LOAD runs, and
+completes it with NO_CODE_TABLE, without a transfer, when its base graph has
+no registered table.
+
 Structure
 ---------
 
@@ -33,7 +43,8 @@ can run one code block ahead of the decoder, also into the next job.
   with one DMA request. The transport-block CRC runs on the beats.
 * ``abj_dma_rd_share`` lets the loader and the decoder side share the table
   client. It keeps the owner of every issued request and routes the beats
-  back in order.
+  back in order. In simulation it also checks that each requester receives
+  exactly the bytes of its own requests, request by request.
 
 The edge array of set i_LS is read at ``table_addr + 32 + 4·E·i_LS``. The set
 index is the odd part a of Z = a·2^j shifted right by one (a = 1 gives 0).
@@ -71,6 +82,38 @@ Ports
    * - ``result_*``
      - DMA
      - Write client ``DmaResult``, 12 bytes at ``CB_ADDR + 16·r + 4``
+   * - ``loader_wait_o``, ``loader_wait_clear_i``
+     - out, in
+     - LOADER_WAIT count (see below) and its clear from the register file
+   * - ``turbo_sel_i``, ``turbo_pool_*``, ``turbo_land_*``, ``turbo_qf_*``
+     - in, out
+     - Override of the shared pool, landing and Q FIFO macros, passed to
+       ``abj_ldpc_core``. ``turbo_sel_i`` may be 1 only while the unit holds
+       no job. In ``abj_top`` the dispatcher drives it and the turbo core
+       the requests
+
+Rate recovery reaches the landing buffer through the core's write port and
+its read port (``land_re_i``, ``land_raddr_i``, ``land_rdata_o``, data one
+cycle after the read). The read serves the read-modify-write of rows that
+take values from two streams or from repetition.
+
+Loader wait
+-----------
+
+The loader works on the next code block while the decoder runs the current
+one, and the landing buffer holds one block. ``abj_cb_seq`` flags each cycle
+in which it waits for a code-block record with the decoder core and the
+output pass idle. ``abj_cb_ctrl`` counts those cycles into LOADER_WAIT,
+saturating at 2^32 − 1, cleared by reset and by LOADER_WAIT_CLR.
+
+The count includes the wait for the first code block after the decoder side
+was idle, which has no decode to hide behind (LLR read latency, rate-recovery
+setup and the whole block). At Z = 384 its E read also queues behind the edge
+list on the shared table client, and that first wait was 636 to 736 cycles
+with 100 cycles of read latency. After the first block the count stayed at 0
+with E = Ncb and two iterations in every case we ran (the
+``cb_ctrl_loader_*`` tests below, which clear the count when the first decode
+starts).
 
 Output bytes
 ------------
@@ -126,16 +169,37 @@ recovery over DPI.
      - Kill during the first job, then a full job
    * - ``cb_ctrl_llr_error``, ``cb_ctrl_out_error``
      - SLVERR on the last LLRs or on an output write, then a full job
+   * - ``cb_ctrl_filler_qm4``
+     - BG1, Z = 384, two code blocks with filler, Qm = 4, E not a multiple of Z
+   * - ``cb_ctrl_filler_qm6``
+     - BG2, Z = 240, filler, Qm = 6, rv 3, limited Ncb
+   * - ``cb_ctrl_filler_qm8``
+     - BG1, Z = 208 (two chunks), filler, Qm = 8, rv 2
+   * - ``cb_ctrl_qm1_filler``
+     - BG1, Z = 96, filler, Qm = 1, rv 3
+   * - ``cb_ctrl_repeat_qm6``, ``cb_ctrl_repeat_qm8``
+     - Repetition (E above Ncb − F) at Qm = 6 with limited Ncb, and at Qm = 8
+   * - ``cb_ctrl_repeat_small_z``
+     - BG2, Z = 36, repetition past two laps at Qm = 2 (one read per stream)
+   * - ``cb_ctrl_loader_bg1``, ``cb_ctrl_loader_bg2``
+     - Two jobs of three blocks, two iterations, E = Ncb, 100-cycle read
+       latency. LOADER_WAIT must count at least 100 cycles for the first
+       block and stay 0 after it (BG2 at Qm = 8, rv 2)
+   * - ``cb_ctrl_loader_small_z``, ``cb_ctrl_loader_repeat``
+     - As above at Z = 16, and with filler at Qm = 8 (E = Ncb repeats F values)
+   * - ``cb_ctrl_loader_filler``
+     - As above with filler and E = Ncb − F. The count is reported only
 
 Known limits
 ------------
 
-* The landing buffer in ``abj_mem`` has no loader read port. Rate recovery
-  reads back a row when two streams or a repetition meet in it, and that
-  read returns 0 here. The tests use E = 2·m·Z at Qm = 2 without filler,
-  where no row is read back, and count read-backs.
-* Z = 320 and 352 (four chunks) are rejected by the decoder core and complete
-  as UNSUPPORTED.
+* Z = 320 and 352 (four chunks) are rejected by the decoder core. The
+  descriptor check of this build completes them with UNSUPPORTED before the
+  job starts (``WideZPresent`` of ``abj_queue``), and the loader ends such a
+  job without reading LLRs.
+* An LDPC job with an order table waits for the decoder side to check the
+  table before its first LLR read, so its first block is not loaded during
+  the previous job's last decode.
 * A beat whose decoded bytes are split by a short undecoded code block (less
   than 32 bytes) is written as one range, so the bytes between them are
   written as 0.

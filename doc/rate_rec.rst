@@ -71,7 +71,11 @@ size. Either case holds the input for that cycle.
 Positions are tracked per stream as the start of the current column, the
 element within it and the positions left in the segment. Jumps go to the
 first position after the filler (block column 22 or 10) or to position 0
-(column 2). No position is divided at run time. The setup (``abj_rr_setup``)
+(column 2). No position is divided at run time. Each stream also keeps the
+distances from its column start, and from one column further, to the first
+filler position and to Ncb. The next segment then takes compares and one
+add, and the segments after the two jumps are constants of the block, which
+settle in three cycles after the setup has set the geometry. The setup (``abj_rr_setup``)
 uses a serial restoring divider (``abj_rr_div``) for E/Qm, k0, E/Qm modulo
 the non-filler length Ncb − F, and the column and element of every stream
 start.
@@ -81,10 +85,17 @@ Repetition
 
 When E exceeds Ncb − F some positions take more than one value. The
 specification adds them in increasing k with saturation after every
-addition, and stream i + 1 can reach a position before stream i in time. We
-therefore read the block once per stream (Qm requests of the same bytes,
-issued together) and accept only stream p in pass p. A single stream
-(Qm = 1) needs one pass. The read traffic of such a block grows by Qm.
+addition, and stream i + 1 can reach a position before stream i in time.
+
+* Up to two laps (E at most 2·(Ncb − F)) a position takes at most two values.
+  Both are already saturated to ±31, so sat6(a + b) comes out the same in
+  either order, and the block runs in one pass like any other. The second
+  value reaches the row through the read-modify-write of the row engine.
+  E = Ncb with filler is such a block.
+* Past two laps we read the block once per stream (Qm requests of the same
+  bytes, issued together) and accept only stream p in pass p, so that the
+  values of each position arrive in increasing k. The read traffic of such a
+  block grows by Qm. A single stream (Qm = 1) always needs one pass.
 
 Ports
 -----
@@ -228,7 +239,39 @@ seed 1. Verilator draws other random blocks from the same seed, and there
 (lowest 0.900 and 0.091). Both tests fail on any block below one beat per
 cycle and are listed as known issues. Every random block that fell short in
 ``rate_rec_rate`` has filler or a limited Ncb. Repetition passes have not
-been measured.
+been measured for their input rate.
+
+The missing beats cost the decoder nothing at two iterations or more. The
+LOADER_WAIT count of the code-block control (``doc/cb_ctrl.rst``) stays at 0
+after the first block, for two jobs of three or four back-to-back blocks, two
+iterations and 100 cycles of read latency, in each of these blocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - LOADER_WAIT
+     - Test
+   * - BG1, Z = 384, Qm = 2, no filler, E = Ncb
+     - 0
+     - ``cb_ctrl_loader_bg1``
+   * - BG2, Z = 384, Qm = 8, rv 2, no filler, E = Ncb
+     - 0
+     - ``cb_ctrl_loader_bg2``
+   * - BG1, Z = 16, Qm = 2, E = Ncb
+     - 0
+     - ``cb_ctrl_loader_small_z``
+   * - BG1, Z = 384, K' = 8000, E = Ncb − F (filler, no repetition)
+     - 0
+     - ``cb_ctrl_loader_filler``
+   * - BG1, Z = 384, K' = 8000, Qm = 8, E = Ncb (repetition of F values)
+     - 0
+     - ``cb_ctrl_loader_repeat``
+
+These run under ``make test``. Before repetition up to two laps took one
+pass, the last case waited 26,879 cycles in all, because each block was read
+eight times. A block that repeats past two laps still takes Qm passes,
+and there the decoder can wait. We have not measured that case.
 
 Area and timing
 ---------------
@@ -244,6 +287,11 @@ from the lifting size to the next-segment registers. These figures come from
 the synthesis rule of the Makefile (``make build/synth/abj_rate_rec.stat``
 with ``rtl/abj_rate_rec.f`` copied to ``build/synth/``), which is not part of
 CI.
+
+These figures predate the distance registers of the next segment and the
+two-step stream setup, which took the next-segment and stream-start paths
+(231 and 118 ps short before repair in the full top) off the list of failing
+paths. The unit has not been synthesized alone since.
 
 CRC
 ---

@@ -58,7 +58,20 @@ module abj_cb_ctrl
     output dma_wr_t     result_wr_o,
     input  logic        result_rsp_valid_i,
     output logic        result_rsp_ready_o,
-    input  dma_wr_rsp_t result_rsp_i
+    input  dma_wr_rsp_t result_rsp_i,
+
+    // PERFORMANCE COUNT
+    input  logic        loader_wait_clear_i,
+    output logic [31:0] loader_wait_o,
+
+    // SHARED MEMORIES FOR THE TURBO DECODER (turbo_sel_i only while this unit is idle)
+    input  logic                                       turbo_sel_i,
+    input  macro_req_t [PoolMacros-1:0]                turbo_pool_req_i,
+    output logic       [PoolMacros-1:0][MacroBits-1:0] turbo_pool_rdata_o,
+    input  macro_req_t [LandMacros-1:0]                turbo_land_req_i,
+    output logic       [LandMacros-1:0][MacroBits-1:0] turbo_land_rdata_o,
+    input  qfifo_req_t                                 turbo_qf_req_i,
+    output logic       [ QFifoBits-1:0]                turbo_qf_rdata_o
 );
 
   localparam int unsigned LandAddrBits = $clog2(Cfg.LandingRows);
@@ -278,10 +291,6 @@ module abj_cb_ctrl
       .lb_rdata_i     (lb_rdata)
   );
 
-  // The decoder memory has no loader read port yet, so a row that rate recovery
-  // reads back for accumulation returns zero.
-  assign lb_rdata = '0;
-
   // CODE-BLOCK RECORDS
   typedef struct packed {
     logic       last;
@@ -372,6 +381,9 @@ module abj_cb_ctrl
       .land_addr_i       (LandAddrBits'(lb_addr)),
       .land_wdata_i      (lb_wdata),
       .land_commit_i     (land_commit),
+      .land_re_i         (lb_en && !lb_we),
+      .land_raddr_i      (LandAddrBits'(lb_addr)),
+      .land_rdata_o      (lb_rdata),
       .cb_start_i        (core_cb_start),
       .cb_landed_i       (core_cb_landed),
       .cb_offset_i       (core_cb_offset),
@@ -394,7 +406,14 @@ module abj_cb_ctrl
       .out_col_i         (core_out_col),
       .out_chunk_i       (core_out_chunk),
       .out_valid_o       (core_out_valid),
-      .out_hard_o        (core_out_hard)
+      .out_hard_o        (core_out_hard),
+      .turbo_sel_i       (turbo_sel_i),
+      .turbo_pool_req_i  (turbo_pool_req_i),
+      .turbo_pool_rdata_o(turbo_pool_rdata_o),
+      .turbo_land_req_i  (turbo_land_req_i),
+      .turbo_land_rdata_o(turbo_land_rdata_o),
+      .turbo_qf_req_i    (turbo_qf_req_i),
+      .turbo_qf_rdata_o  (turbo_qf_rdata_o)
   );
 
   // OUTPUT PASS
@@ -492,6 +511,7 @@ module abj_cb_ctrl
   // DECODER SIDE
   logic seq_busy;
   logic rec_ready;
+  logic rec_wait;
 
   assign rec_pop = !rec_empty && rec_ready;
 
@@ -552,6 +572,7 @@ module abj_cb_ctrl
       .core_crc_pass_o        (core_crc_pass),
       .rec_valid_i            (!rec_empty),
       .rec_ready_o            (rec_ready),
+      .rec_wait_o             (rec_wait),
       .rec_end_i              (rec_head.last),
       .rec_skip_i             (rec_head.skip),
       .rec_landed_i           (rec_head.landed),
@@ -590,6 +611,21 @@ module abj_cb_ctrl
       .res_err_resp_o         (res_err_resp)
   );
 
+  // LOADER WAIT COUNT
+  logic [31:0] loader_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loader_wait_q <= '0;
+    end else if (loader_wait_clear_i) begin
+      loader_wait_q <= '0;
+    end else if (rec_wait && loader_wait_q != '1) begin
+      loader_wait_q <= loader_wait_q + 32'd1;
+    end
+  end
+
+  assign loader_wait_o = loader_wait_q;
+
 `ifndef SYNTHESIS
   // ASSERTIONS
   start_stable_a :
@@ -602,6 +638,10 @@ module abj_cb_ctrl
   result_for_open_job_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> $past(seq_busy))
   else $error("abj_cb_ctrl: job result while the decoder side is idle");
+
+  wait_has_loader_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_wait |-> load_busy)
+  else $error("abj_cb_ctrl: decoder waits for a code block while the loader is idle");
 
   loader_job_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -179,6 +179,19 @@ module abj_cb_load
   assign rr_rv_o = rv_q;
   assign rr_addr_o = llr_addr_q;
 
+  // The LLRs of the next block start E bytes on. The sum takes two steps, the low half with its
+  // carry and then the high half, and is ready long before the block is pushed.
+  logic      [EBits:0] next_low_q;
+  axi_addr_t           next_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    next_low_q <= {1'b0, llr_addr_q[EBits-1:0]} + {1'b0, e_q};
+    next_addr_q <= {
+      llr_addr_q[AxiAddrBits-1:EBits] + (AxiAddrBits - EBits)'(next_low_q[EBits]),
+      next_low_q[EBits-1:0]
+    };
+  end
+
   assign job_ready_o = state_q == LdIdle;
   assign busy_o = state_q != LdIdle;
   assign job_o = job_q;
@@ -330,7 +343,7 @@ module abj_cb_load
         LdPush: begin
           if (rec_ready_i) begin
             cb_q       <= cb_q + 1'b1;
-            llr_addr_q <= llr_addr_q + axi_addr_t'(e_q);
+            llr_addr_q <= next_addr_q;
             state_q    <= (last_cb || stop) ? LdEnd : LdEReq;
           end
         end
@@ -351,6 +364,11 @@ module abj_cb_load
   commit_on_empty_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) land_commit_o |-> land_empty_i)
   else $error("abj_cb_load: commit while the landing buffer is full");
+
+  next_address_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == LdPush |-> next_addr_q == llr_addr_q + axi_addr_t'(e_q))
+  else $error("abj_cb_load: next LLR address not settled at the push");
 
   done_while_running_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rr_done_i |-> state_q == LdCommit)

@@ -53,19 +53,17 @@ module abj_cb_outpass #(
   logic   [ 8:0] z_q;
   logic   [ 2:0] chunks_q;
   logic   [13:0] kprime_q;
-  logic   [13:0] out_bits_q;
   logic   [ 1:0] crc_sel_q;
 
   assign busy_o = state_q != OpIdle;
 
   always_ff @(posedge clk_i) begin
     if (start_i && state_q == OpIdle) begin
-      write_q    <= write_i;
-      z_q        <= z_i;
-      chunks_q   <= chunks_i;
-      kprime_q   <= kprime_i;
-      out_bits_q <= out_bits_i;
-      crc_sel_q  <= crc_sel_i;
+      write_q   <= write_i;
+      z_q       <= z_i;
+      chunks_q  <= chunks_i;
+      kprime_q  <= kprime_i;
+      crc_sel_q <= crc_sel_i;
     end
   end
 
@@ -76,12 +74,13 @@ module abj_cb_outpass #(
   logic        col_full_q;
   logic [ 1:0] back_chunk_q;
   logic [ 2:0] back_count_q;
-  logic        more_cols;
+  logic        more_cols_q;  // col_q holds bits under the CRC
   logic        issue;
   logic        ring_write;
 
-  assign more_cols = col_base_q < 15'(kprime_q);
-  assign core_valid_o = state_q == OpRun && more_cols && !col_full_q && issued_q < chunks_q;
+  // The request leaves almost straight from registers, because the core turns it into the
+  // address of every pool macro in the same cycle.
+  assign core_valid_o = state_q == OpRun && more_cols_q && !col_full_q && issued_q < chunks_q;
   assign core_col_o = col_q;
   assign core_chunk_o = issued_q[1:0];
   assign issue = core_valid_o && core_ready_i;
@@ -124,23 +123,23 @@ module abj_cb_outpass #(
   end
 
   // WORD STREAM
-  logic [        14:0] emitted_q;
-  logic [        14:0] left_crc;
-  logic [        14:0] left_out;
-  logic                crc_last;
-  logic                out_active;
-  logic                have_word;
-  logic                emit;
-  logic [WordBits-1:0] ring_word;
-  logic [         6:0] crc_bits;
+  // The bits left for the CRC and for the packer are counted down, so that the word size
+  // leaves a register and not a subtraction.
+  logic                       first_q;
+  logic        [        14:0] left_crc_q;
+  logic signed [        15:0] left_out_q;
+  logic                       crc_last;
+  logic                       out_active;
+  logic                       have_word;
+  logic                       emit;
+  logic        [WordBits-1:0] ring_word;
+  logic        [         6:0] crc_bits;
 
-  assign left_crc = 15'(kprime_q) - emitted_q;
-  assign left_out = 15'(out_bits_q) - emitted_q;
-  assign crc_last = left_crc <= 15'(WordBits);
-  assign crc_bits = crc_last ? 7'(left_crc) : 7'(WordBits);
-  assign out_active = write_q && emitted_q < 15'(out_bits_q);
-  assign have_word = state_q == OpRun && left_crc != '0 &&
-      (32'(count_q) >= WordBits || 32'(count_q) >= 32'(left_crc));
+  assign crc_last = left_crc_q <= 15'(WordBits);
+  assign crc_bits = crc_last ? 7'(left_crc_q) : 7'(WordBits);
+  assign out_active = write_q && left_out_q > 0;
+  assign have_word = state_q == OpRun && left_crc_q != '0 &&
+      (32'(count_q) >= WordBits || 32'(count_q) >= 32'(left_crc_q));
   assign emit = have_word && (!out_active || word_ready_i);
 
   always_comb begin
@@ -151,23 +150,46 @@ module abj_cb_outpass #(
 
   assign word_valid_o = have_word && out_active;
   assign word_o = ring_word;
-  assign word_bits_o = (left_out <= 15'(WordBits)) ? 7'(left_out) : 7'(WordBits);
-  assign word_last_o = left_out <= 15'(WordBits);
+  assign word_bits_o = (left_out_q <= $signed(16'(WordBits))) ? 7'(left_out_q) : 7'(WordBits);
+  assign word_last_o = left_out_q <= $signed(16'(WordBits));
 
   // CRC
-  logic        crc_valid;
-  logic [23:0] unused_crc;
-  logic        crc_zero;
+  // The word is registered on its way in, which keeps the ring read and the CRC step apart.
+  logic                crc_valid;
+  logic [        23:0] unused_crc;
+  logic                crc_zero;
+  logic                crc_in_valid_q;
+  logic                crc_in_first_q;
+  logic                crc_in_last_q;
+  logic [WordBits-1:0] crc_in_data_q;
+  logic [         6:0] crc_in_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_in_valid_q <= 1'b0;
+    end else begin
+      crc_in_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      crc_in_first_q <= first_q;
+      crc_in_last_q  <= crc_last;
+      crc_in_data_q  <= ring_word;
+      crc_in_bits_q  <= crc_bits;
+    end
+  end
 
   abj_crc u_crc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(emit),
-      .first_i(emitted_q == '0),
-      .last_i (crc_last),
+      .valid_i(crc_in_valid_q),
+      .first_i(crc_in_first_q),
+      .last_i (crc_in_last_q),
       .sel_i  (crc_sel_q),
-      .data_i (ring_word),
-      .bits_i (crc_bits),
+      .data_i (crc_in_data_q),
+      .bits_i (crc_in_bits_q),
       .valid_o(crc_valid),
       .crc_o  (unused_crc),
       .zero_o (crc_zero)
@@ -180,12 +202,15 @@ module abj_cb_outpass #(
       col_q        <= '0;
       issued_q     <= '0;
       col_base_q   <= '0;
+      more_cols_q  <= 1'b0;
       col_full_q   <= 1'b0;
       back_count_q <= '0;
       wr_ptr_q     <= '0;
       rd_ptr_q     <= '0;
       count_q      <= '0;
-      emitted_q    <= '0;
+      first_q      <= 1'b0;
+      left_crc_q   <= '0;
+      left_out_q   <= '0;
       done_o       <= 1'b0;
       crc_ok_o     <= 1'b0;
     end else begin
@@ -204,18 +229,26 @@ module abj_cb_outpass #(
       end
 
       if (ring_write) begin
-        col_full_q <= 1'b0;
-        issued_q   <= '0;
-        col_q      <= col_q + 7'd1;
-        col_base_q <= col_base_q + 15'(z_q);
-        wr_ptr_q   <= wr_ptr_q + PtrBits'(z_q);
+        col_full_q  <= 1'b0;
+        issued_q    <= '0;
+        col_q       <= col_q + 7'd1;
+        col_base_q  <= col_base_q + 15'(z_q);
+        more_cols_q <= col_base_q + 15'(z_q) < 15'(kprime_q);
+        wr_ptr_q    <= wr_ptr_q + PtrBits'(z_q);
       end
       if (emit) begin
-        rd_ptr_q  <= rd_ptr_q + PtrBits'(WordBits);
-        emitted_q <= emitted_q + 15'(crc_bits);
+        rd_ptr_q   <= rd_ptr_q + PtrBits'(WordBits);
+        first_q    <= 1'b0;
+        left_crc_q <= left_crc_q - 15'(crc_bits);
+        left_out_q <= left_out_q - 16'(crc_bits);
       end
-      count_q <= count_q + (ring_write ? (PtrBits + 1)'(z_q) : '0) -
-          (emit ? (PtrBits + 1)'(WordBits) : '0);
+      // The last word can hold fewer bits than a full word, so the count ends at zero.
+      if (emit && crc_last) begin
+        count_q <= '0;
+      end else begin
+        count_q <= count_q + (ring_write ? (PtrBits + 1)'(z_q) : '0) -
+            (emit ? (PtrBits + 1)'(WordBits) : '0);
+      end
 
       unique case (state_q)
         OpIdle: begin
@@ -224,12 +257,15 @@ module abj_cb_outpass #(
             col_q        <= '0;
             issued_q     <= '0;
             col_base_q   <= '0;
+            more_cols_q  <= 1'b1;
             col_full_q   <= 1'b0;
             back_count_q <= '0;
             wr_ptr_q     <= '0;
             rd_ptr_q     <= '0;
             count_q      <= '0;
-            emitted_q    <= '0;
+            first_q      <= 1'b1;
+            left_crc_q   <= 15'(kprime_i);
+            left_out_q   <= 16'(out_bits_i);
           end
         end
         OpRun: begin
@@ -246,8 +282,6 @@ module abj_cb_outpass #(
     end
   end
 
-  // The last word may leave fewer bits than the ring holds, so the count can
-  // stay above zero at the end; it is cleared at the next start.
   always_ff @(posedge clk_i) begin
     if (ring_write) begin
       ring_q <= (ring_q & ~place_mask) | (placed & place_mask);
@@ -259,6 +293,10 @@ module abj_cb_outpass #(
   no_stray_data_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_valid_i |-> state_q == OpRun)
   else $error("abj_cb_outpass: hard decisions outside a pass");
+
+  no_write_after_last_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && crc_last |-> !ring_write)
+  else $error("abj_cb_outpass: column written with the last word");
 
   ring_no_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= RingBits)

@@ -76,6 +76,7 @@ module abj_cb_seq
     // CODE-BLOCK RECORDS FROM THE LOADER
     input  logic       rec_valid_i,
     output logic       rec_ready_o,
+    output logic       rec_wait_o,   // decoder free, next code block not landed yet
     input  logic       rec_end_i,
     input  logic       rec_skip_i,
     input  logic [6:0] rec_landed_i,
@@ -167,6 +168,9 @@ module abj_cb_seq
   axi_addr_t               cb_addr_q;
   axi_addr_t               order_addr_q;
   axi_addr_t               edge_addr_q;
+  logic      [        2:0] set_q;
+  logic      [       13:0] edge_offset_q;  // 32 + 4 * E * i_LS
+  axi_addr_t               table_base_q;
   logic      [       13:0] out_bits_q;
   logic      [PosBits-1:0] total_bits_q;
 
@@ -201,12 +205,18 @@ module abj_cb_seq
       cb_addr_q    <= desc.cb_addr[AxiAddrBits-1:0];
       order_addr_q <= desc.order_addr[AxiAddrBits-1:0];
       out_bits_q   <= (desc.num_cb > 8'd1) ? desc.kprime - 14'd24 : desc.kprime;
+      set_q        <= set_index(desc.z);
     end
+
+    // The edge array address takes two steps, the offset in the setup cycle and the sum while
+    // the decoder side waits for the core, which lasts at least one cycle.
     if (state_q == SqSetup) begin
-      edge_addr_q <= table_addr_i[bg2_q] + axi_addr_t'(32) + axi_addr_t'(set_index(
-          z_q
-      )) * (bg2_q ? axi_addr_t'(4 * Bg2Edges) : axi_addr_t'(4 * Bg1Edges));
-      total_bits_q <= PosBits'(num_cb_q) * PosBits'(out_bits_q);
+      edge_offset_q <= 14'd32 + 14'(set_q) * (bg2_q ? 14'(4 * Bg2Edges) : 14'(4 * Bg1Edges));
+      table_base_q  <= table_addr_i[bg2_q];
+      total_bits_q  <= PosBits'(num_cb_q) * PosBits'(out_bits_q);
+    end
+    if (state_q == SqCoreWait) begin
+      edge_addr_q <= table_base_q + axi_addr_t'(edge_offset_q);
     end
   end
 
@@ -293,6 +303,8 @@ module abj_cb_seq
 
   assign rec_ready_o = state_q == SqRecord && !op_busy_i && !core_cb_busy_i &&
       (!rec_skip_i || pk_ready_i);
+
+  assign rec_wait_o = state_q == SqRecord && !op_busy_i && !core_cb_busy_i && !rec_valid_i;
 
   logic rec_take;
   logic rec_decode;

@@ -52,14 +52,26 @@ module abj_crc (
     endcase
   endfunction
 
+  function automatic crc_t step_poly(input crc_t state, input word_t data, input int unsigned count,
+                                     input int unsigned poly);
+    case (poly)
+      1:       return step(state, data, count, Poly24B, 24);
+      2:       return step(state, data, count, Poly16, 16);
+      default: return step(state, data, count, Poly24A, 24);
+    endcase
+  endfunction
+
   // FULL WORDS
-  crc_t       state_q;
+  // Each polynomial keeps its own remainder, so that the select stays out of the word loop.
+  // Only the tail picks the remainder of the selected polynomial.
+  localparam int unsigned Polys = 3;
+
+  crc_t       state_q   [Polys];
+  crc_t       state_in  [Polys];
   logic [1:0] sel_q;
-  crc_t       state_in;
   logic [1:0] sel_in;
   logic       full_last;
 
-  assign state_in  = first_i ? '0 : state_q;
   assign sel_in    = first_i ? sel_i : sel_q;
   assign full_last = bits_i[6];
 
@@ -71,17 +83,23 @@ module abj_crc (
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (valid_i && !last_i) begin
-      state_q <= step_sel(state_in, data_i, WordBits, sel_in);
+  for (genvar p = 0; p < Polys; p++) begin : g_poly
+    assign state_in[p] = first_i ? '0 : state_q[p];
+
+    always_ff @(posedge clk_i) begin
+      if (valid_i && !last_i) begin
+        state_q[p] <= step_poly(state_in[p], data_i, WordBits, p);
+      end
     end
   end
 
   // TAIL PIPELINE
   // A last word leaves its bits in halving steps (32, 16, ..., 1), one register each, so that
-  // a new message can start in the next cycle while this one finishes.
+  // a new message can start in the next cycle while this one finishes. The first register holds
+  // the remainders of all three polynomials, and the next step picks one.
   logic        tail_valid_q[TailSteps+1];
   crc_t        tail_state_q[TailSteps+1];
+  crc_t        tail_poly_q [      Polys];
   word_t       tail_data_q [TailSteps+1];
   logic  [5:0] tail_bits_q [TailSteps+1];
   logic  [1:0] tail_sel_q  [TailSteps+1];
@@ -101,11 +119,21 @@ module abj_crc (
 
   always_ff @(posedge clk_i) begin
     if (valid_i && last_i) begin
-      tail_state_q[0] <= full_last ? step_sel(state_in, data_i, WordBits, sel_in) : state_in;
-      tail_data_q[0]  <= data_i;
-      tail_bits_q[0]  <= full_last ? '0 : bits_i[5:0];
-      tail_sel_q[0]   <= sel_in;
+      for (int unsigned p = 0; p < Polys; p++) begin
+        tail_poly_q[p] <= full_last ? step_poly(state_in[p], data_i, WordBits, p) : state_in[p];
+      end
+      tail_data_q[0] <= data_i;
+      tail_bits_q[0] <= full_last ? '0 : bits_i[5:0];
+      tail_sel_q[0]  <= sel_in;
     end
+  end
+
+  always_comb begin
+    case (tail_sel_q[0])
+      CrcSel24B: tail_state_q[0] = tail_poly_q[1];
+      CrcSel16:  tail_state_q[0] = tail_poly_q[2];
+      default:   tail_state_q[0] = tail_poly_q[0];
+    endcase
   end
 
   for (genvar s = 1; s <= TailSteps; s++) begin : g_tail

@@ -5,7 +5,8 @@ module abj_desc_check
     parameter int unsigned TagBits      = 4,
     parameter bit          LdpcPresent  = 1'b0,
     parameter bit          TurboPresent = 1'b0,
-    parameter bit          HarqPresent  = 1'b0
+    parameter bit          HarqPresent  = 1'b0,
+    parameter bit          WideZPresent = 1'b0   // Z = 320 and 352, four chunks per circulant
 ) (
     input  logic                    clk_i,
     // Assertions are disabled on the reset, which lint counts as a synchronous use.
@@ -124,6 +125,7 @@ module abj_desc_check
   logic               s1_code_load_q;
   logic               s1_ok_q;
   logic               s1_harq_q;
+  logic               s1_wide_z_q;
   logic [  KBits-1:0] s1_k_q;
   logic [  KBits-1:0] s1_kprime_min_q;
   logic [  KBits-1:0] s1_kprime_q;
@@ -149,6 +151,7 @@ module abj_desc_check
                          || (is_turbo && turbo_addr_ok && turbo_fields_ok)
                          || (is_code_load && code_load_addr_ok);
       s1_harq_q <= ctrl.harq != 2'(HarqOff);
+      s1_wide_z_q <= z == 9'd320 || z == 9'd352;
       s1_k_q <= k_bits;
       s1_kprime_min_q <= kprime_min;
       s1_kprime_q <= KBits'(ldpc.kprime);
@@ -170,7 +173,8 @@ module abj_desc_check
     if (s1_code_load_q && s1_ok_q) begin
       verdict = StOk;
     end else if (s1_ldpc_q && s1_ok_q && ldpc_range_ok) begin
-      verdict = (LdpcPresent && (HarqPresent || !s1_harq_q)) ? StOk : StUnsupported;
+      verdict = (LdpcPresent && (HarqPresent || !s1_harq_q) && (WideZPresent || !s1_wide_z_q))
+                ? StOk : StUnsupported;
     end else if (s1_turbo_q && s1_ok_q) begin
       verdict = TurboPresent ? StOk : StUnsupported;
     end

@@ -67,6 +67,62 @@ module abj_dma_rd_share #(
   beat_has_owner_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) client_valid_i |-> !owner_empty)
   else $error("abj_dma_rd_share: read beat with no request open");
+
+  // Each requester must receive exactly the bytes of its own requests, request by request, so a
+  // beat handed to the wrong requester shows up as a length mismatch. Killed reads are skipped.
+  for (genvar r = 0; r < 2; r++) begin : gen_route_check
+    typedef logic [abj_pkg::DmaLenWidth-1:0] len_t;
+
+    len_t len_head;
+    logic len_empty;
+    logic unused_len_full;
+    len_t got_q;
+    logic killed_q;
+    logic take;
+    logic take_last;
+    len_t got;
+
+    assign take = rd_valid_o[r] && rd_ready_i[r];
+    assign take_last = take && rd_o[r].last;
+    assign got = got_q + len_t'(rd_o[r].bytes);
+
+    abj_fifo #(
+        .data_t(len_t),
+        .Depth (Depth)
+    ) u_len (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (req_valid_i[r] && req_ready_o[r]),
+        .data_i (req_i[r].len),
+        .pop_i  (take_last),
+        .data_o (len_head),
+        .empty_o(len_empty),
+        .full_o (unused_len_full)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        got_q    <= '0;
+        killed_q <= 1'b0;
+      end else if (take_last) begin
+        got_q    <= '0;
+        killed_q <= 1'b0;
+      end else if (take) begin
+        got_q    <= got;
+        killed_q <= killed_q || rd_o[r].killed;
+      end
+    end
+
+    beat_to_requester_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !len_empty)
+    else $error("abj_dma_rd_share: requester %0d got a beat it did not ask for", r);
+
+    request_bytes_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     take_last && !killed_q && !rd_o[r].killed |-> got == len_head)
+    else
+      $error("abj_dma_rd_share: requester %0d got %0d bytes for a %0d-byte read", r, got, len_head);
+  end
 `endif
 
 endmodule

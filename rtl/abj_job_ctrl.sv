@@ -115,6 +115,11 @@ module abj_job_ctrl
   logic                           disp_run;
   logic                           disp_code_load;
   logic                           disp_pop;
+  logic                           disp_ldpc;
+  logic                           disp_bg2;
+  logic                           disp_table_ok;
+  logic                           disp_no_table;
+  logic                           code_load_open;
   logic                           load_start_valid;
   logic                           load_start_ready;
   // Only the table fields of the descriptor views are read.
@@ -128,11 +133,21 @@ module abj_job_ctrl
   assign disp_code_load = opcode_q[disp_job] == 8'(OpCodeLoad);
   assign disp_load_desc = code_load_desc_t'(desc_q[disp_job]);
 
+  // An LDPC job takes its code table at dispatch. It waits while a CODE_LOAD runs, so that a
+  // table registered by an earlier job is seen, and completes with NO_CODE_TABLE without
+  // reaching the decoder when its base graph has none.
+  assign disp_ldpc = opcode_q[disp_job] == 8'(OpLdpc);
+  assign disp_bg2 = desc_q[disp_job][8];
+  assign disp_table_ok = !disp_ldpc || loaded_q[disp_bg2];
+  assign disp_no_table = disp_run && !disp_code_load && !code_load_open && !disp_table_ok;
+
   // Valid is raised only with ready, so a job stopped before dispatch simply
   // leaves the queue and a presented start never has to be withdrawn.
   assign load_start_valid = disp_run && disp_code_load && load_start_ready;
-  assign dec_start_valid_o = disp_run && !disp_code_load && dec_start_ready_i;
-  assign disp_pop = disp_any && (!disp_run || load_start_valid || dec_start_valid_o);
+  assign dec_start_valid_o = disp_run && !disp_code_load && !code_load_open && disp_table_ok
+                             && dec_start_ready_i;
+  assign disp_pop = disp_any && (!disp_run || load_start_valid || dec_start_valid_o
+                                 || disp_no_table);
 
   assign dec_start_o = '{
           id: disp_job,
@@ -161,6 +176,21 @@ module abj_job_ctrl
   always_ff @(posedge clk_i) begin
     if (start_fire && start_run) begin
       disp_fifo_q[disp_wr_q] <= alloc_q;
+    end
+  end
+
+  // The completion of a job without a code table is registered, so that the dispatch decode
+  // stays out of the slot state and the job timer.
+  logic    no_table_q;
+  job_id_t no_table_job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      no_table_q     <= 1'b0;
+      no_table_job_q <= '0;
+    end else begin
+      no_table_q     <= disp_no_table;
+      no_table_job_q <= disp_job;
     end
   end
 
@@ -198,19 +228,22 @@ module abj_job_ctrl
   for (genvar s = 0; s < Slots; s++) begin : gen_slot
     logic    load_done;
     logic    dec_done;
+    logic    no_table;
     logic    engine_done;
     status_e engine_status;
     logic    expired;
     logic    dispatched;
     logic    code_load_ok;
 
-    assign load_done     = load_done_valid && 32'(load_done_job) == s;
-    assign dec_done      = dec_result_valid_i && 32'(dec_result_i.id) == s;
-    assign engine_done   = load_done || dec_done;
-    assign engine_status = load_done ? load_done_status : status_e'(dec_result_i.status);
-    assign expired       = timer_on_q[s] && timer_q[s] == '0;
-    assign dispatched    = (load_start_valid || dec_start_valid_o) && 32'(disp_job) == s;
-    assign code_load_ok  = load_done && load_done_status == StOk && state_q[s] == JobRun;
+    assign load_done = load_done_valid && 32'(load_done_job) == s;
+    assign dec_done = dec_result_valid_i && 32'(dec_result_i.id) == s;
+    assign no_table = no_table_q && 32'(no_table_job_q) == s;
+    assign engine_done = load_done || dec_done || no_table;
+    assign engine_status = load_done ? load_done_status :
+                           no_table ? StNoCodeTable : status_e'(dec_result_i.status);
+    assign expired = timer_on_q[s] && timer_q[s] == '0;
+    assign dispatched = (load_start_valid || dec_start_valid_o) && 32'(disp_job) == s;
+    assign code_load_ok = load_done && load_done_status == StOk && state_q[s] == JobRun;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -348,9 +381,11 @@ module abj_job_ctrl
   always_comb begin
     axi_error_ring = '0;
     jobs_open_o    = '0;
+    code_load_open = 1'b0;
     for (int s = 0; s < Slots; s++) begin
       axi_error_ring[queue_q[s]] |= axi_error[s];
       jobs_open_o[queue_q[s]] |= state_q[s] != JobFree;
+      code_load_open |= engine_open_q[s] && opcode_q[s] == 8'(OpCodeLoad);
     end
   end
 
@@ -439,6 +474,11 @@ module abj_job_ctrl
     32'(disp_count_q) <= Slots && !(start_fire && start_run && !disp_pop && 32'(disp_count_q) == Slots)
   )
   else $error("abj_job_ctrl: dispatch queue overflow");
+
+  dec_start_has_table_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dec_start_valid_o && disp_ldpc |-> loaded_q[disp_bg2] && !code_load_open)
+  else $error("abj_job_ctrl: LDPC job dispatched without a registered code table");
 
   dec_start_stable_a :
   assert property (

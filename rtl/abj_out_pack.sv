@@ -61,16 +61,14 @@ module abj_out_pack
   } beat_t;
 
   // JOB STATE
-  job_id_t                 job_q;
-  axi_addr_t               base_q;
-  logic      [PosBits-1:0] total_q;
-  logic                    crc16_q;
+  job_id_t   job_q;
+  axi_addr_t base_q;
+  logic      crc16_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       job_q   <= job_i;
       base_q  <= out_addr_i;
-      total_q <= total_bits_i;
       crc16_q <= crc16_i;
     end
   end
@@ -237,8 +235,9 @@ module abj_out_pack
   assign err_resp_o = rsp_i.resp;
 
   // TRANSPORT-BLOCK CRC
-  logic [ PosBits-1:0] fed_q;
-  logic [ PosBits-1:0] tb_left;
+  // The bits left are counted down, so that the word size leaves a register.
+  logic                tb_first_q;
+  logic [ PosBits-1:0] tb_left_q;
   logic                tb_last;
   logic [         6:0] tb_bits;
   logic [WordBits-1:0] crc_data;
@@ -246,11 +245,11 @@ module abj_out_pack
   logic [        23:0] unused_crc;
   logic                crc_zero;
 
-  assign tb_left = total_q - fed_q;
-  assign tb_last = tb_left <= PosBits'(WordBits);
-  assign tb_bits = tb_last ? 7'(tb_left) : 7'(WordBits);
-  assign crc_step = !fifo_empty && !crc_fed_q && tb_left != '0;
-  assign crc_done_beat = crc_fed_q || tb_left == '0 || (crc_step && (crc_word_q == 2'd3 || tb_last));
+  assign tb_last = tb_left_q <= PosBits'(WordBits);
+  assign tb_bits = tb_last ? 7'(tb_left_q) : 7'(WordBits);
+  assign crc_step = !fifo_empty && !crc_fed_q && tb_left_q != '0;
+  assign crc_done_beat = crc_fed_q || tb_left_q == '0 ||
+      (crc_step && (crc_word_q == 2'd3 || tb_last));
 
   always_comb begin
     for (int unsigned k = 0; k < WordBits; k++) begin
@@ -258,15 +257,39 @@ module abj_out_pack
     end
   end
 
+  // The word is registered on its way in, which keeps the beat read and the CRC step apart.
+  logic                crc_in_valid_q;
+  logic                crc_in_first_q;
+  logic                crc_in_last_q;
+  logic [WordBits-1:0] crc_in_data_q;
+  logic [         6:0] crc_in_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_in_valid_q <= 1'b0;
+    end else begin
+      crc_in_valid_q <= crc_step;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (crc_step) begin
+      crc_in_first_q <= tb_first_q;
+      crc_in_last_q  <= tb_last;
+      crc_in_data_q  <= crc_data;
+      crc_in_bits_q  <= tb_bits;
+    end
+  end
+
   abj_crc u_crc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(crc_step),
-      .first_i(fed_q == '0),
-      .last_i (tb_last),
+      .valid_i(crc_in_valid_q),
+      .first_i(crc_in_first_q),
+      .last_i (crc_in_last_q),
       .sel_i  (crc16_q ? 2'd2 : 2'd0),
-      .data_i (crc_data),
-      .bits_i (tb_bits),
+      .data_i (crc_in_data_q),
+      .bits_i (crc_in_bits_q),
       .valid_o(crc_valid),
       .crc_o  (unused_crc),
       .zero_o (crc_zero)
@@ -283,7 +306,8 @@ module abj_out_pack
       crc_word_q  <= '0;
       crc_fed_q   <= 1'b0;
       open_q      <= '0;
-      fed_q       <= '0;
+      tb_first_q  <= 1'b0;
+      tb_left_q   <= '0;
       tb_valid_o  <= 1'b0;
       tb_ok_o     <= 1'b0;
     end else begin
@@ -305,9 +329,13 @@ module abj_out_pack
           if (crc_done_beat) crc_fed_q <= 1'b1;
         end
       end
-      if (crc_step) fed_q <= fed_q + PosBits'(tb_bits);
+      if (crc_step) begin
+        tb_first_q <= 1'b0;
+        tb_left_q  <= tb_left_q - PosBits'(tb_bits);
+      end
       if (start_i) begin
-        fed_q      <= '0;
+        tb_first_q <= 1'b1;
+        tb_left_q  <= total_bits_i;
         tb_valid_o <= 1'b0;
         tb_ok_o    <= 1'b0;
       end else if (crc_valid) begin

@@ -6,6 +6,7 @@ module abj_queue
     parameter  bit          LdpcPresent  = 1'b0,
     parameter  bit          TurboPresent = 1'b0,
     parameter  bit          HarqPresent  = 1'b0,
+    parameter  bit          WideZPresent = 1'b0,                              // Z = 320 and 352
     localparam int unsigned Queues       = Cfg.Queues,
     localparam int unsigned Slots        = Cfg.JobSlots,
     localparam int unsigned RingBits     = (Queues > 1) ? $clog2(Queues) : 1
@@ -103,7 +104,8 @@ module abj_queue
       .Cfg         (Cfg),
       .LdpcPresent (LdpcPresent),
       .TurboPresent(TurboPresent),
-      .HarqPresent (HarqPresent)
+      .HarqPresent (HarqPresent),
+      .WideZPresent(WideZPresent)
   ) u_fetch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

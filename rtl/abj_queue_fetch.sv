@@ -6,6 +6,7 @@ module abj_queue_fetch
     parameter  bit          LdpcPresent  = 1'b0,
     parameter  bit          TurboPresent = 1'b0,
     parameter  bit          HarqPresent  = 1'b0,
+    parameter  bit          WideZPresent = 1'b0,                               // Z = 320 and 352
     localparam int unsigned Queues       = Cfg.Queues,
     localparam int unsigned Depth        = Cfg.PrefetchDepth,
     localparam int unsigned JobSlots     = Cfg.JobSlots,
@@ -292,7 +293,8 @@ module abj_queue_fetch
       .TagBits     (TagBits),
       .LdpcPresent (LdpcPresent),
       .TurboPresent(TurboPresent),
-      .HarqPresent (HarqPresent)
+      .HarqPresent (HarqPresent),
+      .WideZPresent(WideZPresent)
   ) u_check (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

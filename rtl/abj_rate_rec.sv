@@ -164,14 +164,6 @@ module abj_rate_rec #(
     end
   end
 
-  // SEGMENTS
-  // A segment is the run of non-filler positions of one block column that a stream fills
-  // before it jumps (column end, filler start or Ncb).
-  function automatic pos_t segment_end(input pos_t start);
-    pos_t limit = (start < fill_lo_q) ? fill_lo_q : ncb_q;
-    return (start + zpos < limit) ? start + zpos : limit;
-  endfunction
-
   // SETUP
   logic               setup_plan;
   logic               setup_done;
@@ -217,8 +209,8 @@ module abj_rate_rec #(
   );
 
   // DMA READ REQUESTS
-  // Repetition with more than one stream reads the block once per stream, so that every
-  // position adds its values in increasing k.
+  // Repetition past two laps with more than one stream reads the block once per stream, so
+  // that every position adds its values in increasing k.
   logic [3:0] req_left_q;
   logic [4:0] outstanding_q;  // requests accepted whose last beat has not arrived
   logic       llr_take;
@@ -402,29 +394,90 @@ module abj_rate_rec #(
   // NEXT SEGMENT
   // The next segment of each stream is registered to keep the segment arithmetic out of the
   // pass loop. It is one cycle late after a column change, so a stream is not granted in the
-  // cycle after its own grant.
-  pos_t              seg_stop   [Slots];
-  pos_t              seg_jump   [Slots];
-  pos_t              jump_base  [Slots];
-  logic [       6:0] next_col_q [Slots];
-  pos_t              next_base_q[Slots];
-  logic [ElemBits:0] next_left_q[Slots];
+  // cycle after its own grant. Each stream keeps the distances from its column base, and from
+  // one column on, to the first filler position and to Ncb, so the next segment takes compares
+  // and one add. A segment ends at the column end, at the filler (the stream goes on after it)
+  // or at Ncb (the stream goes on at position 0). The last two are the same for every stream.
+  typedef logic signed [PosBits:0] dist_t;
+  typedef logic [ElemBits:0] left_t;
+
+  function automatic left_t seg_left(input dist_t to_fill, input dist_t to_ncb);
+    dist_t limit;
+    limit = (to_fill > 0) ? to_fill : to_ncb;
+    return (limit > dist_t'(zpos)) ? left_t'(zpos) : left_t'(limit);
+  endfunction
+
+  dist_t dist_lo_q[Slots];  // fill_lo - base
+  dist_t dist_ncb_q[Slots];  // Ncb - base
+  dist_t ahead_lo_q[Slots];  // fill_lo - base - Z
+  dist_t ahead_ncb_q[Slots];  // Ncb - base - Z
+  logic full[Slots];  // the segment ends at the column end
+  logic at_fill[Slots];
+  logic [6:0] next_col_q[Slots];
+  pos_t next_base_q[Slots];
+  left_t next_left_q[Slots];
+  dist_t next_lo_q[Slots];
+  dist_t next_ncb_q[Slots];
+  dist_t next_ahead_lo_q[Slots];
+  dist_t next_ahead_ncb_q[Slots];
+
+  // Block constants, settled three cycles after the setup has set the geometry.
+  pos_t skip_base_q;  // after the filler: its end, or 0 when that is Ncb
+  dist_t skip_lo_q;
+  dist_t skip_ncb_q;
+  dist_t skip_ahead_lo_q;
+  dist_t skip_ahead_ncb_q;
+  left_t skip_left_q;
+  dist_t wrap_ahead_lo_q;
+  dist_t wrap_ahead_ncb_q;
+  left_t wrap_left_q;
+
+  always_ff @(posedge clk_i) begin
+    skip_base_q      <= (fill_hi_q >= ncb_q) ? '0 : fill_hi_q;
+    wrap_ahead_lo_q  <= dist_t'(fill_lo_q) - dist_t'(zpos);
+    wrap_ahead_ncb_q <= dist_t'(ncb_q) - dist_t'(zpos);
+    wrap_left_q      <= seg_left(dist_t'(fill_lo_q), dist_t'(ncb_q));
+    skip_lo_q        <= dist_t'(fill_lo_q) - dist_t'(skip_base_q);
+    skip_ncb_q       <= dist_t'(ncb_q) - dist_t'(skip_base_q);
+    skip_ahead_lo_q  <= wrap_ahead_lo_q - dist_t'(skip_base_q);
+    skip_ahead_ncb_q <= wrap_ahead_ncb_q - dist_t'(skip_base_q);
+    skip_left_q      <= seg_left(skip_lo_q, skip_ncb_q);
+  end
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      seg_stop[s]  = segment_end(base_q[s]);
-      seg_jump[s]  = (seg_stop[s] == fill_lo_q) ? fill_hi_q : seg_stop[s];
-      jump_base[s] = (seg_jump[s] >= ncb_q) ? '0 : seg_jump[s];
+      full[s]    = ((dist_lo_q[s] > 0) ? dist_lo_q[s] : dist_ncb_q[s]) > dist_t'(zpos);
+      at_fill[s] = !full[s] && dist_lo_q[s] > 0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      next_base_q[s] <= jump_base[s];
-      next_left_q[s] <= (ElemBits + 1)'(segment_end(jump_base[s]) - jump_base[s]);
-      if (jump_base[s] == '0) next_col_q[s] <= 7'd2;
-      else if (seg_stop[s] == fill_lo_q) next_col_q[s] <= fill_col_q;
-      else next_col_q[s] <= col_q[s] + 7'd1;
+      if (full[s]) begin
+        next_base_q[s]      <= base_q[s] + zpos;
+        next_left_q[s]      <= seg_left(ahead_lo_q[s], ahead_ncb_q[s]);
+        next_col_q[s]       <= col_q[s] + 7'd1;
+        next_lo_q[s]        <= ahead_lo_q[s];
+        next_ncb_q[s]       <= ahead_ncb_q[s];
+        next_ahead_lo_q[s]  <= ahead_lo_q[s] - dist_t'(zpos);
+        next_ahead_ncb_q[s] <= ahead_ncb_q[s] - dist_t'(zpos);
+      end else if (at_fill[s] && skip_base_q != '0) begin
+        next_base_q[s]      <= skip_base_q;
+        next_left_q[s]      <= skip_left_q;
+        next_col_q[s]       <= fill_col_q;
+        next_lo_q[s]        <= skip_lo_q;
+        next_ncb_q[s]       <= skip_ncb_q;
+        next_ahead_lo_q[s]  <= skip_ahead_lo_q;
+        next_ahead_ncb_q[s] <= skip_ahead_ncb_q;
+      end else begin
+        next_base_q[s]      <= '0;
+        next_left_q[s]      <= wrap_left_q;
+        next_col_q[s]       <= 7'd2;
+        next_lo_q[s]        <= dist_t'(fill_lo_q);
+        next_ncb_q[s]       <= dist_t'(ncb_q);
+        next_ahead_lo_q[s]  <= wrap_ahead_lo_q;
+        next_ahead_ncb_q[s] <= wrap_ahead_ncb_q;
+      end
     end
   end
 
@@ -469,15 +522,23 @@ module abj_rate_rec #(
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < Slots; s++) begin
       if (state_q == StPassInit) begin
-        col_q[s]  <= start_col_q[s];
-        base_q[s] <= start_base_q[s];
-        x_q[s]    <= start_x_q[s];
-        left_q[s] <= start_rem_q[s];
+        col_q[s]       <= start_col_q[s];
+        base_q[s]      <= start_base_q[s];
+        x_q[s]         <= start_x_q[s];
+        left_q[s]      <= start_rem_q[s];
+        dist_lo_q[s]   <= dist_t'(fill_lo_q) - dist_t'(start_base_q[s]);
+        dist_ncb_q[s]  <= dist_t'(ncb_q) - dist_t'(start_base_q[s]);
+        ahead_lo_q[s]  <= wrap_ahead_lo_q - dist_t'(start_base_q[s]);
+        ahead_ncb_q[s] <= wrap_ahead_ncb_q - dist_t'(start_base_q[s]);
       end else if (grant[s]) begin
-        col_q[s]  <= next_col[s];
-        base_q[s] <= next_base[s];
-        x_q[s]    <= elem_t'(carry[s]);
-        left_q[s] <= next_left[s] - (ElemBits + 1)'(carry[s]);
+        col_q[s]       <= next_col[s];
+        base_q[s]      <= next_base[s];
+        x_q[s]         <= elem_t'(carry[s]);
+        left_q[s]      <= next_left[s] - (ElemBits + 1)'(carry[s]);
+        dist_lo_q[s]   <= next_lo_q[s];
+        dist_ncb_q[s]  <= next_ncb_q[s];
+        ahead_lo_q[s]  <= next_ahead_lo_q[s];
+        ahead_ncb_q[s] <= next_ahead_ncb_q[s];
       end else if (take[s] != '0) begin
         x_q[s]    <= x_q[s] + elem_t'(take[s]);
         left_q[s] <= left_q[s] - (ElemBits + 1)'(take[s]);
@@ -662,6 +723,82 @@ module abj_rate_rec #(
         s
     ))
     else $error("abj_rate_rec: stream %0d wrote past its save while its column was queued", s);
+  end
+
+  // The segment of a column base, in positions, against which the distance registers are checked.
+  function automatic pos_t segment_end(input pos_t start);
+    pos_t limit = (start < fill_lo_q) ? fill_lo_q : ncb_q;
+    return (start + zpos < limit) ? start + zpos : limit;
+  endfunction
+
+  function automatic pos_t jump_of(input pos_t start);
+    pos_t stop = segment_end(start);
+    pos_t jump = (stop == fill_lo_q) ? fill_hi_q : stop;
+    return (jump >= ncb_q) ? '0 : jump;
+  endfunction
+
+  function automatic pos_t left_after(input pos_t start);
+    pos_t jump = jump_of(start);
+    return segment_end(jump) - jump;
+  endfunction
+
+  logic       settled_q;  // geometry unchanged for three cycles
+  logic [1:0] steady_q;
+  pos_t       fill_lo_d_q;
+  pos_t       fill_hi_d_q;
+  pos_t       ncb_d_q;
+  pos_t       z_d_q;
+
+  always_ff @(posedge clk_i) begin
+    fill_lo_d_q <= fill_lo_q;
+    fill_hi_d_q <= fill_hi_q;
+    ncb_d_q     <= ncb_q;
+    z_d_q       <= zpos;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steady_q  <= '0;
+      settled_q <= 1'b0;
+    end else begin
+      if (fill_lo_d_q != fill_lo_q || fill_hi_d_q != fill_hi_q || ncb_d_q != ncb_q
+          || z_d_q != zpos) begin
+        steady_q <= '0;
+      end else if (steady_q != 2'd3) begin
+        steady_q <= steady_q + 2'd1;
+      end
+      settled_q <= steady_q == 2'd3;
+    end
+  end
+
+  logic [Slots-1:0] dist_ok;
+  logic [Slots-1:0] next_ok;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      dist_ok[s] = dist_lo_q[s] == dist_t'(fill_lo_q) - dist_t'(base_q[s]) &&
+          dist_ncb_q[s] == dist_t'(ncb_q) - dist_t'(base_q[s]) &&
+          ahead_lo_q[s] == dist_lo_q[s] - dist_t'(zpos) &&
+          ahead_ncb_q[s] == dist_ncb_q[s] - dist_t'(zpos);
+      next_ok[s] = next_base_q[s] == jump_of(base_q[s]) &&
+          pos_t'(next_left_q[s]) == left_after(base_q[s]);
+    end
+  end
+
+  constants_settled_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StPassInit |-> settled_q)
+  else $error("abj_rate_rec: pass started before the segment constants settled");
+
+  for (genvar s = 0; s < Slots; s++) begin : g_segment_check
+    distances_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {StPass, StFlush} && active[s] |-> dist_ok[s])
+    else $error("abj_rate_rec: distance registers of stream %0d off its column base", s);
+
+    next_segment_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {StPass, StFlush} && active[s] && !stale_q[s] |-> next_ok[s])
+    else $error("abj_rate_rec: next segment of stream %0d differs from its positions", s);
   end
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -56,7 +56,11 @@ module abj_regs
     input logic                    err_cpl_write_i,
     input logic                    err_drain_timeout_i,
     input logic [Queues-1:0]       err_fetch_i,
-    input logic [Queues-1:0]       err_axi_job_i
+    input logic [Queues-1:0]       err_axi_job_i,
+
+    // PERFORMANCE
+    input  logic [31:0] loader_wait_i,
+    output logic        loader_wait_clear_o
 );
 
   // REGISTER MAP
@@ -77,6 +81,8 @@ module abj_regs
   localparam logic [AddrBits-1:0] AddrCplProd = 'h04C;
   localparam logic [AddrBits-1:0] AddrCplCons = 'h050;
   localparam logic [AddrBits-1:0] AddrCplCtrl = 'h054;
+  localparam logic [AddrBits-1:0] AddrLoaderWait = 'h060;
+  localparam logic [AddrBits-1:0] AddrLoaderWaitClr = 'h064;
   localparam logic [AddrBits-1:0] AddrQueueBase = 'h100;
 
   localparam int unsigned QueueStride = 'h20;
@@ -173,7 +179,8 @@ module abj_regs
       unique case (word_addr)
         AddrId, AddrCaps, AddrCtrl, AddrStatus, AddrErrStatus, AddrIrqStatus, AddrIrqEnable,
         AddrJobTimeout, AddrDrainTimeout, AddrIrqThreshold, AddrIrqTimer, AddrCplBaseLo,
-        AddrCplBaseHi, AddrCplSize, AddrCplProd, AddrCplCons, AddrCplCtrl:
+        AddrCplBaseHi, AddrCplSize, AddrCplProd, AddrCplCons, AddrCplCtrl, AddrLoaderWait,
+        AddrLoaderWaitClr:
         result.hit = 1'b1;
         default: result.hit = 1'b0;
       endcase
@@ -235,6 +242,7 @@ module abj_regs
         AddrCplProd:      value = {16'd0, cpl_prod_i};
         AddrCplCons:      value = {16'd0, cpl_cons_q};
         AddrCplCtrl:      value = {31'd0, cpl_enable_q};
+        AddrLoaderWait:   value = loader_wait_i;
         default:          value = '0;
       endcase
     end
@@ -362,35 +370,37 @@ module abj_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quiesce_q        <= 1'b0;
-      err_q            <= '0;
-      irq_enable_q     <= '0;
-      job_timeout_q    <= '0;
-      drain_timeout_q  <= '0;
-      irq_threshold_q  <= 16'd1;
-      irq_timer_q      <= '0;
-      cpl_base_q       <= '0;
-      cpl_size_q       <= 4'd1;
-      cpl_cons_q       <= '0;
-      cpl_enable_q     <= 1'b0;
-      cpl_cons_write_o <= 1'b0;
-      cpl_restart_o    <= 1'b0;
-      irq_q            <= 1'b0;
+      quiesce_q           <= 1'b0;
+      err_q               <= '0;
+      irq_enable_q        <= '0;
+      job_timeout_q       <= '0;
+      drain_timeout_q     <= '0;
+      irq_threshold_q     <= 16'd1;
+      irq_timer_q         <= '0;
+      cpl_base_q          <= '0;
+      cpl_size_q          <= 4'd1;
+      cpl_cons_q          <= '0;
+      cpl_enable_q        <= 1'b0;
+      cpl_cons_write_o    <= 1'b0;
+      cpl_restart_o       <= 1'b0;
+      loader_wait_clear_o <= 1'b0;
+      irq_q               <= 1'b0;
     end else begin
-      cpl_cons_write_o <= 1'b0;
-      cpl_restart_o    <= 1'b0;
+      cpl_cons_write_o    <= 1'b0;
+      cpl_restart_o       <= 1'b0;
+      loader_wait_clear_o <= 1'b0;
 
       // A hardware set in the same cycle as a clear leaves the bit set.
-      err_q <= (err_q & ~err_clear) | err_set;
+      err_q               <= (err_q & ~err_clear) | err_set;
 
       if (global_write) begin
         unique case (write_dec.global_addr)
-          AddrCtrl:         quiesce_q <= write_merged[0];
-          AddrIrqEnable:    irq_enable_q <= write_merged[1:0];
-          AddrJobTimeout:   job_timeout_q <= write_merged;
-          AddrDrainTimeout: drain_timeout_q <= write_merged;
-          AddrIrqThreshold: irq_threshold_q <= write_merged[15:0];
-          AddrIrqTimer:     irq_timer_q <= write_merged;
+          AddrCtrl:          quiesce_q <= write_merged[0];
+          AddrIrqEnable:     irq_enable_q <= write_merged[1:0];
+          AddrJobTimeout:    job_timeout_q <= write_merged;
+          AddrDrainTimeout:  drain_timeout_q <= write_merged;
+          AddrIrqThreshold:  irq_threshold_q <= write_merged[15:0];
+          AddrIrqTimer:      irq_timer_q <= write_merged;
           AddrCplBaseLo: begin
             if (!cpl_enable_q) begin
               cpl_base_q[31:5] <= write_merged[31:5];
@@ -416,7 +426,8 @@ module abj_regs
             cpl_enable_q  <= write_merged[CtrlEnableBit];
             cpl_restart_o <= write_strb[0] && write_data[CtrlRestartBit];
           end
-          default:          ;
+          AddrLoaderWaitClr: loader_wait_clear_o <= 1'b1;
+          default:           ;
         endcase
       end
 

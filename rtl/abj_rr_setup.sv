@@ -70,12 +70,6 @@ module abj_rr_setup #(
     end
   end
 
-  function automatic pos_t segment_end(input pos_t start, input pos_t fill_lo, input pos_t ncb,
-                                       input pos_t z);
-    pos_t limit = (start < fill_lo) ? fill_lo : ncb;
-    return (start + z < limit) ? start + z : limit;
-  endfunction
-
   // SERIAL DIVIDER
   logic             div_start;
   logic [EBits-1:0] div_num;
@@ -110,8 +104,9 @@ module abj_rr_setup #(
   pos_t             start_pos_q;
   logic [      2:0] stream_q;
   logic [     21:0] k0_num;
-  pos_t             k0_pos;
+  pos_t             k0_pos_q;
   pos_t             first_pos;
+  pos_t             to_limit_q;  // from the stream start to the end of its region
   pos_t             cursor_next;
   logic [PosBits:0] cursor_sum;
   pos_t             stream_pos;
@@ -132,15 +127,16 @@ module abj_rr_setup #(
     endcase
   end
 
-  assign k0_pos = PosBits'(div_quot[5:0] * z_i);
-  assign first_pos = (k0_pos >= fill_lo_o && k0_pos < fill_hi_o) ?
-                     ((fill_hi_o >= ncb_o) ? '0 : fill_hi_o) : k0_pos;
+  assign first_pos = (k0_pos_q >= fill_lo_o && k0_pos_q < fill_hi_o) ?
+                     ((fill_hi_o >= ncb_o) ? '0 : fill_hi_o) : k0_pos_q;
   assign stream_pos = (cursor_q < fill_lo_o) ? cursor_q : cursor_q + fillers_q;
   // Both terms are below the lap, so the sum needs one bit more than a position.
   assign cursor_sum = {1'b0, cursor_q} + {1'b0, step_q};
   assign cursor_next = (cursor_sum >= {1'b0, lap_q}) ? pos_t'(cursor_sum - {1'b0, lap_q})
                                                      : pos_t'(cursor_sum);
-  assign repeats = (qm_i != 4'd1) && (read_len_o > EBits'(lap_q));
+  // A position that takes two values holds sat6(a + b) in either order, because every value is
+  // already saturated. Only a third value makes the order matter, so one pass serves up to two laps.
+  assign repeats = (qm_i != 4'd1) && (read_len_o > EBits'({lap_q, 1'b0}));
 
   always_comb begin
     div_start = 1'b0;
@@ -247,7 +243,11 @@ module abj_rr_setup #(
     if (state_q == SuDivK0) begin
       read_len_o <= per_stream_q * EBits'(qm_i);
     end
+    // k0 is registered first and turned into a cursor in the first cycle of the next divide.
     if (state_q == SuDivK0 && div_done) begin
+      k0_pos_q <= PosBits'(div_quot[5:0] * z_i);
+    end
+    if (state_q == SuDivStep && go_q) begin
       cursor_q <= (first_pos < fill_lo_o) ? first_pos : first_pos - fillers_q;
     end
     if (state_q == SuDivStep && div_done) begin
@@ -256,13 +256,19 @@ module abj_rr_setup #(
     if (state_q == SuStream) begin
       start_pos_q <= stream_pos;
     end
+
+    // The segment of a start ends at its column end, Z - x on, or at the end of its region
+    // (filler start or Ncb). A start is never a filler position, so its region is the one of
+    // its column base.
+    if (state_q == SuStreamWait) begin
+      to_limit_q <= ((start_pos_q < fill_lo_o) ? fill_lo_o : ncb_o) - start_pos_q;
+    end
     if (state_q == SuStreamWait && div_done) begin
       start_col_o[stream_q] <= 7'(div_quot) + 7'd2;
       start_x_o[stream_q] <= ElemBits'(div_rem);
       start_base_o[stream_q] <= start_pos_q - PosBits'(div_rem);
-      start_left_o[stream_q] <= (ElemBits + 1)'(segment_end(
-          start_pos_q - PosBits'(div_rem), fill_lo_o, ncb_o, zpos
-      ) - start_pos_q);
+      start_left_o[stream_q] <= (zpos - PosBits'(div_rem) < to_limit_q) ?
+          (ElemBits + 1)'(zpos - PosBits'(div_rem)) : (ElemBits + 1)'(to_limit_q);
       cursor_q <= cursor_next;
     end
   end
@@ -274,6 +280,12 @@ module abj_rr_setup #(
   start_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == SuIdle)
   else $error("abj_rr_setup: start while busy");
+  limit_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == SuStreamWait && div_done |-> $past(
+      state_q
+  ) == SuStreamWait)
+  else $error("abj_rr_setup: stream start divide ended before its region end was registered");
   qm_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == SuDivE |-> qm_i inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8})

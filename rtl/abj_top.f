@@ -1,6 +1,9 @@
 rtl/abj_pkg.sv
 rtl/abj_dma_pkg.sv
 rtl/abj_fifo.sv
+rtl/abj_ram_sp.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram_256x64.sv
 rtl/abj_ram_1r1w.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_128x64.sv
@@ -11,6 +14,7 @@ rtl/abj_dma_rd.sv
 rtl/abj_dma_wr_data.sv
 rtl/abj_dma_wr.sv
 rtl/abj_dma.sv
+rtl/abj_dma_rd_share.sv
 rtl/abj_rst_sync.sv
 rtl/abj_regs.sv
 rtl/abj_desc_check.sv
@@ -20,4 +24,28 @@ rtl/abj_code_load.sv
 rtl/abj_job_ctrl.sv
 rtl/abj_cpl.sv
 rtl/abj_queue.sv
+rtl/abj_mem.sv
+rtl/abj_ldpc_intake.sv
+rtl/abj_ldpc_wbuf.sv
+rtl/abj_ldpc_scoreboard.sv
+rtl/abj_ldpc_fetch.sv
+rtl/abj_ldpc_iter.sv
+rtl/abj_ldpc_recfetch.sv
+rtl/abj_ldpc_sched.sv
+rtl/abj_ldpc_shift.sv
+rtl/abj_cn_lane.sv
+rtl/abj_cn_array.sv
+rtl/abj_ldpc_core.sv
+rtl/abj_rr_div.sv
+rtl/abj_rr_setup.sv
+rtl/abj_rr_slot.sv
+rtl/abj_rr_row.sv
+rtl/abj_rr_rows.sv
+rtl/abj_rate_rec.sv
+rtl/abj_crc.sv
+rtl/abj_cb_load.sv
+rtl/abj_cb_outpass.sv
+rtl/abj_out_pack.sv
+rtl/abj_cb_seq.sv
+rtl/abj_cb_ctrl.sv
 rtl/abj_top.sv

@@ -63,6 +63,8 @@ module abj_top #(
   logic                                    err_drain_timeout;
   logic      [Queues-1:0]                  err_fetch;
   logic      [Queues-1:0]                  err_axi_job;
+  logic      [      31:0]                  loader_wait;
+  logic                                    loader_wait_clear;
 
   abj_regs #(
       .Cfg       (Cfg),
@@ -105,7 +107,9 @@ module abj_top #(
       .err_cpl_write_i    (err_cpl_write),
       .err_drain_timeout_i(err_drain_timeout),
       .err_fetch_i        (err_fetch),
-      .err_axi_job_i      (err_axi_job)
+      .err_axi_job_i      (err_axi_job),
+      .loader_wait_i      (loader_wait),
+      .loader_wait_clear_o(loader_wait_clear)
   );
 
   // DMA CLIENT PORTS
@@ -129,16 +133,49 @@ module abj_top #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [  Slots-1:0] job_kill;
 
+  // TABLE CLIENT SHARING
+  // The CODE_LOAD header reads of the queue and the code-table reads of the LDPC path
+  // share the table client.
+  localparam int unsigned TableQueue = 0;
+  localparam int unsigned TableLdpc = 1;
+
+  logic     [1:0] table_req_valid;
+  logic     [1:0] table_req_ready;
+  dma_req_t [1:0] table_req;
+  logic     [1:0] table_valid;
+  logic     [1:0] table_ready;
+  dma_rd_t  [1:0] table_rd;
+
+  abj_dma_rd_share #(
+      .Depth(4)
+  ) u_table_share (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .req_valid_i       (table_req_valid),
+      .req_ready_o       (table_req_ready),
+      .req_i             (table_req),
+      .rd_valid_o        (table_valid),
+      .rd_ready_i        (table_ready),
+      .rd_o              (table_rd),
+      .client_req_valid_o(rd_req_valid[DmaTable]),
+      .client_req_ready_i(rd_req_ready[DmaTable]),
+      .client_req_o      (rd_req[DmaTable]),
+      .client_valid_i    (rd_valid[DmaTable]),
+      .client_ready_o    (rd_ready[DmaTable]),
+      .client_i          (rd[DmaTable])
+  );
+
   // QUEUES AND JOBS
-  // The decoder start and the registered tables wait for the decoder path.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                      dec_start_valid;
-  job_t                      dec_start;
-  axi_addr_t   [        1:0] table_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic              dec_start_valid;
+  logic              dec_start_ready;
+  job_t              dec_start;
+  logic              dec_result_valid;
+  job_result_t       dec_result;
+  axi_addr_t   [1:0] table_addr;
 
   abj_queue #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .LdpcPresent(1'b1)
   ) u_queue (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -175,10 +212,10 @@ module abj_top #(
       .table_loaded_o     (table_loaded),
       .table_addr_o       (table_addr),
       .dec_start_valid_o  (dec_start_valid),
-      .dec_start_ready_i  (1'b0),
+      .dec_start_ready_i  (dec_start_ready),
       .dec_start_o        (dec_start),
-      .dec_result_valid_i (1'b0),
-      .dec_result_i       ('0),
+      .dec_result_valid_i (dec_result_valid),
+      .dec_result_i       (dec_result),
       .job_kill_o         (job_kill),
       .desc_req_valid_o   (rd_req_valid[DmaDesc]),
       .desc_req_ready_i   (rd_req_ready[DmaDesc]),
@@ -186,12 +223,12 @@ module abj_top #(
       .desc_valid_i       (rd_valid[DmaDesc]),
       .desc_ready_o       (rd_ready[DmaDesc]),
       .desc_i             (rd[DmaDesc]),
-      .table_req_valid_o  (rd_req_valid[DmaTable]),
-      .table_req_ready_i  (rd_req_ready[DmaTable]),
-      .table_req_o        (rd_req[DmaTable]),
-      .table_valid_i      (rd_valid[DmaTable]),
-      .table_ready_o      (rd_ready[DmaTable]),
-      .table_i            (rd[DmaTable]),
+      .table_req_valid_o  (table_req_valid[TableQueue]),
+      .table_req_ready_i  (table_req_ready[TableQueue]),
+      .table_req_o        (table_req[TableQueue]),
+      .table_valid_i      (table_valid[TableQueue]),
+      .table_ready_o      (table_ready[TableQueue]),
+      .table_i            (table_rd[TableQueue]),
       .cpl_req_valid_o    (wr_req_valid[DmaCpl]),
       .cpl_req_ready_i    (wr_req_ready[DmaCpl]),
       .cpl_req_o          (wr_req[DmaCpl]),
@@ -203,17 +240,94 @@ module abj_top #(
       .cpl_rsp_i          (wr_rsp[DmaCpl])
   );
 
+  // QUEUE TO ENGINES
+  // Every job that reaches the decoder path is an LDPC job in this build (TURBO completes with
+  // UNSUPPORTED at its descriptor check), so the queue drives the LDPC path directly. The
+  // dispatcher between the queue and the LDPC and turbo engines belongs here.
+  logic        ldpc_start_valid;
+  logic        ldpc_start_ready;
+  job_t        ldpc_start;
+  logic        ldpc_result_valid;
+  job_result_t ldpc_result;
+
+  assign ldpc_start_valid = dec_start_valid;
+  assign ldpc_start       = dec_start;
+  assign dec_start_ready  = ldpc_start_ready;
+  assign dec_result_valid = ldpc_result_valid;
+  assign dec_result       = ldpc_result;
+
+  // LDPC PATH
+  // The turbo decoder will drive the shared memories through the override ports. Until it
+  // exists they are held on the LDPC side and their read data is not used.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PoolMacros-1:0][MacroBits-1:0] turbo_pool_rdata;
+  logic [LandMacros-1:0][MacroBits-1:0] turbo_land_rdata;
+  logic [ QFifoBits-1:0]                turbo_qf_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+
+  abj_cb_ctrl #(
+      .Cfg(Cfg)
+  ) u_ldpc (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .start_valid_i      (ldpc_start_valid),
+      .start_ready_o      (ldpc_start_ready),
+      .start_i            (ldpc_start),
+      .result_valid_o     (ldpc_result_valid),
+      .result_o           (ldpc_result),
+      .job_kill_i         (job_kill),
+      .table_addr_i       (table_addr),
+      .table_req_valid_o  (table_req_valid[TableLdpc]),
+      .table_req_ready_i  (table_req_ready[TableLdpc]),
+      .table_req_o        (table_req[TableLdpc]),
+      .table_valid_i      (table_valid[TableLdpc]),
+      .table_ready_o      (table_ready[TableLdpc]),
+      .table_i            (table_rd[TableLdpc]),
+      .llr_req_valid_o    (rd_req_valid[DmaLlr]),
+      .llr_req_ready_i    (rd_req_ready[DmaLlr]),
+      .llr_req_o          (rd_req[DmaLlr]),
+      .llr_valid_i        (rd_valid[DmaLlr]),
+      .llr_ready_o        (rd_ready[DmaLlr]),
+      .llr_i              (rd[DmaLlr]),
+      .out_req_valid_o    (wr_req_valid[DmaOut]),
+      .out_req_ready_i    (wr_req_ready[DmaOut]),
+      .out_req_o          (wr_req[DmaOut]),
+      .out_valid_o        (wr_valid[DmaOut]),
+      .out_ready_i        (wr_ready[DmaOut]),
+      .out_o              (wr[DmaOut]),
+      .out_rsp_valid_i    (wr_rsp_valid[DmaOut]),
+      .out_rsp_ready_o    (wr_rsp_ready[DmaOut]),
+      .out_rsp_i          (wr_rsp[DmaOut]),
+      .result_req_valid_o (wr_req_valid[DmaResult]),
+      .result_req_ready_i (wr_req_ready[DmaResult]),
+      .result_req_o       (wr_req[DmaResult]),
+      .result_wr_valid_o  (wr_valid[DmaResult]),
+      .result_wr_ready_i  (wr_ready[DmaResult]),
+      .result_wr_o        (wr[DmaResult]),
+      .result_rsp_valid_i (wr_rsp_valid[DmaResult]),
+      .result_rsp_ready_o (wr_rsp_ready[DmaResult]),
+      .result_rsp_i       (wr_rsp[DmaResult]),
+      .loader_wait_clear_i(loader_wait_clear),
+      .loader_wait_o      (loader_wait),
+      .turbo_sel_i        (1'b0),
+      .turbo_pool_req_i   ('0),
+      .turbo_pool_rdata_o (turbo_pool_rdata),
+      .turbo_land_req_i   ('0),
+      .turbo_land_rdata_o (turbo_land_rdata),
+      .turbo_qf_req_i     ('0),
+      .turbo_qf_rdata_o   (turbo_qf_rdata)
+  );
+
   // UNUSED CLIENT PORTS
-  // The LLR, HARQ, output and result clients and the unused directions of the
-  // other clients are real DMA ports that wait for the decoder path. They are
-  // held idle and accept any response.
+  // The HARQ and turbo clients and the unused directions of the other clients are real DMA
+  // ports that wait for their engines. They are held idle and accept any response.
   for (genvar c = 0; c < Clients; c++) begin : gen_idle_client
-    if (c != DmaDesc && c != DmaTable) begin : gen_rd_idle
+    if (c != DmaDesc && c != DmaTable && c != DmaLlr) begin : gen_rd_idle
       assign rd_req_valid[c] = 1'b0;
       assign rd_req[c]       = '0;
       assign rd_ready[c]     = 1'b1;
     end
-    if (c != DmaCpl) begin : gen_wr_idle
+    if (c != DmaCpl && c != DmaOut && c != DmaResult) begin : gen_wr_idle
       assign wr_req_valid[c] = 1'b0;
       assign wr_req[c]       = '0;
       assign wr_valid[c]     = 1'b0;
@@ -251,5 +365,13 @@ module abj_top #(
       .m_axi_req_o   (m_axi_req_o),
       .m_axi_rsp_i   (m_axi_rsp_i)
   );
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  ldpc_gets_ldpc_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   ldpc_start_valid |-> ldpc_start.desc[7:0] == 8'(OpLdpc))
+  else $error("abj_top: a job other than LDPC reached the LDPC path");
+`endif
 
 endmodule

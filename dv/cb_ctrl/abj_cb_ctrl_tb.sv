@@ -42,49 +42,60 @@ module abj_cb_ctrl_tb;
   job_result_t                  result;
   logic        [     Slots-1:0] job_kill = '0;
   axi_addr_t   [           1:0] table_addr;
+  logic        [          31:0] loader_wait;
+  logic                         loader_wait_clear = 1'b0;
 
   assign table_addr = {TableBg2, TableBg1};
 
   abj_cb_ctrl u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .start_valid_i     (start_valid),
-      .start_ready_o     (start_ready),
-      .start_i           (start_job),
-      .result_valid_o    (result_valid),
-      .result_o          (result),
-      .job_kill_i        (job_kill),
-      .table_addr_i      (table_addr),
-      .table_req_valid_o (rd_req_valid[DmaTable]),
-      .table_req_ready_i (rd_req_ready[DmaTable]),
-      .table_req_o       (rd_req[DmaTable]),
-      .table_valid_i     (rd_valid[DmaTable]),
-      .table_ready_o     (rd_ready[DmaTable]),
-      .table_i           (rd[DmaTable]),
-      .llr_req_valid_o   (rd_req_valid[DmaLlr]),
-      .llr_req_ready_i   (rd_req_ready[DmaLlr]),
-      .llr_req_o         (rd_req[DmaLlr]),
-      .llr_valid_i       (rd_valid[DmaLlr]),
-      .llr_ready_o       (rd_ready[DmaLlr]),
-      .llr_i             (rd[DmaLlr]),
-      .out_req_valid_o   (wr_req_valid[DmaOut]),
-      .out_req_ready_i   (wr_req_ready[DmaOut]),
-      .out_req_o         (wr_req[DmaOut]),
-      .out_valid_o       (wr_valid[DmaOut]),
-      .out_ready_i       (wr_ready[DmaOut]),
-      .out_o             (wr[DmaOut]),
-      .out_rsp_valid_i   (wr_rsp_valid[DmaOut]),
-      .out_rsp_ready_o   (wr_rsp_ready[DmaOut]),
-      .out_rsp_i         (wr_rsp[DmaOut]),
-      .result_req_valid_o(wr_req_valid[DmaResult]),
-      .result_req_ready_i(wr_req_ready[DmaResult]),
-      .result_req_o      (wr_req[DmaResult]),
-      .result_wr_valid_o (wr_valid[DmaResult]),
-      .result_wr_ready_i (wr_ready[DmaResult]),
-      .result_wr_o       (wr[DmaResult]),
-      .result_rsp_valid_i(wr_rsp_valid[DmaResult]),
-      .result_rsp_ready_o(wr_rsp_ready[DmaResult]),
-      .result_rsp_i      (wr_rsp[DmaResult])
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .start_valid_i      (start_valid),
+      .start_ready_o      (start_ready),
+      .start_i            (start_job),
+      .result_valid_o     (result_valid),
+      .result_o           (result),
+      .job_kill_i         (job_kill),
+      .table_addr_i       (table_addr),
+      .table_req_valid_o  (rd_req_valid[DmaTable]),
+      .table_req_ready_i  (rd_req_ready[DmaTable]),
+      .table_req_o        (rd_req[DmaTable]),
+      .table_valid_i      (rd_valid[DmaTable]),
+      .table_ready_o      (rd_ready[DmaTable]),
+      .table_i            (rd[DmaTable]),
+      .llr_req_valid_o    (rd_req_valid[DmaLlr]),
+      .llr_req_ready_i    (rd_req_ready[DmaLlr]),
+      .llr_req_o          (rd_req[DmaLlr]),
+      .llr_valid_i        (rd_valid[DmaLlr]),
+      .llr_ready_o        (rd_ready[DmaLlr]),
+      .llr_i              (rd[DmaLlr]),
+      .out_req_valid_o    (wr_req_valid[DmaOut]),
+      .out_req_ready_i    (wr_req_ready[DmaOut]),
+      .out_req_o          (wr_req[DmaOut]),
+      .out_valid_o        (wr_valid[DmaOut]),
+      .out_ready_i        (wr_ready[DmaOut]),
+      .out_o              (wr[DmaOut]),
+      .out_rsp_valid_i    (wr_rsp_valid[DmaOut]),
+      .out_rsp_ready_o    (wr_rsp_ready[DmaOut]),
+      .out_rsp_i          (wr_rsp[DmaOut]),
+      .result_req_valid_o (wr_req_valid[DmaResult]),
+      .result_req_ready_i (wr_req_ready[DmaResult]),
+      .result_req_o       (wr_req[DmaResult]),
+      .result_wr_valid_o  (wr_valid[DmaResult]),
+      .result_wr_ready_i  (wr_ready[DmaResult]),
+      .result_wr_o        (wr[DmaResult]),
+      .result_rsp_valid_i (wr_rsp_valid[DmaResult]),
+      .result_rsp_ready_o (wr_rsp_ready[DmaResult]),
+      .result_rsp_i       (wr_rsp[DmaResult]),
+      .loader_wait_clear_i(loader_wait_clear),
+      .loader_wait_o      (loader_wait),
+      .turbo_sel_i        (1'b0),
+      .turbo_pool_req_i   ('0),
+      .turbo_pool_rdata_o (),
+      .turbo_land_req_i   ('0),
+      .turbo_land_rdata_o (),
+      .turbo_qf_req_i     ('0),
+      .turbo_qf_rdata_o   ()
   );
 
   for (genvar c = 0; c < DmaClients; c++) begin : g_idle
@@ -303,6 +314,8 @@ module abj_cb_ctrl_tb;
   longint llr_addr;
   int num_cb;
   longint first_start = 0;
+  int loader_wait_max = -1;  // checked limit of the loader wait count, none when negative
+  int warmup_min = 0;  // least wait expected for the first code block
 
   task automatic check(bit condition, string what);
     if (!condition) begin
@@ -324,6 +337,8 @@ module abj_cb_ctrl_tb;
     void'($value$plusargs("stall=%d", stall_pct));
     void'($value$plusargs("jobs=%d", jobs));
     void'($value$plusargs("kill=%d", kill_after));
+    void'($value$plusargs("loader_wait_max=%d", loader_wait_max));
+    void'($value$plusargs("warmup_min=%d", warmup_min));
     llr_error = $test$plusargs("llr_error");
     out_error = $test$plusargs("out_error");
     fault_job = kill_after >= 0 || llr_error || out_error;
@@ -460,12 +475,41 @@ module abj_cb_ctrl_tb;
     repeat (200) @(posedge clk);
     check(written.size() == 0, "writes after the last result");
     $display("landing: %0d blocks checked, %0d read-backs", landed_blocks, landing_reads);
+    $display("loader wait: %0d cycles for the first code block, %0d after its decode started",
+             warmup_wait, loader_wait);
+    if (loader_wait_max >= 0) begin
+      check(warmup_wait >= warmup_min, $sformatf(
+            "loader wait %0d cycles for the first code block, at least %0d expected",
+            warmup_wait,
+            warmup_min
+            ));
+      check(loader_wait <= loader_wait_max, $sformatf(
+            "loader wait %0d cycles after the first code block, limit %0d",
+            loader_wait,
+            loader_wait_max
+            ));
+    end
     if (errors > 0) $fatal(1, "%0d mismatches in %s", errors, test_name);
     $display("PASS cb_ctrl_%s (%0d jobs, %0d cycles)", run_name, jobs, cycle);
     $finish;
   end
 
   int results_seen = 0;
+
+  // LOADER WAIT
+  // The first code block waits for its landing with nothing to decode meanwhile. Its count is
+  // kept and the counter is cleared when its decode starts, so that the rest is measured alone.
+  int unsigned warmup_wait = 0;
+  bit warmup_done = 1'b0;
+
+  always @(posedge clk) begin
+    loader_wait_clear <= 1'b0;
+    if (rst_n && !warmup_done && u_dut.core_cb_start) begin
+      warmup_wait       <= loader_wait;
+      warmup_done       <= 1'b1;
+      loader_wait_clear <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && result_valid) begin
@@ -476,8 +520,7 @@ module abj_cb_ctrl_tb;
 
   // LANDING IMAGE PER CODE BLOCK
   // Rows written by rate recovery are kept here and compared with the model's landing image
-  // when the block is committed. Read-backs are counted, because the decoder memory has no
-  // loader read port and an accumulated row then comes out wrong.
+  // when the block is committed. Read-backs of accumulated rows are counted.
   import "DPI-C" function int abj_model_ldpc_rate_recover_dpi(
     input int bg,
     input int z,
@@ -516,6 +559,7 @@ module abj_cb_ctrl_tb;
     byte rows[33792];
     int e;
     int count;
+    int landed_rows;
     int bad = 0;
     ldpc_desc_t d;
     d = ldpc_desc_t'(job.desc);
@@ -544,9 +588,14 @@ module abj_cb_ctrl_tb;
         ) != 0)
       $fatal(1, "model refused the rate recovery of code block %0d", cb_index);
     count = abj_model_ldpc_landing_dpi(d.ctrl.bg2 ? 2 : 1, int'(d.z), llr, rows);
-    for (int r = 0; r < count; r++) begin
+    // Rows past the landed columns are never written, because the decoder fills those columns
+    // with zeros itself, so they are left out.
+    landed_rows = int'(u_dut.u_load.landed_q) * int'(u_dut.u_load.chunks_q);
+    check(landed_rows <= count, $sformatf(
+          "code block %0d: %0d landed rows, the model has %0d", cb_index, landed_rows, count));
+    for (int r = 0; r < landed_rows && r < count; r++) begin
       for (int i = 0; i < 128; i++) begin
-        if (byte'($signed(landing[r][i])) != rows[128*r+i]) bad++;
+        if ($isunknown(landing[r][i]) || byte'($signed(landing[r][i])) != rows[128*r+i]) bad++;
       end
     end
     check(bad == 0, $sformatf(

@@ -8,7 +8,9 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
 import ldpc_vectors  # noqa: E402
 
-# E = 2·m·Z at Qm = 2 with no filler makes every stream start on a column boundary.
+# The first cases take E = 2·m·Z at Qm = 2 with no filler, where every stream starts on a column
+# boundary. The later ones have streams that meet inside a column, filler, limited Ncb and
+# repetition, so that rate recovery reads landing rows back.
 CASES = {
     "one_cb": dict(bg=1, z=384, kprime=8448, num_cb=1, qm=2, e=[25344]),
     "one_cb_noisy": dict(bg=1, z=384, kprime=8448, num_cb=1, qm=2, e=[25344], snr_db=0.0),
@@ -21,6 +23,27 @@ CASES = {
     "crc_stop": dict(bg=1, z=384, kprime=8448, num_cb=2, qm=2, e=[25344, 25344], snr_db=0.3,
                      stop_syn=0, stop_crc=1),
     "skip_cb": dict(bg=2, z=384, kprime=3840, num_cb=3, qm=2, e=[19200, 0, 19200], snr_db=0.0),
+    "filler_qm4": dict(bg=1, z=384, kprime=8000, num_cb=2, qm=4, rv=0, e=[17000, 17004],
+                       snr_db=3.5),
+    "filler_qm6": dict(bg=2, z=240, kprime=2176, num_cb=1, qm=6, rv=3, ncb=9000, e=[8100],
+                       snr_db=1.0),
+    "filler_qm8": dict(bg=1, z=208, kprime=4400, num_cb=1, qm=8, rv=2, e=[9600], snr_db=3.0),
+    "repeat_qm6": dict(bg=2, z=384, kprime=3600, num_cb=1, qm=6, rv=2, ncb=12000, e=[15000],
+                       snr_db=-0.5),
+    "repeat_qm8": dict(bg=1, z=96, kprime=2000, num_cb=1, qm=8, rv=0, e=[8000], snr_db=-1.0),
+    "repeat_small_z": dict(bg=2, z=36, kprime=320, num_cb=1, qm=2, rv=1, e=[2402]),
+    "qm1_filler": dict(bg=1, z=96, kprime=2000, num_cb=1, qm=1, rv=3, e=[3001], snr_db=4.5),
+    # Two fixed iterations per block, where the loader must keep up with the decoder.
+    "loader_bg1": dict(bg=1, z=384, kprime=8448, num_cb=3, qm=2, e=[25344] * 3, maxit=2,
+                       stop_syn=0, snr_db=1.0),
+    "loader_bg2": dict(bg=2, z=384, kprime=3840, num_cb=3, qm=8, rv=2, e=[19200] * 3, maxit=2,
+                       stop_syn=0, snr_db=1.0),
+    "loader_small_z": dict(bg=1, z=16, kprime=352, num_cb=4, qm=2, e=[1056] * 4, maxit=2,
+                           stop_syn=0, snr_db=1.0),
+    "loader_filler": dict(bg=1, z=384, kprime=8000, num_cb=3, qm=2, e=[24896] * 3, maxit=2,
+                          stop_syn=0, snr_db=1.0),
+    "loader_repeat": dict(bg=1, z=384, kprime=8000, num_cb=3, qm=8, e=[25344] * 3, maxit=2,
+                          stop_syn=0, snr_db=1.0),
 }
 
 

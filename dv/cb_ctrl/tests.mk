@@ -88,3 +88,91 @@ cb_ctrl_out_error_TOP := abj_cb_ctrl_tb
 cb_ctrl_out_error_SEEDS := 1
 cb_ctrl_out_error_ARGS := +test=bg2_two_cb +jobs=2 +out_error +name=out_error
 cb_ctrl_out_error_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_filler_qm4
+cb_ctrl_filler_qm4_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_filler_qm4_TOP := abj_cb_ctrl_tb
+cb_ctrl_filler_qm4_SEEDS := 1
+cb_ctrl_filler_qm4_ARGS := +test=filler_qm4 +name=filler_qm4
+cb_ctrl_filler_qm4_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_filler_qm6
+cb_ctrl_filler_qm6_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_filler_qm6_TOP := abj_cb_ctrl_tb
+cb_ctrl_filler_qm6_SEEDS := 1
+cb_ctrl_filler_qm6_ARGS := +test=filler_qm6 +name=filler_qm6
+cb_ctrl_filler_qm6_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_filler_qm8
+cb_ctrl_filler_qm8_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_filler_qm8_TOP := abj_cb_ctrl_tb
+cb_ctrl_filler_qm8_SEEDS := 1
+cb_ctrl_filler_qm8_ARGS := +test=filler_qm8 +name=filler_qm8
+cb_ctrl_filler_qm8_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_repeat_qm6
+cb_ctrl_repeat_qm6_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_repeat_qm6_TOP := abj_cb_ctrl_tb
+cb_ctrl_repeat_qm6_SEEDS := 1
+cb_ctrl_repeat_qm6_ARGS := +test=repeat_qm6 +name=repeat_qm6
+cb_ctrl_repeat_qm6_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_repeat_qm8
+cb_ctrl_repeat_qm8_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_repeat_qm8_TOP := abj_cb_ctrl_tb
+cb_ctrl_repeat_qm8_SEEDS := 1
+cb_ctrl_repeat_qm8_ARGS := +test=repeat_qm8 +name=repeat_qm8
+cb_ctrl_repeat_qm8_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_repeat_small_z
+cb_ctrl_repeat_small_z_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_repeat_small_z_TOP := abj_cb_ctrl_tb
+cb_ctrl_repeat_small_z_SEEDS := 1
+cb_ctrl_repeat_small_z_ARGS := +test=repeat_small_z +name=repeat_small_z
+cb_ctrl_repeat_small_z_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_qm1_filler
+cb_ctrl_qm1_filler_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_qm1_filler_TOP := abj_cb_ctrl_tb
+cb_ctrl_qm1_filler_SEEDS := 1
+cb_ctrl_qm1_filler_ARGS := +test=qm1_filler +name=qm1_filler
+cb_ctrl_qm1_filler_C := dv/model/abj_model_ldpc.c
+
+# Two jobs of two-iteration blocks with 100 cycles of read latency. After the first block the
+# decoder must never wait for the landing of the next one where E = Ncb. At Z = 384 the first block
+# waits for its LLRs behind the edge list, which shows that the count runs.
+TESTS += cb_ctrl_loader_bg1
+cb_ctrl_loader_bg1_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_bg1_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_bg1_SEEDS := 1
+cb_ctrl_loader_bg1_ARGS := +test=loader_bg1 +name=loader_bg1 +jobs=2 +latency=100 +loader_wait_max=0 +warmup_min=100
+cb_ctrl_loader_bg1_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_bg2
+cb_ctrl_loader_bg2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_bg2_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_bg2_SEEDS := 1
+cb_ctrl_loader_bg2_ARGS := +test=loader_bg2 +name=loader_bg2 +jobs=2 +latency=100 +loader_wait_max=0 +warmup_min=100
+cb_ctrl_loader_bg2_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_small_z
+cb_ctrl_loader_small_z_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_small_z_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_small_z_SEEDS := 1
+cb_ctrl_loader_small_z_ARGS := +test=loader_small_z +name=loader_small_z +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_small_z_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_repeat
+cb_ctrl_loader_repeat_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_repeat_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_repeat_SEEDS := 1
+cb_ctrl_loader_repeat_ARGS := +test=loader_repeat +name=loader_repeat +jobs=2 +latency=100 +loader_wait_max=0 +warmup_min=100
+cb_ctrl_loader_repeat_C := dv/model/abj_model_ldpc.c
+
+# E = Ncb - F is outside the specified case, so the wait is only reported.
+TESTS += cb_ctrl_loader_filler
+cb_ctrl_loader_filler_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_filler_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_filler_SEEDS := 1
+cb_ctrl_loader_filler_ARGS := +test=loader_filler +name=loader_filler +jobs=2 +latency=100
+cb_ctrl_loader_filler_C := dv/model/abj_model_ldpc.c
