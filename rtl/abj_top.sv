@@ -174,8 +174,9 @@ module abj_top #(
   axi_addr_t   [1:0] table_addr;
 
   abj_queue #(
-      .Cfg        (Cfg),
-      .LdpcPresent(1'b1)
+      .Cfg         (Cfg),
+      .LdpcPresent (1'b1),
+      .TurboPresent(1'b1)
   ) u_queue (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -241,30 +242,84 @@ module abj_top #(
   );
 
   // QUEUE TO ENGINES
-  // Every job that reaches the decoder path is an LDPC job in this build (TURBO completes with
-  // UNSUPPORTED at its descriptor check), so the queue drives the LDPC path directly. The
-  // dispatcher between the queue and the LDPC and turbo engines belongs here.
-  logic        ldpc_start_valid;
-  logic        ldpc_start_ready;
-  job_t        ldpc_start;
-  logic        ldpc_result_valid;
-  job_result_t ldpc_result;
+  logic                                       ldpc_start_valid;
+  logic                                       ldpc_start_ready;
+  job_t                                       ldpc_start;
+  logic                                       ldpc_result_valid;
+  job_result_t                                ldpc_result;
+  logic                                       turbo_start_valid;
+  logic                                       turbo_start_ready;
+  job_t                                       turbo_start;
+  logic                                       turbo_result_valid;
+  job_result_t                                turbo_result;
+  logic                                       turbo_sel;
+  macro_req_t [PoolMacros-1:0]                turbo_pool_req;
+  logic       [PoolMacros-1:0][MacroBits-1:0] turbo_pool_rdata;
+  macro_req_t [LandMacros-1:0]                turbo_land_req;
+  logic       [LandMacros-1:0][MacroBits-1:0] turbo_land_rdata;
+  qfifo_req_t                                 turbo_qf_req;
+  logic       [ QFifoBits-1:0]                turbo_qf_rdata;
 
-  assign ldpc_start_valid = dec_start_valid;
-  assign ldpc_start       = dec_start;
-  assign dec_start_ready  = ldpc_start_ready;
-  assign dec_result_valid = ldpc_result_valid;
-  assign dec_result       = ldpc_result;
+  abj_dispatch #(
+      .Cfg(Cfg)
+  ) u_dispatch (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .dec_start_valid_i   (dec_start_valid),
+      .dec_start_ready_o   (dec_start_ready),
+      .dec_start_i         (dec_start),
+      .dec_result_valid_o  (dec_result_valid),
+      .dec_result_o        (dec_result),
+      .ldpc_start_valid_o  (ldpc_start_valid),
+      .ldpc_start_ready_i  (ldpc_start_ready),
+      .ldpc_start_o        (ldpc_start),
+      .ldpc_result_valid_i (ldpc_result_valid),
+      .ldpc_result_i       (ldpc_result),
+      .turbo_start_valid_o (turbo_start_valid),
+      .turbo_start_ready_i (turbo_start_ready),
+      .turbo_start_o       (turbo_start),
+      .turbo_result_valid_i(turbo_result_valid),
+      .turbo_result_i      (turbo_result),
+      .turbo_sel_o         (turbo_sel)
+  );
+
+  // TURBO PATH
+  abj_turbo_core #(
+      .Cfg(Cfg)
+  ) u_turbo (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .start_valid_i     (turbo_start_valid),
+      .start_ready_o     (turbo_start_ready),
+      .start_i           (turbo_start),
+      .result_valid_o    (turbo_result_valid),
+      .result_o          (turbo_result),
+      .job_kill_i        (job_kill),
+      .in_req_valid_o    (rd_req_valid[DmaTurboIn]),
+      .in_req_ready_i    (rd_req_ready[DmaTurboIn]),
+      .in_req_o          (rd_req[DmaTurboIn]),
+      .in_valid_i        (rd_valid[DmaTurboIn]),
+      .in_ready_o        (rd_ready[DmaTurboIn]),
+      .in_i              (rd[DmaTurboIn]),
+      .out_req_valid_o   (wr_req_valid[DmaTurboOut]),
+      .out_req_ready_i   (wr_req_ready[DmaTurboOut]),
+      .out_req_o         (wr_req[DmaTurboOut]),
+      .out_valid_o       (wr_valid[DmaTurboOut]),
+      .out_ready_i       (wr_ready[DmaTurboOut]),
+      .out_o             (wr[DmaTurboOut]),
+      .out_rsp_valid_i   (wr_rsp_valid[DmaTurboOut]),
+      .out_rsp_ready_o   (wr_rsp_ready[DmaTurboOut]),
+      .out_rsp_i         (wr_rsp[DmaTurboOut]),
+      .turbo_sel_i       (turbo_sel),
+      .turbo_pool_req_o  (turbo_pool_req),
+      .turbo_pool_rdata_i(turbo_pool_rdata),
+      .turbo_land_req_o  (turbo_land_req),
+      .turbo_land_rdata_i(turbo_land_rdata),
+      .turbo_qf_req_o    (turbo_qf_req),
+      .turbo_qf_rdata_i  (turbo_qf_rdata)
+  );
 
   // LDPC PATH
-  // The turbo decoder will drive the shared memories through the override ports. Until it
-  // exists they are held on the LDPC side and their read data is not used.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [PoolMacros-1:0][MacroBits-1:0] turbo_pool_rdata;
-  logic [LandMacros-1:0][MacroBits-1:0] turbo_land_rdata;
-  logic [ QFifoBits-1:0]                turbo_qf_rdata;
-  // verilator lint_on UNUSEDSIGNAL
-
   abj_cb_ctrl #(
       .Cfg(Cfg)
   ) u_ldpc (
@@ -309,25 +364,25 @@ module abj_top #(
       .result_rsp_i       (wr_rsp[DmaResult]),
       .loader_wait_clear_i(loader_wait_clear),
       .loader_wait_o      (loader_wait),
-      .turbo_sel_i        (1'b0),
-      .turbo_pool_req_i   ('0),
+      .turbo_sel_i        (turbo_sel),
+      .turbo_pool_req_i   (turbo_pool_req),
       .turbo_pool_rdata_o (turbo_pool_rdata),
-      .turbo_land_req_i   ('0),
+      .turbo_land_req_i   (turbo_land_req),
       .turbo_land_rdata_o (turbo_land_rdata),
-      .turbo_qf_req_i     ('0),
+      .turbo_qf_req_i     (turbo_qf_req),
       .turbo_qf_rdata_o   (turbo_qf_rdata)
   );
 
   // UNUSED CLIENT PORTS
-  // The HARQ and turbo clients and the unused directions of the other clients are real DMA
-  // ports that wait for their engines. They are held idle and accept any response.
+  // The HARQ clients and the unused directions of the other clients are real DMA ports that
+  // wait for their engines. They are held idle and accept any response.
   for (genvar c = 0; c < Clients; c++) begin : gen_idle_client
-    if (c != DmaDesc && c != DmaTable && c != DmaLlr) begin : gen_rd_idle
+    if (c != DmaDesc && c != DmaTable && c != DmaLlr && c != DmaTurboIn) begin : gen_rd_idle
       assign rd_req_valid[c] = 1'b0;
       assign rd_req[c]       = '0;
       assign rd_ready[c]     = 1'b1;
     end
-    if (c != DmaCpl && c != DmaOut && c != DmaResult) begin : gen_wr_idle
+    if (c != DmaCpl && c != DmaOut && c != DmaResult && c != DmaTurboOut) begin : gen_wr_idle
       assign wr_req_valid[c] = 1'b0;
       assign wr_req[c]       = '0;
       assign wr_valid[c]     = 1'b0;
@@ -372,6 +427,11 @@ module abj_top #(
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    ldpc_start_valid |-> ldpc_start.desc[7:0] == 8'(OpLdpc))
   else $error("abj_top: a job other than LDPC reached the LDPC path");
+
+  turbo_gets_turbo_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   turbo_start_valid |-> turbo_start.desc[7:0] == 8'(OpTurbo))
+  else $error("abj_top: a job other than TURBO reached the turbo path");
 `endif
 
 endmodule
