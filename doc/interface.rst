@@ -285,10 +285,11 @@ to trigger (reads 0).
      - LOADER_WAIT
      - RO
      - 0
-     - Performance count, saturating at 2^32 − 1: cycles in which a
-       decoder was free and a started code block of any job was waiting
-       for its inputs to finish landing. Cleared by reset and by a write
-       of any value to LOADER_WAIT_CLR.
+     - Performance count, saturating at 2^32 − 1: cycles in which the
+       LDPC decoder had finished its previous code block (and, for a new
+       job, its edge-list load) while a started code block was still
+       landing. Cleared by reset and by a write of any value to
+       LOADER_WAIT_CLR.
    * - 0x064
      - LOADER_WAIT_CLR
      - WO
@@ -1181,6 +1182,5 @@ Features of this build
 The following features of this specification are not in this build. The
 engine reports them as stated, and the reference model does the same.
 
-* LDPC descriptors that pass their checks complete with UNSUPPORTED.
-* TURBO descriptors that pass their checks complete with UNSUPPORTED.
 * HARQ modes 1 and 2 complete with UNSUPPORTED.
+* LDPC descriptors with Z = 320 or 352 complete with UNSUPPORTED.
