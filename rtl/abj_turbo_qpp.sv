@@ -376,6 +376,21 @@ module abj_turbo_qpp
 `ifndef SYNTHESIS
   // ASSERTIONS
   // verilator lint_off SYNCASYNCNET
+  // From the second clock edge of a reset on, the control state holds its reset values.
+  // The flag exists in simulation only and starts at 0, so that the first edge, which applies
+  // the reset, is not checked.
+  // verilator lint_off PROCASSINIT
+  bit reset_edge_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk_i) reset_edge_seen <= !rst_ni;
+
+  reset_state_a :
+  assert property (@(posedge clk_i) !rst_ni && reset_edge_seen |->
+    state_q == Idle && wr_t_q == '0 && cur_t_q == '0 && walk_t_q == '0 && !cached_q
+    && !rd_valid_o && !wr_valid_o)
+  else $error("abj_turbo_qpp: control state not at its reset value during reset");
+
   start_size_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> k_i == {m_i, 3'b000} && m_i >= step_t'(MinSteps))

@@ -513,6 +513,20 @@ module abj_turbo_siso
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // From the second clock edge of a reset on, the control state holds its reset values.
+  // The flag exists in simulation only and starts at 0, so that the first edge, which applies
+  // the reset, is not checked.
+  // verilator lint_off PROCASSINIT
+  bit reset_edge_seen = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk_i) reset_edge_seen <= !rst_ni;
+
+  reset_state_a :
+  assert property (@(posedge clk_i) !rst_ni && reset_edge_seen |->
+    !busy_q && !fetch_q && !fwd_active_q && !pend_q && !keep_now_q && !nii_we_q && !seam_read_q)
+  else $error("abj_turbo_siso: control state not at its reset value during reset");
+
   logic [QFifoWords-1:0] wb_full_q;  // written and not yet read
   logic [          15:0] cycles_q;  // since the first fetch
 
