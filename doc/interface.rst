@@ -1174,7 +1174,10 @@ part of the reference model.
   lifting size, across job boundaries. With two or more iterations, E = Ncb
   and 100 cycles of memory latency, the decoder never waits for the loader.
 * A turbo half-iteration takes at most K/8 + 80 cycles for every K, with no
-  bank-conflict stall.
+  bank-conflict stall. The next TURBO job lands during the current decode.
+* LDPC and TURBO jobs share the decoder memories. When the job type changes,
+  the first job of the new type starts to land only after the last job of
+  the other type has finished, so that change is not overlapped.
 
 Features of this build
 ----------------------
