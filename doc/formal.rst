@@ -67,6 +67,18 @@ machine.
      - ``abj_jobs_order`` ``prove``, smtbmc yices
      - k-induction, k = 6
      - PASS, 3 s
+   * - The turbo network delivers a permutation for every switch setting, in
+       both directions, the read network undoes the write network, and a
+       QPP control puts SISO j on lane (q0 + a·j + b·j²) mod 8
+     - ``abj_turbo_net``, eight lanes
+     - ``abj_turbo_net`` ``prove_smt``, smtbmc yices
+     - combinational, every one of the 512 control values
+     - PASS, 5 s
+   * - The same
+     - ``abj_turbo_net``, eight lanes
+     - ``abj_turbo_net`` ``prove_pdr``, abc pdr
+     - unbounded
+     - PASS, 2 s
    * - Reachability of the job-slot proof (see below)
      - same
      - ``abj_jobs_order`` ``cover``, smtbmc yices
