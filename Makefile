@@ -11,14 +11,25 @@ list_of  = $(filter %/$(1).f,$(SHIPPED))
 all: ci
 
 # CONTINUOUS INTEGRATION
-# Every step runs even after an earlier one failed, so that one CI log shows them all.
+# All steps share one make run and one job pool, so that the slowest Verilator builds and tests
+# start first and the short checks fill the cores around them. -k keeps every step going after a
+# failure, so that one CI log shows them all.
+.PHONY: ci-steps
 ci:
-	@status=0; \
-	for step in lint model-check test elab mutants; do \
-	  echo "== make $$step"; \
-	  $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $$step || status=1; \
-	done; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget ci-steps
+
+ci-steps: model-check test lint elab mutants
+	@echo "ci: every step passed"
+
+# The Python models build their C libraries on first import. One import ahead of the parallel
+# users keeps two of them from writing the same library at once.
+model-check: build/model-libs.done
+
+build/model-libs.done: FORCE
+	@mkdir -p $(@D); \
+	$(PYTHON) -c 'import sys; sys.path.insert(0, "dv/scripts"); import ldpc_model, turbo_model' \
+	  || echo "the Python models did not load, their users report it"; \
+	touch $@
 
 # LINT
 lint: $(TOPS:%=build/lint/%.verilator) $(TOPS:%=build/lint/%.slang)
@@ -45,7 +56,7 @@ build/elab/%: FORCE
 # REFERENCE MODEL CHECKS
 # The models against py3gpp and independent implementations, short accuracy sweeps and the
 # turbo clique test.
-MODEL_CHECKS := ldpc_check_rr ldpc_check_decode ldpc_check_job lte_qpp turbo_check_encoder \
+MODEL_CHECKS := ldpc_check_rr ldpc_check_decode ldpc_check_job ldpc_check_harq lte_qpp turbo_check_encoder \
                 turbo_check_decode
 
 model-check:
@@ -71,13 +82,26 @@ TEST_TIMEOUT ?= 600
 KNOWN_ISSUES := dv/known_issues.list
 C_INCLUDES   := sw/include dv/model
 
-test_seeds = $(or $(SEED),$($(1)_SEEDS),1)
-RUNS := $(foreach t,$(TESTS),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(SIMS),$(TEST_DIR)/$(m)/$(t)/$(s).result)))
-
-# Tests with the same file list, top and C sources share one model.
+# Tests with the same file list, top and C sources share one model. A file list that only names
+# another one stands for that one. Keys and the first test of each key are set once here.
 empty :=
 space := $(empty) $(empty)
-model_key = $(subst $(space),+,$(subst /,.,$(basename $($(1)_FILES) $($(1)_C))) $($(1)_TOP))
+list_alias = $(if $(and $(1),$(filter -f,$(firstword $(file <$(1)))),$(filter 2,$(words $(file <$(1))))),$(lastword $(file <$(1))),$(1))
+$(foreach t,$(TESTS),$(eval KEY_$(t) := $(subst $(space),+,$(subst /,.,$(basename $(call list_alias,$($(t)_FILES)) $(sort $($(t)_C)))) $($(t)_TOP))))
+$(foreach t,$(TESTS),$(if $(FIRST_TEST_$(KEY_$(t))),,$(eval FIRST_TEST_$(KEY_$(t)) := $(t))))
+model_key  = $(KEY_$(1))
+model_test = $(FIRST_TEST_$(1))
+
+# Testbenches with the longest Verilator builds and runs, slowest first, from the figures in
+# doc/verification.rst. Their models and runs start first, and the other tests fill in behind.
+SLOW_TOPS    := abj_top_tb abj_top_ldpc_tb abj_top_turbo_tb abj_cb_ctrl_tb abj_ldpc_core_tb \
+                abj_harq_tb abj_turbo_core_tb abj_dma_tb abj_model_ldpc_tb abj_cn_array_tb
+SLOW_TESTS   := $(foreach top,$(SLOW_TOPS),$(foreach t,$(TESTS),$(if $(filter $(top),$($(t)_TOP)),$(t))))
+ORDERED      := $(SLOW_TESTS) $(filter-out $(SLOW_TESTS),$(TESTS))
+MODEL_KEYS   := $(foreach t,$(ORDERED),$(if $(filter $(t),$(call model_test,$(call model_key,$(t)))),$(call model_key,$(t))))
+
+test_seeds = $(or $(SEED),$($(1)_SEEDS),1)
+RUNS := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(SIMS),$(TEST_DIR)/$(m)/$(t)/$(s).result)))
 
 TB_NAME   = $(*D)
 TB_SEED   = $(*F)
@@ -104,8 +128,9 @@ judge = if [ "$$rc" = build ]; then r=BUILD; \
 
 .SECONDEXPANSION:
 
-# A test may name a command in NAME_PREP that writes its inputs under build/ before the runs.
-$(TEST_DIR)/prep/%.done: FORCE
+# A test may name a command in NAME_PREP that writes its inputs under TEST_DIR before the runs. The
+# mutant copies link these inputs, so they must not depend on the RTL.
+$(TEST_DIR)/prep/%.done: build/model-libs.done FORCE
 	@mkdir -p $(@D); \
 	if ( $(or $($*_PREP),true) ) > $(@:.done=.log) 2>&1; then echo ok > $@; \
 	else echo fail > $@; echo "PREP $* failed, see $(@:.done=.log)"; fi
@@ -124,11 +149,32 @@ $(TEST_DIR)/$(SIM_TAG)/%.result: $(TEST_DIR)/prep/$$(*D).done FORCE
 # VERILATOR MODELS
 # The testbench warnings stay fatal, as in lint. Registers start from random values to match
 # the four-state start of the simulator; each run draws them from its own seed.
-VL_BUILD_FLAGS := --binary --timing --assert -j 0 -CFLAGS -O1 --x-assign unique --x-initial unique
+VL_BUILD_FLAGS := --cc --exe --main --timing --assert -j 0 --x-assign unique --x-initial unique
 VL_RUN_FLAGS    = +verilator+seed+$(TB_SEED) +verilator+rand+reset+2
+VL_MODELS      := $(TEST_DIR)/verilator-models
+VL_RUNTIME     := $(TEST_DIR)/verilator-runtime
+DPI_OBJECTS    := $(TEST_DIR)/dpi
 DPI_CFLAGS     := -O1 $(addprefix -I,$(C_INCLUDES)) -I$(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include
+dpi_objects     = $(addprefix $(DPI_OBJECTS)/,$(addsuffix .o,$(basename $(filter %.c,$($(call model_test,$(1))_C)))))
 
-$(TEST_DIR)/verilator/%.result: $(TEST_DIR)/verilator-models/$$(call model_key,$$(*D))/build.done \
+# Code that runs every clock builds at -O1, code that runs once (the __Slow files) at -O0. Files
+# with a DPI import wrapper over VL_O0_DPI_LINES lines (it copies a large array element by element)
+# or a testbench process over VL_O0_PROCESS_LINES lines (the top-level tests with every task
+# inlined) build at -O0 as well, because the compiler spends minutes on each such function at -O1.
+# Smaller processes stay at -O1, because some testbenches compute their expected values in them.
+# These files skip the precompiled header, which holds -O1 code.
+VL_O0_DPI_LINES     := 5000
+VL_O0_PROCESS_LINES := 50000
+vl_options = { echo 'OPT_FAST = -O1'; echo 'OPT_SLOW = -O0'; echo 'OPT_GLOBAL = -O1'; \
+             awk '/^void .*__Vdpiimwrap_.*\{$$/ { start = FNR; limit = $(VL_O0_DPI_LINES) } \
+               /^VlCoroutine .*\{$$/ { start = FNR; limit = $(VL_O0_PROCESS_LINES) } \
+               /^}/ { if (start && FNR - start > limit) { print FILENAME; start = 0; nextfile } start = 0 }' \
+               $(1)/*.cpp | while read -r file; do \
+               object=$$(basename $$file .cpp).o; \
+               echo "$$object: OPT_FAST = -O0"; echo "$$object: VK_PCH_I_FAST = -include $(2)__pch.h"; \
+             done; }
+
+$(TEST_DIR)/verilator/%.result: $(VL_MODELS)/$$(call model_key,$$(*D))/build.done \
                                 $(TEST_DIR)/prep/$$(*D).done FORCE
 	@mkdir -p $(@D); \
 	if ! grep -qx ok $(word 2,$^); then echo "test inputs were not made" > $(TB_LOG); rc=build; \
@@ -137,23 +183,56 @@ $(TEST_DIR)/verilator/%.result: $(TEST_DIR)/verilator-models/$$(call model_key,$
 	else echo "model did not build, see $(<D)/build.log" > $(TB_LOG); rc=build; fi; \
 	$(judge)
 
-# The key is not a test name, so the sources come from the first test that uses it.
-model_test = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$(call model_key,$(t))),$(t))))
-
-$(TEST_DIR)/verilator-models/%/build.done: FORCE
+# Verilation needs neither the runtime nor the DPI objects, so the slow ones start at once.
+.PRECIOUS: $(VL_MODELS)/%/verilated.done
+$(VL_MODELS)/%/verilated.done: FORCE
 	@mkdir -p $(@D)/obj; rm -f $@; \
-	t=$(call model_test,$*); \
-	( for c in $(filter %.c,$($(call model_test,$*)_C)); do \
-	    $(CC) $(DPI_CFLAGS) -c $$c -o $(@D)/obj/$$(basename $$c .c).dpi.o || exit 1; done; \
-	  timeout -k 10 1800 verilator $(VL_BUILD_FLAGS) --Mdir $(@D)/obj -o Vsim \
-	    --top-module $($(call model_test,$*)_TOP) -f $($(call model_test,$*)_FILES) \
-	    $(abspath $(filter-out %.c,$($(call model_test,$*)_C))) \
-	    $(patsubst %.c,$(abspath $(@D))/obj/%.dpi.o,$(notdir $(filter %.c,$($(call model_test,$*)_C)))) \
-	) > $(@D)/build.log 2>&1 && echo ok > $@ || { echo fail > $@; echo "BUILD $(@D) ($$t)"; }
+	timeout -k 10 1800 verilator $(VL_BUILD_FLAGS) --Mdir $(@D)/obj -o Vsim \
+	  --top-module $($(call model_test,$*)_TOP) -f $($(call model_test,$*)_FILES) \
+	  $(abspath $(filter-out %.c,$($(call model_test,$*)_C)) $(call dpi_objects,$*)) \
+	  > $(@D)/verilate.log 2>&1 && echo ok > $@ || echo fail > $@
+
+# The C++ build runs under this make's job server and links the shared runtime objects. The
+# result is written by a second line, so that make -n, which runs the first one for its sub-make,
+# leaves no model marked as built.
+$(VL_MODELS)/%/build.done: $(VL_MODELS)/%/verilated.done $(VL_RUNTIME)/build.done $$(call dpi_objects,$$*) FORCE
+	@prefix=V$($(call model_test,$*)_TOP); \
+	( grep -qx ok $(@D)/verilated.done || { cat $(@D)/verilate.log; exit 1; }; \
+	  for object in $(call dpi_objects,$*); do \
+	    test -f $$object || { cat $${object%.o}.log; echo "$$object did not compile"; exit 1; }; done; \
+	  keep=""; \
+	  if grep -qx ok $(VL_RUNTIME)/build.done; then \
+	    for object in $(VL_RUNTIME)/obj/verilated*.o; do \
+	      ln -sf $(CURDIR)/$$object $(@D)/obj/; keep="$$keep -o $$(basename $$object)"; done; \
+	  fi; \
+	  $(call vl_options,$(@D)/obj,$${prefix}) > $(@D)/obj/options.mk; \
+	  timeout -k 10 1800 $(MAKE) --no-print-directory -C $(@D)/obj -f $${prefix}.mk -f options.mk $$keep Vsim \
+	) > $(@D)/build.log 2>&1; echo $$? > $(@D)/build.rc
+	@if [ "$$(cat $(@D)/build.rc)" = 0 ]; then echo ok > $@; \
+	else echo fail > $@; echo "BUILD $(@D) ($(call model_test,$*))"; fi
+
+# The runtime objects do not depend on the design, so one empty testbench with a delay and a DPI
+# import builds them once for every model. A model builds its own if this fails.
+$(VL_RUNTIME)/build.done: FORCE
+	@mkdir -p $(@D)/obj; \
+	printf 'module abj_runtime;\n  import "DPI-C" function void abj_runtime_call();\n  initial #1 abj_runtime_call();\nendmodule\n' \
+	  > $(@D)/abj_runtime.sv; \
+	( verilator $(VL_BUILD_FLAGS) --Mdir $(@D)/obj -o Vsim --top-module abj_runtime $(@D)/abj_runtime.sv && \
+	  $(call vl_options,$(@D)/obj,Vabj_runtime) > $(@D)/obj/options.mk && \
+	  echo 'runtime: $$(VK_GLOBAL_OBJS)' >> $(@D)/obj/options.mk && \
+	  $(MAKE) --no-print-directory -C $(@D)/obj -f Vabj_runtime.mk -f options.mk runtime \
+	) > $(@D)/build.log 2>&1; echo $$? > $(@D)/build.rc
+	@if [ "$$(cat $(@D)/build.rc)" = 0 ]; then echo ok > $@; \
+	else echo fail > $@; echo "BUILD $(@D), each model builds its own runtime"; fi
+
+$(DPI_OBJECTS)/%.o: FORCE
+	@mkdir -p $(@D); \
+	$(CC) $(DPI_CFLAGS) -c $*.c -o $@ > $(@:.o=.log) 2>&1 || { rm -f $@; echo "BUILD $*.c, see $(@:.o=.log)"; }
 
 # SUMMARY
 # A test in the known-issues list still runs. Its failures are listed and kept out of the count.
-test: $(RUNS)
+# The model builds come first in the list, so that make starts them before the runs.
+test: $(if $(filter verilator,$(SIMS)),$(MODEL_KEYS:%=$(VL_MODELS)/%/build.done)) $(RUNS)
 	@$(if $(TESTS),,echo "no test is registered in dv/*/tests.mk" >&2; exit 1)
 	@known=""; \
 	if [ -f $(KNOWN_ISSUES) ]; then \
@@ -176,8 +255,22 @@ test: $(RUNS)
 	[ $$fail -eq 0 ]
 
 # MUTANTS
-mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --sim $(SIM_TAG)
+# Each row runs in its own copy of the repository (build/mutants/ID), which takes the generated
+# inputs of its test from TEST_DIR, so that the copy only runs the simulator. The unchanged result
+# of each named test is its seed-1 run in TEST_DIR. MUTANT_IDS picks rows, all when empty.
+MUTANT_DIR     := build/mutants
+MUTANT_TIMEOUT ?= 300
+MUTANT_IDS     ?=
+MUTANT_ROWS    := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ { print $$1 ":" $$7 }' mutants/table.tsv 2>/dev/null)
+MUTANT_PICKED  := $(if $(MUTANT_IDS),$(filter $(addsuffix :%,$(MUTANT_IDS)),$(MUTANT_ROWS)),$(MUTANT_ROWS))
+$(foreach row,$(MUTANT_ROWS),$(eval MUTANT_TEST_$(firstword $(subst :, ,$(row))) := $(lastword $(subst :, ,$(row)))))
+
+$(MUTANT_DIR)/%.result: $(TEST_DIR)/prep/$$(MUTANT_TEST_$$*).done FORCE
+	@$(PYTHON) scripts/mutants.py run-one --sim $(SIM_TAG) --test-dir $(TEST_DIR) --timeout $(MUTANT_TIMEOUT) $*
+
+mutants: $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$(firstword $(subst :, ,$(row))).result \
+           $(TEST_DIR)/$(SIM_TAG)/$(lastword $(subst :, ,$(row)))/1.result)
+	@$(PYTHON) scripts/mutants.py report --sim $(SIM_TAG) --test-dir $(TEST_DIR) $(MUTANT_IDS)
 
 # COVERAGE
 COV_DIR := build/coverage

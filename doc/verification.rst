@@ -2,9 +2,11 @@ Verification flow
 =================
 
 Every check runs from the repository root through the top-level Makefile. CI
-runs ``make ci``, which is ``lint``, ``test``, ``elab`` and ``mutants`` in that
-order. Each step runs even when an earlier one failed, and the run fails if any
-step failed. Which tool carries out each step is listed in ``tools/README.rst``.
+runs ``make ci``, which holds ``lint``, ``model-check``, ``test``, ``elab`` and
+``mutants`` in one make run with one pool of ``JOBS`` jobs (all cores unless
+set). Each step runs even when another one failed, and the run fails if any
+step failed. How the steps share the cores is described under CI time below.
+Which tool carries out each step is listed in ``tools/README.rst``.
 
 Lint
 ----
@@ -37,12 +39,15 @@ includes. A test adds its name to ``TESTS`` and sets the variables below.
    * - ``NAME_C``
      - C sources of the reference model, linked over DPI
    * - ``NAME_PREP``
-     - Optional command that writes the test's generated inputs under ``build/``
-       before its runs (a failure counts as a build error of every run)
+     - Optional command that writes the test's generated inputs under
+       ``$(TEST_DIR)`` before its runs (a failure counts as a build error of
+       every run). The inputs must not depend on the RTL, because the mutants
+       reuse them
 
 ``make test`` runs every test and seed under the simulator and under Verilator
-(``--binary --timing --assert``), in parallel with ``make -j``. Tests that
-share a file list, top and C sources share one Verilator model. Verilator
+(``--timing --assert``), in parallel with ``make -j``. Tests that share a file
+list, top and C sources share one Verilator model and one simulator cache, and
+a file list that only includes another one counts as that one. Verilator
 models start from random register values drawn from the run's seed, which
 matches the unknown start of the four-state simulator. Each run writes its log
 to ``build/test/SIM/NAME/SEED.log`` and is sorted into one of these results:
@@ -90,13 +95,160 @@ deleted. Lines under ```ifndef SYNTHESIS``, declarations and loop headers are
 not drawn. Later draws only add rows. A row leaves the table only if its
 mutant does not build or its line is gone.
 
-``make mutants`` first runs each named test on an unchanged copy of the
-repository, then applies every row to its own copy in ``build/mutants/ID/``
-and runs that test with seed 1 under the simulator. A mutant is killed only
+``make mutants`` applies every row to its own copy of the repository in
+``build/mutants/ID/`` and runs the named test with seed 1 under the simulator.
+The copy takes the test's generated inputs from the main test folder, since
+they come from scripts that never read the RTL, so it runs the simulator alone.
+The unchanged result of each named test is its seed-1 run under the simulator
+in ``make test``, and a row whose test does not pass there is reported as
+NO-BASELINE. ``make mutants MUTANT_IDS="m003 m007"`` runs some rows only, and
+``scripts/mutants.py run`` calls the same target. A mutant is killed only
 when the test fails through a check, an assertion or the cycle watchdog. A
 build error, a wall-clock timeout or a crash is no kill and fails the step, as
 does a survivor, unless the row carries a waiver with its reason. At most two
 rows may be waived.
+
+CI time
+-------
+
+The aim is ten minutes for ``make ci`` on eight cores. The Verilator builds
+take most of the time, so the flow is arranged around them.
+
+* All steps run in one make run with one pool of jobs (``make ci`` calls
+  ``make -k -j$(JOBS) ci-steps``). The C++ build of each model is a sub-make
+  under the same job server, so a model build takes as many cores as are free
+  and never more.
+* The models and runs of the testbenches in ``SLOW_TOPS`` are listed first,
+  slowest first, so that make starts them first. The model checks (one job of
+  about 45 s), lint, elaboration, the short tests and the mutants fill the
+  cores around them.
+* Verilation and the C++ build are separate jobs. Verilation needs neither the
+  runtime nor the DPI objects, so the longest one, that of the top-level
+  testbench (about 110 s on one core), starts at once.
+* Tests with the same file list, top and C sources share one model and one
+  simulator cache. A file list that only includes another one counts as that
+  one, so the top-level HARQ tests use the model of the top-level LDPC tests.
+* The Verilator runtime (``verilated*.o``) is built once per test folder in
+  ``TEST_DIR/verilator-runtime`` from an empty testbench with the same flags,
+  and every model links it. Each DPI C source is compiled once into
+  ``TEST_DIR/dpi``.
+* Clocked code builds at -O1 and code that runs once (the ``__Slow`` files) at
+  -O0. Verilator inlines every task that a test calls into the testbench
+  process, and gives a DPI import with a large array argument a wrapper that
+  copies it element by element. The top-level testbench process is about
+  150,000 lines, and the DPI wrappers of the LDPC model are 26,000 to 52,000
+  lines. At -O1 a 26,000-line wrapper took 80 s to compile, and the model of
+  the top-level testbench took 1,304 s of CPU. At -O0 the file with that
+  process compiles in 36 s. Files with a DPI wrapper over ``VL_O0_DPI_LINES``
+  or a process over ``VL_O0_PROCESS_LINES`` lines therefore build at -O0.
+  Smaller processes stay at -O1, because ``harq_sizes`` ran 3.6 times slower
+  (14.9 s against 4.1 s) with the 31,000-line process of its testbench at
+  -O0.
+* The simulator compiles a testbench inside its first run and keeps it in the
+  test folder's cache, so later runs of that testbench skip the compile. A
+  compile takes 1 to 10 s, and runs that start together may each compile once.
+* The test inputs (``NAME_PREP``) are made once per test and used by both
+  simulators, every seed and the mutants of that test. One import of the
+  Python models (``build/model-libs.done``) builds their C libraries before
+  the model checks and the input scripts use them, so that two jobs never
+  write the same library.
+* Each mutant copies the repository (about 2.4 MB), links the test inputs of
+  the main test folder and runs its test once under the simulator, one job per
+  row. Its unchanged result is the seed-1 run of ``make test``.
+
+We measured every item on its own, one to three at a time, as the user and
+system CPU time of one make target. The machine was shared with other work
+(load average 20 to 40 on eight cores), so wall times were inflated and only
+CPU times are used. The targets were
+``TEST_DIR/verilator-models/KEY/build.done`` for each testbench,
+``TEST_DIR/SIM/NAME/SEED.result`` for each run (with ``-o`` on its inputs and
+model, so that only the run is timed),
+``TEST_DIR/prep/NAME.done`` for each test, ``build/elab/TOP``, the commands
+of ``make lint`` and ``make model-check`` one by one, and ``make mutants``
+against the former ``scripts/mutants.py run``. The tree was the same for
+both flows.
+
+.. list-table:: CPU time by work item, in seconds
+   :header-rows: 1
+
+   * - Work
+     - Items
+     - Former flow
+     - Current flow
+   * - Verilator builds
+     - 23 models (22 now)
+     - 4,558
+     - 1,378
+   * - Simulator runs, compile included
+     - 185
+     - 1,636
+     - 1,636
+   * - Verilator runs
+     - 185
+     - 733
+     - 733
+   * - Test inputs
+     - 132 tests
+     - 79
+     - 79
+   * - Lint
+     - 24
+     - 50
+     - 50
+   * - Model checks
+     - 9
+     - 85
+     - 85
+   * - Elaboration check
+     - 12
+     - 6
+     - 6
+   * - Mutants (former figure with the unchanged runs)
+     - 25 rows
+     - 503
+     - 400
+   * - Total
+     -
+     - 7,650
+     - 4,367
+
+The Verilator runs were timed on the current models. Seven of them were also
+timed on the former models (former, then current, CPU seconds, two figures
+where a run was timed twice): ``top_index_wrap`` 208 and 212 or 242,
+``top_random`` 27 and 30, ``harq_sizes`` 4.1 and 4.8, ``cb_ctrl_jobs`` 5.8 or
+5.4 and 5.8 or 5.2, ``cb_ctrl_loader_bg1`` 4.9 or 4.5 and 5.2 or 4.5,
+``model_ldpc_dpi_bg1`` 1.8 and 1.2, ``top_ldpc_single_cb`` 3.1 and 3.0 or 4.6.
+Repeated runs of one model differ by up to 15 % on the long runs and up to
+half on runs of a few seconds on this machine, so no slowdown from the -O0
+files could be told apart, and the former column repeats the current figure.
+The top-level runs may be up to a tenth slower, which would add about 30 s of
+CPU. The longest run is ``top_index_wrap`` under Verilator.
+
+We estimate the wall time on eight cores from these figures as follows.
+
+* Former flow. The steps ran one after the other, so the run took the sum
+  over the steps of the longer of the step's longest chain and its CPU time
+  over eight. The test step was bound by the top-level testbench, whose build
+  took 1,304 s of CPU, 179 s of them in verilation and most of the rest in the
+  one file with the testbench process, which no other core can share. With
+  ``top_index_wrap`` behind it, that chain is about 1,350 s. Lint (16 s), the
+  model checks (42 s), elaboration (2 s) and the mutants (63 s) add about
+  120 s, so the former flow needs about 25 minutes on today's tests. The
+  16 minutes in the README were measured on an earlier tree.
+* Current flow. One pool takes all the work, so the run takes the longer of
+  the longest chain and the total CPU time over eight. The longest chain is
+  the top-level testbench: 110 s of verilation, at most 192 s of C++ (its whole
+  build on one core) and ``top_index_wrap`` (212 s to 242 s), between 360 s
+  and 550 s. The total is 4,367 s of CPU, 546 s over eight cores, so the
+  estimate is about 9 minutes.
+
+The estimate assumes that make packs the jobs without gaps, which a real run
+will not quite do, and the CPU figures were taken on a loaded machine, which
+makes them higher than on an idle one. ``make ci`` itself was not run, so the
+figure is not confirmed. ``.ci/run`` prints the wall time of ``make ci`` so
+that the next CI run measures it. The top-level LDPC and turbo tests are
+listed as known issues today, and their runs may grow as those paths are
+completed.
 
 Coverage
 --------

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
+import os
 import random
 import re
 import shutil
@@ -150,6 +150,11 @@ def draw(args):
 
 
 # RUN
+# Entries of the test folder that belong to one simulation run and are never shared with a copy.
+RUN_ENTRIES = {"verilator", "verilator-models", "verilator-runtime", "dpi"}
+COPY_TEST_DIR = "build/test"
+
+
 def copy_repository(folder):
     if folder.exists():
         shutil.rmtree(folder)
@@ -162,21 +167,18 @@ def copy_repository(folder):
             shutil.copy2(source, folder / name)
 
 
-def run_test(folder, test, args):
-    with (folder / "run.log").open("w") as log:
-        try:
-            subprocess.run(["make", "--no-print-directory", "test", f"TESTS={test}", "SEED=1",
-                            f"SIMS={args.sim}", f"TEST_TIMEOUT={args.timeout}"],
-                           cwd=folder, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout + 120)
-        except subprocess.TimeoutExpired:
-            return "TIMEOUT"
-    result = folder / "build" / "test" / args.sim / test / "1.result"
-    return result.read_text().strip() if result.exists() else "NO-RESULT"
+def share_inputs(folder, test_dir, sim):
+    """Links the generated test inputs of the main test folder into the copy's build/test, so that
+    the copy runs the simulator alone. The inputs come from scripts that never read the RTL."""
+    source = ROOT / test_dir
+    target = folder / COPY_TEST_DIR
+    target.mkdir(parents=True, exist_ok=True)
+    for entry in source.iterdir():
+        if entry.name not in RUN_ENTRIES | {sim, f"{sim}-cache"}:
+            (target / entry.name).symlink_to(entry.resolve())
 
 
-def run_mutant(row, args):
-    folder = WORK / row["id"]
-    copy_repository(folder)
+def apply(row, folder):
     target = folder / row["file"]
     lines = target.read_text().splitlines(keepends=True) if target.exists() else []
     number = int(row["line"])
@@ -184,15 +186,47 @@ def run_mutant(row, args):
         # Edits above the line move it. A text that now stands on exactly one line is taken there.
         moved = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
         if len(moved) != 1:
-            return "STALE"
+            return False
         number = moved[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = (indent + row["new"]).rstrip() + "\n"
     target.write_text("".join(lines))
-    return run_test(folder, row["test"], args)
+    return True
 
 
-def run(args):
+def run_one(args):
+    """Runs one row in its own copy and writes its result next to the copy."""
+    row = next((row for row in read_table() if row["id"] == args.id), None)
+    if row is None:
+        sys.exit(f"mutants: no row {args.id} in the table")
+    folder = WORK / row["id"]
+    outcome = WORK / f"{row['id']}.result"
+    outcome.unlink(missing_ok=True)
+    copy_repository(folder)
+    share_inputs(folder, args.test_dir, args.sim)
+    result = "STALE"
+    if apply(row, folder):
+        # The copy runs its own make, one job, outside the jobserver of the make that called this.
+        environment = {key: value for key, value in os.environ.items()
+                       if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+        test = row["test"]
+        with (folder / "run.log").open("w") as log:
+            try:
+                subprocess.run(["make", "--no-print-directory", "test", f"TESTS={test}", "SEED=1",
+                                f"SIMS={args.sim}", f"TEST_DIR={COPY_TEST_DIR}",
+                                f"TEST_TIMEOUT={args.timeout}", "-o", f"{COPY_TEST_DIR}/prep/{test}.done"],
+                               cwd=folder, env=environment, stdout=log, stderr=subprocess.STDOUT,
+                               timeout=args.timeout + 120)
+                result_file = folder / COPY_TEST_DIR / args.sim / test / "1.result"
+                result = result_file.read_text().strip() if result_file.exists() else "NO-RESULT"
+            except subprocess.TimeoutExpired:
+                result = "TIMEOUT"
+    outcome.write_text(result + "\n")
+    print(f"{row['id']} {result} {row['test']}")
+    return 0
+
+
+def report(args):
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
     waived = [row for row in read_table() if row["waiver"]]
     if not rows:
@@ -202,18 +236,17 @@ def run(args):
         print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
 
-    # Each test must pass on the unchanged copy first, or its failures say nothing.
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        tests = sorted({row["test"] for row in rows})
-        baseline = dict(zip(tests, pool.map(
-            lambda test: run_test(copy_and_return(WORK / f"base-{test}"), test, args), tests)))
-        results = list(pool.map(lambda row: run_mutant(row, args), rows))
+    # The unchanged result of a test is its seed-1 run in the main test folder.
+    def read(path):
+        return path.read_text().strip() if path.exists() else "MISSING"
 
     counts = {}
     failed = 0
-    for row, result in zip(rows, results):
-        if baseline[row["test"]] != "PASS":
-            verdict = f"NO-BASELINE ({row['test']} gives {baseline[row['test']]} unchanged)"
+    for row in rows:
+        baseline = read(ROOT / args.test_dir / args.sim / row["test"] / "1.result")
+        result = read(WORK / f"{row['id']}.result")
+        if baseline != "PASS":
+            verdict = f"NO-BASELINE ({row['test']} gives {baseline} unchanged)"
         elif result == "FAIL":
             verdict = "KILLED"
         elif result == "PASS":
@@ -228,9 +261,11 @@ def run(args):
     return 1 if failed else 0
 
 
-def copy_and_return(folder):
-    copy_repository(folder)
-    return folder
+def run(args):
+    """make mutants for the named rows, or for all of them."""
+    command = ["make", "--no-print-directory", f"-j{args.jobs}", "mutants",
+               f"MUTANT_IDS={' '.join(args.ids)}", f"MUTANT_TIMEOUT={args.timeout}"]
+    return subprocess.run(command, cwd=ROOT).returncode
 
 
 def main():
@@ -241,16 +276,25 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("files", nargs="+")
-    run_parser = commands.add_parser("run")
+    run_parser = commands.add_parser("run", help="make mutants, for the named rows or all")
     run_parser.add_argument("--jobs", type=int, default=4)
-    run_parser.add_argument("--sim", required=True)
+    run_parser.add_argument("--sim", help="kept for old command lines, the Makefile picks the simulator")
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("ids", nargs="*")
+    one_parser = commands.add_parser("run-one", help="one row in its own copy, called by make")
+    one_parser.add_argument("--sim", required=True)
+    one_parser.add_argument("--test-dir", required=True)
+    one_parser.add_argument("--timeout", type=int, default=300)
+    one_parser.add_argument("id")
+    report_parser = commands.add_parser("report", help="verdicts from the results, called by make")
+    report_parser.add_argument("--sim", required=True)
+    report_parser.add_argument("--test-dir", required=True)
+    report_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    return {"run": run, "run-one": run_one, "report": report}[args.command](args)
 
 
 if __name__ == "__main__":
