@@ -102,7 +102,7 @@ module abj_harq
   logic      [  ByteBits-1:0] total_q;
   logic      [StrideBits-1:0] stride_q;
   logic      [StrideBits-1:0] offset_q;
-  logic      [           7:0] index_left_q;
+  logic      [ IndexBits-1:0] index_left_q;
   axi_addr_t                  rd_base_q;
   axi_addr_t                  wr_base_q;
   logic      [   PosBits-1:0] zpos;
@@ -115,29 +115,41 @@ module abj_harq
         if (cb_q.ncb != '0) ncb_q <= PosBits'(cb_q.ncb);
         else if (cb_q.bg2) ncb_q <= (zpos << 5) + (zpos << 4) + (zpos << 1);
         else ncb_q <= (zpos << 6) + (zpos << 1);
-        fill_lo_q    <= PosBits'(cb_q.kprime) - (zpos << 1);
-        fill_hi_q    <= cb_q.bg2 ? (zpos << 3) : (zpos << 4) + (zpos << 2);
-        six_z_q      <= ((ElemBits + 3)'(cb_q.z) << 2) + ((ElemBits + 3)'(cb_q.z) << 1);
-        offset_q     <= '0;
-        index_left_q <= cb_q.index;
+        fill_lo_q <= PosBits'(cb_q.kprime) - (zpos << 1);
+        fill_hi_q <= cb_q.bg2 ? (zpos << 3) : (zpos << 4) + (zpos << 2);
+        six_z_q   <= ((ElemBits + 3)'(cb_q.z) << 2) + ((ElemBits + 3)'(cb_q.z) << 1);
+        offset_q  <= '0;
       end
       StStride: begin
         six_ncb_q <= (BitPosBits'(ncb_q) << 2) + (BitPosBits'(ncb_q) << 1);
       end
       StOffset: begin
-        if (stride_q == '0) begin
-          total_q  <= ByteBits'((six_ncb_q + BitPosBits'(7)) >> 3);
-          stride_q <= StrideBits'(BitPosBits'((six_ncb_q + BitPosBits'(255)) >> 8)) << 5;
-        end else begin
-          if (index_left_q[0]) offset_q <= offset_q + stride_q;
-          stride_q     <= stride_q << 1;
-          index_left_q <= index_left_q >> 1;
-        end
+        if (stride_q == '0) total_q <= ByteBits'((six_ncb_q + BitPosBits'(7)) >> 3);
+        else if (index_left_q[0]) offset_q <= offset_q + stride_q;
       end
-      default: begin
-        stride_q <= '0;
-      end
+      default: ;
     endcase
+  end
+
+  // The stride and the bits of r left steer the state machine, so they are reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stride_q     <= '0;
+      index_left_q <= '0;
+    end else begin
+      unique case (state_q)
+        StSizes: index_left_q <= cb_q.index;
+        StOffset: begin
+          if (stride_q == '0) begin
+            stride_q <= StrideBits'(BitPosBits'((six_ncb_q + BitPosBits'(255)) >> 8)) << 5;
+          end else begin
+            stride_q     <= stride_q << 1;
+            index_left_q <= index_left_q >> 1;
+          end
+        end
+        default: stride_q <= '0;
+      endcase
+    end
   end
 
   // The bases are added every cycle. They are final at the end of StBase, before the walkers
@@ -160,6 +172,8 @@ module abj_harq
   logic walk_start;
   logic clear;
   logic go_q;  // landing rows final
+  logic land_next_q;  // rows of the next block already final
+  logic land_own;  // the pulse belongs to the block held
   logic drained;
   logic pack_idle;
   logic sent_last;
@@ -168,14 +182,20 @@ module abj_harq
   assign clear      = (state_q == StIdle) || (state_q == StAbort && drained);
   assign cb_ready_o = live_q && state_q == StIdle;
 
+  // A pulse that arrives while the block held is already final, or while none is held, is kept
+  // for the next block. Folding it into go_q would lose it when that block starts.
+  assign land_own   = state_q != StIdle && !go_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      go_q      <= 1'b0;
-      cb_done_o <= 1'b0;
+      state_q     <= StIdle;
+      go_q        <= 1'b0;
+      land_next_q <= 1'b0;
+      cb_done_o   <= 1'b0;
     end else begin
       cb_done_o <= 1'b0;
-      if (land_done_i) go_q <= 1'b1;
+      if (land_done_i && land_own) go_q <= 1'b1;
+      if (land_done_i && !land_own) land_next_q <= 1'b1;
 
       if (abort_i && state_q != StIdle && state_q != StAbort) begin
         state_q <= StAbort;
@@ -183,8 +203,9 @@ module abj_harq
         unique case (state_q)
           StIdle: begin
             if (cb_valid_i && live_q) begin
-              state_q <= StSizes;
-              go_q    <= cb_i.e_zero;
+              state_q     <= StSizes;
+              go_q        <= cb_i.e_zero || land_next_q || land_done_i;
+              land_next_q <= 1'b0;
             end
           end
           StSizes:  state_q <= StStride;
@@ -497,15 +518,65 @@ module abj_harq
   budget_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(budget_q) <= ReadBeats)
   else $error("abj_harq: %0d read beats reserved", budget_q);
+
+  // Write requests and responses are numbered at the ports. Responses return in order, so every
+  // write of another job has its response once the response count reaches that job's last
+  // request number.
+  longint unsigned wr_sent_count;
+  longint unsigned wr_rsp_count;
+  longint unsigned wr_last_seq   [Slots];
+  logic            other_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_sent_count <= 0;
+      wr_rsp_count  <= 0;
+      for (int unsigned s = 0; s < Slots; s++) wr_last_seq[s] <= 0;
+    end else begin
+      if (wr_req_valid_o && wr_req_ready_i) begin
+        wr_sent_count         <= wr_sent_count + 1;
+        wr_last_seq[cb_q.job] <= wr_sent_count + 1;
+      end
+      if (wr_rsp_valid_i && wr_rsp_ready_o) wr_rsp_count <= wr_rsp_count + 1;
+    end
+  end
+
+  always_comb begin
+    other_open = 1'b0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (job_id_t'(s) != cb_q.job && wr_last_seq[s] > wr_rsp_count) other_open = 1'b1;
+    end
+  end
+
   order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_step && !offer_q |-> order_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o && rd_req_ready_i |-> !other_open)
   else $error("abj_harq: read issued while an earlier job has HARQ writes open");
+
+  // The rows of a block are final once its land_done_i pulse arrived, counted at the ports:
+  // every block that reads landing rows takes one pulse, in order, and an abort gives up the
+  // pulse of the block held when that pulse has not arrived.
+  longint unsigned land_pulses;
+  longint unsigned land_needed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_pulses <= 0;
+      land_needed <= 0;
+    end else begin
+      land_pulses <= land_pulses + longint'(land_done_i) +
+          longint'(abort_i && state_q != StIdle && state_q != StAbort && !cb_q.e_zero &&
+                   land_pulses + longint'(land_done_i) < land_needed);
+      if (cb_valid_i && cb_ready_o && !cb_i.e_zero) land_needed <= land_needed + 1;
+    end
+  end
+
   rows_final_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_en_o && land_read |-> go_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lb_en_o && !lb_we_o && state_q == StRun |-> land_pulses >= land_needed)
   else $error("abj_harq: landing row read before rate recovery finished");
-  done_while_busy_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) land_done_i |-> state_q != StIdle)
-  else $error("abj_harq: rate recovery finished a block the combiner does not hold");
+  land_pulse_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) land_done_i && !land_own |-> !land_next_q)
+  else $error("abj_harq: land_done_i for a block after the next one");
   clear_closed_slot_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_clear_i |-> open_q[job_clear_id_i] == '0)

@@ -39,6 +39,7 @@ module abj_harq_comb
 
   localparam logic signed [LlrBits-1:0] LlrLimit = LlrBits'(abj_pkg::LlrMax);
   localparam logic signed [LlrBits:0] SumLimit = (LlrBits + 1)'(abj_pkg::LlrMax);
+  localparam int unsigned RowLimit = 264;  // 66 columns of four chunks
 
   typedef logic [Lanes-1:0][LlrBits-1:0] row_t;
 
@@ -60,14 +61,14 @@ module abj_harq_comb
   logic [2:0] retired_q;
   logic       inflight_q;  // a chunk was issued in the previous cycle
   logic [1:0] chunk_inflight_q;
-  logic [1:0] count_q;  // rows added, not yet retired
+  logic [2:0] count_q;  // rows added, not yet retired
   logic       done_q;  // every chunk retired, column waits for the packer
   logic       issue;
   logic       retire;
   logic       can_issue;
 
   assign busy      = old_valid_i && !done_q && go_i;
-  assign can_issue = busy && (issued_q < chunks_i) && (2'(inflight_q) + count_q < 2'd2);
+  assign can_issue = busy && (issued_q < chunks_i) && (3'(inflight_q) + count_q < 3'd2);
   assign issue     = can_issue;
   assign retire    = busy && (count_q != '0) && !(issue && land_read_i && land_write_i);
 
@@ -145,7 +146,7 @@ module abj_harq_comb
     end else begin
       inflight_q <= issue;
       if (issue) issued_q <= issued_q + 3'd1;
-      count_q <= count_q + 2'(inflight_q) - 2'(retire);
+      count_q <= count_q + 3'(inflight_q) - 3'(retire);
       if (retire) begin
         head_q    <= !head_q;
         retired_q <= retired_q + 3'd1;
@@ -220,17 +221,36 @@ module abj_harq_comb
   adder_saturates_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q |-> wrapped == '0)
   else $error("abj_harq_comb: soft value wrapped or left +-31, lanes %h", wrapped);
-  port_single_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(port_read && port_write))
-  else $error("abj_harq_comb: landing read and write in one cycle");
+  // Rows are followed at the landing port. A row written back must have been read before when
+  // the block reads its rows, and a row read must not be read again before its write-back.
+  logic [RowLimit-1:0] row_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_read_q <= '0;
+    end else if (clear_i) begin
+      row_read_q <= '0;
+    end else if (lb_en_o && 32'(lb_addr_o) < RowLimit) begin
+      row_read_q[lb_addr_o] <= !lb_we_o;
+    end
+  end
+
+  write_after_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lb_en_o && lb_we_o && land_read_i |-> row_read_q[lb_addr_o])
+  else $error("abj_harq_comb: landing row %0d written back before it was read", lb_addr_o);
+  read_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lb_en_o && !lb_we_o && land_write_i |-> !row_read_q[lb_addr_o])
+  else $error("abj_harq_comb: landing row %0d read twice before its write-back", lb_addr_o);
   rows_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 2'(inflight_q) + count_q <= 2'd2)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 3'(inflight_q) + count_q <= 3'd2)
   else $error("abj_harq_comb: more than two rows between issue and retirement");
   chunks_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> retire_chunk == retired_q[1:0])
   else $error("abj_harq_comb: chunk %0d retired out of order", retire_chunk);
   row_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_en_o |-> 32'(lb_addr_o) < 264)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lb_en_o |-> 32'(lb_addr_o) < RowLimit)
   else $error("abj_harq_comb: landing row %0d out of range", lb_addr_o);
   // verilator lint_on SYNCASYNCNET
 `endif

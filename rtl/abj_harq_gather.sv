@@ -139,9 +139,36 @@ module abj_harq_gather
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_take && !rd_i.last |-> rd_i.bytes == 6'd32)
   else $error("abj_harq_gather: short beat before the last one");
+  // Columns are counted at the ports. One can be handed on only when more came in than went
+  // out, and for a reading block only once the beats of its read have arrived.
+  int unsigned cols_in;
+  int unsigned cols_out;
+  int unsigned col_beats;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cols_in   <= 0;
+      cols_out  <= 0;
+      col_beats <= 0;
+    end else if (clear_i) begin
+      cols_in   <= 0;
+      cols_out  <= 0;
+      col_beats <= 0;
+    end else begin
+      if (col_valid_i && col_ready_o) cols_in <= cols_in + 1;
+      if (old_valid_o && old_ready_i) cols_out <= cols_out + 1;
+      if (col_valid_i && col_ready_o) col_beats <= 0;
+      else if (beat_take) col_beats <= col_beats + 1;
+    end
+  end
+
   ready_old_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) old_ready_i |-> old_valid_o)
-  else $error("abj_harq_gather: stored values taken before they were ready");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) old_ready_i |-> cols_out < cols_in)
+  else $error("abj_harq_gather: stored values taken before a column came in");
+  beats_before_move_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    move && read_i |-> 32'(col_beats) == (32'(col_q.rd_len) + 31) / 32)
+  else $error("abj_harq_gather: column handed on after %0d beats", col_beats);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -11,22 +11,29 @@ package abj_harq_pkg;
   localparam int unsigned CostBits = 4;  // bus beats of one column read
   localparam int unsigned RowAddrBits = 9;
   localparam int unsigned SoftBits = 6;
+  localparam int unsigned IndexBits = 8;  // code block r
+  localparam int unsigned ZBits = 9;
+  localparam int unsigned ChunkBits = 3;
+  localparam int unsigned LaneBits = 8;
+  localparam int unsigned KprimeBits = 14;
+  localparam int unsigned NcbBits = 16;
+  localparam int unsigned OffsetBits = 3;
 
   // One code block, handed over by the loader together with its rate recovery
   typedef struct packed {
-    abj_pkg::harq_mode_e mode;     // HarqFirst or HarqCombine
-    logic                e_zero;   // E_r = 0: no channel values, the rows come from the buffer
-    abj_pkg::job_id_t    job;
-    logic [7:0]          index;    // code block r
-    logic                bg2;
-    logic [8:0]          z;
-    logic [2:0]          chunks;   // C
-    logic [7:0]          lanes;    // L
-    logic [7:0]          active;   // M
-    logic [13:0]         kprime;
-    logic [15:0]         ncb;      // 0 means the full N
-    abj_pkg::axi_addr_t  rd_addr;  // HARQ_RD_ADDR of the job
-    abj_pkg::axi_addr_t  wr_addr;  // HARQ_WR_ADDR of the job
+    abj_pkg::harq_mode_e   mode;     // HarqFirst or HarqCombine
+    logic                  e_zero;   // E_r = 0: no channel values, the rows come from the buffer
+    abj_pkg::job_id_t      job;
+    logic [IndexBits-1:0]  index;    // code block r
+    logic                  bg2;
+    logic [ZBits-1:0]      z;
+    logic [ChunkBits-1:0]  chunks;   // C
+    logic [LaneBits-1:0]   lanes;    // L
+    logic [LaneBits-1:0]   active;   // M
+    logic [KprimeBits-1:0] kprime;
+    logic [NcbBits-1:0]    ncb;      // 0 means the full N
+    abj_pkg::axi_addr_t    rd_addr;  // HARQ_RD_ADDR of the job
+    abj_pkg::axi_addr_t    wr_addr;  // HARQ_WR_ADDR of the job
   } harq_cb_t;
 
   // One block column: its landing rows and its bytes in both soft buffers
@@ -35,7 +42,7 @@ package abj_harq_pkg;
     logic [RowAddrBits-1:0] row;      // landing row of chunk 0
     logic [ElemBits:0]      count;    // elements below Ncb, 1 to Z
     logic [ElemBits:0]      fill;     // first filler element, all ones for none
-    logic [2:0]             offset;   // bit of element 0 within its byte
+    logic [OffsetBits-1:0]  offset;   // bit of element 0 within its byte
     abj_pkg::axi_addr_t     rd_addr;
     logic [ColLenBits-1:0]  rd_len;
     logic [CostBits-1:0]    rd_cost;  // bus beats the read reserves

@@ -57,9 +57,32 @@ module abj_harq_walk
   assign offset = bit_q[2:0];
   assign rd_len     = ColLenBits'(((ElemBits + 4)'(offset) + (ElemBits + 4)'(six_count) +
                                     (ElemBits + 4)'(7)) >> 3);
-  assign rd_addr = rd_base_i + abj_pkg::axi_addr_t'(byte_index);
+
+  // COLUMN ADDRESSES
+  // The byte index is added to the low half of a base only. The high half of the base and its
+  // successor are registered ahead, while the base is steady, so the carry merely selects one.
+  localparam int unsigned LowBits = ByteBits + 1;
+  localparam int unsigned HighBits = abj_pkg::AxiAddrBits - LowBits;
+
+  logic [HighBits-1:0] rd_high_q;
+  logic [HighBits-1:0] wr_high_q;
+
+  always_ff @(posedge clk_i) begin
+    rd_high_q <= rd_base_i[abj_pkg::AxiAddrBits-1:LowBits] + HighBits'(1);
+    wr_high_q <= wr_base_i[abj_pkg::AxiAddrBits-1:LowBits] + HighBits'(1);
+  end
+
+  function automatic abj_pkg::axi_addr_t column_addr(input abj_pkg::axi_addr_t base,
+                                                     input logic [HighBits-1:0] high_next,
+                                                     input logic [ByteBits-1:0] index);
+    logic [LowBits:0] low;
+    low = {1'b0, base[LowBits-1:0]} + (LowBits + 1)'(index);
+    return {low[LowBits] ? high_next : base[abj_pkg::AxiAddrBits-1:LowBits], low[LowBits-1:0]};
+  endfunction
+
+  assign rd_addr = column_addr(rd_base_i, rd_high_q, byte_index);
   assign rd_span = 6'(rd_addr[4:0]);
-  assign rd_end = (ColLenBits + 2)'(rd_span) + (ColLenBits + 2)'(rd_len) + (ColLenBits + 2)'(31);
+  assign rd_end  = (ColLenBits + 2)'(rd_span) + (ColLenBits + 2)'(rd_len) + (ColLenBits + 2)'(31);
 
   always_comb begin
     if (lo_q <= 0 && hi_q > 0) fill = '0;
@@ -118,7 +141,7 @@ module abj_harq_walk
       col_o.rd_addr <= rd_addr;
       col_o.rd_len <= rd_len;
       col_o.rd_cost <= CostBits'(rd_end >> 5);
-      col_o.wr_addr <= wr_base_i + abj_pkg::axi_addr_t'(byte_index);
+      col_o.wr_addr <= column_addr(wr_base_i, wr_high_q, byte_index);
       col_o.wr_len  <= last ? ColLenBits'(total_bytes_i - byte_index)
                             : ColLenBits'(((ElemBits + 4)'(offset) + (ElemBits + 4)'(six_z_i)) >> 3);
     end
@@ -139,6 +162,13 @@ module abj_harq_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load |-> 32'(rd_len) <= ColBeats * 32 && 32'(rd_end >> 5) <= 11)
   else $error("abj_harq_walk: column read of %0d bytes", rd_len);
+  address_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |=> col_o.rd_addr == $past(
+      rd_base_i + abj_pkg::axi_addr_t'(byte_index)
+  ) && col_o.wr_addr == $past(
+      wr_base_i + abj_pkg::axi_addr_t'(byte_index)
+  ))
+  else $error("abj_harq_walk: column address split wrong");
   // verilator lint_on SYNCASYNCNET
 `endif
 
