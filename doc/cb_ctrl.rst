@@ -3,14 +3,14 @@ Code-block control
 
 ``abj_cb_ctrl`` carries one LDPC job from the channel LLRs in memory to the
 decoded bytes, the code-block results and the job result. It contains the
-rate recovery (``abj_rate_rec``), the decoder core (``abj_ldpc_core``) and
-the glue around them. The job controller hands it a started job and gets one
+rate recovery (``abj_rate_rec``), the HARQ combiner (``abj_harq``), the
+decoder core (``abj_ldpc_core``) and the glue around them. The job controller hands it a started job and gets one
 result back per job.
 
 In ``abj_top`` the unit takes its jobs from ``abj_dispatch``, which sits
 between the decoder start and result ports of ``abj_queue`` and the two
 engines, in the section marked QUEUE TO ENGINES. It owns the DMA clients
-``DmaLlr``, ``DmaOut`` and ``DmaResult``. The table client ``DmaTable`` is
+``DmaLlr``, ``DmaOut``, ``DmaResult``, ``DmaHarqRd`` and ``DmaHarqWr``. The table client ``DmaTable`` is
 shared with the CODE_LOAD header reads of the queue through a second
 ``abj_dma_rd_share`` in ``abj_top`` (queue first on a tie). The job
 controller dispatches an LDPC job only while no CODE_LOAD runs, and
@@ -26,8 +26,13 @@ can run one code block ahead of the decoder, also into the next job.
 * ``abj_cb_load`` computes C, L, M and the landed column count ceil(Ncb/Z)
   at job start, reads E of each code block from word 0 of its table entry,
   and runs rate recovery into the landing buffer once the buffer is empty.
-  It commits the buffer and queues one record per code block (decode or
-  skip), then an end record.
+  With HARQ on it hands the same block to the combiner and commits only after
+  the combiner is done. It commits the buffer and queues one record per code
+  block (decode or skip), then an end record.
+* ``abj_harq`` combines the landing rows with the soft buffer of HARQ_RD_ADDR
+  and writes the result to HARQ_WR_ADDR (see ``harq.rst``). It takes the
+  landing row port after rate recovery has finished the block, so the two
+  never drive it in the same cycle.
 * ``abj_cb_seq`` takes jobs in start order. It waits until the decoder holds
   no code block, starts the edge-list intake, feeds it the edge array of the
   job's set (and the order table, when there is one), then works through the
@@ -92,10 +97,69 @@ Ports
        no job. In ``abj_top`` the dispatcher drives it and the turbo core
        the requests
 
-Rate recovery reaches the landing buffer through the core's write port and
-its read port (``land_re_i``, ``land_raddr_i``, ``land_rdata_o``, data one
-cycle after the read). The read serves the read-modify-write of rows that
-take values from two streams or from repetition.
+   * - ``harq_rd_*``, ``harq_wr_*``
+     - DMA
+     - Read client ``DmaHarqRd`` and write client ``DmaHarqWr`` of the
+       combiner
+
+Rate recovery and the combiner reach the landing buffer through the core's
+write port and its read port (``land_re_i``, ``land_raddr_i``,
+``land_rdata_o``, data one cycle after the read). The read serves the
+read-modify-write of rows that take values from two streams or from
+repetition, and the combining pass.
+
+Both clients address landing row (col − 2)·C + chunk. The unit maps that row
+onto the core's ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - C
+     - Column
+     - ``land_pool_i``
+     - Core address
+   * - 1 to 3
+     - any
+     - 0
+     - row
+   * - 4
+     - core column (col < 26 at BG1, 14 at BG2)
+     - 1
+     - row + 8, the pool row col·4 + chunk
+   * - 4
+     - degree-1 column
+     - 0
+     - row − 96 at BG1, row − 48 at BG2
+
+HARQ results
+------------
+
+The job result waits until the combiner has a response for every HARQ write
+of the job. HARQ_INCOMPLETE is set for a job with HARQ on when fewer than
+NUM_CB blocks had all their HARQ writes answered OKAY, except for a job that
+ended with DESC_ERROR. An AXI error of a HARQ read is kept as the error of the
+loader's job, and one of a HARQ write as the error of the job that issued it.
+
+With HARQ on, a code block with E = 0 is not skipped. Rate recovery does not
+run for it, and the combiner fills its rows from the read buffer alone.
+
+Four chunks
+-----------
+
+At Z = 320 and 352 the loader writes the core columns straight into the pool,
+and the degree-1 rows stay in the landing buffer until the block has been read
+out (``ldpc.rst``). We keep the core's rules as follows:
+
+* a four-chunk block starts landing only when no record is queued, the
+  decoder is idle and no output pass is pending or running (``pool_free``);
+* the core keeps the landing buffer full after a four-chunk decode until
+  ``out_done_i`` reports that its output pass has ended. ``abj_cb_seq``
+  drives that input (``op_idle_o``), which is low in SqDecode and SqFinal and
+  while the output pass runs.
+
+So a four-chunk block is never landed during a decode, and it is not loaded
+ahead of the decoder as the other sizes are. The HARQ combiner follows the
+same mapping, so its pool read-back returns the low six bits of each lane.
 
 Loader wait
 -----------
@@ -189,14 +253,28 @@ recovery over DPI.
      - As above at Z = 16, and with filler at Qm = 8 (E = Ncb repeats F values)
    * - ``cb_ctrl_loader_filler``
      - As above with filler and E = Ncb − F. The count is reported only
+   * - ``cb_ctrl_four_bg1``, ``cb_ctrl_four_bg2``
+     - Two jobs of two blocks at BG1, Z = 352 and at BG2, Z = 320 with filler,
+       Qm = 4 and rv 2 (the second with 100-cycle read latency)
+   * - ``cb_ctrl_four_partial``
+     - BG1, Z = 320, Qm = 6, rv 3, three blocks: one landing only part of its
+       columns, one with E = 0, one longer
+   * - ``cb_ctrl_mix_bg1``, ``cb_ctrl_mix_bg2``
+     - Four jobs alternating between Z = 384 and Z = 352 at BG1 and at BG2,
+       the four-chunk jobs with their buffers 256 MB apart (``+mix``); BG2 with
+       filler, Qm = 8, 20 % stalls and 60-cycle latency
 
 Known limits
 ------------
 
-* Z = 320 and 352 (four chunks) are rejected by the decoder core. The
-  descriptor check of this build completes them with UNSUPPORTED before the
-  job starts (``WideZPresent`` of ``abj_queue``), and the loader ends such a
-  job without reading LLRs.
+* A four-chunk code block is loaded only after the previous decode and its
+  output pass, so at Z = 320 and 352 the decoder waits for every load
+  (LOADER_WAIT counts it).
+* The four-chunk row map adds a 9-bit compare and add behind the combiner's
+  row address, which is itself formed by an add in the same cycle. Its timing
+  has not been checked with synthesis.
+* No job of the ``dv/cb_ctrl`` tests has HARQ on. The combiner is tested in
+  ``dv/harq`` and, inside this unit, at the top level in ``dv/top_harq``.
 * An LDPC job with an order table waits for the decoder side to check the
   table before its first LLR read, so its first block is not loaded during
   the previous job's last decode.

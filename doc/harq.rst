@@ -118,7 +118,8 @@ Ports
    * - ``land_done_i``
      - in
      - Rate recovery has written every landing row of the block (its
-       ``cb_done_o``). Not needed when ``cb_i.e_zero`` is 1
+       ``cb_done_o``). Not needed when ``cb_i.e_zero`` is 1. A pulse that
+       arrives while no block waits for one is kept for the next block
    * - ``cb_done_o``
      - out
      - One-cycle pulse: every row combined, every write request and beat sent
@@ -153,6 +154,29 @@ Ports
 The DMA request and response structs are type parameters. ``PrefetchBeats``
 (16), ``ReadBeats`` (112) and ``OpenWrites`` (16) set the read reservations and
 the depth of the tag FIFO.
+
+In ``abj_cb_ctrl`` the loader hands a block to the combiner and to rate
+recovery in the same cycle, and ``land_done_i`` is the rate-recovery pulse of
+a block with HARQ on. The landing row port is shared by address, as
+``cb_ctrl.rst`` describes, so at four chunks the core rows are combined in the
+pool and the degree-1 rows in the landing buffer.
+
+Assertions
+----------
+
+Besides the handshake checks, the unit carries checks that keep their own
+count at the ports instead of restating the control logic:
+
+* ``order_a`` numbers the write requests and responses and checks that, at a
+  read request, every write of another job has its response;
+* ``rows_final_a`` counts ``land_done_i`` pulses against the blocks that read
+  landing rows, and fails on a landing read of a block whose pulse is missing;
+* ``write_after_read_a`` and ``read_once_a`` (``abj_harq_comb``) follow every
+  landing row from its read to its write-back;
+* ``ready_old_a`` and ``beats_before_move_a`` (``abj_harq_gather``) count the
+  columns in and out and the beats of each column read;
+* ``address_a`` (``abj_harq_walk``) compares the split column address with the
+  full 48-bit sum.
 
 Throughput
 ----------
@@ -266,14 +290,14 @@ Known limits
   alone at the ASAP7 slow corner with the project constraints, it takes
   about 10,090 um² in 77,000 cells, 12,660 of them registers (synthesis rule of
   the Makefile with ``SYN_DIR`` in a build folder, not part of CI).
-* The layout estimate meets the 2.5 ns clock with only 10 ps to spare, on the
-  walker's 48-bit address add from the column's bit address to its request.
-  Adding the byte offset in two registered halves would give it room.
+* The walker adds the byte index to the low 16 bits of the base only and
+  takes the high half or its successor, registered while the base is steady.
+  The layout has not been run again since this change.
 * Write bursts of 9 or 10 beats use the 8 open write bursts of the DMA poorly
   at long latency. A write stream over the whole block in 16-beat bursts would
   need a bit aligner across columns, which we left out for its area.
 * The unit does not check that the read and write buffers of a job stay apart.
   In-place combining works, because a column's write never covers bytes that
   a later column still has to read.
-* Z = 320 and 352 (four chunks) are combined and tested here, but the decoder
-  core rejects them.
+* ``land_next_q`` keeps one early ``land_done_i`` pulse. A second one before
+  the next block is taken is a protocol error (``land_pulse_kept_a``).

@@ -78,16 +78,13 @@ pool, and unlanded degree-1 columns into the landing buffer.
 
 The scheduler reads a degree-1 edge or an output-pass read of a degree-1
 column from the landing buffer and sign-extends it to 8 bits. Such a read
-claims no pool bank. The landing buffer stays full until the decode ends
-(``land_empty_o`` rises with ``cb_done_o``), not until the copy ends.
+claims no pool bank. The landing buffer stays full until the decode has ended
+and ``out_done_i`` reports that the output pass of that code block has ended
+too, because the output pass still reads the degree-1 rows. Assertions fire on
+a loader write or a pool read-back while it is held.
 
-The loader must keep these rules at four chunks, because the core does not
-see the output pass end:
-
-* it writes or reads the pool only while the decoder is idle and after the
-  output pass of the previous code block has ended;
-* after a four-chunk code block it writes the landing buffer again only after
-  that block's output pass, which still reads the degree-1 rows.
+The loader must also write or read the pool only while the decoder is idle
+and after the output pass of the previous code block has ended.
 
 So a four-chunk code block is landed after the previous one is read out, and
 the load does not overlap a decode. Assertions in ``abj_ldpc_core`` fire on a
@@ -366,7 +363,6 @@ they are sampled.
 Limits
 ------
 
-* ``job_unsupported_o`` is always 0, because every lifting size decodes.
 * An output-pass read is answered by a one-cycle ``out_valid_o`` without
   backpressure, and the output pass reads one chunk every other cycle.
 * At four chunks the loader cannot land a code block during the previous

@@ -1,4 +1,5 @@
 rtl/abj_pkg.sv
+rtl/abj_harq_pkg.sv
 rtl/abj_fifo.sv
 rtl/abj_ram_sp.sv
 rtl/macros/fakeram7_128x64.sv
@@ -24,6 +25,11 @@ rtl/abj_rr_slot.sv
 rtl/abj_rr_row.sv
 rtl/abj_rr_rows.sv
 rtl/abj_rate_rec.sv
+rtl/abj_harq_walk.sv
+rtl/abj_harq_gather.sv
+rtl/abj_harq_comb.sv
+rtl/abj_harq_pack.sv
+rtl/abj_harq.sv
 rtl/abj_crc.sv
 rtl/abj_dma_rd_share.sv
 rtl/abj_cb_load.sv

@@ -60,6 +60,23 @@ module abj_cb_ctrl
     output logic        result_rsp_ready_o,
     input  dma_wr_rsp_t result_rsp_i,
 
+    // DMA HARQ CLIENTS
+    output logic        harq_rd_req_valid_o,
+    input  logic        harq_rd_req_ready_i,
+    output dma_req_t    harq_rd_req_o,
+    input  logic        harq_rd_valid_i,
+    output logic        harq_rd_ready_o,
+    input  dma_rd_t     harq_rd_i,
+    output logic        harq_wr_req_valid_o,
+    input  logic        harq_wr_req_ready_i,
+    output dma_req_t    harq_wr_req_o,
+    output logic        harq_wr_valid_o,
+    input  logic        harq_wr_ready_i,
+    output dma_wr_t     harq_wr_o,
+    input  logic        harq_wr_rsp_valid_i,
+    output logic        harq_wr_rsp_ready_o,
+    input  dma_wr_rsp_t harq_wr_rsp_i,
+
     // PERFORMANCE COUNT
     input  logic        loader_wait_clear_i,
     output logic [31:0] loader_wait_o,
@@ -120,6 +137,11 @@ module abj_cb_ctrl
   logic                     res_err_valid;
   logic    [      1:0]      res_err_resp;
   logic                     load_stop;
+  logic                     harq_rd_err_valid;
+  logic    [      1:0]      harq_rd_err_resp;
+  logic                     harq_wr_err_valid;
+  job_id_t                  harq_wr_err_job;
+  logic    [      1:0]      harq_wr_err_resp;
 
   assign llr_err_valid = llr_valid_i && llr_ready_o && !llr_i.killed && llr_i.resp[1];
   assign load_stop = job_kill_i[load_job] || err_q[load_job] != '0;
@@ -136,6 +158,10 @@ module abj_cb_ctrl
             err_q[s] <= load_err_resp;
           end else if (32'(load_job) == s && llr_err_valid) begin
             err_q[s] <= llr_i.resp;
+          end else if (32'(load_job) == s && harq_rd_err_valid) begin
+            err_q[s] <= harq_rd_err_resp;
+          end else if (32'(harq_wr_err_job) == s && harq_wr_err_valid) begin
+            err_q[s] <= harq_wr_err_resp;
           end else if (32'(seq_job_id) == s && seq_err_valid) begin
             err_q[s] <= seq_err_resp;
           end else if (32'(seq_job_id) == s && pack_err_valid) begin
@@ -176,32 +202,38 @@ module abj_cb_ctrl
   );
 
   // LOADER
-  logic             verdict_valid;
-  job_id_t          verdict_job;
-  logic             verdict_ok;
-  logic             rr_valid;
-  logic             rr_ready;
-  logic             rr_bg2;
-  logic      [ 8:0] rr_z;
-  logic      [ 2:0] rr_chunks;
-  logic      [ 7:0] rr_lanes;
-  logic      [ 7:0] rr_active;
-  logic      [13:0] rr_kprime;
-  logic      [15:0] rr_ncb;
-  logic      [23:0] rr_e;
-  logic      [ 3:0] rr_qm;
-  logic      [ 1:0] rr_rv;
-  axi_addr_t        rr_addr;
-  logic             rr_done;
-  logic             rr_abort;
-  logic             land_empty;
-  logic             land_commit;
-  logic             rec_push;
-  logic             rec_full;
-  logic             rec_end;
-  logic             rec_skip;
-  logic      [ 6:0] rec_landed;
-  logic             load_busy;
+  logic                          verdict_valid;
+  job_id_t                       verdict_job;
+  logic                          verdict_ok;
+  logic                          rr_valid;
+  logic                          rr_ready;
+  logic                          rr_bg2;
+  logic                   [ 8:0] rr_z;
+  logic                   [ 2:0] rr_chunks;
+  logic                   [ 7:0] rr_lanes;
+  logic                   [ 7:0] rr_active;
+  logic                   [13:0] rr_kprime;
+  logic                   [15:0] rr_ncb;
+  logic                   [23:0] rr_e;
+  logic                   [ 3:0] rr_qm;
+  logic                   [ 1:0] rr_rv;
+  axi_addr_t                     rr_addr;
+  logic                          rr_done;
+  logic                          rr_abort;
+  logic                          harq_valid;
+  logic                          harq_ready;
+  abj_harq_pkg::harq_cb_t        harq_cb;
+  logic                          harq_done;
+  logic                          harq_abort;
+  logic                          land_empty;
+  logic                          pool_free;
+  logic                          land_commit;
+  logic                          rec_push;
+  logic                          rec_full;
+  logic                          rec_end;
+  logic                          rec_skip;
+  logic                   [ 6:0] rec_landed;
+  logic                          load_busy;
 
   abj_cb_load u_load (
       .clk_i          (clk_i),
@@ -238,7 +270,13 @@ module abj_cb_ctrl
       .rr_addr_o      (rr_addr),
       .rr_done_i      (rr_done),
       .rr_abort_o     (rr_abort),
+      .harq_valid_o   (harq_valid),
+      .harq_ready_i   (harq_ready),
+      .harq_o         (harq_cb),
+      .harq_done_i    (harq_done),
+      .harq_abort_o   (harq_abort),
       .land_empty_i   (land_empty),
+      .pool_free_i    (pool_free),
       .land_commit_o  (land_commit),
       .rec_valid_o    (rec_push),
       .rec_ready_i    (!rec_full),
@@ -248,12 +286,13 @@ module abj_cb_ctrl
   );
 
   // RATE RECOVERY
+  logic                               rr_lb_en;
+  logic                               rr_lb_we;
+  logic [      8:0]                   rr_lb_addr;
+  logic [Lanes-1:0][Cfg.LlrWidth-1:0] rr_lb_wdata;
   logic                               lb_en;
   logic                               lb_we;
-  // Rows from 256 up exist only for the four-chunk layout, which the decoder rejects.
-  // verilator lint_off UNUSEDSIGNAL
   logic [      8:0]                   lb_addr;
-  // verilator lint_on UNUSEDSIGNAL
   logic [Lanes-1:0][Cfg.LlrWidth-1:0] lb_wdata;
   logic [Lanes-1:0][Cfg.LlrWidth-1:0] lb_rdata;
 
@@ -284,12 +323,92 @@ module abj_cb_ctrl
       .llr_valid_i    (llr_valid_i),
       .llr_ready_o    (llr_ready_o),
       .llr_i          (llr_i),
-      .lb_en_o        (lb_en),
-      .lb_we_o        (lb_we),
-      .lb_addr_o      (lb_addr),
-      .lb_wdata_o     (lb_wdata),
+      .lb_en_o        (rr_lb_en),
+      .lb_we_o        (rr_lb_we),
+      .lb_addr_o      (rr_lb_addr),
+      .lb_wdata_o     (rr_lb_wdata),
       .lb_rdata_i     (lb_rdata)
   );
+
+  // HARQ COMBINER
+  // It reads and writes the landing rows only after rate recovery is done with the block, so
+  // the two never drive the row port in the same cycle.
+  logic                               harq_lb_en;
+  logic                               harq_lb_we;
+  logic [      8:0]                   harq_lb_addr;
+  logic [Lanes-1:0][Cfg.LlrWidth-1:0] harq_lb_wdata;
+  logic [Slots-1:0]                   harq_open;
+  logic [Slots-1:0][             7:0] harq_blocks;
+
+  // Rate recovery also finishes the blocks of jobs without HARQ, which the combiner never holds.
+  logic                               harq_land_done;
+
+  assign harq_land_done = rr_done && harq_cb.mode != HarqOff;
+
+  abj_harq #(
+      .Cfg(Cfg)
+  ) u_harq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cb_valid_i    (harq_valid),
+      .cb_ready_o    (harq_ready),
+      .cb_i          (harq_cb),
+      .land_done_i   (harq_land_done),
+      .cb_done_o     (harq_done),
+      .abort_i       (harq_abort),
+      .job_clear_i   (start_fire),
+      .job_clear_id_i(start_i.id),
+      .wr_open_o     (harq_open),
+      .blocks_ok_o   (harq_blocks),
+      .rd_err_valid_o(harq_rd_err_valid),
+      .rd_err_resp_o (harq_rd_err_resp),
+      .wr_err_valid_o(harq_wr_err_valid),
+      .wr_err_job_o  (harq_wr_err_job),
+      .wr_err_resp_o (harq_wr_err_resp),
+      .rd_req_valid_o(harq_rd_req_valid_o),
+      .rd_req_ready_i(harq_rd_req_ready_i),
+      .rd_req_o      (harq_rd_req_o),
+      .rd_valid_i    (harq_rd_valid_i),
+      .rd_ready_o    (harq_rd_ready_o),
+      .rd_i          (harq_rd_i),
+      .wr_req_valid_o(harq_wr_req_valid_o),
+      .wr_req_ready_i(harq_wr_req_ready_i),
+      .wr_req_o      (harq_wr_req_o),
+      .wr_valid_o    (harq_wr_valid_o),
+      .wr_ready_i    (harq_wr_ready_i),
+      .wr_o          (harq_wr_o),
+      .wr_rsp_valid_i(harq_wr_rsp_valid_i),
+      .wr_rsp_ready_o(harq_wr_rsp_ready_o),
+      .wr_rsp_i      (harq_wr_rsp_i),
+      .lb_en_o       (harq_lb_en),
+      .lb_we_o       (harq_lb_we),
+      .lb_addr_o     (harq_lb_addr),
+      .lb_wdata_o    (harq_lb_wdata),
+      .lb_rdata_i    (lb_rdata)
+  );
+
+  assign lb_en    = rr_lb_en || harq_lb_en;
+  assign lb_we    = harq_lb_en ? harq_lb_we : rr_lb_we;
+  assign lb_addr  = harq_lb_en ? harq_lb_addr : rr_lb_addr;
+  assign lb_wdata = harq_lb_en ? harq_lb_wdata : rr_lb_wdata;
+
+  // FOUR-CHUNK ROW MAP
+  // Both clients address landing rows (col - 2) C + chunk. At four chunks the core columns go to
+  // pool row col 4 + chunk and the degree-1 columns to landing row (col - core_cols) 4 + chunk.
+  localparam logic [8:0] CoreRowsBg1 = 9'd96;  // 24 landed core columns
+  localparam logic [8:0] CoreRowsBg2 = 9'd48;  // 12 landed core columns
+  localparam logic [8:0] PoolSkip = 9'd8;  // columns 0 and 1 are not landed
+
+  logic                    land_four;
+  logic [             8:0] core_rows;
+  logic                    land_pool;
+  logic [LandAddrBits-1:0] land_addr;
+
+  assign land_four = rr_chunks == 3'd4;
+  assign core_rows = rr_bg2 ? CoreRowsBg2 : CoreRowsBg1;
+  assign land_pool = land_four && lb_addr < core_rows;
+  assign land_addr = !land_four ? LandAddrBits'(lb_addr) :
+      land_pool ? LandAddrBits'(lb_addr + PoolSkip) : LandAddrBits'(lb_addr - core_rows);
 
   // CODE-BLOCK RECORDS
   typedef struct packed {
@@ -317,6 +436,7 @@ module abj_cb_ctrl
   );
 
   // DECODER
+  logic             op_idle;
   logic             core_job_start;
   logic             core_bg2;
   logic [      8:0] core_z;
@@ -329,7 +449,6 @@ module abj_cb_ctrl
   logic             unused_job_busy;
   logic             core_job_done;
   logic             core_job_error;
-  logic             core_job_unsupported;
   logic [      2:0] core_chunks;
   logic [      6:0] unused_core_lanes;
   logic             core_cb_start;
@@ -373,16 +492,17 @@ module abj_cb_ctrl
       .job_busy_o        (unused_job_busy),
       .job_done_o        (core_job_done),
       .job_error_o       (core_job_error),
-      .job_unsupported_o (core_job_unsupported),
       .chunks_o          (core_chunks),
       .lanes_o           (unused_core_lanes),
       .land_empty_o      (land_empty),
       .land_we_i         (lb_en && lb_we),
-      .land_addr_i       (LandAddrBits'(lb_addr)),
+      .land_addr_i       (land_addr),
       .land_wdata_i      (lb_wdata),
       .land_commit_i     (land_commit),
       .land_re_i         (lb_en && !lb_we),
-      .land_raddr_i      (LandAddrBits'(lb_addr)),
+      .land_raddr_i      (land_addr),
+      .land_pool_i       (land_pool),
+      .out_done_i        (op_idle),
       .land_rdata_o      (lb_rdata),
       .cb_start_i        (core_cb_start),
       .cb_landed_i       (core_cb_landed),
@@ -528,6 +648,8 @@ module abj_cb_ctrl
       .busy_o                 (seq_busy),
       .kill_i                 (job_kill_i[seq_job_id]),
       .err_resp_i             (err_q[seq_job_id]),
+      .harq_open_i            (harq_open[seq_job_id]),
+      .harq_blocks_i          (harq_blocks[seq_job_id]),
       .result_valid_o         (result_valid_o),
       .result_o               (result_o),
       .verdict_valid_o        (verdict_valid),
@@ -552,7 +674,6 @@ module abj_cb_ctrl
       .core_tbl_last_o        (core_tbl_last),
       .core_job_done_i        (core_job_done),
       .core_job_error_i       (core_job_error),
-      .core_job_unsupported_i (core_job_unsupported),
       .core_chunks_i          (core_chunks),
       .core_cb_start_o        (core_cb_start),
       .core_cb_landed_o       (core_cb_landed),
@@ -585,6 +706,7 @@ module abj_cb_ctrl
       .op_crc_sel_o           (op_crc_sel),
       .op_busy_i              (op_busy),
       .op_done_i              (op_done),
+      .op_idle_o              (op_idle),
       .op_crc_ok_i            (op_crc_ok),
       .pk_start_o             (pk_start),
       .pk_out_addr_o          (pk_out_addr),
@@ -626,6 +748,10 @@ module abj_cb_ctrl
 
   assign loader_wait_o = loader_wait_q;
 
+  // Pool free for a four-chunk landing. A record still queued, a decode or a pending output pass
+  // each keep it low, and the three overlap when the decoder side takes a record.
+  assign pool_free = rec_empty && !core_cb_busy && op_idle;
+
 `ifndef SYNTHESIS
   // ASSERTIONS
   start_stable_a :
@@ -642,6 +768,15 @@ module abj_cb_ctrl
   wait_has_loader_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_wait |-> load_busy)
   else $error("abj_cb_ctrl: decoder waits for a code block while the loader is idle");
+
+  four_pool_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lb_en && land_four |-> !core_cb_busy && op_idle)
+  else $error("abj_cb_ctrl: four-chunk landing while the decoder side uses the pool");
+
+  landing_port_single_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rr_lb_en && harq_lb_en))
+  else $error("abj_cb_ctrl: rate recovery and the combiner drive the landing rows together");
 
   loader_job_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -54,8 +54,16 @@ module abj_cb_load
     input  logic             rr_done_i,
     output logic             rr_abort_o,
 
+    // HARQ COMBINER
+    output logic                   harq_valid_o,
+    input  logic                   harq_ready_i,
+    output abj_harq_pkg::harq_cb_t harq_o,
+    input  logic                   harq_done_i,
+    output logic                   harq_abort_o,
+
     // LANDING BUFFER
     input  logic land_empty_i,
+    input  logic pool_free_i,   // no decode or output pass pending or running
     output logic land_commit_o,
 
     // CODE-BLOCK RECORDS, IN ORDER, ONE END RECORD PER JOB
@@ -87,7 +95,7 @@ module abj_cb_load
   } state_e;
 
   state_e     state_q;
-  // The output, result and HARQ fields belong to the decoder side.
+  // The output and result fields belong to the decoder side.
   // verilator lint_off UNUSEDSIGNAL
   ldpc_desc_t desc;
   // verilator lint_on UNUSEDSIGNAL
@@ -107,20 +115,29 @@ module abj_cb_load
   logic      [          1:0] rv_q;
   logic      [CountBits-1:0] num_cb_q;
   logic                      order_q;
+  logic      [          1:0] harq_q;
+  axi_addr_t                 harq_rd_q;
+  axi_addr_t                 harq_wr_q;
   axi_addr_t                 cb_addr_q;
   axi_addr_t                 llr_addr_q;
+  logic                      harq_on;
+
+  assign harq_on = harq_q != 2'(HarqOff);
 
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) begin
-      job_q    <= job_i.id;
-      bg2_q    <= desc.ctrl.bg2;
-      z_q      <= desc.z;
-      kprime_q <= desc.kprime;
-      ncb_q    <= desc.ncb;
-      qm_q     <= desc.ctrl.qm;
-      rv_q     <= desc.ctrl.rv;
-      num_cb_q <= desc.num_cb;
-      order_q  <= desc.order_addr != '0;
+      job_q     <= job_i.id;
+      bg2_q     <= desc.ctrl.bg2;
+      z_q       <= desc.z;
+      kprime_q  <= desc.kprime;
+      ncb_q     <= desc.ncb;
+      qm_q      <= desc.ctrl.qm;
+      rv_q      <= desc.ctrl.rv;
+      num_cb_q  <= desc.num_cb;
+      order_q   <= desc.order_addr != '0;
+      harq_q    <= desc.ctrl.harq;
+      harq_rd_q <= desc.harq_rd_addr[AxiAddrBits-1:0];
+      harq_wr_q <= desc.harq_wr_addr[AxiAddrBits-1:0];
     end
   end
 
@@ -148,6 +165,7 @@ module abj_cb_load
   // CODE-BLOCK SEQUENCE
   logic [CountBits-1:0] cb_q;
   logic [    EBits-1:0] e_q;
+  logic                 e_zero_q;  // E = 0 with HARQ on: the combiner alone fills the rows
   logic                 last_cb;
   logic                 e_taken;
   logic [          1:0] beat_resp;
@@ -166,7 +184,7 @@ module abj_cb_load
   assign err_valid_o = e_taken && !tbl_i.killed && beat_resp[1];
   assign err_resp_o = beat_resp;
 
-  assign rr_valid_o = state_q == LdRun && !stop;
+  assign rr_valid_o = state_q == LdRun && !stop && !e_zero_q;
   assign rr_bg2_o = bg2_q;
   assign rr_z_o = z_q;
   assign rr_chunks_o = chunks_q;
@@ -191,6 +209,24 @@ module abj_cb_load
       next_low_q[EBits-1:0]
     };
   end
+
+  assign harq_valid_o = state_q == LdRun && !stop && harq_on;
+  assign harq_o = '{
+          mode: harq_mode_e'(harq_q),
+          e_zero: e_zero_q,
+          job: job_q,
+          index: cb_q,
+          bg2: bg2_q,
+          z: z_q,
+          chunks: chunks_q,
+          lanes: lanes_q,
+          active: active_q,
+          kprime: kprime_q,
+          ncb: ncb_q,
+          rd_addr: harq_rd_q,
+          wr_addr: harq_wr_q
+      };
+  assign harq_abort_o = state_q == LdCommit && stop && harq_on && !harq_done_i;
 
   assign job_ready_o = state_q == LdIdle;
   assign busy_o = state_q != LdIdle;
@@ -217,6 +253,7 @@ module abj_cb_load
       landed_q    <= '0;
       cover_q     <= '0;
       e_q         <= '0;
+      e_zero_q    <= 1'b0;
       cb_addr_q   <= '0;
       llr_addr_q  <= '0;
     end else begin
@@ -267,9 +304,7 @@ module abj_cb_load
 
         // Landed columns are ceil(Ncb / Z), counted by repeated addition.
         LdLanded: begin
-          if (chunks_q == 3'd4) begin
-            state_q <= LdEnd;
-          end else if (ncb_q == '0) begin
+          if (ncb_q == '0) begin
             landed_q <= bg2_q ? 7'(Bg2Cols - 2) : 7'(Bg1Cols - 2);
             state_q  <= order_q ? LdVerdict : LdEReq;
           end else if (cover_q < ncb_q) begin
@@ -298,10 +333,11 @@ module abj_cb_load
 
         LdEWait: begin
           if (e_taken) begin
-            e_q <= tbl_i.data[EBits-1:0];
+            e_q      <= tbl_i.data[EBits-1:0];
+            e_zero_q <= tbl_i.data[31:0] == '0;
             if (stop || tbl_i.killed || beat_resp[1]) begin
               state_q <= LdEnd;
-            end else if (tbl_i.data[31:0] == '0) begin
+            end else if (tbl_i.data[31:0] == '0 && !harq_on) begin
               state_q <= LdSkip;
             end else begin
               state_q <= LdLand;
@@ -316,24 +352,29 @@ module abj_cb_load
           end
         end
 
+        // At four chunks the core rows are landed straight into the pool, so such a block starts
+        // only once the decoder side is done with the pool.
         LdLand: begin
           if (stop) begin
             state_q <= LdEnd;
-          end else if (land_empty_i && rr_ready_i) begin
+          end else if (land_empty_i && rr_ready_i && (harq_ready_i || !harq_on) &&
+                       (pool_free_i || chunks_q != 3'd4)) begin
             state_q <= LdRun;
           end
         end
 
+        // Both units are idle here, so both take the block in this cycle.
         LdRun: begin
           if (stop) begin
             state_q <= LdEnd;
-          end else if (rr_ready_i) begin
+          end else if (rr_ready_i && (harq_ready_i || !harq_on)) begin
             state_q <= LdCommit;
           end
         end
 
+        // The combiner finishes after rate recovery, because it waits for its rows.
         LdCommit: begin
-          if (rr_done_i) begin
+          if (harq_on ? harq_done_i : rr_done_i) begin
             state_q <= LdPush;
           end else if (stop) begin
             state_q <= LdAbort;
@@ -349,7 +390,7 @@ module abj_cb_load
         end
 
         LdAbort: begin
-          if (rr_ready_i) state_q <= LdEnd;
+          if (rr_ready_i && (harq_ready_i || !harq_on)) state_q <= LdEnd;
         end
 
         default: begin
@@ -373,6 +414,10 @@ module abj_cb_load
   done_while_running_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rr_done_i |-> state_q == LdCommit)
   else $error("abj_cb_load: rate recovery finished a block that was not started");
+
+  harq_done_while_running_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) harq_done_i |-> state_q == LdCommit)
+  else $error("abj_cb_load: the combiner finished a block that was not started");
 `endif
 
 endmodule

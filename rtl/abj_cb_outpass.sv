@@ -95,6 +95,7 @@ module abj_cb_outpass #(
         unique case (chunks_q)
           3'd1: if (x < Lanes) col_bits_q[x] <= core_hard_i[x];
           3'd2: if (x < 2 * Lanes && 2'(x % 2) == back_chunk_q) col_bits_q[x] <= core_hard_i[x/2];
+          3'd4: if (2'(x % 4) == back_chunk_q) col_bits_q[x] <= core_hard_i[x/4];
           default: if (2'(x % 3) == back_chunk_q) col_bits_q[x] <= core_hard_i[x/3];
         endcase
       end
@@ -303,8 +304,9 @@ module abj_cb_outpass #(
   else $error("abj_cb_outpass: ring overflow");
 
   supported_chunks_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> chunks_i inside {3'd1, 3'd2, 3'd3})
-  else $error("abj_cb_outpass: four-chunk layout in the output pass");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start_i |-> chunks_i inside {3'd1, 3'd2, 3'd3, 3'd4})
+  else $error("abj_cb_outpass: %0d chunks per circulant", chunks_i);
 `endif
 
 endmodule

@@ -22,6 +22,8 @@ module abj_cb_seq
     output logic              busy_o,
     input  logic              kill_i,          // the job of job_o is killed
     input  logic        [1:0] err_resp_i,      // first AXI error of the job of job_o
+    input  logic              harq_open_i,     // HARQ writes of the job of job_o await a response
+    input  logic        [7:0] harq_blocks_i,   // its blocks whose HARQ writes all returned OKAY
     output logic              result_valid_o,
     output job_result_t       result_o,
 
@@ -52,7 +54,6 @@ module abj_cb_seq
     output logic        core_tbl_last_o,
     input  logic        core_job_done_i,
     input  logic        core_job_error_i,
-    input  logic        core_job_unsupported_i,
     input  logic [ 2:0] core_chunks_i,
 
     // DECODER CODE BLOCK
@@ -91,6 +92,7 @@ module abj_cb_seq
     output logic [ 1:0] op_crc_sel_o,
     input  logic        op_busy_i,
     input  logic        op_done_i,
+    output logic        op_idle_o,      // no output pass pending or running
     input  logic        op_crc_ok_i,
 
     // PACKER
@@ -158,6 +160,7 @@ module abj_cb_seq
   logic      [        8:0] z_q;
   logic      [       13:0] kprime_q;
   logic      [        7:0] num_cb_q;
+  logic                    harq_on_q;
   logic      [        7:0] layers_q;
   logic      [        1:0] offset_q;
   logic      [        4:0] maxit_q;
@@ -195,6 +198,7 @@ module abj_cb_seq
       z_q          <= desc.z;
       kprime_q     <= desc.kprime;
       num_cb_q     <= desc.num_cb;
+      harq_on_q    <= desc.ctrl.harq != 2'(HarqOff);
       layers_q     <= desc.layers;
       offset_q     <= desc.ctrl.offset;
       maxit_q      <= desc.ctrl.maxit;
@@ -283,7 +287,6 @@ module abj_cb_seq
   logic        final_q;  // final output pass in progress
   logic        ok_q;  // intake passed
   logic        desc_error_q;
-  logic        unsupported_q;
   logic        all_done_q;
   logic        all_crc_q;
   logic [ 4:0] iterations_q;
@@ -349,6 +352,7 @@ module abj_cb_seq
       !flush_q && !stop;
   assign op_final_start = state_q == SqFinal && !final_q && !op_busy_i && !stop;
   assign op_start_o = op_crc_start || op_final_start;
+  assign op_idle_o = !(state_q inside {SqDecode, SqFinal}) && !op_busy_i;
   assign op_write_o = op_final_start;
   assign op_z_o = z_q;
   assign op_chunks_o = core_chunks_i;
@@ -411,7 +415,7 @@ module abj_cb_seq
   logic [31:0] bank_sum_q;
   logic        drained;
 
-  assign drained = pk_idle_i && res_open_q == '0 && !op_busy_i &&
+  assign drained = pk_idle_i && res_open_q == '0 && !op_busy_i && !harq_open_i &&
       (stop || !ok_q || !all_done_q || pk_tb_valid_i);
 
   always_comb begin
@@ -423,8 +427,6 @@ module abj_cb_seq
       result_o.status = 8'(StDecErr);
     end else if (err_resp_i == AxiRespSlvErr) begin
       result_o.status = 8'(StSlvErr);
-    end else if (unsupported_q) begin
-      result_o.status = 8'(StUnsupported);
     end else if (desc_error_q) begin
       result_o.status = 8'(StDescError);
     end else begin
@@ -439,6 +441,8 @@ module abj_cb_seq
       result_o.hazard_stalls    = hazard_sum_q;
       result_o.bank_stalls      = bank_sum_q;
     end
+    // A job that ended before any transfer leaves the write buffer untouched and reports 0.
+    result_o.harq_incomplete = harq_on_q && !desc_error_q && harq_blocks_i != num_cb_q;
   end
 
   // CONTROL
@@ -466,7 +470,6 @@ module abj_cb_seq
       final_q          <= 1'b0;
       ok_q             <= 1'b0;
       desc_error_q     <= 1'b0;
-      unsupported_q    <= 1'b0;
       all_done_q       <= 1'b0;
       all_crc_q        <= 1'b0;
       res_sent_q       <= 1'b0;
@@ -509,20 +512,19 @@ module abj_cb_seq
       unique case (state_q)
         SqIdle: begin
           if (job_valid_i) begin
-            state_q       <= SqSetup;
-            cb_q          <= '0;
-            ok_q          <= 1'b0;
-            desc_error_q  <= 1'b0;
-            unsupported_q <= 1'b0;
-            all_done_q    <= 1'b1;
-            all_crc_q     <= 1'b1;
-            cb_done_q     <= '0;
-            total_it_q    <= '0;
-            max_it_q      <= '0;
-            weight_sum_q  <= '0;
-            cycles_sum_q  <= '0;
-            hazard_sum_q  <= '0;
-            bank_sum_q    <= '0;
+            state_q      <= SqSetup;
+            cb_q         <= '0;
+            ok_q         <= 1'b0;
+            desc_error_q <= 1'b0;
+            all_done_q   <= 1'b1;
+            all_crc_q    <= 1'b1;
+            cb_done_q    <= '0;
+            total_it_q   <= '0;
+            max_it_q     <= '0;
+            weight_sum_q <= '0;
+            cycles_sum_q <= '0;
+            hazard_sum_q <= '0;
+            bank_sum_q   <= '0;
           end
         end
 
@@ -569,10 +571,9 @@ module abj_cb_seq
 
         SqIntake: begin
           if (core_job_done_i) begin
-            ok_q          <= !core_job_error_i && !core_job_unsupported_i;
-            desc_error_q  <= core_job_error_i;
-            unsupported_q <= core_job_unsupported_i;
-            state_q       <= SqRecord;
+            ok_q         <= !core_job_error_i;
+            desc_error_q <= core_job_error_i;
+            state_q      <= SqRecord;
           end
         end
 

@@ -25,7 +25,6 @@ module abj_ldpc_core #(
     output logic        job_busy_o,
     output logic        job_done_o,
     output logic        job_error_o,
-    output logic        job_unsupported_o,
     output logic [ 2:0] chunks_o,
     output logic [ 6:0] lanes_o,
 
@@ -38,8 +37,8 @@ module abj_ldpc_core #(
     input  logic                    land_re_i,
     input  logic [LandAddrBits-1:0] land_raddr_i,
     output logic [    LandBits-1:0] land_rdata_o,
-    // A loader without four-chunk support leaves this port open.
-    input  logic                    land_pool_i = 1'b0, // the access goes to pool row addr
+    input  logic                    land_pool_i,    // the access goes to pool row addr
+    input  logic                    out_done_i,     // no output pass pending or running
 
     // code block
     input  logic        cb_start_i,
@@ -156,9 +155,6 @@ module abj_ldpc_core #(
   logic [          6:0]      core_cols;
   logic [LayerBits-1:0]      layer;
 
-  // Every lifting size decodes, so no job is refused.
-  assign job_unsupported_o = 1'b0;
-
   assign swap = cb_start_i && pending_q;
   assign chunks_o = cur_chunks_q;
   assign lanes_o = cur_lanes_q;
@@ -247,6 +243,20 @@ module abj_ldpc_core #(
         default: if (sched_done) cb_state_q <= CbIdle;
       endcase
     end
+  end
+
+  // FOUR-CHUNK RELEASE
+  // The output pass of a four-chunk block reads its degree-1 rows from the landing buffer, so the
+  // buffer is released only once that pass has ended, not with the end of the decode.
+  logic out_wait_q;
+  logic land_release;
+
+  assign land_release = four ? out_wait_q && out_done_i : copy_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_wait_q <= 1'b0;
+    else if (four && sched_done) out_wait_q <= 1'b1;
+    else if (land_release) out_wait_q <= 1'b0;
   end
 
   // SCHEDULER
@@ -434,7 +444,7 @@ module abj_ldpc_core #(
       .land_raddr_i      (land_raddr_i),
       .land_rdata_o      (land_rdata_o),
       .land_pool_i       (land_pool_i),
-      .land_release_i    (four ? sched_done : copy_done),
+      .land_release_i    (land_release),
       .copy_start_i      (copy_start),
       .copy_chunks_i     (cur_chunks_q),
       .copy_landed_i     (landed_q),
@@ -505,6 +515,15 @@ module abj_ldpc_core #(
   four_landing_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) four && sched_busy |-> !land_empty_o)
   else $error("abj_ldpc_core: landing buffer released during a four-chunk decode");
+
+  held_for_output_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_wait_q |-> !land_we_i && !(land_re_i && land_pool_i))
+  else $error("abj_ldpc_core: loader access while the output pass still reads the landing rows");
+
+  release_after_decode_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_wait_q |-> !sched_busy && !copy_busy)
+  else $error("abj_ldpc_core: decode started before the four-chunk landing buffer was released");
 
   pool_landing_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

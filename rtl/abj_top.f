@@ -1,4 +1,5 @@
 rtl/abj_pkg.sv
+rtl/abj_harq_pkg.sv
 rtl/abj_dma_pkg.sv
 rtl/abj_fifo.sv
 rtl/abj_ram_sp.sv
@@ -42,6 +43,11 @@ rtl/abj_rr_slot.sv
 rtl/abj_rr_row.sv
 rtl/abj_rr_rows.sv
 rtl/abj_rate_rec.sv
+rtl/abj_harq_walk.sv
+rtl/abj_harq_gather.sv
+rtl/abj_harq_comb.sv
+rtl/abj_harq_pack.sv
+rtl/abj_harq.sv
 rtl/abj_crc.sv
 rtl/abj_cb_load.sv
 rtl/abj_cb_outpass.sv

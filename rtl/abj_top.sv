@@ -176,7 +176,9 @@ module abj_top #(
   abj_queue #(
       .Cfg         (Cfg),
       .LdpcPresent (1'b1),
-      .TurboPresent(1'b1)
+      .TurboPresent(1'b1),
+      .HarqPresent (1'b1),
+      .WideZPresent(1'b1)
   ) u_queue (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -362,6 +364,21 @@ module abj_top #(
       .result_rsp_valid_i (wr_rsp_valid[DmaResult]),
       .result_rsp_ready_o (wr_rsp_ready[DmaResult]),
       .result_rsp_i       (wr_rsp[DmaResult]),
+      .harq_rd_req_valid_o(rd_req_valid[DmaHarqRd]),
+      .harq_rd_req_ready_i(rd_req_ready[DmaHarqRd]),
+      .harq_rd_req_o      (rd_req[DmaHarqRd]),
+      .harq_rd_valid_i    (rd_valid[DmaHarqRd]),
+      .harq_rd_ready_o    (rd_ready[DmaHarqRd]),
+      .harq_rd_i          (rd[DmaHarqRd]),
+      .harq_wr_req_valid_o(wr_req_valid[DmaHarqWr]),
+      .harq_wr_req_ready_i(wr_req_ready[DmaHarqWr]),
+      .harq_wr_req_o      (wr_req[DmaHarqWr]),
+      .harq_wr_valid_o    (wr_valid[DmaHarqWr]),
+      .harq_wr_ready_i    (wr_ready[DmaHarqWr]),
+      .harq_wr_o          (wr[DmaHarqWr]),
+      .harq_wr_rsp_valid_i(wr_rsp_valid[DmaHarqWr]),
+      .harq_wr_rsp_ready_o(wr_rsp_ready[DmaHarqWr]),
+      .harq_wr_rsp_i      (wr_rsp[DmaHarqWr]),
       .loader_wait_clear_i(loader_wait_clear),
       .loader_wait_o      (loader_wait),
       .turbo_sel_i        (turbo_sel),
@@ -374,15 +391,17 @@ module abj_top #(
   );
 
   // UNUSED CLIENT PORTS
-  // The HARQ clients and the unused directions of the other clients are real DMA ports that
-  // wait for their engines. They are held idle and accept any response.
+  // The unused directions of the clients are real DMA ports that wait for their engines. They
+  // are held idle and accept any response.
   for (genvar c = 0; c < Clients; c++) begin : gen_idle_client
-    if (c != DmaDesc && c != DmaTable && c != DmaLlr && c != DmaTurboIn) begin : gen_rd_idle
+    if (c != DmaDesc && c != DmaTable && c != DmaLlr && c != DmaTurboIn &&
+        c != DmaHarqRd) begin : gen_rd_idle
       assign rd_req_valid[c] = 1'b0;
       assign rd_req[c]       = '0;
       assign rd_ready[c]     = 1'b1;
     end
-    if (c != DmaCpl && c != DmaOut && c != DmaResult && c != DmaTurboOut) begin : gen_wr_idle
+    if (c != DmaCpl && c != DmaOut && c != DmaResult && c != DmaTurboOut &&
+        c != DmaHarqWr) begin : gen_wr_idle
       assign wr_req_valid[c] = 1'b0;
       assign wr_req[c]       = '0;
       assign wr_valid[c]     = 1'b0;

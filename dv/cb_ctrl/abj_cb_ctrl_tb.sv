@@ -87,6 +87,21 @@ module abj_cb_ctrl_tb;
       .result_rsp_valid_i (wr_rsp_valid[DmaResult]),
       .result_rsp_ready_o (wr_rsp_ready[DmaResult]),
       .result_rsp_i       (wr_rsp[DmaResult]),
+      .harq_rd_req_valid_o(rd_req_valid[DmaHarqRd]),
+      .harq_rd_req_ready_i(rd_req_ready[DmaHarqRd]),
+      .harq_rd_req_o      (rd_req[DmaHarqRd]),
+      .harq_rd_valid_i    (rd_valid[DmaHarqRd]),
+      .harq_rd_ready_o    (rd_ready[DmaHarqRd]),
+      .harq_rd_i          (rd[DmaHarqRd]),
+      .harq_wr_req_valid_o(wr_req_valid[DmaHarqWr]),
+      .harq_wr_req_ready_i(wr_req_ready[DmaHarqWr]),
+      .harq_wr_req_o      (wr_req[DmaHarqWr]),
+      .harq_wr_valid_o    (wr_valid[DmaHarqWr]),
+      .harq_wr_ready_i    (wr_ready[DmaHarqWr]),
+      .harq_wr_o          (wr[DmaHarqWr]),
+      .harq_wr_rsp_valid_i(wr_rsp_valid[DmaHarqWr]),
+      .harq_wr_rsp_ready_o(wr_rsp_ready[DmaHarqWr]),
+      .harq_wr_rsp_i      (wr_rsp[DmaHarqWr]),
       .loader_wait_clear_i(loader_wait_clear),
       .loader_wait_o      (loader_wait),
       .turbo_sel_i        (1'b0),
@@ -99,12 +114,12 @@ module abj_cb_ctrl_tb;
   );
 
   for (genvar c = 0; c < DmaClients; c++) begin : g_idle
-    if (c != DmaTable && c != DmaLlr) begin : g_rd
+    if (c != DmaTable && c != DmaLlr && c != DmaHarqRd) begin : g_rd
       assign rd_req_valid[c] = 1'b0;
       assign rd_req[c]       = '0;
       assign rd_ready[c]     = 1'b1;
     end
-    if (c != DmaOut && c != DmaResult) begin : g_wr
+    if (c != DmaOut && c != DmaResult && c != DmaHarqWr) begin : g_wr
       assign wr_req_valid[c] = 1'b0;
       assign wr_req[c]       = '0;
       assign wr_valid[c]     = 1'b0;
@@ -293,11 +308,12 @@ module abj_cb_ctrl_tb;
   endfunction
 
   // TEST
-  // Every job runs the same descriptor in the next slot. Jobs are offered back to back, so
+  // Every job runs the same descriptor in the next slot, or with +mix the odd jobs run the
+  // descriptor of a second case placed elsewhere in memory. Jobs are offered back to back, so
   // the loader starts a job while the decoder side still works on the one before.
   string test_name;
+  string mix_name = "";
   string run_name;
-  string prefix;
   int errors = 0;
   int jobs = 1;
   longint kill_after = -1;  // kill the first job this many cycles after its start
@@ -305,14 +321,15 @@ module abj_cb_ctrl_tb;
   bit out_error = 1'b0;  // SLVERR on a write of the first output byte
   bit fault_job = 1'b0;  // the first job ends with a stop
   byte unsigned expected[longint];
+  byte unsigned expected_mix[longint];
   byte unsigned descs[];
-  byte unsigned cpls[];
-  job_t job;
-  longint cb_addr;
-  longint in_addr;
-  longint out_addr;
+  byte unsigned cpls[2][];
+  job_t job[2];
+  longint cb_addr[2];
+  longint in_addr[2];
+  longint out_addr[2];
   longint llr_addr;
-  int num_cb;
+  int num_cb[2];
   longint first_start = 0;
   int loader_wait_max = -1;  // checked limit of the loader wait count, none when negative
   int warmup_min = 0;  // least wait expected for the first code block
@@ -324,11 +341,37 @@ module abj_cb_ctrl_tb;
     end
   endtask
 
+  function automatic int variant(int n);
+    return (mix_name != "" && n % 2 == 1) ? 1 : 0;
+  endfunction
+
+  function automatic int job_of_slot(job_id_t slot);
+    return (int'(slot) + Slots - 1) % Slots;
+  endfunction
+
   function automatic job_t job_in_slot(int n);
-    job_t value = job;
+    job_t value = job[variant(n)];
     value.id = job_id_t'((n + 1) % Slots);
     return value;
   endfunction
+
+  task automatic load_case(int v, string name);
+    string prefix = {"build/cbctl/vectors/", name};
+    if ($system({"python3 dv/cb_ctrl/cb_ctrl_cases.py --out build/cbctl/vectors ", name}) != 0)
+      $fatal(1, "vector generation failed for %s", name);
+    load_image({prefix, ".mem"}, mem);
+    if (v == 0) load_image({prefix, ".exp"}, expected);
+    else load_image({prefix, ".exp"}, expected_mix);
+    load_bytes({prefix, ".desc"}, 64 * (JobDesc + 1), descs);
+    load_bytes({prefix, ".cpl"}, 32 * (JobDesc + 1), cpls[v]);
+    job[v] = '0;
+    job[v].index = 16'(JobDesc);
+    for (int b = 0; b < 64; b++) job[v].desc[8*b+:8] = descs[64*JobDesc+b];
+    cb_addr[v]  = longint'(job[v].desc[48*8+:48]);
+    in_addr[v]  = longint'(job[v].desc[16*8+:48]);
+    out_addr[v] = longint'(job[v].desc[24*8+:48]);
+    num_cb[v]   = int'(job[v].desc[14*8+:8]);
+  endtask
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_cb";
@@ -339,34 +382,22 @@ module abj_cb_ctrl_tb;
     void'($value$plusargs("kill=%d", kill_after));
     void'($value$plusargs("loader_wait_max=%d", loader_wait_max));
     void'($value$plusargs("warmup_min=%d", warmup_min));
+    void'($value$plusargs("mix=%s", mix_name));
     llr_error = $test$plusargs("llr_error");
     out_error = $test$plusargs("out_error");
     fault_job = kill_after >= 0 || llr_error || out_error;
-    prefix = {"build/cbctl/vectors/", test_name};
-    if ($system({"python3 dv/cb_ctrl/cb_ctrl_cases.py --out build/cbctl/vectors ", test_name}) != 0)
-      $fatal(1, "vector generation failed for %s", test_name);
-    load_image({prefix, ".mem"}, mem);
-    load_image({prefix, ".exp"}, expected);
-    load_bytes({prefix, ".desc"}, 64 * (JobDesc + 1), descs);
-    load_bytes({prefix, ".cpl"}, 32 * (JobDesc + 1), cpls);
-
-    job = '0;
-    job.index = 16'(JobDesc);
-    for (int b = 0; b < 64; b++) job.desc[8*b+:8] = descs[64*JobDesc+b];
-    cb_addr  = longint'(job.desc[48*8+:48]);
-    in_addr  = longint'(job.desc[16*8+:48]);
-    out_addr = longint'(job.desc[24*8+:48]);
-    num_cb   = int'(job.desc[14*8+:8]);
-    llr_addr = in_addr;
+    load_case(0, test_name);
+    if (mix_name != "") load_case(1, mix_name);
+    llr_addr = in_addr[0];
     if (llr_error) begin
-      err_lo = in_addr;
-      for (int r = 0; r < num_cb - 1; r++) err_lo += longint'(cb_e(r));
-      err_hi = err_lo + longint'(cb_e(num_cb - 1));
+      err_lo = in_addr[0];
+      for (int r = 0; r < num_cb[0] - 1; r++) err_lo += longint'(cb_e(0, r));
+      err_hi = err_lo + longint'(cb_e(0, num_cb[0] - 1));
     end
     if (out_error) begin
       err_on_write = 1'b1;
-      err_lo = out_addr;
-      err_hi = out_addr + 1;
+      err_lo = out_addr[0];
+      err_hi = out_addr[0] + 1;
     end
     start_job = job_in_slot(0);
 
@@ -400,18 +431,18 @@ module abj_cb_ctrl_tb;
   end
 
   // RESULT CHECKS
-  task automatic check_memory(int n);
-    foreach (expected[a]) begin
+  task automatic check_memory(int n, int v, ref byte unsigned model[longint]);
+    foreach (model[a]) begin
       if (!written.exists(a)) begin
         check(0, $sformatf("job %0d: byte %0h not written", n, a));
-      end else if (mem[a] != expected[a]) begin
-        check(0, $sformatf("job %0d: byte %0h is %02h, model %02h", n, a, mem[a], expected[a]));
+      end else if (mem[a] != model[a]) begin
+        check(0, $sformatf("job %0d: byte %0h is %02h, model %02h", n, a, mem[a], model[a]));
       end
     end
     foreach (written[a]) begin
-      if (!expected.exists(a)) begin
-        automatic longint offset = a - cb_addr;
-        automatic bit perf = offset >= 0 && offset < 16 * longint'(num_cb) && (offset % 16) >= 8;
+      if (!model.exists(a)) begin
+        automatic longint offset = a - cb_addr[v];
+        automatic bit perf = offset >= 0 && offset < 16 * longint'(num_cb[v]) && (offset % 16) >= 8;
         check(perf, $sformatf("job %0d: unexpected write at %0h", n, a));
       end
     end
@@ -424,22 +455,25 @@ module abj_cb_ctrl_tb;
     int unsigned w3;
     int unsigned w4;
     @(posedge rst_n);
-    w1 = word_at(cpls, 32 * JobDesc + 4);
-    w2 = word_at(cpls, 32 * JobDesc + 8);
-    w3 = word_at(cpls, 32 * JobDesc + 12);
-    w4 = word_at(cpls, 32 * JobDesc + 16);
     for (int n = 0; n < jobs; n++) begin
+      automatic int v = variant(n);
+      automatic longint cba = cb_addr[v];
+      w1 = word_at(cpls[v], 32 * JobDesc + 4);
+      w2 = word_at(cpls[v], 32 * JobDesc + 8);
+      w3 = word_at(cpls[v], 32 * JobDesc + 12);
+      w4 = word_at(cpls[v], 32 * JobDesc + 16);
       do @(negedge clk); while (!result_valid);
       $display(
           "job %0d at cycle %0d: status %0d tb_crc_ok %0d cb_crc_all %0d cb_done %0d iterations %0d max %0d weight %0d decode_cycles %0d hazard %0d bank %0d",
           n, cycle, result.status, result.tb_crc_ok, result.cb_crc_all, result.cb_done,
           result.total_iterations, result.max_iterations, result.syndrome_weight,
           result.decode_cycles, result.hazard_stalls, result.bank_stalls);
-      for (int r = 0; r < num_cb; r++) begin
+      for (int r = 0; r < num_cb[v]; r++) begin
         $display("  code block %0d: word 1 %08h, model %08h", r, {
-                 mem[cb_addr+16*r+7], mem[cb_addr+16*r+6], mem[cb_addr+16*r+5], mem[cb_addr+16*r+4]
-                 }, {expected[cb_addr+16*r+7], expected[cb_addr+16*r+6], expected[cb_addr+16*r+5],
-                     expected[cb_addr+16*r+4]});
+                 mem[cba+16*r+7], mem[cba+16*r+6], mem[cba+16*r+5], mem[cba+16*r+4]}, v == 0 ? {
+                 expected[cba+16*r+7], expected[cba+16*r+6], expected[cba+16*r+5],
+                 expected[cba+16*r+4]} : {expected_mix[cba+16*r+7], expected_mix[cba+16*r+6],
+                 expected_mix[cba+16*r+5], expected_mix[cba+16*r+4]});
       end
       check(result.id == job_id_t'((n + 1) % Slots), $sformatf(
             "job %0d: result for slot %0d", n, result.id));
@@ -466,7 +500,8 @@ module abj_cb_ctrl_tb;
               "MAX_ITERATIONS %0d, model %0d", result.max_iterations, w3[23:16]));
         check(result.syndrome_weight == w4, $sformatf(
               "SYNDROME_WEIGHT %0d, model %0d", result.syndrome_weight, w4));
-        check_memory(n);
+        if (v == 0) check_memory(n, v, expected);
+        else check_memory(n, v, expected_mix);
       end
       written.delete();
     end
@@ -546,8 +581,8 @@ module abj_cb_ctrl_tb;
   int                landed_blocks = 0;
   int                cb_index = 0;
 
-  function automatic int unsigned cb_e(int r);
-    longint a = cb_addr + 16 * longint'(r);
+  function automatic int unsigned cb_e(int v, int r);
+    longint a = cb_addr[v] + 16 * longint'(r);
     return {mem[a+3], mem[a+2], mem[a+1], mem[a]};
   endfunction
 
@@ -562,18 +597,20 @@ module abj_cb_ctrl_tb;
     int landed_rows;
     int bad = 0;
     ldpc_desc_t d;
-    d = ldpc_desc_t'(job.desc);
+    int v;
+    v = variant(job_of_slot(u_dut.load_job));
+    d = ldpc_desc_t'(job[v].desc);
     if (u_dut.load_job != landing_job) begin
       landing_job = u_dut.load_job;
       cb_index    = 0;
-      llr_addr    = in_addr;
+      llr_addr    = in_addr[v];
     end
     while (cb_e(
-        cb_index
+        v, cb_index
     ) == 0) begin
       cb_index++;
     end
-    e = int'(cb_e(cb_index));
+    e = int'(cb_e(v, cb_index));
     for (int i = 0; i < e; i++) in_llr[i] = byte'(mem[llr_addr+longint'(i)]);
     if (abj_model_ldpc_rate_recover_dpi(
             d.ctrl.bg2 ? 2 : 1,

@@ -44,7 +44,36 @@ CASES = {
                           stop_syn=0, snr_db=1.0),
     "loader_repeat": dict(bg=1, z=384, kprime=8000, num_cb=3, qm=8, e=[25344] * 3, maxit=2,
                           stop_syn=0, snr_db=1.0),
+    # Four chunks per circulant. The core columns land in the pool and the degree-1 columns in
+    # the landing buffer. The partial case lands only part of the columns and skips a block.
+    "four_bg1": dict(bg=1, z=352, kprime=7744, num_cb=2, qm=2, e=[23232, 23232], snr_db=0.3),
+    "four_bg2": dict(bg=2, z=320, kprime=3000, num_cb=2, qm=4, rv=2, e=[16000, 16004],
+                     snr_db=-0.5),
+    "four_partial": dict(bg=1, z=320, kprime=6000, num_cb=3, qm=6, rv=3, e=[9000, 0, 12000],
+                         snr_db=3.0),
+    # Jobs at Z = 384 and their four-chunk partners at place 1, run alternately with +mix
+    "mix_bg1": dict(bg=1, z=384, kprime=8448, num_cb=2, qm=2, e=[25344, 25344], snr_db=0.3),
+    "mix_bg1_four": dict(bg=1, z=352, kprime=7000, num_cb=2, qm=2, e=[20000, 23232],
+                         snr_db=0.5, place=1),
+    "mix_bg2": dict(bg=2, z=384, kprime=3840, num_cb=2, qm=2, e=[19200, 19200], snr_db=-1.0),
+    "mix_bg2_four": dict(bg=2, z=352, kprime=3520, num_cb=2, qm=8, rv=1, e=[17600, 9000],
+                         snr_db=1.0, place=1),
 }
+
+# A case at place k keeps its buffers 256 MB on per step, apart from the code tables.
+PLACED = ("ORDER_ADDR", "CB_ADDR", "OUT_ADDR", "IN_ADDR")
+PLACE_STEP = 0x1000_0000
+
+
+def build_placed(case, rng):
+    saved = {name: getattr(ldpc_vectors, name) for name in PLACED}
+    try:
+        for name in PLACED:
+            setattr(ldpc_vectors, name, saved[name] + case.get("place", 0) * PLACE_STEP)
+        return ldpc_vectors.build_job(case, rng)
+    finally:
+        for name, value in saved.items():
+            setattr(ldpc_vectors, name, value)
 
 
 def main():
@@ -59,7 +88,7 @@ def main():
         if name not in CASES:
             parser.error(f"unknown case {name}")
         rng = np.random.default_rng([args.seed, sum(map(ord, name))])
-        initial, descriptors, completions, writes, cpl = ldpc_vectors.build_job(CASES[name], rng)
+        initial, descriptors, completions, writes, cpl = build_placed(CASES[name], rng)
         ldpc_vectors.write_job(out, name, initial, descriptors, completions, writes)
         print(f"{name}: status {cpl.status} cb_done {cpl.cb_done} tb_crc_ok {cpl.tb_crc_ok} "
               f"cb_crc_all {cpl.cb_crc_all} iterations {cpl.iterations}")

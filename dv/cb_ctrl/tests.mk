@@ -176,3 +176,40 @@ cb_ctrl_loader_filler_TOP := abj_cb_ctrl_tb
 cb_ctrl_loader_filler_SEEDS := 1
 cb_ctrl_loader_filler_ARGS := +test=loader_filler +name=loader_filler +jobs=2 +latency=100
 cb_ctrl_loader_filler_C := dv/model/abj_model_ldpc.c
+
+# Four chunks per circulant, and four-chunk jobs between Z = 384 jobs, where the loader must wait
+# for the decode and output pass of the job before it.
+TESTS += cb_ctrl_four_bg1
+cb_ctrl_four_bg1_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_four_bg1_TOP := abj_cb_ctrl_tb
+cb_ctrl_four_bg1_SEEDS := 1
+cb_ctrl_four_bg1_ARGS := +test=four_bg1 +name=four_bg1 +jobs=2
+cb_ctrl_four_bg1_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_four_bg2
+cb_ctrl_four_bg2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_four_bg2_TOP := abj_cb_ctrl_tb
+cb_ctrl_four_bg2_SEEDS := 1
+cb_ctrl_four_bg2_ARGS := +test=four_bg2 +name=four_bg2 +jobs=2 +latency=100
+cb_ctrl_four_bg2_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_four_partial
+cb_ctrl_four_partial_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_four_partial_TOP := abj_cb_ctrl_tb
+cb_ctrl_four_partial_SEEDS := 1
+cb_ctrl_four_partial_ARGS := +test=four_partial +name=four_partial
+cb_ctrl_four_partial_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_mix_bg1
+cb_ctrl_mix_bg1_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_mix_bg1_TOP := abj_cb_ctrl_tb
+cb_ctrl_mix_bg1_SEEDS := 1
+cb_ctrl_mix_bg1_ARGS := +test=mix_bg1 +mix=mix_bg1_four +name=mix_bg1 +jobs=4
+cb_ctrl_mix_bg1_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_mix_bg2
+cb_ctrl_mix_bg2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_mix_bg2_TOP := abj_cb_ctrl_tb
+cb_ctrl_mix_bg2_SEEDS := 1
+cb_ctrl_mix_bg2_ARGS := +test=mix_bg2 +mix=mix_bg2_four +name=mix_bg2 +jobs=4 +stall=20 +latency=60
+cb_ctrl_mix_bg2_C := dv/model/abj_model_ldpc.c

@@ -67,7 +67,6 @@ module abj_ldpc_core_tb;
   logic             job_busy;
   logic             job_done;
   logic             job_error;
-  logic             job_unsupported;
   logic [      2:0] chunks;
   logic [      6:0] lanes;
   logic             land_empty;
@@ -76,6 +75,7 @@ module abj_ldpc_core_tb;
   logic [    767:0] land_wdata = '0;
   logic             land_commit = 1'b0;
   logic             cb_start = 1'b0;
+  logic             out_done = 1'b1;  // the output pass of the last decoded block has ended
   logic [      6:0] cb_landed = '0;
   logic [      1:0] cb_offset = '0;
   logic [      4:0] cb_maxit = '0;
@@ -133,7 +133,6 @@ module abj_ldpc_core_tb;
       .job_busy_o        (job_busy),
       .job_done_o        (job_done),
       .job_error_o       (job_error),
-      .job_unsupported_o (job_unsupported),
       .chunks_o          (chunks),
       .lanes_o           (lanes),
       .land_empty_o      (land_empty),
@@ -145,6 +144,7 @@ module abj_ldpc_core_tb;
       .land_raddr_i      (land_raddr),
       .land_rdata_o      (land_rdata),
       .land_pool_i       (land_pool),
+      .out_done_i        (out_done),
       .cb_start_i        (cb_start),
       .cb_landed_i       (cb_landed),
       .cb_offset_i       (cb_offset),
@@ -618,6 +618,7 @@ module abj_ldpc_core_tb;
 
     cols = columns_of(blocks[b].bg);
     read_hard(b, cols, hard);
+    out_done = 1'b1;
     mismatches = 0;
     for (int n = 0; n < cols * blocks[b].z; n++) begin
       if (hard[n] !== exp_hard[n]) begin
@@ -744,6 +745,7 @@ module abj_ldpc_core_tb;
       current_block = b;
       crc_requests  = 0;
       cb_start      = 1'b1;
+      out_done      = 1'b0;
       cb_landed     = 7'(landed_end(b) - 2);
       cb_offset     = 2'(blocks[b].offset);
       cb_maxit      = 5'(blocks[b].maxit);
@@ -764,6 +766,7 @@ module abj_ldpc_core_tb;
         $display("%s block %0d: reset %0d cycles into the decode", test_name, b,
                  blocks[b].reset_after);
         pulse_reset();
+        out_done = 1'b1;
         continue;
       end
 
