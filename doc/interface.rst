@@ -1182,8 +1182,6 @@ part of the reference model.
 Features of this build
 ----------------------
 
-The following features of this specification are not in this build. The
-engine reports them as stated, and the reference model does the same.
-
-* HARQ modes 1 and 2 complete with UNSUPPORTED.
-* LDPC descriptors with Z = 320 or 352 complete with UNSUPPORTED.
+Every feature of this specification is in this build, so no descriptor that
+passes its checks completes with UNSUPPORTED. The status code stays reserved
+for later builds.
