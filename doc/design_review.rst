@@ -5,8 +5,7 @@ The architecture was reviewed before design work by reading it against the
 requirements and working concrete cases through it by hand. The table keeps
 each fault that was shown with a failing case, the fix taken into the design,
 and the test or run that covers it. A test name refers to ``make test``; a
-case marked "not built" names a unit that is not in this build, and its test
-is listed in ``doc/test_plan.rst`` for when it is.
+case marked "not built" names a fix that is not in this build.
 
 .. list-table::
    :header-rows: 1
@@ -21,9 +20,13 @@ is listed in ``doc/test_plan.rst`` for when it is.
      - BG1 at Z = 320 or 352 uses four chunks per column. With every column
        present, 66 × 4 = 264 landing rows are needed against 256.
      - high
-     - Superseded by row 12, which keeps the load overlap for these sizes.
-     - Not built (LDPC loader). Planned test: BG1 Z = 320 and 352 with every
-       column present, combined over two rv, between Z = 384 jobs.
+     - Core columns are landed straight into the pool and only the degree-1
+       rows stay in the landing buffer, so 264 rows are never needed. Such a
+       block lands after the previous decode and output pass, and the landing
+       buffer is held until its own output pass ends.
+     - ``ldpc_core_four``, ``ldpc_core_four_mix``, ``cb_ctrl_four_bg1``,
+       ``cb_ctrl_mix_bg1``, ``top_harq_wide_z`` (every column present,
+       combined, between Z = 384 jobs).
    * - 2
      - A read stalled by the scoreboard holds its bank, and the write it waits
        for can drain only to other banks, so the decoder hangs.
@@ -66,7 +69,8 @@ is listed in ``doc/test_plan.rst`` for when it is.
      - The rotator has no pipeline register of its own. Systematic turbo
        values reach the SISOs through an interleaved copy, so the networks
        carry only extrinsic values.
-     - ``make area`` (shifter against a plain rotator in one synthesis run).
+     - ``make area``: shifter and both turbo networks against a plain rotator
+       in one synthesis run, ratio 1.435.
    * - 7
      - At one or two iterations a BG1 Z = 384 block with E = Ncb needs 1,386
        read beats per load, and a 64-beat read buffer covers only 160 ns of
@@ -74,8 +78,9 @@ is listed in ``doc/test_plan.rst`` for when it is.
      - medium
      - The DMA read buffer holds 128 beats. The loader floor is stated: the
        decoder never waits for the loader at two or more iterations.
-     - ``dma_perf`` (one beat per cycle at 40 and 100 cycles of latency).
-       The loader test is not built.
+     - ``dma_perf`` (one beat per cycle at 40 and 100 cycles of latency) and
+       ``top_ldpc_loader`` (back-to-back BG1 Z = 384 code blocks at two
+       iterations and 100 cycles of latency, LOADER_WAIT 0).
    * - 8
      - Instance A is reset with a write burst half sent while B shares the
        memory, so B's writes stall behind A's missing beats.
@@ -89,8 +94,9 @@ is listed in ``doc/test_plan.rst`` for when it is.
      - high
      - Separate HARQ read and write buffers per job, alternated by software.
        The completion reports HARQ_INCOMPLETE.
-     - Not built (HARQ combiner). Planned: abort and SLVERR during write-back,
-       then a retransmission against the intact buffer.
+     - ``top_harq_abort`` and ``top_harq_slverr`` (write-back cut short, then
+       a retransmission from the intact buffer, bit-exact contents),
+       ``harq_kill``, ``harq_errors``.
    * - 10
      - With the completion ring full, finished jobs time out; an abort racing a
        completion gives two entries; a completion-write error has no outcome.
@@ -118,14 +124,14 @@ is listed in ``doc/test_plan.rst`` for when it is.
        kept in the unused lanes of its sub-layer's two record rows, and the
        eight landing rows above 256 go into unused landing lanes, so these
        sizes use the overlapped load like every other size.
-     - Not built (LDPC loader). Planned: back-to-back BG1 Z = 352 blocks with
-       E = Ncb and HARQ combining at two iterations, counting decoder idle
-       cycles.
+     - Not built. This build takes row 1's fix, so a four-chunk code block
+       does not overlap its load with a decode. ``top_harq_wide_z`` covers the
+       decoding, not the overlap.
    * - 13
      - Two E values and one switch index cannot describe a code-block-group
        retransmission, where unscheduled blocks have E = 0 (0, E, 0, E).
      - medium
      - The descriptor points to a code-block table with one E per block.
        E = 0 marks a block that is not scheduled.
-     - Specification updated. Not built (code-block control). Planned: a
-       four-block transport block with E = 0, E, 0, E.
+     - ``cb_ctrl_skip_cb`` and ``top_harq_cbg`` (code-block-group
+       retransmission with E = 0 blocks).
