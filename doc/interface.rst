@@ -857,6 +857,10 @@ engine makes no other transfer for it.
   count; C · (K' − L_CB) is a whole number of bytes.
 * TURBO: K is a valid LTE size; MAXIT is not 0; CRC_SEL is not 3.
 
+F1 and F2 are not checked. They must be the pair that 36.212 Table 5.1.3-3
+gives for K. With another pair the decoded bits are undefined, but the job
+still completes.
+
 A check that needs the code table (order table contents) is made after the
 job starts and before any LLR is read.
 
