@@ -28,37 +28,65 @@ module abj_crc (
   typedef logic [CrcBits-1:0] crc_t;
   typedef logic [WordBits-1:0] word_t;
 
-  // BITWISE STEPS, UNROLLED INTO XOR TREES
-  function automatic crc_t step(input crc_t state, input word_t data, input int unsigned count,
-                                input crc_t poly, input int unsigned width);
+  // BITWISE STEPS
+  // Used at elaboration only, to build the matrices below.
+  function automatic crc_t serial(input crc_t state, input word_t data, input int unsigned count,
+                                  input crc_t poly, input int unsigned width);
     crc_t next = state;
     crc_t mask = crc_t'((32'd1 << width) - 32'd1);
     for (int unsigned k = 0; k < WordBits; k++) begin
       if (k < count) begin
         logic feedback = next[width-1] ^ data[WordBits-1-k];
-        next = (next << 1) & mask;
-        if (feedback) next = next ^ poly;
+        next = ((next << 1) & mask) ^ (poly & {CrcBits{feedback}});
       end
     end
     return next;
   endfunction
 
-  function automatic crc_t step_sel(input crc_t state, input word_t data, input int unsigned count,
-                                    input logic [1:0] sel);
-    case (sel)
-      CrcSel24B: return step(state, data, count, Poly24B, 24);
-      CrcSel16:  return step(state, data, count, Poly16, 16);
-      default:   return step(state, data, count, Poly24A, 24);
+  // LINEAR FORM
+  // A step is linear in the remainder and the data, so each remainder bit is the parity of a
+  // fixed set of both. The parities become balanced XOR trees, where the unrolled bit loop gave
+  // a chain 64 levels deep.
+  typedef struct packed {
+    crc_t  state;
+    word_t data;
+  } row_t;
+
+  typedef row_t [CrcBits-1:0] matrix_t;
+
+  function automatic matrix_t matrix(input int unsigned count, input crc_t poly,
+                                     input int unsigned width);
+    matrix_t result;
+    crc_t    column;
+    for (int unsigned j = 0; j < CrcBits; j++) begin
+      column = serial(crc_t'(1) << j, '0, count, poly, width);
+      for (int unsigned i = 0; i < CrcBits; i++) result[i].state[j] = column[i];
+    end
+    for (int unsigned j = 0; j < WordBits; j++) begin
+      column = serial('0, word_t'(1) << j, count, poly, width);
+      for (int unsigned i = 0; i < CrcBits; i++) result[i].data[j] = column[i];
+    end
+    return result;
+  endfunction
+
+  function automatic crc_t apply(input matrix_t m, input crc_t state, input word_t data);
+    crc_t next;
+    for (int unsigned i = 0; i < CrcBits; i++) begin
+      next[i] = ^{m[i].state & state, m[i].data & data};
+    end
+    return next;
+  endfunction
+
+  function automatic crc_t poly_of(input int unsigned index);
+    case (index)
+      1:       return Poly24B;
+      2:       return Poly16;
+      default: return Poly24A;
     endcase
   endfunction
 
-  function automatic crc_t step_poly(input crc_t state, input word_t data, input int unsigned count,
-                                     input int unsigned poly);
-    case (poly)
-      1:       return step(state, data, count, Poly24B, 24);
-      2:       return step(state, data, count, Poly16, 16);
-      default: return step(state, data, count, Poly24A, 24);
-    endcase
+  function automatic int unsigned width_of(input int unsigned index);
+    return (index == 2) ? 16 : 24;
   endfunction
 
   // FULL WORDS
@@ -66,8 +94,9 @@ module abj_crc (
   // Only the tail picks the remainder of the selected polynomial.
   localparam int unsigned Polys = 3;
 
-  crc_t       state_q   [Polys];
-  crc_t       state_in  [Polys];
+  crc_t       state_q    [Polys];
+  crc_t       tail_poly_q[Polys];  // remainders of all three after a last word
+  crc_t       state_in   [Polys];
   logic [1:0] sel_q;
   logic [1:0] sel_in;
   logic       full_last;
@@ -84,11 +113,19 @@ module abj_crc (
   end
 
   for (genvar p = 0; p < Polys; p++) begin : g_poly
+    localparam matrix_t Word = matrix(WordBits, poly_of(p), width_of(p));
+
     assign state_in[p] = first_i ? '0 : state_q[p];
 
     always_ff @(posedge clk_i) begin
       if (valid_i && !last_i) begin
-        state_q[p] <= step_poly(state_in[p], data_i, WordBits, p);
+        state_q[p] <= apply(Word, state_in[p], data_i);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid_i && last_i) begin
+        tail_poly_q[p] <= full_last ? apply(Word, state_in[p], data_i) : state_in[p];
       end
     end
   end
@@ -99,7 +136,6 @@ module abj_crc (
   // the remainders of all three polynomials, and the next step picks one.
   logic        tail_valid_q[TailSteps+1];
   crc_t        tail_state_q[TailSteps+1];
-  crc_t        tail_poly_q [      Polys];
   word_t       tail_data_q [TailSteps+1];
   logic  [5:0] tail_bits_q [TailSteps+1];
   logic  [1:0] tail_sel_q  [TailSteps+1];
@@ -119,9 +155,6 @@ module abj_crc (
 
   always_ff @(posedge clk_i) begin
     if (valid_i && last_i) begin
-      for (int unsigned p = 0; p < Polys; p++) begin
-        tail_poly_q[p] <= full_last ? step_poly(state_in[p], data_i, WordBits, p) : state_in[p];
-      end
       tail_data_q[0] <= data_i;
       tail_bits_q[0] <= full_last ? '0 : bits_i[5:0];
       tail_sel_q[0]  <= sel_in;
@@ -138,18 +171,28 @@ module abj_crc (
 
   for (genvar s = 1; s <= TailSteps; s++) begin : g_tail
     localparam int unsigned Width = WordBits >> s;
+    localparam matrix_t Step24A = matrix(Width, Poly24A, 24);
+    localparam matrix_t Step24B = matrix(Width, Poly24B, 24);
+    localparam matrix_t Step16 = matrix(Width, Poly16, 16);
     logic take;
+    crc_t stepped;
 
     assign take = tail_bits_q[s-1][TailSteps-s];
 
+    always_comb begin
+      case (tail_sel_q[s-1])
+        CrcSel24B: stepped = apply(Step24B, tail_state_q[s-1], tail_data_q[s-1]);
+        CrcSel16:  stepped = apply(Step16, tail_state_q[s-1], tail_data_q[s-1]);
+        default:   stepped = apply(Step24A, tail_state_q[s-1], tail_data_q[s-1]);
+      endcase
+    end
+
     always_ff @(posedge clk_i) begin
       if (tail_valid_q[s-1]) begin
-        tail_state_q[s] <= take ? step_sel(
-            tail_state_q[s-1], tail_data_q[s-1], Width, tail_sel_q[s-1]
-        ) : tail_state_q[s-1];
-        tail_data_q[s] <= take ? tail_data_q[s-1] << Width : tail_data_q[s-1];
-        tail_bits_q[s] <= tail_bits_q[s-1];
-        tail_sel_q[s] <= tail_sel_q[s-1];
+        tail_state_q[s] <= take ? stepped : tail_state_q[s-1];
+        tail_data_q[s]  <= take ? tail_data_q[s-1] << Width : tail_data_q[s-1];
+        tail_bits_q[s]  <= tail_bits_q[s-1];
+        tail_sel_q[s]   <= tail_sel_q[s-1];
       end
     end
   end
