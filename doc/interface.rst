@@ -751,8 +751,11 @@ Words 5 to 7 are performance counts. They are not part of the reference
 model and tests compare them only against limits. For TURBO jobs the
 cycle count of a half-iteration runs from its first fetch to its last
 extrinsic write. DECODE_CYCLES is the sum of these counts over the
-half-iterations run, HALF_ITERATION_MAX is the largest of them, and word 7
-counts cycles in which an access waited for a memory bank.
+half-iterations run. With STOP_CRC these can include one decoder-1
+half-iteration after the passing iteration, which runs while that iteration's
+CRC is checked and whose results are not used. HALF_ITERATION_MAX is the
+largest of the counts, and word 7 counts cycles in which an access waited for
+a memory bank.
 
 .. list-table:: Status codes
    :header-rows: 1
