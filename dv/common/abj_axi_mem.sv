@@ -134,8 +134,9 @@ module abj_axi_mem
         violation($sformatf("burst at 0x%h with %0d beats crosses 4 KB", ax.addr, ax.len + 1));
       if (ax.lock != 1'b0 || ax.cache != 4'b0011 || ax.prot != 3'b000 || ax.qos != 4'd0)
         violation("AxLOCK, AxCACHE, AxPROT or AxQOS not as specified");
-      if (!is_write && ax.id > 4'd3) violation($sformatf("read with ID %0d", ax.id));
-      if (is_write && (ax.id < 4'd4 || ax.id > 4'd7)) violation($sformatf("write with ID %0d", ax.id));
+      if (!is_write && ax.id > 4'd3 && ax.id != 4'd8) violation($sformatf("read with ID %0d", ax.id));
+      if (is_write && (ax.id < 4'd4 || ax.id > 4'd7) && ax.id != 4'd9)
+        violation($sformatf("write with ID %0d", ax.id));
     endfunction
 
     function automatic int region_delay(logic [47:0] addr, int len, int kind);
@@ -289,27 +290,32 @@ module abj_axi_mem
     end
 
     // HANDSHAKE STABILITY
-    logic     port_clk;
-    logic     port_rst_n;
-    axi_req_t port_req;
-    assign port_clk   = clk_i[p];
-    assign port_rst_n = rst_ni[p];
-    assign port_req   = req_i[p];
+    // Checked in the port's own clocked block rather than by concurrent assertions. In this
+    // generate loop the Verilator build gave the assertions of port 1 the $past values of port 0.
+    logic               ar_held_valid;
+    logic               aw_held_valid;
+    logic               w_held_valid;
+    abj_pkg::axi_ax_t   ar_held;
+    abj_pkg::axi_ax_t   aw_held;
+    abj_pkg::axi_w_t    w_held;
 
-    a_ar_stable :
-    assert property (@(posedge port_clk) disable iff (!port_rst_n)
-      port_req.ar_valid && !rsp.ar_ready |=> port_req.ar_valid && $stable(port_req.ar))
-    else violation("AR changed before ready");
-
-    a_aw_stable :
-    assert property (@(posedge port_clk) disable iff (!port_rst_n)
-      port_req.aw_valid && !rsp.aw_ready |=> port_req.aw_valid && $stable(port_req.aw))
-    else violation("AW changed before ready");
-
-    a_w_stable :
-    assert property (@(posedge port_clk) disable iff (!port_rst_n)
-      port_req.w_valid && !rsp.w_ready |=> port_req.w_valid && $stable(port_req.w))
-    else violation("W changed before ready");
+    always @(posedge clk_i[p] or negedge rst_ni[p]) begin
+      if (!rst_ni[p]) begin
+        ar_held_valid <= 1'b0;
+        aw_held_valid <= 1'b0;
+        w_held_valid  <= 1'b0;
+      end else begin
+        if (ar_held_valid && !(req_i[p].ar_valid && req_i[p].ar == ar_held)) violation("AR changed before ready");
+        if (aw_held_valid && !(req_i[p].aw_valid && req_i[p].aw == aw_held)) violation("AW changed before ready");
+        if (w_held_valid && !(req_i[p].w_valid && req_i[p].w == w_held)) violation("W changed before ready");
+        ar_held_valid <= req_i[p].ar_valid && !rsp.ar_ready;
+        aw_held_valid <= req_i[p].aw_valid && !rsp.aw_ready;
+        w_held_valid  <= req_i[p].w_valid && !rsp.w_ready;
+        ar_held       <= req_i[p].ar;
+        aw_held       <= req_i[p].aw;
+        w_held        <= req_i[p].w;
+      end
+    end
   end
 
 endmodule

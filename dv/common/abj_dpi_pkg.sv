@@ -7,6 +7,7 @@ package abj_dpi_pkg;
   import "DPI-C" function void abj_mem_write32(input longint addr, input int data);
   import "DPI-C" function int abj_mem_read32(input longint addr);
   import "DPI-C" function void abj_mem_fill(input longint addr, input int len, input int data);
+  import "DPI-C" function int abj_mem_load(input string path, input longint addr);
   import "DPI-C" function int abj_mem_add_region(input int port, input longint lo, input longint hi,
                                                  input int kind, input int value);
   import "DPI-C" function void abj_mem_remove_region(input int id);
@@ -33,7 +34,16 @@ package abj_dpi_pkg;
   import "DPI-C" function int abj_model_order_checked(input int inst);
   import "DPI-C" function int abj_model_errors();
   import "DPI-C" function int abj_model_prod(input int inst);
+  import "DPI-C" function int abj_model_ldpc_decoded(input int inst);
+  import "DPI-C" function int abj_model_turbo_decoded(input int inst);
+  import "DPI-C" function int unsigned abj_model_features();
+  import "DPI-C" function void abj_model_drain_timeout(input int inst);
   import "DPI-C" function void abj_model_set_verbose(input int on);
+
+  // FEATURES OF THIS BUILD, AS IN THE REFERENCE MODEL
+  localparam int unsigned FeatureLdpc  = 1;
+  localparam int unsigned FeatureHarq  = 2;
+  localparam int unsigned FeatureTurbo = 4;
 
   // REGION KINDS
   localparam int RegionReadResp   = 0;

@@ -3,6 +3,8 @@
 #include <string.h>
 
 #include "abj_model_fe.h"
+#include "abj_model_ldpc.h"
+#include "abj_model_turbo.h"
 #include "abj_regs.h"
 
 /* SPARSE MEMORY */
@@ -57,6 +59,16 @@ int abj_mem_read32(int64_t addr) {
 
 void abj_mem_fill(int64_t addr, int len, int data) {
   for (int i = 0; i < len; i++) abj_mem_write8(addr + i, data);
+}
+
+int abj_mem_load(const char *path, int64_t addr) {
+  FILE *file = fopen(path, "rb");
+  int count = 0;
+  int c;
+  if (file == NULL) return -1;
+  while ((c = fgetc(file)) != EOF) abj_mem_write8(addr + count++, c);
+  fclose(file);
+  return count;
 }
 
 /* ADDRESS REGIONS */
@@ -195,6 +207,11 @@ struct instance {
   uint32_t cpl_stopped;
   uint32_t cpl_discard;     /* entries after a failed one that may still arrive, one bit each */
   uint32_t bg_loaded[2];
+  uint64_t table_addr[2];
+  int fatal;
+  int loader_active;        /* a valid LDPC descriptor posted since LOADER_WAIT was last cleared */
+  int ldpc_decoded;         /* LDPC jobs completed OK with a decoded block */
+  int turbo_decoded;        /* TURBO jobs completed OK */
   struct ring rings[ABJ_QUEUES];
   int order_check;
   int64_t order_bound;
@@ -245,6 +262,8 @@ void abj_model_reset(int inst) {
 }
 
 int abj_model_errors(void) { return model_errors; }
+int abj_model_ldpc_decoded(int inst) { return inst_get(inst)->ldpc_decoded; }
+int abj_model_turbo_decoded(int inst) { return inst_get(inst)->turbo_decoded; }
 int abj_model_prod(int inst) { return (int)(inst_get(inst)->cpl_prod & 0xFFFF); }
 int abj_model_completed(int inst) { return inst_get(inst)->completed; }
 int abj_model_ambiguous(int inst) { return inst_get(inst)->ambiguous; }
@@ -366,14 +385,191 @@ static int table_header_status(int inst, const uint8_t *raw) {
   return ABJ_ST_OK;
 }
 
+/* DECODE JOBS
+   The job models run when the completion arrives. They read the inputs from the shared memory,
+   where the engine has already written the outputs, so each write of a model is compared with
+   memory instead of being made. */
+struct job_check {
+  int inst;
+  int mismatches;
+  int64_t first_bad;
+};
+
+static int region_resp(int inst, uint64_t addr, uint32_t len, int kind) {
+  for (uint64_t beat = addr & ~31ull; beat < addr + len; beat += 32) {
+    int resp = abj_mem_region_value(inst, (int64_t)beat, kind);
+    if (resp == 2 || resp == 3) return resp;
+  }
+  return 0;
+}
+
+static int job_read(void *user, uint64_t addr, uint8_t *data, uint32_t len) {
+  struct job_check *c = (struct job_check *)user;
+  int resp = region_resp(c->inst, addr, len, ABJ_REGION_READ_RESP);
+  if (resp) return resp;
+  for (uint32_t i = 0; i < len; i++) data[i] = (uint8_t)abj_mem_read8((int64_t)(addr + i));
+  return 0;
+}
+
+static int job_write(void *user, uint64_t addr, const uint8_t *data, uint32_t len) {
+  struct job_check *c = (struct job_check *)user;
+  int resp = region_resp(c->inst, addr, len, ABJ_REGION_WRITE_RESP);
+  if (resp) return resp;
+  for (uint32_t i = 0; i < len; i++) {
+    if ((uint8_t)abj_mem_read8((int64_t)(addr + i)) != data[i]) {
+      if (c->mismatches++ == 0) c->first_bad = (int64_t)(addr + i);
+    }
+  }
+  return 0;
+}
+
+/* Lane updates of one iteration over the decoded rows, from the registered edge array */
+static int64_t ldpc_lane_updates(const struct instance *m, const uint8_t *raw) {
+  uint32_t w0 = raw32(raw, 0);
+  int bg2 = (w0 & ABJ_D_BG2) != 0;
+  uint32_t z = raw32(raw, 8) & 0x1FF;
+  uint32_t layers = raw32(raw, 12) >> 24;
+  uint32_t edges = bg2 ? ABJ_BG2_EDGES : ABJ_BG1_EDGES;
+  uint32_t rows = layers ? layers : (bg2 ? ABJ_BG2_ROWS : ABJ_BG1_ROWS);
+  uint64_t base = m->table_addr[bg2] + 32 + 4ull * edges * (uint64_t)abj_model_ldpc_set_index((int)z);
+  int64_t count = 0;
+  for (uint32_t e = 0; e < edges; e++)
+    if (((uint32_t)abj_mem_read32((int64_t)(base + 4 * e)) >> 24 & 0x3F) < rows) count++;
+  return count * z;
+}
+
+/* Status of an LDPC job. For a decoded job, words 1 to 4 of the entry are filled in. */
+static int predict_ldpc(int inst, const uint8_t *raw, uint32_t e[5], int *decoded) {
+  struct instance *m = inst_get(inst);
+  int harq = (raw32(raw, 0) & ABJ_D_HARQ_MASK) != 0;
+  int bg2 = (raw32(raw, 0) & ABJ_D_BG2) != 0;
+  struct job_check check = {inst, 0, 0};
+  abj_model_ldpc_t ldpc;
+  abj_model_ldpc_cpl_t cpl;
+  uint8_t entry[32];
+  char text[200];
+  int result;
+  *decoded = 0;
+  if (!ldpc_fields_ok(raw)) return ABJ_ST_DESC_ERROR;
+  if (!(ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_LDPC)) return ABJ_ST_UNSUPPORTED;
+  if (harq && !(ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_HARQ)) return ABJ_ST_UNSUPPORTED;
+  if (!m->bg_loaded[bg2]) return ABJ_ST_NO_CODE_TABLE;
+  abj_model_ldpc_init(&ldpc, job_read, job_write, &check);
+  ldpc.table_addr[0] = m->table_addr[0];
+  ldpc.table_addr[1] = m->table_addr[1];
+  ldpc.table_valid[0] = m->bg_loaded[0] != 0;
+  ldpc.table_valid[1] = m->bg_loaded[1] != 0;
+  result = abj_model_ldpc_job(&ldpc, raw, &cpl);
+  if (result != ABJ_MODEL_OK && result != ABJ_MODEL_EMEM) {
+    snprintf(text, sizeof(text), "LDPC model refused tag 0x%08x (%d)", raw32(raw, 4), result);
+    fail(inst, text);
+  }
+  if (cpl.status == ABJ_ST_OK && check.mismatches) {
+    snprintf(text, sizeof(text), "LDPC tag 0x%08x: %d written bytes differ from the model, first at 0x%llx",
+             raw32(raw, 4), check.mismatches, (unsigned long long)check.first_bad);
+    fail(inst, text);
+  }
+  abj_model_ldpc_cpl_pack(&cpl, 0, 0, entry);
+  e[1] |= raw32(entry, 4) & 0xFFFF0000u;
+  e[2] |= raw32(entry, 8) & 0xFFFF0000u;
+  e[3] = raw32(entry, 12);
+  e[4] = raw32(entry, 16);
+  *decoded = cpl.cb_done;
+  return cpl.status;
+}
+
+/* Status of a TURBO job. For a decoded job, words 1 to 4 of the entry are filled in. */
+static int predict_turbo(int inst, const uint8_t *raw, uint32_t e[5], int *decoded) {
+  struct job_check check = {inst, 0, 0};
+  abj_model_turbo_cpl_t cpl;
+  uint8_t entry[32];
+  char text[240];
+  int result = abj_model_turbo_job(raw, (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_TURBO) != 0, job_read, job_write,
+                                   &check, &cpl);
+  *decoded = 0;
+  if (result != ABJ_TURBO_OK && result != ABJ_TURBO_EMEM) {
+    snprintf(text, sizeof(text), "turbo model refused tag 0x%08x (%d)", raw32(raw, 4), result);
+    fail(inst, text);
+  }
+  if (result == ABJ_TURBO_EMEM && cpl.status == ABJ_TURBO_ST_OK) fail(inst, "turbo model out of memory");
+  if (cpl.status == ABJ_TURBO_ST_OK && check.mismatches) {
+    snprintf(text, sizeof(text),
+             "TURBO tag 0x%08x (word 0 0x%08x, K %u, IN_ADDR 0x%llx): %d written bytes differ from the model, "
+             "first at 0x%llx",
+             raw32(raw, 4), raw32(raw, 0), raw32(raw, 8) & 0x1FFF,
+             (unsigned long long)raw32(raw, 0x10) | (unsigned long long)raw32(raw, 0x14) << 32, check.mismatches,
+             (unsigned long long)check.first_bad);
+    fail(inst, text);
+  }
+  abj_model_turbo_cpl_pack(&cpl, 0, 0, entry);
+  e[1] |= raw32(entry, 4) & 0xFFFF0000u;
+  e[2] |= raw32(entry, 8) & 0xFFFF0000u;
+  e[3] = raw32(entry, 12);
+  e[4] = raw32(entry, 16);
+  *decoded = cpl.cb_done;
+  return cpl.status;
+}
+
+/* Words 5 to 7 of a decoded TURBO job: word 6 is the longest half-iteration, at most K/8 + 80
+   cycles, word 7 counts bank-conflict stalls, of which there are none, and word 5 sums the
+   2 x ITERATIONS half-iterations. A half-iteration cannot be shorter than M = K/8 cycles when a
+   SISO takes one trellis step per cycle. */
+static void check_turbo_counts(int inst, const struct desc_rec *d, const uint32_t w[8], int64_t aw_cycle) {
+  char text[280];
+  int64_t decode = w[5], half_max = w[6], bank = w[7];
+  int64_t m = (int64_t)(raw32(d->raw, 8) & 0x1FFF) / 8;
+  /* A CRC stop may run one more decoder-1 half-iteration while the CRC is checked. */
+  int64_t halves = 2 * (int64_t)(w[3] & 0xFFFF);
+  if (half_max > m + 80 || half_max < m || bank != 0 || decode < half_max + (halves - 1) * m ||
+      decode > (halves + 1) * half_max || (d->fetched && decode > aw_cycle - d->fetch_cycle)) {
+    snprintf(text, sizeof(text),
+             "ring index %u tag 0x%08x: DECODE_CYCLES %lld for %lld half-iterations, HALF_ITERATION_MAX %lld "
+             "(K/8 = %lld to K/8 + 80), bank-conflict stalls %lld (none allowed)",
+             d->index, w[0], (long long)decode, (long long)halves, (long long)half_max, (long long)m,
+             (long long)bank);
+    fail(inst, text);
+  }
+}
+
+/* Words 5 to 7 against limits: nothing counted without a decoded block, no more stall than
+   decode cycles, no fewer decode cycles than the lane updates need, and no more than the job's life */
+static void check_counts(int inst, const struct desc_rec *d, const uint32_t w[8], int decoded,
+                         int64_t aw_cycle) {
+  struct instance *m = inst_get(inst);
+  char text[240];
+  uint32_t decode = w[5], hazard = w[6], bank = w[7];
+  int64_t updates;
+  int64_t floor_cycles;
+  if (!decoded) {
+    if (decode || hazard || bank) {
+      snprintf(text, sizeof(text), "ring index %u tag 0x%08x: counts %u %u %u with no decoded code block",
+               d->index, w[0], decode, hazard, bank);
+      fail(inst, text);
+    }
+    return;
+  }
+  updates = ldpc_lane_updates(m, d->raw) * (int64_t)(w[3] & 0xFFFF);
+  floor_cycles = (updates + ABJ_MODEL_LANES - 1) / ABJ_MODEL_LANES;
+  if ((int64_t)decode < floor_cycles || hazard > decode || bank > decode ||
+      (d->fetched && (int64_t)decode > aw_cycle - d->fetch_cycle)) {
+    snprintf(text, sizeof(text),
+             "ring index %u tag 0x%08x: DECODE_CYCLES %u (at least %lld, at most %lld), HAZARD_STALLS %u, "
+             "BANK_STALLS %u",
+             d->index, w[0], decode, (long long)floor_cycles,
+             (long long)(d->fetched ? aw_cycle - d->fetch_cycle : -1), hazard, bank);
+    fail(inst, text);
+  }
+}
+
 static int predict_status(int inst, const uint8_t *raw) {
   uint32_t w0 = raw32(raw, 0);
   switch (w0 & ABJ_D_OPCODE_MASK) {
     case ABJ_OP_LDPC:
-      if (!ldpc_fields_ok(raw)) return ABJ_ST_DESC_ERROR;
-      return ABJ_ST_UNSUPPORTED;
+      return ldpc_fields_ok(raw) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
     case ABJ_OP_TURBO:
-      return turbo_fields_ok(raw) ? ABJ_ST_UNSUPPORTED : ABJ_ST_DESC_ERROR;
+      if (!turbo_fields_ok(raw)) return ABJ_ST_DESC_ERROR;
+      if (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_TURBO) return ABJ_ST_OK;
+      return ABJ_ST_UNSUPPORTED;
     case ABJ_OP_CODE_LOAD:
       if (!addr_ok(raw, 0x10)) return ABJ_ST_DESC_ERROR;
       return table_header_status(inst, raw);
@@ -392,6 +588,32 @@ static uint32_t byte_mask(int strb) {
 
 static uint32_t merge(uint32_t old, uint32_t data, uint32_t bm, uint32_t field) {
   return ((old & ~bm) | (data & bm)) & field;
+}
+
+static int ldpc_descriptor(const uint8_t *raw) {
+  return (raw32(raw, 0) & 0xFF) == ABJ_OP_LDPC && ldpc_fields_ok(raw) &&
+         (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_LDPC);
+}
+
+static int ldpc_pending(struct instance *m) {
+  for (int q = 0; q < (int)ABJ_QUEUES; q++)
+    for (unsigned i = 0; i < m->rings[q].count; i++)
+      if (ldpc_descriptor(fifo_at(&m->rings[q], i)->raw)) return 1;
+  return 0;
+}
+
+/* A CODE_LOAD with a good header may set its STATUS bit before its entry is written, for example
+   while the entry waits behind earlier jobs or under QUIESCE. */
+static int code_load_pending(int inst, int bg2) {
+  struct instance *m = inst_get(inst);
+  for (int q = 0; q < (int)ABJ_QUEUES; q++)
+    for (unsigned i = 0; i < m->rings[q].count; i++) {
+      const uint8_t *raw = fifo_at(&m->rings[q], i)->raw;
+      if ((raw32(raw, 0) & 0xFF) == ABJ_OP_CODE_LOAD && ((raw32(raw, 0) & ABJ_D_BG2) != 0) == bg2 &&
+          addr_ok(raw, 0x10) && table_header_status(inst, raw) == ABJ_ST_OK)
+        return 1;
+    }
+  return 0;
 }
 
 static void doorbell(int inst, int q, uint32_t new_head) {
@@ -413,6 +635,7 @@ static void doorbell(int inst, int q, uint32_t new_head) {
     d->enabled_seen = r->enable != 0;
     for (unsigned b = 0; b < ABJ_DESC_BYTES; b++)
       d->raw[b] = (uint8_t)abj_mem_read8((int64_t)(base + (uint64_t)ABJ_DESC_BYTES * (i % size) + b));
+    if (ldpc_descriptor(d->raw)) m->loader_active = 1;
     i++;
   }
   r->head = new_head & ABJ_INDEX_MASK;
@@ -439,6 +662,7 @@ static void abort_ring(int inst, int q) {
 static int is_mapped(uint32_t a) {
   if (a <= ABJ_IRQ_TIMER) return 1;
   if (a >= ABJ_CPL_BASE_LO && a <= ABJ_CPL_CTRL) return 1;
+  if (a == ABJ_LOADER_WAIT || a == ABJ_LOADER_WAIT_CLR) return 1;
   if (a >= 0x100 && a < 0x180 && (a & 0x1F) <= 0x18) return 1;
   return 0;
 }
@@ -512,6 +736,7 @@ int abj_model_reg_write(int inst, int addr, int data_in, int strb) {
       if (((m->cpl_prod - cons) & 0xFFFF) <= size) m->cpl_cons = cons;
       break;
     }
+    case ABJ_LOADER_WAIT_CLR: m->loader_active = ldpc_pending(m); break;
     case ABJ_CPL_CTRL:
       if (bm & ABJ_CPL_CTRL_ENABLE) m->cpl_enable = (data & ABJ_CPL_CTRL_ENABLE) != 0;
       if (data & bm & ABJ_CPL_CTRL_RESTART) m->cpl_stopped = 0;
@@ -556,8 +781,10 @@ int abj_model_reg_read(int inst, int addr, int *value, int *mask) {
       case ABJ_CTRL: v = m->ctrl; break;
       case ABJ_STATUS:
         v = (m->cpl_stopped ? ABJ_STATUS_CPL_STOPPED : 0) | (m->bg_loaded[0] ? ABJ_STATUS_BG1_LOADED : 0) |
-            (m->bg_loaded[1] ? ABJ_STATUS_BG2_LOADED : 0);
+            (m->bg_loaded[1] ? ABJ_STATUS_BG2_LOADED : 0) | (m->fatal ? ABJ_STATUS_FATAL : 0);
         k &= ~(ABJ_STATUS_IDLE | ABJ_STATUS_BUSY);
+        if (code_load_pending(inst, 0)) k &= ~ABJ_STATUS_BG1_LOADED;
+        if (code_load_pending(inst, 1)) k &= ~ABJ_STATUS_BG2_LOADED;
         break;
       case ABJ_ERR_STATUS: v = m->err; break;
       case ABJ_IRQ_STATUS:
@@ -576,6 +803,13 @@ int abj_model_reg_read(int inst, int addr, int *value, int *mask) {
       case ABJ_CPL_PROD: v = m->cpl_prod & 0xFFFF; break;
       case ABJ_CPL_CONS: v = m->cpl_cons; break;
       case ABJ_CPL_CTRL: v = m->cpl_enable; break;
+
+      /* LOADER_WAIT stays 0 until a code block has been decoded since reset or the last clear.
+         The access type of LOADER_WAIT_CLR gives no read value. */
+      case ABJ_LOADER_WAIT:
+        if (m->loader_active) k = 0;
+        break;
+      case ABJ_LOADER_WAIT_CLR: k = 0; break;
       default: break;
     }
   }
@@ -648,6 +882,13 @@ void abj_model_fetch_beat(int inst, int64_t beat_addr, int resp, int64_t cycle) 
   fail(inst, text);
 }
 
+/* The testbench reports STATUS.FATAL once it has seen it */
+void abj_model_drain_timeout(int inst) {
+  struct instance *m = inst_get(inst);
+  m->fatal = 1;
+  m->err |= ABJ_ERR_DRAIN_TIMEOUT;
+}
+
 /* ARBITRATION ORDER */
 /* A job starts after its own data and after every earlier start, so a ring whose head arrived
    before that bound was ready and must not have been passed. When slot release would be needed to
@@ -703,6 +944,9 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
   uint32_t w[8];
   uint32_t e[5];
   uint32_t info_mask = 0xFFFFFF00u;
+  int decoded = 0;
+  int stopped;
+  uint32_t opcode;
   int q;
   struct ring *r;
   struct desc_rec d;
@@ -758,12 +1002,20 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
   r->first = (r->first + 1) % FIFO_DEPTH;
   r->count--;
 
-  normal = predict_status(inst, d.raw);
   e[0] = raw32(d.raw, 4);
   e[1] = (uint32_t)q << ABJ_C_QUEUE_SHIFT | (raw32(d.raw, 0) & 0xFF) << ABJ_C_OPCODE_SHIFT;
   e[2] = d.index;
   e[3] = 0;
   e[4] = 0;
+  status = (int)(w[1] & 0xFF);
+  normal = predict_status(inst, d.raw);
+
+  /* A decode is predicted only when nothing stopped the job */
+  opcode = raw32(d.raw, 0) & 0xFF;
+  if (!d.fetch_resp && d.override_status < 0 && !d.strict_abort && !(d.allow_abort && status == ABJ_ST_ABORTED)) {
+    if (opcode == ABJ_OP_LDPC) normal = predict_ldpc(inst, d.raw, e, &decoded);
+    if (opcode == ABJ_OP_TURBO) normal = predict_turbo(inst, d.raw, e, &decoded);
+  }
   if ((raw32(d.raw, 0) & 0xFF) == ABJ_OP_LDPC && (raw32(d.raw, 0) & ABJ_D_HARQ_MASK))
     info_mask &= ~ABJ_C_HARQ_INCOMPLETE;
   if (d.fetch_resp) {
@@ -776,7 +1028,6 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
   } else if (d.strict_abort) {
     normal = ABJ_ST_ABORTED;
   }
-  status = (int)(w[1] & 0xFF);
   if (status != normal && !(d.allow_abort && !d.fetch_resp && status == ABJ_ST_ABORTED)) {
     snprintf(text, sizeof(text), "ring %d index %u tag 0x%08x: status %d, expected %d%s", q, d.index,
              e[0], status, normal, d.allow_abort ? " or ABORTED" : "");
@@ -790,8 +1041,18 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
     fail(inst, text);
   }
 
-  if (status == ABJ_ST_OK && (raw32(d.raw, 0) & 0xFF) == ABJ_OP_CODE_LOAD)
-    m->bg_loaded[(raw32(d.raw, 0) & ABJ_D_BG2) ? 1 : 0] = 1;
+  stopped = status == ABJ_ST_ABORTED || status == ABJ_ST_TIMEOUT || status == ABJ_ST_SLVERR || status == ABJ_ST_DECERR;
+  if (opcode == ABJ_OP_TURBO && decoded && status == ABJ_ST_OK && normal == ABJ_ST_OK)
+    check_turbo_counts(inst, &d, w, aw_cycle);
+  else if (!((opcode == ABJ_OP_LDPC || opcode == ABJ_OP_TURBO) && stopped))
+    check_counts(inst, &d, w, status == normal ? decoded : 0, aw_cycle);
+  if (decoded && status == ABJ_ST_OK && opcode == ABJ_OP_LDPC) m->ldpc_decoded++;
+  if (decoded && status == ABJ_ST_OK && opcode == ABJ_OP_TURBO) m->turbo_decoded++;
+  if (status == ABJ_ST_OK && (raw32(d.raw, 0) & 0xFF) == ABJ_OP_CODE_LOAD) {
+    int bg2 = (raw32(d.raw, 0) & ABJ_D_BG2) ? 1 : 0;
+    m->bg_loaded[bg2] = 1;
+    m->table_addr[bg2] = (uint64_t)raw32(d.raw, 0x10) | (uint64_t)raw32(d.raw, 0x14) << 32;
+  }
   if (!d.fetch_resp && (status == ABJ_ST_SLVERR || status == ABJ_ST_DECERR)) m->err |= ABJ_ERR_AXI_JOB(q);
   if (d.in_abort && r->abort_left > 0 && --r->abort_left == 0) r->aborting = 0;
   if (m->order_check) order_check(inst, q, &d, aw_cycle);

@@ -24,6 +24,7 @@ int abj_mem_read8(int64_t addr);
 void abj_mem_write32(int64_t addr, int data);
 int abj_mem_read32(int64_t addr);
 void abj_mem_fill(int64_t addr, int len, int data);
+int abj_mem_load(const char *path, int64_t addr);
 int abj_mem_add_region(int port, int64_t lo, int64_t hi, int kind, int value);
 void abj_mem_remove_region(int id);
 void abj_mem_clear_regions(void);
@@ -46,6 +47,9 @@ int abj_model_ambiguous(int inst);
 int abj_model_order_checked(int inst);
 int abj_model_errors(void);
 int abj_model_prod(int inst);
+int abj_model_ldpc_decoded(int inst);
+int abj_model_turbo_decoded(int inst);
+void abj_model_drain_timeout(int inst);
 void abj_model_set_verbose(int on);
 
 #ifdef __cplusplus

@@ -535,9 +535,13 @@ static int lte_size_valid(int k) {
   return 0;
 }
 
+unsigned abj_model_features(void) { return ABJ_MODEL_FEATURES; }
+
 void abj_model_ldpc_init(abj_model_ldpc_t *model, abj_model_mem_read_fn read,
                          abj_model_mem_write_fn write, void *user) {
   memset(model, 0, sizeof(*model));
+  model->ldpc_enabled = (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_LDPC) != 0;
+  model->harq_enabled = (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_HARQ) != 0;
   model->read = read;
   model->write = write;
   model->user = user;
@@ -672,6 +676,9 @@ static int turbo_job(const uint8_t *desc, abj_model_ldpc_cpl_t *cpl) {
   int valid = lte_size_valid(k) && maxit != 0 && crc_sel != 3 && !(get64(desc + 0x10) >> 48) &&
               !(get64(desc + 0x18) >> 48);
   cpl->status = valid ? ABJ_MODEL_ST_UNSUPPORTED : ABJ_MODEL_ST_DESC_ERROR;
+
+  /* A build with the turbo path needs the turbo model for the result */
+  if (valid && (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_TURBO)) return ABJ_MODEL_EARG;
   return ABJ_MODEL_OK;
 }
 
@@ -701,6 +708,9 @@ static int ldpc_decode_job(abj_model_ldpc_t *model, const ldpc_desc_t *d,
   /* Edge array of the set */
   uint64_t edge_addr = model->table_addr[d->bg - 1] + 32 + 4ull * (uint64_t)shape.edges * i_ls;
   uint8_t raw[4 * ABJ_MODEL_MAX_EDGES];
+
+  /* A job stopped before its last HARQ write leaves the write buffer incomplete */
+  cpl->harq_incomplete = d->harq != 0;
   if (mem_read(model, edge_addr, raw, 4u * (uint32_t)shape.edges, cpl)) return ABJ_MODEL_EMEM;
   int decoded_edges = 0;
   for (int e = 0; e < shape.edges; e++) {
@@ -737,6 +747,7 @@ static int ldpc_decode_job(abj_model_ldpc_t *model, const ldpc_desc_t *d,
   free(g);
   if (status == ABJ_MODEL_EORDER) {
     cpl->status = ABJ_MODEL_ST_DESC_ERROR;
+    cpl->harq_incomplete = 0;
     return ABJ_MODEL_OK;
   }
   if (status != ABJ_MODEL_OK) return status;
@@ -808,7 +819,6 @@ static int ldpc_decode_job(abj_model_ldpc_t *model, const ldpc_desc_t *d,
       int bytes = abj_model_ldpc_harq_pack(&rr, w->soft, w->harq_bytes);
       if (mem_write(model, d->harq_wr_addr + (uint64_t)r * harq_stride, w->harq_bytes,
                     (uint32_t)bytes, cpl)) {
-        cpl->harq_incomplete = 1;
         result = ABJ_MODEL_EMEM;
         break;
       }
@@ -838,6 +848,8 @@ static int ldpc_decode_job(abj_model_ldpc_t *model, const ldpc_desc_t *d,
     memcpy(out_bits + (size_t)r * out_per_cb, w->hard, (size_t)out_per_cb);
     memset(out_valid + (size_t)r * out_per_cb, 1, (size_t)out_per_cb);
   }
+
+  if (result == ABJ_MODEL_OK) cpl->harq_incomplete = 0;
 
   /* Output bytes, skipping bytes with no bit of a decoded code block */
   if (result == ABJ_MODEL_OK) {

@@ -6,7 +6,18 @@
 /* The shared memory model of the testbench supplies the job inputs */
 extern int abj_mem_read8(int64_t addr);
 
-/* EXPECTED WRITES */
+/* EXPECTED WRITES
+   Jobs are run at submission, before the engine has made the writes of earlier jobs. The model
+   therefore reads memory through the writes it predicted for earlier jobs, so that a HARQ
+   retransmission sees the buffer that the job before it writes. */
+
+#define OVERLAY_BUCKETS 65536u
+
+typedef struct overlay_byte {
+  int64_t addr;
+  unsigned char data;
+  struct overlay_byte *next;
+} overlay_byte_t;
 
 typedef struct {
   abj_model_ldpc_t model;
@@ -14,11 +25,39 @@ typedef struct {
   unsigned char *data;
   int count;
   int capacity;
+  overlay_byte_t *overlay[OVERLAY_BUCKETS];
 } dpi_state_t;
 
+static unsigned overlay_bucket(int64_t addr) {
+  return (unsigned)(((uint64_t)addr * 0x9E3779B97F4A7C15ull) >> 48) % OVERLAY_BUCKETS;
+}
+
+static overlay_byte_t *overlay_find(dpi_state_t *state, int64_t addr) {
+  overlay_byte_t *b;
+  for (b = state->overlay[overlay_bucket(addr)]; b != NULL; b = b->next)
+    if (b->addr == addr) return b;
+  return NULL;
+}
+
+static void overlay_put(dpi_state_t *state, int64_t addr, unsigned char data) {
+  overlay_byte_t *b = overlay_find(state, addr);
+  if (b == NULL) {
+    unsigned bucket = overlay_bucket(addr);
+    b = (overlay_byte_t *)malloc(sizeof(overlay_byte_t));
+    if (b == NULL) return;
+    b->addr = addr;
+    b->next = state->overlay[bucket];
+    state->overlay[bucket] = b;
+  }
+  b->data = data;
+}
+
 static int state_read(void *user, uint64_t addr, uint8_t *data, uint32_t len) {
-  (void)user;
-  for (uint32_t i = 0; i < len; i++) data[i] = (uint8_t)abj_mem_read8((int64_t)(addr + i));
+  dpi_state_t *state = (dpi_state_t *)user;
+  for (uint32_t i = 0; i < len; i++) {
+    overlay_byte_t *b = overlay_find(state, (int64_t)(addr + i));
+    data[i] = b != NULL ? b->data : (uint8_t)abj_mem_read8((int64_t)(addr + i));
+  }
   return 0;
 }
 
@@ -37,6 +76,7 @@ static int state_write(void *user, uint64_t addr, const uint8_t *data, uint32_t 
     state->addr[state->count] = (int64_t)(addr + i);
     state->data[state->count] = data[i];
     state->count++;
+    overlay_put(state, (int64_t)(addr + i), data[i]);
   }
   return 0;
 }
@@ -68,6 +108,13 @@ void *abj_model_ldpc_dpi_new(int ldpc_enabled, int harq_enabled) {
 void abj_model_ldpc_dpi_free(void *handle) {
   dpi_state_t *state = (dpi_state_t *)handle;
   if (state == NULL) return;
+  for (unsigned k = 0; k < OVERLAY_BUCKETS; k++) {
+    while (state->overlay[k] != NULL) {
+      overlay_byte_t *b = state->overlay[k];
+      state->overlay[k] = b->next;
+      free(b);
+    }
+  }
   free(state->addr);
   free(state->data);
   free(state);

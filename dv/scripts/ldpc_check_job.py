@@ -72,18 +72,31 @@ def check_code_load():
     status, cpl = model.run(vec.code_load(2))
     expect(cpl.status == OK and not model.writes, "CODE_LOAD after the header was restored")
 
+    # Features of this build, as the model was compiled
     this_build = loaded_model(fresh_memory())
-    for name, d in (("LDPC", desc), ("LDPC HARQ", vec.descriptor(2, 15, 120, 3, harq=1))):
+    features = ldpc_model.FEATURES
+    expect(this_build.state.ldpc_enabled == bool(features & ldpc_model.FEATURE_LDPC) and
+           this_build.state.harq_enabled == bool(features & ldpc_model.FEATURE_HARQ),
+           f"model state does not follow the feature switch 0x{features:x}")
+    for name, d, feature in (("LDPC", desc, ldpc_model.FEATURE_LDPC),
+                             ("LDPC HARQ 1", vec.descriptor(2, 15, 120, 3, harq=1),
+                              ldpc_model.FEATURE_LDPC | ldpc_model.FEATURE_HARQ),
+                             ("LDPC HARQ 2", vec.descriptor(2, 15, 120, 3, harq=2),
+                              ldpc_model.FEATURE_LDPC | ldpc_model.FEATURE_HARQ)):
         status, cpl = this_build.run(d)
-        expect(cpl.status == UNSUPPORTED and not this_build.reads,
-               f"{name} in this build: status {cpl.status}")
+        if features & feature == feature:
+            expect(cpl.status != UNSUPPORTED, f"{name} in this build: status {cpl.status}")
+        else:
+            expect(cpl.status == UNSUPPORTED and not this_build.reads and not this_build.writes,
+                   f"{name} in this build: status {cpl.status}")
     turbo = struct.pack("<IIIIQQ", 2 | 1 << 20 | 6 << 21 | 1 << 26, 7, 6144, 263 | 480 << 16,
                         0x1000, 0x2000) + bytes(32)
-    status, cpl = this_build.run(turbo)
-    expect(cpl.status == UNSUPPORTED and cpl.tag == 7, f"TURBO: status {cpl.status}")
+    if not features & ldpc_model.FEATURE_TURBO:
+        status, cpl = this_build.run(turbo)
+        expect(cpl.status == UNSUPPORTED and cpl.tag == 7, f"TURBO: status {cpl.status}")
     status, cpl = this_build.run(patch(turbo, 8, 6100))
     expect(cpl.status == DESC_ERROR, f"TURBO with K 6100: status {cpl.status}")
-    print("code tables and build features")
+    print(f"code tables and build features 0x{features:x}")
 
 
 # DESCRIPTOR CHECKS

@@ -68,10 +68,13 @@ def _load():
                         str(SOURCE), "-o", str(LIBRARY), "-lm"], check=True)
     lib = ctypes.CDLL(str(LIBRARY))
     lib.abj_model_crc.restype = ctypes.c_uint32
+    lib.abj_model_features.restype = ctypes.c_uint
     return lib
 
 
 LIB = _load()
+FEATURE_LDPC, FEATURE_HARQ, FEATURE_TURBO = 0x1, 0x2, 0x4
+FEATURES = LIB.abj_model_features()
 
 
 def _ptr(array, ctype):
@@ -203,9 +206,9 @@ class Memory:
 
 
 class JobModel:
-    """Job-level model over a Memory, with the features of this build by default."""
+    """Job-level model over a Memory, with the features of this build unless overridden."""
 
-    def __init__(self, memory, ldpc_enabled=False, harq_enabled=False):
+    def __init__(self, memory, ldpc_enabled=None, harq_enabled=None):
         self.memory = memory
         self.writes = []
         self.reads = []
@@ -231,8 +234,10 @@ class JobModel:
         self._write = WRITE_FN(write)
         self.state = ModelState()
         LIB.abj_model_ldpc_init(ctypes.byref(self.state), self._read, self._write, None)
-        self.state.ldpc_enabled = int(ldpc_enabled)
-        self.state.harq_enabled = int(harq_enabled)
+        if ldpc_enabled is not None:
+            self.state.ldpc_enabled = int(ldpc_enabled)
+        if harq_enabled is not None:
+            self.state.harq_enabled = int(harq_enabled)
 
     def run(self, descriptor):
         desc = (ctypes.c_uint8 * 64).from_buffer_copy(bytes(descriptor))
