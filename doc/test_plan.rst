@@ -1,57 +1,103 @@
 Top-level test plan
 ===================
 
-The top-level testbench ``abj_top_tb`` drives ``abj_top`` only through its
-ports. An AXI4-Lite bus-functional model writes and reads the registers, and
-an AXI4 memory model serves the manager port from a sparse byte memory that
-the C reference model (``dv/model/abj_model_fe.c``) also reads and writes over
-DPI. The memory has two manager ports, so two instances can share it. We wrote
-the model and the tests from ``doc/interface.rst`` alone. Expected values come
-from the model, never from the design.
+Four testbenches drive ``abj_top`` through its ports only. ``abj_top_tb``
+(``dv/top``) covers the rings, registers, errors and two instances on one
+memory. ``abj_top_ldpc_tb`` (``dv/top_ldpc``) runs decoded LDPC jobs from case
+files, and the HARQ tests of ``dv/top_harq`` run the same testbench with other
+case files. ``abj_top_turbo_tb`` (``dv/top_turbo``) runs turbo jobs, alone and
+mixed with LDPC jobs. We wrote the models and the tests from ``doc/interface.rst``
+alone. Expected values come from the models, never from the design.
+
+Reference models
+----------------
+
+The front-end model (``dv/model/abj_model_fe.c``) keeps a shadow of every
+register and a list of posted descriptors per ring, taken at the doorbell
+write. The LDPC model (``dv/model/abj_model_ldpc.c``) runs a descriptor of any
+opcode and makes the writes the engine makes, except the performance words.
+The turbo model (``dv/model/abj_model_turbo.c``) does the same for TURBO
+descriptors, and the front-end model calls it for their entries.
+
+The models take the features of the build from one switch,
+``ABJ_MODEL_FEATURES`` in ``dv/model/abj_model_ldpc.h``, which follows the
+specification's list of features this build lacks. Today it holds LDPC, HARQ
+and TURBO, so no descriptor completes UNSUPPORTED. The HARQ tests turn the
+HARQ modes on in the model with ``+harq`` in any case, so that they check the
+specified behaviour whatever the switch holds.
+
+``make model-check`` compares the models with py3gpp:
+
+* ``ldpc_check_rr.py``: rate recovery of single transmissions.
+* ``ldpc_check_harq.py``: the write buffer after rv 0, 2, 3 and 1, byte for
+  byte, against the sum of py3gpp's rate recovery (LLRs small enough that no
+  sum saturates), saturation at both ends against a running-sum reference,
+  filler written as 0, an E = 0 block that keeps its stored values, and
+  HARQ_INCOMPLETE after SLVERR.
+* ``ldpc_check_decode.py`` and ``ldpc_check_job.py``: decoding, descriptor
+  checks and the feature switch.
 
 Testbench
 ---------
 
-The memory model draws its latency and backpressure on every channel (AR, R,
-AW, W, B) from the test seed. It returns bursts of different IDs out of order
-and keeps each ID in order. Address ranges can answer SLVERR or DECERR, per
-port and per direction, or add latency. On the manager side it checks that
-valid and payload hold until ready, that no W beat comes before its AW, that
-every burst uses AxSIZE 5, INCR, at most 16 beats and no 4 KB crossing, the
-fixed AxCACHE, AxPROT, AxLOCK and AxQOS values, read IDs 0 to 3 and write IDs
-4 to 7, and at most 16 reads and 8 writes outstanding.
+The memory models draw latency and backpressure on every channel from the
+test seed, return bursts of different IDs out of order and keep each ID in
+order. Address ranges can answer SLVERR or DECERR or add latency. They check
+that valid and payload hold until ready, that no W beat comes before its AW,
+the burst rules (AxSIZE 5, INCR, at most 16 beats, no 4 KB crossing), the fixed
+AxCACHE, AxPROT, AxLOCK and AxQOS values, the IDs of each direction and the
+outstanding limits.
 
-The model keeps a shadow of every register and a list of posted descriptors
-per ring, taken at the doorbell write. It predicts each completion entry (tag,
-status, queue, opcode, index, flags and counts) and checks it when the entry's
-B response returns. The entry is read back from memory, and consumed entries
-are refilled with a pattern, so a wrong write strobe shows up as a mismatch.
-The model also checks the entry address, that no entry is written into a full
-ring, that every descriptor fetch reads a posted slot, and the register values
-(with the bits that move on their own masked).
+Completion entries are checked when their B response returns. The entry is
+read back from memory, and consumed entries are refilled with a pattern, so a
+wrong strobe shows up. In ``abj_top_tb`` the LDPC or turbo model runs on each
+decoded job when its entry arrives and compares every byte it would write
+with memory. In ``abj_top_ldpc_tb`` and ``abj_top_turbo_tb`` the models run at
+submission, every expected
+byte starts as its complement, guard bytes around each area must keep their
+value, and every data write must land in an area of a running job with the
+right ID. Jobs run at submission read memory through the writes the model
+predicted for earlier jobs, so a retransmission sees the buffer of the job
+before it.
 
-Where the specification leaves timing free, the model checks the rule instead
-of one order:
+Words 5 to 7 of the entry are checked against limits only. A job with no
+decoded code block writes 0 there. For a decoded job, DECODE_CYCLES is at
+least the lane updates of its iterations over 128 lanes and at most the
+cycles from its descriptor fetch to its entry, and each stall count is at
+most DECODE_CYCLES.
+
+For a decoded TURBO job, both ``abj_top_tb`` and ``abj_top_turbo_tb`` check:
+
+* HALF_ITERATION_MAX (word 6) is at most K/8 + 80 and at least K/8, the
+  steps of one SISO at one step per cycle.
+* Word 7, the bank-conflict stalls, is 0.
+* DECODE_CYCLES lies between HALF_ITERATION_MAX plus K/8 for each other
+  half-iteration and 2 · ITERATIONS · HALF_ITERATION_MAX, and is at most the
+  cycles since the descriptor was posted.
+
+Where the specification leaves timing free, the models check the rule:
 
 * Completions of each ring come in ring order, exactly once per descriptor.
-* A start never passes a ring of higher priority, or of equal priority earlier
-  in round-robin order, whose oldest descriptor had arrived before every
-  earlier job's descriptor. Starts that fetch timing leaves open are counted
-  and printed, not judged.
-* A job that an abort may have caught can complete with its normal status or
-  ABORTED. Jobs of a ring that was never enabled must complete ABORTED.
+* A start never passes a ready ring of higher priority, or of equal priority
+  earlier in round-robin order. Starts that fetch timing leaves open are
+  counted, not judged.
+* A job that an abort may have caught completes with its normal status or
+  ABORTED. Jobs of a ring that was never enabled complete ABORTED.
 * After a failed completion write, the three following entries may still
   arrive once each and are discarded.
+* LOADER_WAIT reads 0 until a valid LDPC descriptor has been posted since
+  reset or the last clear, and is not compared after that.
+* STATUS.BG1_LOADED and BG2_LOADED are not compared while a CODE_LOAD of
+  that graph with a good header is posted and has no entry yet, because the
+  bit may rise before the entry is written.
+* A HARQ read of a job never starts while a HARQ write of a job started
+  before it has no B response.
 
-Every test has a cycle watchdog, ends with the model's pending list empty and
-no AXI or AXI-Lite protocol error, and checks that no data write (IDs 4 to 6)
-was made, because this build has no data writes. It prints ``PASS <test>``.
+Every test has a cycle watchdog and a fixed seed per run, and prints
+``PASS <test>`` only when every check passed.
 
-Tests
------
-
-Each test is a ``+test=`` mode of ``abj_top_tb`` and runs under both
-simulators from ``dv/top/tests.mk``.
+Front-end tests
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -59,126 +105,207 @@ simulators from ``dv/top/tests.mk``.
    * - Test
      - What it checks
    * - ``reg_reset``
-     - Reset value and access type of every register, address bits [1:0]
-       ignored, WSTRB, SLVERR on unmapped addresses, RO and W1C writes, ring
-       settings frozen while enabled, a read and a write of one register in
-       one cycle, ports idle during reset, and a read and a write accepted on
-       the third rising edge after ``rst_ni`` rises
+     - Reset value and access type of every register (LOADER_WAIT and its
+       clear included), address bits [1:0] ignored, WSTRB, SLVERR on unmapped
+       addresses, ring settings frozen while enabled, a read and a write of
+       one register in one cycle, ports idle during reset, first access on the
+       third rising edge after ``rst_ni`` rises
    * - ``ring_basic``
-     - Each field check of the specification (LDPC, TURBO, opcode, and the
-       upper address bits of every LDPC address, TURBO OUT_ADDR and
-       TABLE_ADDR) completes DESC_ERROR with no read other than descriptor
-       fetches. CODE_LOAD with
-       a good header (OK and STATUS.BGx_LOADED) and with each broken header
-       field (TABLE_ERROR, earlier registration kept). Valid LDPC, HARQ 1 and
-       2, and TURBO complete UNSUPPORTED on all four rings
+     - Each field check completes DESC_ERROR with no read but the fetch.
+       Valid LDPC before any code table completes NO_CODE_TABLE, HARQ modes
+       included. CODE_LOAD with a good header and with each broken field.
+       Valid LDPC jobs in every HARQ mode and TURBO jobs then decode on all
+       four rings
    * - ``ring_wrap_full``
-     - Submission rings of 2 to 8 entries wrapped many times, software
-       posting only behind Q_TAIL, a completion ring of two entries left full
-       for 2,000 cycles, ignored CPL_CONS writes, partial acknowledges and
-       CPL_SIZE 0 acting as two entries
+     - Rings of 2 to 8 entries wrapped many times, a completion ring of two
+       entries left full, ignored CPL_CONS writes, CPL_SIZE 0
    * - ``arbitration``
-     - Priority and round-robin order over five priority settings, with
-       either QUIESCE or a disabled completion ring holding back the start
-       while all rings are filled
+     - Priority and round-robin order over five priority settings
    * - ``irq``
-     - Count threshold, timer expiry and restart, both triggers together,
-       IRQ_ENABLE masking, ERR interrupt from a fetch error and its W1C clear
+     - Count threshold, timer expiry and restart, masking, ERR interrupt
    * - ``errors``
-     - SLVERR and DECERR on a descriptor fetch (TAG 0, FETCH_STOPPED, Q_TAIL,
-       dropped descriptors fetched again after ENABLE), on a code table read
-       (job status and ERR_STATUS.AXI_JOB), and on a completion write
-       (CPL_PROD held, CPL_STOPPED, RESTART writes the entry again)
+     - SLVERR and DECERR on a descriptor fetch, on a code table read and on a
+       completion write, with RESTART
    * - ``abort_timeout``
-     - Abort of a ring that never ran while the completion ring is disabled
-       (ABORTING held, ENABLE ignored), abort of a CODE_LOAD held by slow
-       memory, JOB_TIMEOUT on a slow CODE_LOAD, a full completion ring under
-       a 30-cycle JOB_TIMEOUT, and aborts at random points of running rings
+     - Aborts of idle and running rings, JOB_TIMEOUT, a full completion ring
+       under a short JOB_TIMEOUT
    * - ``quiesce_reset``
-     - QUIESCE in mid-traffic (no new AR or AW, IDLE only with nothing open,
-       traffic resumes), reset in mid-traffic with the memory port, reset
-       alone after IDLE, each followed by a first-cycle access and full jobs
+     - QUIESCE in mid-traffic, reset with and without the memory port
    * - ``two_instances``
-     - Two instances on one memory, then each one quiesced and reset alone
-       while the other keeps running and completing
+     - Two instances on one memory, each quiesced and reset alone while the
+       other runs
    * - ``random``
-     - 240 random descriptors over rings of random size and priority, random
-       acknowledges and memory timing, with the order check on
+     - 240 random descriptors, decoded LDPC jobs among them, with the order
+       check on
+   * - ``cpl_counts``
+     - Words 5 to 7 of jobs that decode nothing, of eight decoded LDPC jobs
+       with fixed iteration counts and partial layers, and of five turbo jobs
+       from K = 40 to 6144, with and without CRC stop
+   * - ``index_wrap``
+     - 66,236 descriptors through one ring of 4,096 entries, so that Q_HEAD,
+       Q_TAIL, CPL_PROD and CPL_CONS wrap past 65,535, with code loads and
+       decoded jobs at the wrap
+   * - ``drain_timeout``
+     - A drain inside DRAIN_TIMEOUT leaves the engine running. An abort whose
+       read is held past the limit sets ERR_STATUS.DRAIN_TIMEOUT and
+       STATUS.FATAL, after which no fetch, transaction or completion follows,
+       clearing the error bit leaves FATAL, and a reset recovers
 
-Planned LDPC tests
-------------------
+LDPC tests
+----------
 
-These top-level cases wait for the LDPC path in ``abj_top``. Each comes from a
-fault found in the architecture (``doc/design_review.rst``).
+Case files are written by ``dv/top_ldpc/ldpc_top_cases.py`` from encoded
+transport blocks over AWGN. Where the model finds the transport-block CRC
+good, its output must equal the block that was sent, which guards the
+set-up of the test.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Check
-   * - BG1 at Z = 320 and 352 with every column present, combined over two rv,
-       between Z = 384 jobs
-     - Output, results and HARQ buffer equal the model
-   * - Back-to-back BG1 Z = 352 blocks with E = Ncb and HARQ combining at two
-       iterations, 100 cycles of memory latency
-     - The decoder never waits for the loader
-   * - Four code blocks with E = 0, E, 0, E in one transport block
-     - Unscheduled blocks read no LLRs; results and TB CRC equal the model
-   * - Abort and SLVERR during HARQ write-back, then a retransmission
-     - Combining reads the intact buffer; HARQ_INCOMPLETE is set
-   * - Back-to-back maximum code blocks at MAXIT 2, 100 cycles of latency
-     - Decoder idle cycles between blocks are 0
+   * - Test
+     - Jobs
+   * - ``top_ldpc_single_cb``, ``multi_cb``
+     - Z = 384, one to three code blocks, both graphs
+   * - ``top_ldpc_qm_rv``, ``rv3_filler``, ``long_e``, ``limited_ncb``
+     - Every modulation order and rv, the rv 3 window across the filler,
+       repetition, limited buffers
+   * - ``top_ldpc_stop_modes``
+     - One block under each stop rule, offsets, a reversed order table,
+       partial layers, blocks that do not decode
+   * - ``top_ldpc_unscheduled``
+     - E = 0 blocks, which read no LLRs and write result word 0
+   * - ``top_ldpc_queues``, ``random``
+     - Jobs on all rings with random priorities and memory timing
+   * - ``top_ldpc_reset_mid``
+     - Reset inside a decode, then NO_CODE_TABLE and a clean rerun
+   * - ``top_ldpc_utilization``
+     - BG1, Z = 384, all rows: edge updates fill at least 85 % of decode
+       cycles
+   * - ``top_ldpc_loader``
+     - Back-to-back BG1 Z = 384 jobs of several code blocks at E = Ncb, two
+       iterations and 100 cycles of memory latency: LOADER_WAIT is 0 after
+       the first block, and above 0 for the first block of an idle engine
+   * - ``top_ldpc_loader_figures``
+     - The same for blocks with filler, Z below 64 and repetition. The counts
+       after the first block are printed, not judged
+
+Turbo tests
+-----------
+
+Each block is encoded from random bits, with the selected CRC attached, and
+sent over AWGN at a drawn SNR. Where the model finds the CRC good, its output must equal
+the block that was sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Jobs
+   * - ``top_turbo_sizes_0`` to ``_3``
+     - Every one of the 188 sizes once, one or two iterations, every CRC
+       select and extrinsic scale, rings in turn
+   * - ``top_turbo_k40_k6144``
+     - The smallest and largest K with each CRC select, EXT_SCALE 0, 1 and
+       15, MAXIT 31
+   * - ``top_turbo_stop``
+     - CRC stop after one iteration, STOP_CRC without a CRC select, a block
+       that runs to MAXIT 31, MAXIT 1
+   * - ``top_turbo_mixed``
+     - LDPC and TURBO jobs interleaved over the four rings
+   * - ``top_turbo_abort``, ``slverr``, ``reset_mid``
+     - Abort during a decode, SLVERR on an input read and DECERR on an output
+       write, reset during a decode, each followed by clean jobs
+   * - ``top_turbo_random``
+     - Random sizes, parameters, rings, priorities and memory timing
+   * - ``top_turbo_cycles``
+     - One job at a time for K = 40 to 6144 on a fast memory, with the
+       limits on words 5 to 7 above
+   * - ``top_turbo_random_llr``
+     - Uniform random input bytes over the whole signed range instead of a
+       coded block, so that every value saturates
+
+HARQ tests
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Jobs
+   * - ``top_harq_rv_chain``
+     - First transmission and retransmissions in rv 0, 2, 3, 1, each decoded
+       and its write buffer compared, on both graphs
+   * - ``top_harq_abort``
+     - Abort at the first HARQ write burst (ABORTED, HARQ_INCOMPLETE), then a
+       retransmission from the intact read buffer
+   * - ``top_harq_slverr``
+     - SLVERR inside the write buffer (SLVERR, HARQ_INCOMPLETE), then a
+       retransmission from the intact read buffer
+   * - ``top_harq_back_to_back``
+     - Three jobs announced together, each reading the buffer the one before
+       writes
+   * - ``top_harq_limited_ncb``
+     - The rv chain with a limited buffer
+   * - ``top_harq_cbg``
+     - A code-block-group retransmission with E = 0 blocks
+   * - ``top_harq_saturation``
+     - Channel values at the byte limits and repetition, so that the buffer
+       saturates at both ends
+   * - ``top_harq_wide_z``
+     - BG1 at Z = 320 and 352 with no filler and E = N, so that every column
+       holds values, each combined over rv 0 and 2, between Z = 384 jobs
 
 Cover points
 ------------
 
-The testbench prints ``cover`` lines at the end of every test. We read them
-over the whole suite. Points that depend on a path this build lacks are listed
-as such.
+The testbenches print ``cover`` lines at the end of every test. We read them
+over the whole suite.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Hit by
-   * - Status OK, DESC_ERROR, UNSUPPORTED, TABLE_ERROR
+   * - Status OK, DESC_ERROR, TABLE_ERROR
      - ``ring_basic``, ``random``
-   * - Status ABORTED and TIMEOUT
-     - ``abort_timeout``
-   * - Status SLVERR and DECERR, fetch and job
-     - ``errors``, ``irq``
+   * - Status UNSUPPORTED
+     - none, because this build lacks no feature
    * - Status NO_CODE_TABLE
-     - Not reachable, because LDPC jobs that pass their checks complete
-       UNSUPPORTED in this build
-   * - Responses served ahead of an older ID (``reordered_responses``)
-     - ``quiesce_reset``, ``two_instances``, ``random`` (a few per run,
-       because only descriptor fetches and code table reads share the
-       read channel in this build)
-   * - Four or more reads and two or more writes outstanding
-     - ``ring_basic``, ``quiesce_reset``, ``random``
-   * - Address or data valid held against ready (``stalled_cycles``)
-     - Every test except ``reg_reset`` and ``arbitration``
-   * - Ring index past the ring size, on every ring
-     - ``ring_wrap_full``
+     - ``ring_basic``, ``cpl_counts``, ``top_ldpc_reset_mid``
+   * - Status ABORTED and TIMEOUT
+     - ``abort_timeout``, ``drain_timeout``, ``top_harq_abort``
+   * - Status SLVERR and DECERR, fetch and job
+     - ``errors``, ``irq``, ``top_harq_slverr``
+   * - Responses served ahead of an older ID
+     - every test with LLR traffic, and ``random``
+   * - Address or data valid held against ready
+     - every test except ``reg_reset``, ``arbitration`` and the loader test
+   * - Ring index past the ring size, and past 65,535
+     - ``ring_wrap_full``, ``index_wrap``
    * - Completion ring full with jobs waiting
      - ``ring_wrap_full``, ``abort_timeout``
-   * - Completion entry written again after RESTART
-     - ``errors``
    * - Reset with transactions open, and access in the first cycle after
-     - ``quiesce_reset``, ``two_instances``, ``reg_reset``
+     - ``quiesce_reset``, ``two_instances``, ``reg_reset``, ``drain_timeout``
 
 Limits
 ------
 
-* The 16-bit index wrap of Q_HEAD, Q_TAIL and CPL_PROD is not reached, since
-  it needs 65,536 descriptors per ring.
-* DRAIN_TIMEOUT and STATUS.FATAL are not exercised, because a stopped job in
-  this build has no transfer that the memory model could hold back long
-  enough to matter other than a CODE_LOAD header read.
+* The turbo jobs of ``abj_top_tb`` decode the unwritten memory pattern, so
+  their CRC almost never passes. Blocks that decode correctly are the task of
+  ``dv/top_turbo``.
+* TURBO descriptors carry the F1 and F2 of the size table for their K. The
+  specification does not say what another pair does, so none is sent.
+* The floor of K/8 cycles per half-iteration is ours, not the
+  specification's. It assumes a SISO takes at most one trellis step per cycle.
+* Words 5 to 7 of a turbo job stopped by abort, timeout or an AXI error are
+  not checked, because the specification gives them no value.
+* HARQ_INCOMPLETE of a job stopped by an error outside its HARQ writes
+  depends on timing and is compared only where the test makes it certain.
+* The bits of a HARQ buffer past position Ncb − 1, in its last byte and up to
+  the next block's buffer, are not compared, because the specification gives
+  them no value.
+* LOADER_WAIT after the first block is judged only for the floor case. The
+  count of the first block after an idle engine must be above 0 in every
+  group, as a check that the counter counts.
 * A hardware set and a software clear of one ERR_STATUS bit in the same cycle
   is not aimed at.
-* The order check treats a descriptor as ready two cycles after its last
-  beat, as specified, and needs no knowledge of job slots. In ``arbitration``
-  the first starts of each phase are left open by fetch timing (the printed
-  count), and every later start is decided.
-* Words 5 to 7 of the completion entry are not compared.

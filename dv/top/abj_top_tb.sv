@@ -11,6 +11,7 @@ module abj_top_tb;
   localparam int RegJobTimeout = 'h01C, RegDrainTimeout = 'h020, RegIrqThreshold = 'h024;
   localparam int RegIrqTimer = 'h028, RegCplBaseLo = 'h040, RegCplBaseHi = 'h044;
   localparam int RegCplSize = 'h048, RegCplProd = 'h04C, RegCplCons = 'h050, RegCplCtrl = 'h054;
+  localparam int RegLoaderWait = 'h060, RegLoaderWaitClr = 'h064;
   localparam int QBaseLo = 'h00, QBaseHi = 'h04, QSize = 'h08, QHead = 'h0C, QTail = 'h10;
   localparam int QCtrl = 'h14, QStatus = 'h18;
 
@@ -19,7 +20,7 @@ module abj_top_tb;
   endfunction
 
   localparam int StOk = 0, StDescError = 1, StUnsupported = 2, StAborted = 3, StTimeout = 4;
-  localparam int StSlvErr = 5, StDecErr = 6, StTableError = 8;
+  localparam int StSlvErr = 5, StDecErr = 6, StNoCodeTable = 7, StTableError = 8;
   localparam int RespSlvErr = 2, RespDecErr = 3;
 
   typedef logic [511:0] desc_t;
@@ -88,6 +89,7 @@ module abj_top_tb;
   int     errors = 0;
   string  test_name;
   int     seed;
+  string  table_dir;
 
   longint ring_base [Instances][4];
   int     ring_log2 [Instances][4];
@@ -306,27 +308,49 @@ module abj_top_tb;
     return d;
   endfunction
 
+  // Each base graph has its own input, output, HARQ and code-block areas, and each HARQ mode its own
+  // write buffer, output and code-block table, so that concurrent jobs of one kind write the same
+  // bytes. A combine decodes other values than a first transmission.
+  function automatic longint ldpc_area(bit bg2);
+    return 64'h0000_0055_0000_0000 + (bg2 ? 64'h0100_0000 : 64'h0);
+  endfunction
+
   function automatic desc_t d_ldpc(bit bg2, int tag, int z, int kprime, int num_cb, int qm, int maxit, int harq,
-                                   int ncb, int layers);
+                                   int ncb, int layers, int stop = 1, int offset = 1);
     desc_t d = '0;
-    d[31:0] = 32'd1 | 32'(bg2) << 8 | 32'(2) << 9 | 32'(qm) << 11 | 32'(harq) << 15 | 32'(1) << 17 |
-              32'(1) << 19 | 32'(maxit) << 21;
+    longint area = ldpc_area(bg2);
+    d[31:0] = 32'd1 | 32'(bg2) << 8 | 32'(2) << 9 | 32'(qm) << 11 | 32'(harq) << 15 | 32'(offset) << 17 |
+              32'(stop) << 19 | 32'(maxit) << 21;
     d[63:32] = tag;
     d[95:64] = 32'(z) | 32'(kprime) << 16;
     d[127:96] = 32'(ncb) | 32'(num_cb) << 16 | 32'(layers) << 24;
-    d[128+:64] = 64'h0000_0055_0000_0003;
-    d[192+:64] = 64'h0000_0055_1000_0001;
-    d[256+:64] = 64'h0000_0055_2000_0000;
-    d[320+:64] = 64'h0000_0055_3000_0000;
-    d[384+:64] = 64'h0000_0055_4000_0004;
+    d[128+:64] = area + 64'h0000_0003;
+    d[192+:64] = area + 64'h0010_0001 + 64'h0000_1000 * longint'(harq);
+    d[256+:64] = area + 64'h0020_0000;
+    d[320+:64] = area + 64'h0030_0000 + 64'h0010_0000 * longint'(harq);
+    d[384+:64] = area + 64'h0080_0004 + 64'h0000_1000 * longint'(harq);
     d[448+:64] = 64'h0;
     return d;
   endfunction
 
-  function automatic desc_t d_ldpc_good(bit bg2, int tag, int harq);
-    if (bg2) return d_ldpc(1'b1, tag, 32, 200, 2, 4, 8, harq, 0, 0);
-    return d_ldpc(1'b0, tag, 64, 1000, 1, 2, 8, harq, 0, 0);
+  // BG2 with two code blocks of E 600 and 604, BG1 with one of E 3000
+  function automatic desc_t d_ldpc_good(bit bg2, int tag, int harq, int maxit = 8, int stop = 1, int layers = 0);
+    if (bg2) return d_ldpc(1'b1, tag, 32, 200, 2, 4, maxit, harq, 0, layers, stop);
+    return d_ldpc(1'b0, tag, 64, 1000, 1, 2, maxit, harq, 0, layers, stop);
   endfunction
+
+  // Channel values of the all-zero codeword with noise, and the code-block tables of both kinds
+  task automatic stage_ldpc_inputs();
+    int e[3] = '{3000, 600, 604};
+    for (int bg2 = 0; bg2 < 2; bg2++) begin
+      longint area = ldpc_area(bit'(bg2));
+      int total = bg2 != 0 ? e[1] + e[2] : e[0];
+      for (int i = 0; i < total; i++) abj_mem_write8(area + 3 + longint'(i), draw(-6, 30));
+      for (int harq = 0; harq < 3; harq++)
+        for (int r = 0; r < (bg2 != 0 ? 2 : 1); r++)
+          abj_mem_write32(area + 64'h0080_0004 + 64'h0000_1000 * harq + 16 * r, e[bg2+r]);
+    end
+  endtask
 
   // One field error per kind, numbered from 0
   localparam int LdpcErrorKinds = 18;
@@ -374,14 +398,34 @@ module abj_top_tb;
     return d;
   endfunction
 
-  function automatic desc_t d_turbo(int tag, int k, int maxit, int crc_sel);
+  import "DPI-C" function int abj_model_turbo_qpp(
+    input  int k,
+    output int f1,
+    output int f2
+  );
+
+  // Each tag has its own input and output area, so that jobs in flight together never share one.
+  // The inputs are the unwritten memory pattern, which the model decodes as any other LLRs. F1 and
+  // F2 are those of the size table. K outside the table keeps the pair of K = 40, since the
+  // descriptor fails its checks anyway.
+  function automatic desc_t d_turbo(int tag, int k, int maxit, int crc_sel, bit stop_crc = 1'b0);
     desc_t d = '0;
-    d[31:0] = 32'd2 | 32'(8) << 16 | 32'(maxit) << 21 | 32'(crc_sel) << 26;
+    int tag_inst = (tag >> 20) & 'hF;
+    int tag_slot = tag & 'h3FF;
+    longint inst = longint'(tag_inst);
+    longint slot = longint'(tag_slot);
+    int f1 = 3, f2 = 10;
+    int table_f1, table_f2;
+    if (abj_model_turbo_qpp(k, table_f1, table_f2) == 0) begin
+      f1 = table_f1;
+      f2 = table_f2;
+    end
+    d[31:0] = 32'd2 | 32'(8) << 16 | 32'(stop_crc) << 20 | 32'(maxit) << 21 | 32'(crc_sel) << 26;
     d[63:32] = tag;
     d[95:64] = 32'(k);
-    d[127:96] = 32'(3) | 32'(10) << 16;
-    d[128+:64] = 64'h0000_0066_0000_0000;
-    d[192+:64] = 64'h0000_0066_1000_0000;
+    d[127:96] = 32'(f1) | 32'(f2) << 16;
+    d[128+:64] = 64'h0000_0066_0000_0000 + (inst << 28) + 'h5000 * slot + slot % 29;
+    d[192+:64] = 64'h0000_0067_0000_0000 + (inst << 28) + 'h400 * slot + slot % 31;
     return d;
   endfunction
 
@@ -412,12 +456,13 @@ module abj_top_tb;
     return 32'h7A00_0000 | inst << 20 | next_tag[inst];
   endfunction
 
-  // A descriptor that commits at start: passes or fails its checks without reading anything
+  // A short job: a field error, an unknown opcode or a turbo decode of a few thousand cycles at most
   function automatic desc_t d_quick(int inst, int kind);
     desc_t d;
     int tag = new_tag(inst);
     case (kind % 6)
-      0, 4: d = d_turbo(tag, kind % 6 == 4 ? 6144 : 40 + 8 * draw(0, 59), draw(1, 31), draw(0, 2));
+      0: d = d_turbo(tag, 40 + 8 * draw(0, 59), draw(1, 4), draw(0, 2), bit'(draw(0, 1)));
+      4: d = d_turbo(tag, 6144, 1, draw(0, 2));
       1, 5: d = d_ldpc_bad(kind % 6 == 5 ? 11 : draw(0, LdpcErrorKinds - 1), tag);
       2: d = d_turbo_bad(draw(0, TurboErrorKinds - 1), tag);
       default: begin
@@ -425,6 +470,12 @@ module abj_top_tb;
       end
     endcase
     return d;
+  endfunction
+
+  // A descriptor that commits at start, for checks that need it: the kinds of d_quick without a decode
+  function automatic desc_t d_instant(int inst, int kind);
+    int kinds[4] = '{1, 2, 3, 5};
+    return d_quick(inst, kinds[kind%4]);
   endfunction
 
   // CODE TABLES
@@ -444,11 +495,14 @@ module abj_top_tb;
       5: words[3] = bg2 ? (68 << 16 | 42) : (52 << 16 | 46);
       default: ;
     endcase
+    if (variant == 0 && abj_mem_load($sformatf("%s/code_table_bg%0d.bin", table_dir, bg2 ? 2 : 1), addr) <= 0)
+      $fatal(1, "FAIL %s: no code table in %s", test_name, table_dir);
     for (int i = 0; i < 8; i++) abj_mem_write32(addr + 4 * i, words[i]);
   endtask
 
+  // Slots hold whole tables, 10,144 bytes for BG1
   function automatic longint table_addr(int inst, int slot);
-    int offset = 'h100 * slot + 4 * (slot % 3);
+    int offset = 'h4000 * slot + 4 * (slot % 3);
     return table_base[inst] + longint'(offset);
   endfunction
 
@@ -631,6 +685,8 @@ module abj_top_tb;
     $display("cover %0d most_writes_open %0d", inst, u_mem.most_writes[inst]);
     $display("cover %0d stalled_cycles %0d", inst, u_mem.stalled[inst]);
     $display("cover %0d order_checked_starts %0d", inst, abj_model_order_checked(inst));
+    $display("cover %0d ldpc_decoded %0d", inst, abj_model_ldpc_decoded(inst));
+    $display("cover %0d turbo_decoded %0d", inst, abj_model_turbo_decoded(inst));
   endtask
 
   task automatic finish_test(bit [1:0] used);
@@ -640,10 +696,17 @@ module abj_top_tb;
       print_cover(i);
       check(abj_model_pending(i) == 0,
             $sformatf("instance %0d: %0d descriptors have no completion", i, abj_model_pending(i)));
-      for (int id = 4; id < 7; id++)
-        check(u_mem.aw_count[i][id] == 0,
-              $sformatf("instance %0d: %0d data writes with ID %0d, and this build has no data writes", i,
+      if ((abj_model_features() & FeatureHarq) == 0)
+        check(u_mem.aw_count[i][4] == 0,
+              $sformatf("instance %0d: %0d HARQ writes, and this build has no HARQ", i, u_mem.aw_count[i][4]));
+      for (int id = 5; id < 7; id++)
+        check(abj_model_ldpc_decoded(i) != 0 || u_mem.aw_count[i][id] == 0,
+              $sformatf("instance %0d: %0d data writes with ID %0d, and no job decoded", i,
                         u_mem.aw_count[i][id], id));
+      check(abj_model_turbo_decoded(i) != 0 || u_mem.aw_count[i][9] == 0,
+            $sformatf("instance %0d: %0d turbo output writes, and no turbo job decoded", i, u_mem.aw_count[i][9]));
+      $display("instance %0d: %0d LDPC and %0d turbo jobs decoded", i, abj_model_ldpc_decoded(i),
+               abj_model_turbo_decoded(i));
     end
     check(abj_model_errors() == 0, $sformatf("%0d model mismatches", abj_model_errors()));
     check(u_mem.violations == 0, $sformatf("%0d AXI manager violations", u_mem.violations));
@@ -662,8 +725,10 @@ module abj_top_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ring_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("watchdog=%d", watchdog_limit));
+    if (!$value$plusargs("tables=%s", table_dir)) $fatal(1, "FAIL: no +tables= folder given");
     $display("abj_top_tb: test %s seed %0d", test_name, seed);
     abj_mem_init(seed);
+    stage_ldpc_inputs();
     abj_model_set_verbose(int'($test$plusargs("verbose")));
     for (int i = 0; i < Instances; i++) begin
       base_hi = 64'h12 + 64'h22 * i;
@@ -707,6 +772,9 @@ module abj_top_tb;
       "quiesce_reset": test_quiesce_reset();
       "two_instances": test_two_instances();
       "random": test_random();
+      "cpl_counts": test_cpl_counts();
+      "index_wrap": test_index_wrap();
+      "drain_timeout": test_drain_timeout();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   end

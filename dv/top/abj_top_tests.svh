@@ -2,6 +2,8 @@
   task automatic read_all_registers(int inst);
     for (int a = 'h000; a <= 'h028; a += 4) rd_check(inst, a);
     for (int a = 'h040; a <= 'h054; a += 4) rd_check(inst, a);
+    rd_check(inst, RegLoaderWait);
+    rd_check(inst, RegLoaderWaitClr);
     for (int q = 0; q < 4; q++)
       for (int a = 0; a <= 'h18; a += 4) rd_check(inst, qreg(q, a));
   endtask
@@ -12,8 +14,8 @@
     int plain[] = '{RegCtrl, RegIrqEnable, RegJobTimeout, RegDrainTimeout, RegIrqThreshold, RegIrqTimer,
                     RegCplBaseLo, RegCplBaseHi, RegCplCons, 'h100, 'h104, 'h120, 'h124, 'h140, 'h144, 'h160,
                     'h164};
-    int read_only[] = '{RegId, RegCaps, RegStatus, RegIrqStatus, RegCplProd, 'h110, 'h118, 'h130, 'h138,
-                        'h150, 'h158, 'h170, 'h178};
+    int read_only[] = '{RegId, RegCaps, RegStatus, RegIrqStatus, RegCplProd, RegLoaderWait, 'h110, 'h118, 'h130,
+                        'h138, 'h150, 'h158, 'h170, 'h178};
     logic [31:0] data;
     mem_traffic(0, 100, 1, 4);
 
@@ -58,6 +60,8 @@
     end
     wr(0, RegErrStatus, 32'hFFFF_FFFF);
     rd_check(0, RegErrStatus);
+    wr(0, RegLoaderWaitClr, 32'hFFFF_FFFF);
+    rd_check(0, RegLoaderWait);
 
     // Ring settings are frozen while enabled
     wr(0, RegCplCtrl, 32'h3);
@@ -136,6 +140,10 @@
       d[128+48] = 1'b1;
       post(0, count++ % 4, d);
     end
+
+    // Valid LDPC jobs before any code table, and HARQ modes where the build lacks them. They go
+    // where the rings of eight entries still have room.
+    for (int k = 0; k < 6; k++) post(0, k < 4 ? k : k - 2, d_ldpc_good(k[0], new_tag(0), k / 2));
     for (int q = 0; q < 4; q++) begin
       doorbell(0, q);
       enable_ring(0, q, 0);
@@ -149,6 +157,8 @@
                                                 writes_since(0, id), id));
     check(abj_model_status_count(0, StDescError) == count,
           $sformatf("%0d DESC_ERROR completions of %0d", abj_model_status_count(0, StDescError), count));
+    check(abj_model_status_count(0, StNoCodeTable) + abj_model_status_count(0, StUnsupported) == 6,
+          "NO_CODE_TABLE and UNSUPPORTED count before any code table");
 
     // Code tables, good and bad
     write_table(table_addr(0, 0), 1'b0, 0);
@@ -185,13 +195,22 @@
       post(0, q, d_turbo(new_tag(0), 1056 + 64 * q, 31, 2));
       doorbell(0, q);
     end
-    wait_done(0, 60_000);
-    check(abj_model_status_count(0, StUnsupported) == 28, "UNSUPPORTED count");
+    wait_done(0, 200_000);
+    check(abj_model_completed(0) == count + 6 + 13 + 28, "completions of the valid jobs");
+    if ((abj_model_features() & FeatureLdpc) != 0) begin
+      int expected = (abj_model_features() & FeatureHarq) != 0 ? 16 : 8;
+      check(abj_model_ldpc_decoded(0) == expected, $sformatf("%0d LDPC jobs decoded, expected %0d",
+                                                            abj_model_ldpc_decoded(0), expected));
+    end
+    if ((abj_model_features() & FeatureTurbo) != 0)
+      check(abj_model_turbo_decoded(0) == 12, $sformatf("%0d turbo jobs decoded, expected 12",
+                                                       abj_model_turbo_decoded(0)));
     read_all_registers(0);
     finish_test(2'b01);
   endtask
 
   // WRAP AND FULL RINGS
+  // A hold checks that the completion ring fills, so it posts only jobs that commit at start.
   task automatic run_wrap(int per_ring, int hold_cycles);
     int posted[4] = '{0, 0, 0, 0};
     int space;
@@ -203,7 +222,7 @@
         if (posted[q] == per_ring) continue;
         ring_space(0, q, space);
         while (space > 0 && posted[q] < per_ring) begin
-          post(0, q, d_quick(0, draw(0, 5)));
+          post(0, q, hold_cycles > 0 ? d_instant(0, draw(0, 3)) : d_quick(0, draw(0, 5)));
           posted[q]++;
           total++;
           space--;
@@ -244,7 +263,7 @@
 
     // Fill the completion ring and leave it full
     for (int q = 0; q < 4; q++) begin
-      post(0, q, d_quick(0, q));
+      post(0, q, d_instant(0, q));
       doorbell(0, q);
     end
     wait_cycles(0, 2000);
@@ -583,8 +602,8 @@
     enable_ring(0, 2, 0);
     index = sw_head[0][2];
     post(0, 2, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
-    post(0, 2, d_quick(0, 0));
-    post(0, 2, d_quick(0, 3));
+    post(0, 2, d_instant(0, 0));
+    post(0, 2, d_instant(0, 2));
     doorbell(0, 2);
     abj_model_expect_status(0, 2, index, StTimeout);
     wait_done(0, 20_000);
@@ -595,7 +614,7 @@
     setup_cpl(0, 1);
     wr(0, RegJobTimeout, 30);
     enable_ring(0, 3, 0);
-    for (int k = 0; k < 8; k++) post(0, 3, d_quick(0, k));
+    for (int k = 0; k < 8; k++) post(0, 3, d_instant(0, k));
     doorbell(0, 3);
     wait_cycles(0, 3000);
     wait_done(0, 20_000);
@@ -748,7 +767,8 @@
       priorities[q] = draw(0, 3);
       setup_ring(0, q, draw(1, 5), priorities[q]);
     end
-    for (int s = 0; s < 12; s++) write_table(table_addr(0, s), s % 2 == 1, s < 2 ? 0 : draw(0, 5));
+    // Only slots 0 and 1 hold good headers, so every registration points at a whole table.
+    for (int s = 0; s < 12; s++) write_table(table_addr(0, s), s % 2 == 1, s < 2 ? 0 : draw(1, 5));
     post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
     post(0, 0, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
     doorbell(0, 0);
@@ -780,6 +800,183 @@
     wait_done(0, 200_000);
     $display("random: %0d completions, %0d starts order-checked, %0d left open by fetch timing",
              abj_model_completed(0), abj_model_order_checked(0), abj_model_ambiguous(0));
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask
+
+  // COMPLETION COUNTS
+  // The model checks words 5 to 7 of every entry: 0 without a decoded block, otherwise no fewer
+  // decode cycles than the lane updates need, no more than the job lived, and stalls within them.
+  // For turbo jobs it checks the half-iteration limit and the bank-conflict count.
+  task automatic test_cpl_counts();
+    int shapes[8][4] = '{'{0, 1, 0, 0}, '{0, 4, 0, 0}, '{1, 3, 0, 0}, '{0, 2, 0, 20}, '{1, 8, 1, 0},
+                         '{0, 6, 0, 4}, '{1, 2, 0, 42}, '{0, 8, 1, 0}};
+    int turbo_shapes[5][4] = '{'{40, 3, 1, 0}, '{6144, 2, 0, 0}, '{1056, 5, 2, 1}, '{512, 1, 0, 0},
+                               '{2048, 3, 1, 1}};  // K, MAXIT, CRC_SEL, STOP_CRC
+    mem_traffic(0, 85, 1, 20);
+    setup_instance(0, 4, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+
+    // Jobs that decode nothing
+    post(0, 0, d_ldpc_good(1'b0, new_tag(0), 0));
+    post(0, 1, d_ldpc_good(1'b1, new_tag(0), 1));
+    for (int k = 0; k < 6; k++) post(0, k % 4, d_instant(0, k));
+    for (int q = 0; q < 4; q++) doorbell(0, q);
+    wait_done(0, 40_000);
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+    post(0, 2, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+    post(0, 2, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
+    doorbell(0, 2);
+    wait_done(0, 20_000);
+
+    // One decoded job at a time: graph, MAXIT, STOP_SYN, LAYERS
+    foreach (shapes[k]) begin
+      int q = k % 4;
+      post(0, q, d_ldpc_good(shapes[k][0] != 0, new_tag(0), 0, shapes[k][1], shapes[k][2], shapes[k][3]));
+      doorbell(0, q);
+      wait_done(0, 200_000);
+    end
+    if ((abj_model_features() & FeatureLdpc) != 0)
+      check(abj_model_ldpc_decoded(0) == 8, $sformatf("%0d jobs decoded, expected 8", abj_model_ldpc_decoded(0)));
+
+    // One turbo job at a time: smallest and largest K, CRC stop and MAXIT
+    foreach (turbo_shapes[k]) begin
+      int q = k % 4;
+      post(0, q, d_turbo(new_tag(0), turbo_shapes[k][0], turbo_shapes[k][1], turbo_shapes[k][2],
+                         bit'(turbo_shapes[k][3])));
+      doorbell(0, q);
+      wait_done(0, 200_000);
+    end
+    if ((abj_model_features() & FeatureTurbo) != 0)
+      check(abj_model_turbo_decoded(0) == 5, $sformatf("%0d turbo jobs decoded, expected 5",
+                                                      abj_model_turbo_decoded(0)));
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask
+
+  // 16-BIT INDEX WRAP
+  // 65,536 descriptors and more go through ring 0 and the completion ring, both of 4,096 entries.
+  // Decoded jobs and code loads sit around the wrap of the indices.
+  task automatic test_index_wrap();
+    int total = 65536 + 700;
+    int posted = 0;
+    longint start = cycle;
+    watchdog_limit = 6_000_000;
+    mem_traffic(0, 100, 1, 2);
+    setup_cpl(0, 12);
+    setup_ring(0, 0, 12, 0);
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+    enable_ring(0, 0, 0);
+    while (posted < total) begin
+      int space;
+      int n;
+      ring_space(0, 0, space);
+      n = space < 700 ? space : 700;
+      if (n > total - posted) n = total - posted;
+      for (int k = 0; k < n; k++) begin
+        int distance = posted - 65536;
+        if (distance >= -6 && distance <= 6 && posted % 3 == 0)
+          post(0, 0, d_code_load(distance[0], new_tag(0), table_addr(0, distance[0] ? 1 : 0)));
+        else if (distance >= -12 && distance <= 12 && posted % 4 == 1)
+          post(0, 0, d_ldpc_good(distance[1], new_tag(0), 0));
+        else post(0, 0, d_opcode(0, new_tag(0)));
+        posted++;
+      end
+      if (n > 0) doorbell(0, 0);
+      ack(0);
+      // CPL_PROD moves while it is read, so around the wrap it is compared with a window
+      if (posted > 65536 - 1400 && posted < 65536 + 1400) begin
+        logic [31:0] prod;
+        rd_check(0, qreg(0, QHead));
+        rd_check(0, RegCplCons);
+        rd_value(0, RegCplProd, prod);
+        check(((abj_model_prod(0) - int'(prod[15:0])) & 'hFFFF) <= 4,
+              $sformatf("CPL_PROD 0x%04h against 0x%04h entries written", prod[15:0], abj_model_prod(0)));
+      end
+      if (cycle - start > 5_000_000) begin
+        fail("index wrap: descriptors could not be posted");
+        break;
+      end
+    end
+    wait_done(0, 400_000);
+    rd_check(0, qreg(0, QTail));
+    rd_check(0, qreg(0, QHead));
+    rd_check(0, RegCplProd);
+    rd_check(0, RegCplCons);
+    check(abj_model_completed(0) == total, $sformatf("%0d completions, expected %0d", abj_model_completed(0), total));
+    $display("index wrap: %0d descriptors in %0d cycles", total, cycle - start);
+    finish_test(2'b01);
+  endtask
+
+  // DRAIN TIMEOUT
+  task automatic test_drain_timeout();
+    int region;
+    int index;
+    int prod_before;
+    int ar_before, aw_before;
+    mem_traffic(0, 90, 1, 10);
+    setup_instance(0, 4, 3);
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+
+    // A drain within the limit: JOB_TIMEOUT stops a slow CODE_LOAD whose read returns in time
+    region = abj_mem_add_region(0, table_addr(0, 0), table_addr(0, 0) + 32, RegionReadDelay, 800);
+    wr(0, RegJobTimeout, 200);
+    wr(0, RegDrainTimeout, 2000);
+    index = sw_head[0][0];
+    post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+    post(0, 0, d_quick(0, 1));
+    doorbell(0, 0);
+    abj_model_expect_status(0, 0, index, StTimeout);
+    wait_done(0, 20_000);
+    rd_check(0, RegStatus);
+    rd_check(0, RegErrStatus);
+    abj_mem_remove_region(region);
+    wr(0, RegJobTimeout, 0);
+
+    // An abort with a read held past the limit stops the engine
+    region = abj_mem_add_region(0, table_addr(0, 1), table_addr(0, 1) + 32, RegionReadDelay, 4000);
+    wr(0, RegDrainTimeout, 150);
+    snapshot_ids(0);
+    post(0, 1, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
+    doorbell(0, 1);
+    while (reads_since(0, 1) == 0) @(posedge clk);
+    wait_cycles(0, 20);
+    prod_before = abj_model_prod(0);
+    wr(0, qreg(1, QCtrl), 32'h100);
+    poll(0, RegStatus, 32'h2, 32'h2, 3000, "STATUS.FATAL after the drain limit");
+    abj_model_drain_timeout(0);
+    rd_check(0, RegStatus);
+    rd_check(0, RegErrStatus);
+    ar_before = u_mem.ar_new[0];
+    aw_before = u_mem.aw_new[0];
+    for (int k = 0; k < 3; k++) post(0, 2, d_quick(0, k));
+    doorbell(0, 2);
+    wait_cycles(0, 5000);
+    check(u_mem.ar_new[0] == ar_before && u_mem.aw_new[0] == aw_before,
+          $sformatf("%0d reads and %0d writes started after STATUS.FATAL", u_mem.ar_new[0] - ar_before,
+                    u_mem.aw_new[0] - aw_before));
+    check(abj_model_prod(0) == prod_before, $sformatf("%0d completions written after the drain timeout",
+                                                     (abj_model_prod(0) - prod_before) & 'hFFFF));
+    rd_check(0, RegCplProd);
+    rd_check(0, qreg(2, QTail));
+
+    // Clearing the error bit leaves the engine stopped
+    wr(0, RegErrStatus, 32'h2);
+    rd_check(0, RegErrStatus);
+    rd_check(0, RegStatus);
+    abj_mem_remove_region(region);
+
+    // Only a reset recovers
+    reset_instance(0, 1'b1, 1'b1);
+    read_all_registers(0);
+    setup_instance(0, 4, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 1);
+    start_traffic(0, 4);
+    wait_done(0, 60_000);
     read_all_registers(0);
     finish_test(2'b01);
   endtask

@@ -65,7 +65,19 @@ module abj_ldpc_axi_mem
     int          len;
     int          beat;
     longint      due;
+    int          resp;
   } burst_t;
+
+  // Address regions of the shared memory model answer with an error or add latency, as for port 0
+  // of the two-port model.
+  function automatic int region_worst(logic [47:0] addr, int len, int kind);
+    int worst = 0;
+    for (int k = 0; k <= len; k++) begin
+      int v = abj_mem_region_value(0, longint'({addr[47:5], 5'd0}) + 32 * k, kind);
+      if (v > worst) worst = v;
+    end
+    return worst;
+  endfunction
 
   burst_t   rd_q[$];
   burst_t   wr_q[$];
@@ -139,7 +151,8 @@ module abj_ldpc_axi_mem
         b.addr = req_i.ar.addr;
         b.len  = int'(req_i.ar.len);
         b.beat = 0;
-        b.due  = cycle + longint'(draw(0, lat_min, lat_max));
+        b.resp = 0;
+        b.due  = cycle + longint'(draw(0, lat_min, lat_max)) + longint'(region_worst(b.addr, b.len, RegionReadDelay));
         rd_q.push_back(b);
         if (b.id == 4'd2) llr_log.push_back('{2, longint'(b.addr), b.len + 1});
         ar_count[b.id]++;
@@ -164,7 +177,7 @@ module abj_ldpc_axi_mem
           rsp.r_valid <= 1'b1;
           rsp.r.id    <= rd_q[rd_sel].id;
           rsp.r.data  <= read_beat(beat_addr);
-          rsp.r.resp  <= 2'b00;
+          rsp.r.resp  <= 2'(abj_mem_region_value(0, beat_addr, RegionReadResp));
           rsp.r.last  <= rd_q[rd_sel].beat == rd_q[rd_sel].len;
         end else begin
           rsp.r_valid <= 1'b0;
@@ -180,6 +193,7 @@ module abj_ldpc_axi_mem
         b.len  = int'(req_i.aw.len);
         b.beat = 0;
         b.due  = 0;
+        b.resp = 0;
         wr_q.push_back(b);
         aw_count[b.id]++;
         writes_open++;
@@ -191,8 +205,10 @@ module abj_ldpc_axi_mem
       if (req_i.w_valid && wr_q.size() == 0) violation("W valid before its AW was accepted");
       if (req_i.w_valid && rsp.w_ready && wr_q.size() != 0) begin
         automatic longint beat_addr = longint'({wr_q[0].addr[47:5], 5'd0}) + 32 * wr_q[0].beat;
+        automatic int resp = abj_mem_region_value(0, beat_addr, RegionWriteResp);
+        if (resp > wr_q[0].resp) wr_q[0].resp = resp;
         for (int k = 0; k < 32; k++) begin
-          if (req_i.w.strb[k]) begin
+          if (req_i.w.strb[k] && resp < 2) begin
             abj_mem_write8(beat_addr + longint'(k), int'(req_i.w.data[8*k+:8]));
             if (wr_q[0].id != 4'd7)
               data_log.push_back('{int'(wr_q[0].id), beat_addr + longint'(k), byte'(req_i.w.data[8*k+:8])});
@@ -203,7 +219,7 @@ module abj_ldpc_axi_mem
         wr_q[0].beat++;
         if (req_i.w.last) begin
           automatic burst_t b = wr_q.pop_front();
-          b.due = cycle + longint'(draw(4, lat_min, lat_max));
+          b.due = cycle + longint'(draw(4, lat_min, lat_max)) + longint'(region_worst(b.addr, b.len, RegionWriteDelay));
           b_q.push_back(b);
         end
       end
@@ -223,7 +239,7 @@ module abj_ldpc_axi_mem
           b_sel = pick_b;
           rsp.b_valid <= 1'b1;
           rsp.b.id    <= b_q[b_sel].id;
-          rsp.b.resp  <= 2'b00;
+          rsp.b.resp  <= 2'(b_q[b_sel].resp);
         end else begin
           rsp.b_valid <= 1'b0;
         end

@@ -23,6 +23,7 @@ module abj_top_ldpc_tb;
   // REGISTER MAP
   localparam int RegStatus = 'h00C, RegCplBaseLo = 'h040, RegCplBaseHi = 'h044, RegCplSize = 'h048;
   localparam int RegCplProd = 'h04C, RegCplCons = 'h050, RegCplCtrl = 'h054;
+  localparam int RegLoaderWait = 'h060, RegLoaderWaitClr = 'h064;
   localparam int QBaseLo = 'h00, QBaseHi = 'h04, QSize = 'h08, QHead = 'h0C, QCtrl = 'h14;
 
   function automatic int qreg(int q, int offset);
@@ -31,7 +32,8 @@ module abj_top_ldpc_tb;
 
   localparam int StOk = 0, StNoCodeTable = 7;
   localparam int OpLdpc = 1, OpCodeLoad = 3;
-  localparam int IdOut = 5, IdResult = 6;
+  localparam int StAborted = 3, StSlvErr = 5;
+  localparam int IdHarqRd = 3, IdHarqWr = 4, IdOut = 5, IdResult = 6;
 
   // MEMORY MAP
   localparam longint RingBase  = 64'h0000_00A0_1000_0000;
@@ -110,6 +112,10 @@ module abj_top_ldpc_tb;
     int    maxit;
     int    tb_crc16;
     int    layers;
+    int    harq;
+    int    rd_buf;     // HARQ buffers by number, -1 for none
+    int    wr_buf;
+    string action;     // none, together, abort_wb or slverr_wb
     int    e[MaxCb];
   } spec_t;
 
@@ -128,6 +134,11 @@ module abj_top_ldpc_tb;
     int             edge_cycles;  // lane-chunk edge updates per iteration
     longint         in_addr;
     longint         in_bytes;
+    int             harq;
+    longint         harq_rd_addr;
+    longint         harq_wr_addr;
+    longint         harq_bytes;   // num_cb buffers of S bytes
+    int             expect_status;  // -1 for the model's, else a stopped job without memory checks
     bit             live;
   } job_t;
 
@@ -138,6 +149,7 @@ module abj_top_ldpc_tb;
 
   // Bytes the model writes, bytes that must keep their value, and where the design may write
   byte    expect_byte[longint];
+  byte    expect_mask[longint];  // bits of an expected byte that are compared, all when absent
   byte    keep_byte[longint];
   int     allow_job[longint];
   int     allow_id[longint];
@@ -166,7 +178,21 @@ module abj_top_ldpc_tb;
   int     status_seen[16];
   real    util_worst = 100.0;
   int     util_jobs = 0;
-  int     ldpc_enabled = 1;  // 0 checks the testbench against a build that completes LDPC with UNSUPPORTED
+  int     ldpc_enabled;      // from the model's features, +ldpc_unsupported clears it
+  int     harq_enabled;      // from the model's features, +harq predicts HARQ whatever the build has
+  longint harq_buf[int];     // HARQ buffer addresses by number
+  longint harq_wr_open[$];   // HARQ write bursts without their B response, in issue order
+
+  // Last LLR read address accepted, for the loader test
+  longint llr_ar_addr = 0;
+  int     llr_ar_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && axi_req.ar_valid && axi_rsp.ar_ready && axi_req.ar.id == 4'd2) begin
+      llr_ar_addr = longint'(axi_req.ar.addr);
+      llr_ar_count++;
+    end
+  end
 
   always @(posedge clk) begin
     cycle++;
@@ -229,14 +255,16 @@ module abj_top_ldpc_tb;
   task automatic read_cases();
     int fd;
     int n;
-    string label, llr_file, order_file;
+    string label, llr_file, order_file, action;
     int bg, z, kprime, num_cb, rv, qm, ncb, offset, stop_syn, stop_crc, maxit, tb_crc16, layers;
+    int harq, rd_buf, wr_buf;
     spec_t s;
     fd = $fopen({case_dir, "/jobs.txt"}, "r");
     if (fd == 0) $fatal(1, "FAIL %s: cannot open %s/jobs.txt", test_name, case_dir);
     forever begin
-      n = $fscanf(fd, "%s %s %s %d %d %d %d %d %d %d %d %d %d %d %d %d", label, llr_file, order_file, bg, z, kprime,
-                  num_cb, rv, qm, ncb, offset, stop_syn, stop_crc, maxit, tb_crc16, layers);
+      n = $fscanf(fd, "%s %s %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s", label, llr_file, order_file,
+                  bg, z, kprime, num_cb, rv, qm, ncb, offset, stop_syn, stop_crc, maxit, tb_crc16, layers, harq,
+                  rd_buf, wr_buf, action);
       if (n <= 0) break;
       s.label = label;
       s.llr_file = llr_file;
@@ -254,7 +282,11 @@ module abj_top_ldpc_tb;
       s.maxit = maxit;
       s.tb_crc16 = tb_crc16;
       s.layers = layers;
-      if (n != 16 || s.num_cb < 1 || s.num_cb > MaxCb)
+      s.harq = harq;
+      s.rd_buf = rd_buf;
+      s.wr_buf = wr_buf;
+      s.action = action;
+      if (n != 20 || s.num_cb < 1 || s.num_cb > MaxCb)
         $fatal(1, "FAIL %s: unreadable job %0d in %s/jobs.txt", test_name, specs.size(), case_dir);
       for (int r = 0; r < s.num_cb; r++)
         if ($fscanf(fd, "%d", s.e[r]) != 1)
@@ -276,10 +308,14 @@ module abj_top_ldpc_tb;
 
   // DESCRIPTORS
   function automatic logic [511:0] ldpc_desc(spec_t s, int tag, longint in_addr, longint out_addr,
-                                             longint cb_addr, longint order_addr);
+                                             longint cb_addr, longint order_addr, longint harq_rd_addr = 0,
+                                             longint harq_wr_addr = 0);
     logic [511:0] d = '0;
-    d[31:0] = 32'(OpLdpc) | 32'(s.bg - 1) << 8 | 32'(s.rv) << 9 | 32'(s.qm) << 11 | 32'(s.offset) << 17 |
-              32'(s.stop_syn) << 19 | 32'(s.stop_crc) << 20 | 32'(s.maxit) << 21 | 32'(s.tb_crc16) << 26;
+    d[31:0] = 32'(OpLdpc) | 32'(s.bg - 1) << 8 | 32'(s.rv) << 9 | 32'(s.qm) << 11 | 32'(s.harq) << 15 |
+              32'(s.offset) << 17 | 32'(s.stop_syn) << 19 | 32'(s.stop_crc) << 20 | 32'(s.maxit) << 21 |
+              32'(s.tb_crc16) << 26;
+    d[256+:64] = harq_rd_addr;
+    d[320+:64] = harq_wr_addr;
     d[63:32] = tag;
     d[95:64] = 32'(s.z) | 32'(s.kprime) << 16;
     d[127:96] = 32'(s.ncb) | 32'(s.num_cb) << 16 | 32'(s.layers) << 24;
@@ -312,7 +348,8 @@ module abj_top_ldpc_tb;
   // Runs the model on the descriptor, sets up the checks and places it in the ring. The doorbell
   // is separate so that several descriptors can be announced at once.
   task automatic submit(int ring, logic [511:0] desc, string label, longint out_addr = 0, longint out_bytes = 0,
-                        longint cb_bits = 0, longint cb_addr = 0, int num_cb = 0, int edge_cycles = 0);
+                        longint cb_bits = 0, longint cb_addr = 0, int num_cb = 0, int edge_cycles = 0,
+                        longint harq_wr_addr = 0, longint harq_stride = 0, longint harq_used = 0);
     job_t j;
     byte d[64];
     byte entry[32];
@@ -337,6 +374,11 @@ module abj_top_ldpc_tb;
     j.edge_cycles = edge_cycles;
     j.in_addr = 0;
     j.in_bytes = 0;
+    j.harq = int'(desc[16:15]);
+    j.harq_rd_addr = desc[256+:64];
+    j.harq_wr_addr = harq_wr_addr;
+    j.harq_bytes = harq_stride * longint'(num_cb);
+    j.expect_status = -1;
     j.live = 1'b1;
     status = abj_model_ldpc_job_dpi(model, d, ring, j.index, entry);
     if (status != 0) $fatal(1, "FAIL %s: the model returned %0d for %s", test_name, status, label);
@@ -354,6 +396,8 @@ module abj_top_ldpc_tb;
                    (a - cb_addr) % 16 < 8) begin
         allow_id[a] = IdResult;
         j.cb_word1[int'((a-cb_addr)/16)][8*int'((a-cb_addr)%4)+:8] = v;
+      end else if (harq_stride > 0 && a >= harq_wr_addr && a < harq_wr_addr + j.harq_bytes) begin
+        allow_id[a] = IdHarqWr;
       end else begin
         $fatal(1, "FAIL %s: the model writes 0x%h outside the areas of %s", test_name, a, label);
       end
@@ -367,9 +411,21 @@ module abj_top_ldpc_tb;
         allow_job[cb_addr+longint'(16*r)+longint'(k)] = number;
         allow_id[cb_addr+longint'(16*r)+longint'(k)] = IdResult;
       end
+    // The bits of a buffer's last byte past position Ncb - 1 and the bytes up to the next block's
+    // buffer carry no soft value, so they may be written with anything.
+    for (int r = 0; r < num_cb && harq_stride > 0; r++) begin
+      longint first = harq_wr_addr + harq_stride * longint'(r);
+      if ((harq_used * 6) % 8 != 0) expect_mask[first+(harq_used*6+7)/8-1] = byte'((1 << ((harq_used * 6) % 8)) - 1);
+      for (longint a = first + (harq_used * 6 + 7) / 8; a < first + harq_stride; a++) begin
+        allow_job[a] = number;
+        allow_id[a] = IdHarqWr;
+      end
+    end
     if (num_cb > 0) begin
       for (longint a = out_addr - Guard; a < out_addr + out_bytes + Guard; a++) protect(a);
       for (longint a = cb_addr - Guard; a < cb_addr + longint'(16 * num_cb) + Guard; a++) protect(a);
+      for (longint a = harq_wr_addr - Guard; a < harq_wr_addr + j.harq_bytes + Guard && harq_stride > 0; a++)
+        protect(a);
     end
 
     slot = sw_head[ring] % (1 << RingLog2);
@@ -387,6 +443,7 @@ module abj_top_ldpc_tb;
 
   task automatic submit_ldpc(int ring, spec_t s, string label = "");
     longint in_addr, out_addr, cb_addr, order_addr = 0;
+    longint harq_rd_addr = 0, harq_wr_addr = 0, ncb, stride;
     longint total_e = 0;
     longint l_cb = s.num_cb > 1 ? 24 : 0;
     longint out_bytes = longint'(s.num_cb) * (longint'(s.kprime) - l_cb) / 8;
@@ -406,9 +463,20 @@ module abj_top_ldpc_tb;
     for (int r = 0; r < s.num_cb; r++) abj_mem_write32(cb_addr + 16 * r, s.e[r]);
     out_addr = alloc(out_bytes);
     void'(abj_model_ldpc_chunks_dpi(s.z, chunks, lanes, m));
-    submit(ring, ldpc_desc(s, 32'h1D00_0000 | jobs.size(), in_addr, out_addr, cb_addr, order_addr),
+
+    // HARQ buffers of S bytes per code block, S = ceil(6 Ncb / 8) rounded up to 32
+    ncb = s.ncb != 0 ? longint'(s.ncb) : longint'(s.bg == 1 ? 66 : 50) * longint'(s.z);
+    stride = ((6 * ncb + 7) / 8 + 31) / 32 * 32;
+    if (s.harq != 0) begin
+      if (s.rd_buf >= 0 && !harq_buf.exists(s.rd_buf)) harq_buf[s.rd_buf] = alloc(stride * s.num_cb);
+      if (s.wr_buf >= 0 && !harq_buf.exists(s.wr_buf)) harq_buf[s.wr_buf] = alloc(stride * s.num_cb);
+      if (s.rd_buf >= 0) harq_rd_addr = harq_buf[s.rd_buf];
+      if (s.wr_buf >= 0) harq_wr_addr = harq_buf[s.wr_buf];
+    end
+    submit(ring, ldpc_desc(s, 32'h1D00_0000 | jobs.size(), in_addr, out_addr, cb_addr, order_addr, harq_rd_addr,
+                           harq_wr_addr),
            label != "" ? label : s.label, out_addr, out_bytes, longint'(s.kprime) - l_cb, cb_addr, s.num_cb,
-           decoded_edges(s.bg, s.z, s.layers) * chunks);
+           decoded_edges(s.bg, s.z, s.layers) * chunks, harq_wr_addr, s.harq != 0 ? stride : 0, ncb);
     jobs[jobs.size()-1].in_addr = in_addr;
     jobs[jobs.size()-1].in_bytes = total_e;
     check_sent(s, jobs[jobs.size()-1]);
@@ -440,6 +508,67 @@ module abj_top_ldpc_tb;
     reg_write(qreg(ring, QHead), sw_head[ring]);
   endtask
 
+  // A job stopped on purpose completes with that status and HARQ_INCOMPLETE, and writes 0 in the
+  // flags and counts. Its areas may hold any partial result.
+  function automatic void expect_stopped(int number, int status);
+    logic [255:0] e = '0;
+    e[31:0] = jobs[number].entry[31:0];
+    e[39:32] = 8'(status);
+    e[41:40] = jobs[number].entry[41:40];
+    e[55:48] = jobs[number].entry[55:48];
+    e[58] = 1'b1;
+    e[79:64] = jobs[number].entry[79:64];
+    jobs[number].entry = e;
+    jobs[number].expect_status = status;
+  endfunction
+
+  // HARQ reads of a job wait for the B responses of every HARQ write of the jobs started before it.
+  // All jobs of these tests run on ring 0, so start order is submission order.
+  function automatic int harq_writer(longint a);
+    foreach (jobs[n])
+      if (jobs[n].harq_bytes > 0 && a >= jobs[n].harq_wr_addr && a < jobs[n].harq_wr_addr + jobs[n].harq_bytes)
+        return n;
+    return -1;
+  endfunction
+
+  // A burst may start at the aligned beat that holds the first byte of the buffer.
+  function automatic void check_harq_read(longint a);
+    int reader = -1;
+    foreach (jobs[n])
+      if (jobs[n].live && jobs[n].harq == 2 && a >= (jobs[n].harq_rd_addr & ~longint'(31)) &&
+          a < jobs[n].harq_rd_addr + jobs[n].harq_bytes)
+        reader = n;
+    if (reader < 0) begin
+      fail($sformatf("HARQ read at 0x%h outside the read buffer of every running job", a));
+      return;
+    end
+    foreach (harq_wr_open[k]) begin
+      int writer = harq_writer(harq_wr_open[k]);
+      if (writer >= 0 && writer < reader)
+        fail($sformatf("HARQ read of %s at 0x%h while the HARQ write of %s at 0x%h has no B response",
+                       jobs[reader].label, a, jobs[writer].label, harq_wr_open[k]));
+    end
+  endfunction
+
+  longint harq_aw_addr = 0;
+  int     harq_aw_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) harq_wr_open.delete();
+    else begin
+      if (axi_req.aw_valid && axi_rsp.aw_ready && axi_req.aw.id == 4'(IdHarqWr)) begin
+        harq_aw_addr = longint'(axi_req.aw.addr);
+        harq_aw_count++;
+      end
+      if (axi_req.ar_valid && axi_rsp.ar_ready && axi_req.ar.id == 4'(IdHarqRd))
+        check_harq_read(longint'(axi_req.ar.addr));
+      if (axi_rsp.b_valid && axi_req.b_ready && axi_rsp.b.id == 4'(IdHarqWr) && harq_wr_open.size() != 0)
+        void'(harq_wr_open.pop_front());
+      if (axi_req.aw_valid && axi_rsp.aw_ready && axi_req.aw.id == 4'(IdHarqWr))
+        harq_wr_open.push_back(longint'(axi_req.aw.addr));
+    end
+  end
+
   // COMPLETION CHECKS
   function automatic string status_name(int status);
     string names[9] = '{"OK", "DESC_ERROR", "UNSUPPORTED", "ABORTED", "TIMEOUT", "SLVERR", "DECERR",
@@ -454,6 +583,8 @@ module abj_top_ldpc_tb;
         return $sformatf("output guard byte %0d", a - j.out_addr);
       return $sformatf("code block %0d output byte offset %0d", 8 * (a - j.out_addr) / j.cb_bits, a - j.out_addr);
     end
+    if (j.harq_bytes > 0 && a >= j.harq_wr_addr - Guard && a < j.harq_wr_addr + j.harq_bytes + Guard)
+      return $sformatf("HARQ write buffer byte offset %0d", a - j.harq_wr_addr);
     if (a < j.cb_addr || a >= j.cb_addr + 16 * j.num_cb)
       return $sformatf("code-block table guard byte %0d", a - j.cb_addr);
     return $sformatf("code block %0d table word %0d byte %0d", (a - j.cb_addr) / 16, ((a - j.cb_addr) % 16) / 4,
@@ -489,15 +620,18 @@ module abj_top_ldpc_tb;
     int shown = 0;
     int bad = 0;
     string tag = $sformatf("%s (ring %0d index %0d)", j.label, j.ring, j.index);
-    for (int pass = 0; pass < 2; pass++) begin
-      longint lo = pass == 0 ? j.out_addr - Guard : j.cb_addr - Guard;
-      longint hi = pass == 0 ? j.out_addr + j.out_bytes + Guard : j.cb_addr + longint'(16 * j.num_cb) + Guard;
-      if (j.num_cb == 0) break;
+    for (int pass = 0; pass < 3; pass++) begin
+      longint lo = pass == 0 ? j.out_addr - Guard : (pass == 1 ? j.cb_addr - Guard : j.harq_wr_addr - Guard);
+      longint hi = pass == 0 ? j.out_addr + j.out_bytes + Guard :
+                   (pass == 1 ? j.cb_addr + longint'(16 * j.num_cb) + Guard : j.harq_wr_addr + j.harq_bytes + Guard);
+      if (j.num_cb == 0 || pass == 2 && j.harq_bytes == 0) break;
       for (longint a = lo; a < hi; a++) begin
         byte seen = byte'(abj_mem_read8(a));
-        bit expected = expect_byte.exists(a) && allow_job[a] == number;
+        bit expected = expect_byte.exists(a) && allow_job[a] == number && j.expect_status < 0;
+        byte mask = expect_mask.exists(a) ? expect_mask[a] : 8'hFF;
         if (expected) bytes_checked++;
-        if (expected && seen != expect_byte[a] || !expected && keep_byte.exists(a) && seen != keep_byte[a]) begin
+        if (expected && ((seen ^ expect_byte[a]) & mask) != 0 ||
+            !expected && keep_byte.exists(a) && seen != keep_byte[a] && !(allow_job.exists(a) && allow_job[a] == number)) begin
           bad++;
           if (shown++ < MaxShown)
             fail($sformatf("%s, %s at 0x%h: expected 0x%02h, seen 0x%02h%s", tag, where(j, a), a,
@@ -505,6 +639,7 @@ module abj_top_ldpc_tb;
         end
         if (allow_job.exists(a) && allow_job[a] == number) begin
           expect_byte.delete(a);
+          expect_mask.delete(a);
           allow_job.delete(a);
           allow_id.delete(a);
         end
@@ -676,7 +811,9 @@ module abj_top_ldpc_tb;
       jobs[n].live = 1'b0;
     end
     if (model != null) abj_model_ldpc_dpi_free(model);
-    model = abj_model_ldpc_dpi_new(ldpc_enabled, 0);
+    model = abj_model_ldpc_dpi_new(ldpc_enabled, harq_enabled);
+    harq_buf.delete();
+    expect_mask.delete();
     bus_busy = 1'b0;
   endtask
 
@@ -813,6 +950,110 @@ module abj_top_ldpc_tb;
     check(util_worst >= 85.0, $sformatf("utilization %.1f %% below the specification's 85 %%", util_worst));
   endtask
 
+  // Each group of the case file is a warm-up job and the jobs behind it, at a fixed 100 cycles of
+  // memory latency. LOADER_WAIT is cleared once the warm-up block has landed and decodes, so it
+  // counts from the second code block on.
+  function automatic string group_of(string label);
+    for (int i = 0; i < label.len(); i++)
+      if (label[i] == "_") return label.substr(0, i - 1);
+    return label;
+  endfunction
+
+  task automatic test_loader();
+    localparam int Latency = 100;
+    int n = 0;
+    logic [31:0] wait_cycles_seen;
+    start(100, Latency, Latency, 0);
+    while (n < specs.size()) begin
+      string group = group_of(specs[n].label);
+      longint warm_lo, warm_hi;
+      int blocks = 0;
+      int seen;
+      longint t0;
+      submit_ldpc(0, specs[n++]);
+      warm_lo = jobs[jobs.size()-1].in_addr & ~longint'(31);
+      warm_hi = jobs[jobs.size()-1].in_addr + jobs[jobs.size()-1].in_bytes;
+      while (n < specs.size() && group_of(specs[n].label) == group) begin
+        blocks += specs[n].num_cb;
+        submit_ldpc(0, specs[n++]);
+      end
+      reg_write(RegLoaderWaitClr, 0);
+      seen = llr_ar_count;
+      doorbell(0);
+
+      // The first LLR read past the warm-up block
+      t0 = cycle;
+      while (llr_ar_count == seen || (llr_ar_addr >= warm_lo && llr_ar_addr < warm_hi)) begin
+        if (cycle - t0 > 200_000) $fatal(1, "FAIL watchdog: %s: no LLR read past the warm-up block", group);
+        if (llr_ar_count != seen) seen = llr_ar_count;
+        wait_cycles(1);
+      end
+      wait_cycles(Latency + 16 + 50);
+
+      // The warm-up block of the floor group lands for longer than the decoder takes to load its
+      // edge list, so the count must have moved. A small block can land before the edge list
+      // is in, and then the decoder never waits for it.
+      reg_read(RegLoaderWait, wait_cycles_seen);
+      $display("loader %s: LOADER_WAIT %0d cycles for the warm-up block", group, wait_cycles_seen);
+      if (group == "floor")
+        check(wait_cycles_seen != 0, $sformatf("loader %s: LOADER_WAIT did not count the warm-up block",
+                                               group));
+      reg_write(RegLoaderWaitClr, 0);
+      wait_idle(watchdog_limit);
+      reg_read(RegLoaderWait, wait_cycles_seen);
+      $display("loader %s: LOADER_WAIT %0d cycles over the %0d code blocks after the warm-up, memory latency %0d",
+               group, wait_cycles_seen, blocks, Latency);
+      if (group == "floor")
+        check(wait_cycles_seen == 0, $sformatf("loader floor: LOADER_WAIT %0d, the specification allows 0",
+                                               wait_cycles_seen));
+    end
+  endtask
+
+  // HARQ processes on ring 0, one job at a time unless a job is announced together with the next.
+  // An abort_wb job is aborted at its first HARQ write burst, a slverr_wb job meets SLVERR in the
+  // middle of its write buffer, and both must leave the buffer they read intact.
+  task automatic test_harq();
+    logic [31:0] data;
+    start(85, 1, 40, 50);
+    for (int n = 0; n < specs.size(); n++) begin
+      spec_t s = specs[n];
+      int number = jobs.size();
+      int region = -1;
+      int seen;
+      longint t0;
+      submit_ldpc(0, s);
+      if (s.action == "slverr_wb") begin
+        longint a = jobs[number].harq_wr_addr + jobs[number].harq_bytes / 2;
+        region = abj_mem_add_region(0, a, a + 32, RegionWriteResp, 2);
+        expect_stopped(number, StSlvErr);
+      end
+      if (s.action == "abort_wb") expect_stopped(number, StAborted);
+      if (s.action == "together") continue;
+      seen = harq_aw_count;
+      doorbell(0);
+      if (s.action == "abort_wb") begin
+        t0 = cycle;
+        while (harq_aw_count == seen || harq_writer(harq_aw_addr) != number) begin
+          if (cycle - t0 > 400_000) $fatal(1, "FAIL watchdog: %s made no HARQ write", s.label);
+          if (pending[0].size() == 0) break;
+          wait_cycles(1);
+        end
+        reg_write(qreg(0, QCtrl), 32'h100);
+        $display("[%0d] ring 0 aborted at the first HARQ write of %s", cycle, s.label);
+      end
+      wait_idle(watchdog_limit);
+      if (region >= 0) abj_mem_remove_region(region);
+      if (s.action == "abort_wb") begin
+        t0 = cycle;
+        do begin
+          reg_read(qreg(0, 'h18), data);
+          if (cycle - t0 > 20_000) $fatal(1, "FAIL watchdog: Q_STATUS.ABORTING did not clear");
+        end while (data[1]);
+        reg_write(qreg(0, QCtrl), ring_prio[0] << 4 | 1);
+      end
+    end
+  endtask
+
   // END OF TEST
   task automatic finish_test();
     wait_cycles(200);
@@ -846,7 +1087,10 @@ module abj_top_ldpc_tb;
     if (!$value$plusargs("cases=%s", case_dir)) $fatal(1, "FAIL: no +cases= folder given");
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("watchdog=%d", watchdog_limit));
+    ldpc_enabled = (abj_model_features() & FeatureLdpc) != 0 ? 1 : 0;
+    harq_enabled = (abj_model_features() & FeatureHarq) != 0 ? 1 : 0;
     if ($test$plusargs("ldpc_unsupported")) ldpc_enabled = 0;
+    if ($test$plusargs("harq")) harq_enabled = 1;
     $display("abj_top_ldpc_tb: test %s seed %0d", test_name, seed);
     abj_mem_init(seed);
     ring_prio = '{0, 0, 0, 0};
@@ -859,6 +1103,8 @@ module abj_top_ldpc_tb;
       "random": test_random();
       "reset_mid": test_reset_mid();
       "utilization": test_utilization();
+      "loader": test_loader();
+      "harq": test_harq();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

@@ -11,9 +11,13 @@ import ldpc_vectors  # noqa: E402
 
 SHAPE = ldpc_vectors.SHAPE
 FIELDS = ("bg", "z", "kprime", "num_cb", "rv", "qm", "ncb", "offset", "stop_syn", "stop_crc",
-          "maxit", "tb_crc16", "layers")
+          "maxit", "tb_crc16", "layers", "harq", "rd_buf", "wr_buf", "action")
 DEFAULTS = dict(bg=1, z=384, num_cb=1, rv=0, qm=2, ncb=0, offset=1, stop_syn=1, stop_crc=0,
-                maxit=8, tb_crc16=0, layers=0, snr_db=1.0, order=None)
+                maxit=8, tb_crc16=0, layers=0, harq=0, rd_buf=-1, wr_buf=-1, action="none",
+                snr_db=1.0, order=None)
+
+
+FIXED2 = dict(maxit=2, stop_syn=0, stop_crc=0, snr_db=2.0)
 
 
 def job(**fields):
@@ -130,6 +134,27 @@ CASES = {
         job(bg=1, e=[25344], snr_db=-1.0, stop_syn=0, stop_crc=0, maxit=4),
         job(bg=1, e=[25344], snr_db=1.0, stop_syn=0, stop_crc=0, maxit=6),
     ],
+    # Groups of back-to-back jobs at two fixed iterations. The first job of a group warms the
+    # loader up, and LOADER_WAIT counts from its decode on. Only the floor group must read 0,
+    # the figures of the other groups are printed.
+    "loader": [
+        job(name="floor_warm", e=[25344], **FIXED2),
+        job(name="floor_a", num_cb=3, e=[25344] * 3, **FIXED2),
+        job(name="floor_b", num_cb=2, e=[25344] * 2, **FIXED2),
+        job(name="floor_c", num_cb=3, e=[25344] * 3, **FIXED2),
+    ],
+    "loader_figures": [
+        job(name="filler_warm", kprime=6000, num_cb=2, e=[22896] * 2, **FIXED2),
+        job(name="filler_a", kprime=6000, num_cb=2, e=[22896] * 2, **FIXED2),
+        job(name="filler_b", kprime=6000, num_cb=2, e=[22896] * 2, **FIXED2),
+        job(name="smallz_warm", z=32, kprime=704, num_cb=3, e=[2112] * 3, **FIXED2),
+        job(name="smallz_a", z=32, kprime=704, num_cb=3, e=[2112] * 3, **FIXED2),
+        job(name="smallz_b", bg=2, z=15, kprime=148, num_cb=2, e=[750] * 2, **FIXED2),
+        job(name="smallz_c", z=32, kprime=704, num_cb=3, e=[2112] * 3, **FIXED2),
+        job(name="repetition_warm", num_cb=2, e=[38016] * 2, **FIXED2),
+        job(name="repetition_a", num_cb=2, e=[38016] * 2, **FIXED2),
+        job(name="repetition_b", num_cb=2, e=[38016] * 2, **FIXED2),
+    ],
 }
 
 
@@ -167,10 +192,18 @@ def random_pool(rng, count):
     return jobs
 
 
-# LLRs of the scheduled code blocks and the transport block that was sent, packed MSB first
-def llr_stream(spec, rng):
+# LLRs of the scheduled code blocks and the transport block that was sent, packed MSB first.
+# Jobs that name the same "tb" send the same transport block, as the transmissions of one HARQ
+# process do.
+def llr_stream(spec, rng, sent_blocks):
     bg, z, kprime, num_cb = spec["bg"], spec["z"], spec["kprime"], spec["num_cb"]
-    blocks, tb = ldpc_vectors.transport_block(bg, z, kprime, num_cb, spec["tb_crc16"], rng)
+    key = spec.get("tb")
+    if key is not None and key in sent_blocks:
+        blocks, tb = sent_blocks[key]
+    else:
+        blocks, tb = ldpc_vectors.transport_block(bg, z, kprime, num_cb, spec["tb_crc16"], rng)
+        if key is not None:
+            sent_blocks[key] = (blocks, tb)
     parts = []
     for block, e in zip(blocks, spec["e"]):
         if e == 0:
@@ -187,6 +220,7 @@ def write_case(out, jobs, rng):
     for bg in (1, 2):
         (out / f"code_table_bg{bg}.bin").write_bytes(ldpc_tables.code_table(bg))
     shared = {}
+    sent_blocks = {}
     lines = []
     for index, spec in enumerate(jobs):
         if len(spec["e"]) != spec["num_cb"] or any(e % spec["qm"] for e in spec["e"]):
@@ -199,7 +233,7 @@ def write_case(out, jobs, rng):
             llr_name = shared[key]
         else:
             llr_name = f"job{index}.llr"
-            stream, sent = llr_stream(spec, rng)
+            stream, sent = llr_stream(spec, rng, sent_blocks)
             (out / llr_name).write_bytes(stream.tobytes())
             (out / f"job{index}.tb").write_bytes(sent.tobytes())
             if key is not None:
@@ -212,7 +246,7 @@ def write_case(out, jobs, rng):
             order_name = f"job{index}.order"
             (out / order_name).write_bytes(np.asarray(order, dtype="<u2").tobytes())
         fields = " ".join(str(spec[f]) for f in FIELDS)
-        lines.append(f"job{index} {llr_name} {order_name} {fields} " +
+        lines.append(f"{spec.get('name', f'job{index}')} {llr_name} {order_name} {fields} " +
                      " ".join(str(e) for e in spec["e"]))
     (out / "jobs.txt").write_text("\n".join(lines) + "\n")
     return len(lines)

@@ -1,6 +1,7 @@
 # The case generator imports the reference model, which compiles itself on first use, so the
 # preparations of these tests take turns.
-TOP_LDPC_C := dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c dv/model/abj_model_ldpc_dpi.c dv/top_ldpc/ldpc_top_dpi.c
+TOP_LDPC_C := dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c dv/model/abj_model_ldpc_dpi.c \
+              dv/model/abj_model_turbo.c dv/top_ldpc/ldpc_top_dpi.c
 
 TESTS += top_ldpc_single_cb
 top_ldpc_single_cb_FILES := dv/top_ldpc/tb.f
@@ -97,3 +98,19 @@ top_ldpc_utilization_SEEDS := 1
 top_ldpc_utilization_ARGS = +test=utilization +cases=$(TEST_DIR)/top_ldpc/utilization
 top_ldpc_utilization_C := $(TOP_LDPC_C)
 top_ldpc_utilization_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc utilization
+
+TESTS += top_ldpc_loader
+top_ldpc_loader_FILES := dv/top_ldpc/tb.f
+top_ldpc_loader_TOP := abj_top_ldpc_tb
+top_ldpc_loader_SEEDS := 1
+top_ldpc_loader_ARGS = +test=loader +cases=$(TEST_DIR)/top_ldpc/loader +watchdog=2000000
+top_ldpc_loader_C := $(TOP_LDPC_C)
+top_ldpc_loader_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader
+
+TESTS += top_ldpc_loader_figures
+top_ldpc_loader_figures_FILES := dv/top_ldpc/tb.f
+top_ldpc_loader_figures_TOP := abj_top_ldpc_tb
+top_ldpc_loader_figures_SEEDS := 1
+top_ldpc_loader_figures_ARGS = +test=loader +cases=$(TEST_DIR)/top_ldpc/loader_figures +watchdog=2000000
+top_ldpc_loader_figures_C := $(TOP_LDPC_C)
+top_ldpc_loader_figures_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader_figures

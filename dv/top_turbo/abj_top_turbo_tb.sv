@@ -58,6 +58,7 @@ module abj_top_turbo_tb;
   localparam longint WatchdogDefault = 2_000_000;
   localparam int MaxShown = 8;  // mismatches printed per job, the rest are counted
   localparam int Sizes = 188;
+  localparam int NoiseOnly = -99999;  // SNR value that asks for uniform random input bytes instead of a block
 
   // REGISTER MAP
   localparam int RegStatus = 'h00C, RegErrStatus = 'h010, RegCplBaseLo = 'h040, RegCplBaseHi = 'h044;
@@ -157,6 +158,7 @@ module abj_top_turbo_tb;
     longint       in_bytes;
     int           in_id;
     bit           live;
+    longint       posted;     // cycle at which the descriptor was placed
   } job_t;
 
   typedef struct {
@@ -203,7 +205,7 @@ module abj_top_turbo_tb;
   int turbo_ok = 0;
   bit turbo_enabled = 1'b1;  // 0 checks the testbench against a build that completes TURBO with UNSUPPORTED
   bit ldpc_enabled = 1'b1;
-  int over_limit = 0;  // turbo jobs whose decode cycles per half-iteration pass K/8 + 80
+  int over_limit = 0;  // turbo jobs with a half-iteration above K/8 + 80
 
   always @(posedge clk) begin
     cycle++;
@@ -337,6 +339,7 @@ module abj_top_turbo_tb;
     ring_space(ring);
     if (abj_model_turbo_qpp_dpi(s.k, f1, f2) != 0) $fatal(1, "FAIL %s: K = %0d is no LTE size", test_name, s.k);
     j.label = label != "" ? label : $sformatf("turbo_k%0d_it%0d_snr%0d", s.k, s.maxit, s.snr);
+    if (label == "" && s.snr == NoiseOnly) j.label = $sformatf("noise_k%0d_it%0d", s.k, s.maxit);
     j.ring = ring;
     j.index = sw_head[ring];
     j.opcode = OpTurbo;
@@ -351,7 +354,9 @@ module abj_top_turbo_tb;
     j.num_cb = 0;
     j.live = 1'b1;
     sent_addr = alloc(j.out_bytes);
-    if (turbo_top_block(s.k, f1, f2, s.crc_sel, seed * 7919 + number, s.snr, j.in_addr, sent_addr) != 0)
+    if (s.snr == NoiseOnly) begin
+      for (longint b = 0; b < in_bytes; b++) abj_mem_write8(j.in_addr + b, draw(-128, 127));
+    end else if (turbo_top_block(s.k, f1, f2, s.crc_sel, seed * 7919 + number, s.snr, j.in_addr, sent_addr) != 0)
       $fatal(1, "FAIL %s: no inputs for %s", test_name, j.label);
     desc = turbo_desc(s, f1, f2, 32'h7B00_0000 | number, j.in_addr, j.out_addr);
     for (int b = 0; b < 64; b++) d[b] = desc[8*b+:8];
@@ -368,12 +373,13 @@ module abj_top_turbo_tb;
     for (longint a = j.out_addr - Guard; a < j.out_addr + j.out_bytes + Guard; a++) protect(a);
 
     // A passing CRC must mean the block that was sent, which guards the set-up, not the design.
-    if (out_len != 0 && j.entry[56] && s.crc_sel != 0) begin
+    if (out_len != 0 && j.entry[56] && s.crc_sel != 0 && s.snr != NoiseOnly) begin
       for (int b = 0; b < out_len; b++)
       if (out[b] != byte'(abj_mem_read8(sent_addr + longint'(b))))
         $fatal(1, "FAIL %s: the model passes the CRC of %s with other bytes than were sent", test_name, j.label);
       sent_blocks++;
     end
+    j.posted = cycle;
     place(ring, desc);
     jobs.push_back(j);
     pending[ring].push_back(number);
@@ -487,6 +493,7 @@ module abj_top_turbo_tb;
       for (longint a = out_addr - Guard; a < out_addr + out_bytes + Guard; a++) protect(a);
       for (longint a = cb_addr - Guard; a < cb_addr + 16 * num_cb + Guard; a++) protect(a);
     end
+    j.posted = cycle;
     place(ring, desc);
     jobs.push_back(j);
     pending[ring].push_back(number);
@@ -604,18 +611,29 @@ module abj_top_turbo_tb;
     end
     if (bad > MaxShown) fail($sformatf("%s: %0d bytes differ in all", tag, bad));
 
-    // Decode cycles of turbo jobs: the specification states the half-iteration limit, not how
-    // DECODE_CYCLES counts it, so the figure is reported and only its presence is checked.
+    // Performance words of a decoded turbo job. A half-iteration is at most K/8 + 80 cycles and
+    // has no bank-conflict stall. The floor of M = K/8 cycles per half-iteration assumes a SISO
+    // takes at most one trellis step per cycle. A CRC stop may add one decoder-1 half-iteration.
     if (j.opcode == OpTurbo && seen_entry[39:32] == 8'(StOk)) begin
-      int unsigned decode = seen_entry[191:160];
-      int iterations = int'(seen_entry[111:96]);
-      int limit = j.k / 8 + 80;
-      real per_half = iterations == 0 ? 0.0 : real'(decode) / real'(2 * iterations);
+      longint decode = longint'(seen_entry[191:160]);
+      longint half_max = longint'(seen_entry[223:192]);
+      longint bank = longint'(seen_entry[255:224]);
+      longint halves = 2 * longint'(seen_entry[111:96]);
+      longint limit = longint'(j.k) / 8 + 80;
+      longint floor_cycles = longint'(j.k) / 8;
       turbo_ok++;
-      check(decode > 0, $sformatf("%s: DECODE_CYCLES is 0 with %0d iterations", tag, iterations));
-      if (per_half > real'(limit)) over_limit++;
-      $display("  turbo K %0d: %0d iterations, %0d decode cycles, %.1f per half-iteration, limit K/8 + 80 = %0d%s",
-               j.k, iterations, decode, per_half, limit, per_half > real'(limit) ? " (above)" : "");
+      if (half_max > limit) over_limit++;
+      check(half_max <= limit, $sformatf("%s: HALF_ITERATION_MAX %0d above K/8 + 80 = %0d", tag, half_max, limit));
+      check(half_max >= floor_cycles, $sformatf(
+            "%s: HALF_ITERATION_MAX %0d below K/8 = %0d", tag, half_max, floor_cycles));
+      check(bank == 0, $sformatf("%s: %0d bank-conflict stall cycles", tag, bank));
+      check(decode >= half_max + (halves - 1) * floor_cycles && decode <= (halves + 1) * half_max, $sformatf(
+            "%s: DECODE_CYCLES %0d for %0d half-iterations with HALF_ITERATION_MAX %0d", tag, decode, halves, half_max
+            ));
+      check(decode <= cycle - j.posted, $sformatf(
+            "%s: DECODE_CYCLES %0d, and the job was posted %0d cycles ago", tag, decode, cycle - j.posted));
+      $display("  turbo K %0d: %0d half-iterations, %0d decode cycles, at most %0d per half-iteration (K/8 + 80 = %0d)",
+               j.k, halves, decode, half_max, limit);
     end
     jobs[number].live = 1'b0;
   endfunction
@@ -945,7 +963,23 @@ module abj_top_turbo_tb;
     wait_idle(watchdog_limit);
   endtask
 
-  // One job at a time on a fast memory, decode cycles per half-iteration against K/8 + 80.
+  // Uniform random bytes over the whole signed range, no code block at all. Every stream value
+  // saturates to sat6 and the metrics grow faster than for a coded block.
+  task automatic test_random_llr();
+    int count = 8;
+    void'($value$plusargs("jobs=%d", count));
+    start(90, 1, 24, 50);
+    submit_turbo(0, turbo_spec(40, 1, NoiseOnly, 0, 0, 8), "noise_k40");
+    submit_turbo(1, turbo_spec(6144, 1, NoiseOnly, 1, 0, 8), "noise_k6144");
+    submit_turbo(2, turbo_spec(1024, 3, NoiseOnly, 2, 1, 0), "noise_k1024_scale16");
+    for (int n = 3; n < count; n++)
+      submit_turbo(n % 4, turbo_spec(
+                   lte_size(draw(0, Sizes - 1)), draw(1, 4), NoiseOnly, draw(0, 2), draw(0, 1), draw(0, 15)));
+    for (int q = 0; q < 4; q++) doorbell(q);
+    wait_idle(watchdog_limit);
+  endtask
+
+  // One job at a time on a fast memory, each half-iteration against K/8 + 80.
   task automatic test_cycles();
     int sizes[6] = '{40, 512, 1024, 2048, 4096, 6144};
     start(100, 1, 4, 0);
@@ -954,8 +988,8 @@ module abj_top_turbo_tb;
       doorbell(0);
       wait_idle(watchdog_limit);
     end
-    $display("decode cycles: %0d of %0d turbo jobs above K/8 + 80 per half-iteration (reported only)", over_limit,
-             turbo_ok);
+    check(!turbo_enabled || turbo_ok == 6, $sformatf("%0d of 6 turbo jobs decoded", turbo_ok));
+    $display("decode cycles: %0d of %0d turbo jobs with a half-iteration above K/8 + 80", over_limit, turbo_ok);
   endtask
 
   // END OF TEST
@@ -1010,6 +1044,7 @@ module abj_top_turbo_tb;
       "reset_mid": test_reset_mid();
       "random": test_random();
       "cycles": test_cycles();
+      "random_llr": test_random_llr();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     finish_test();

@@ -85,3 +85,10 @@ top_turbo_cycles_TOP := abj_top_turbo_tb
 top_turbo_cycles_SEEDS := 1
 top_turbo_cycles_ARGS = +test=cycles
 top_turbo_cycles_C := $(TOP_TURBO_C)
+
+TESTS += top_turbo_random_llr
+top_turbo_random_llr_FILES := dv/top_turbo/tb.f
+top_turbo_random_llr_TOP := abj_top_turbo_tb
+top_turbo_random_llr_SEEDS := 1 2
+top_turbo_random_llr_ARGS = +test=random_llr
+top_turbo_random_llr_C := $(TOP_TURBO_C)

@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "top_ldpc"))
+import ldpc_top_cases as cases  # noqa: E402
+
+job = cases.job
+RV_ORDER = (0, 2, 3, 1)
+
+
+def chain(tb, first_buf, **fields):
+    """First transmission and retransmissions in rv order 0, 2, 3, 1, each reading the last buffer."""
+    jobs = []
+    for step, rv in enumerate(RV_ORDER):
+        jobs.append(job(name=f"{tb}_rv{rv}", tb=tb, rv=rv, harq=1 if step == 0 else 2,
+                        rd_buf=-1 if step == 0 else first_buf + step - 1, wr_buf=first_buf + step,
+                        **fields))
+    return jobs
+
+
+# Jobs run one at a time unless a job's action is "together", which announces it with the next one.
+CASES = {
+    "rv_chain": chain("bg1", 0, bg=1, z=104, kprime=2000, qm=2, e=[2400], snr_db=-2.0) +
+                chain("bg2", 10, bg=2, z=64, kprime=600, num_cb=2, qm=4, e=[800, 804], snr_db=-2.5),
+    # Write-back of a Z = 384 buffer takes 594 beats, so the abort lands inside it.
+    "abort": [
+        job(name="first", tb="a", harq=1, wr_buf=0, e=[25344], snr_db=-1.0),
+        job(name="aborted", tb="a", rv=2, harq=2, rd_buf=0, wr_buf=1, e=[25344], snr_db=-1.0,
+            action="abort_wb"),
+        job(name="retransmission", tb="a", rv=2, harq=2, rd_buf=0, wr_buf=2, e=[25344], snr_db=-1.0),
+    ],
+    "slverr": [
+        job(name="first", tb="a", harq=1, wr_buf=0, e=[25344], snr_db=-1.0),
+        job(name="failed", tb="a", rv=2, harq=2, rd_buf=0, wr_buf=1, e=[25344], snr_db=-1.0,
+            action="slverr_wb"),
+        job(name="retransmission", tb="a", rv=2, harq=2, rd_buf=0, wr_buf=2, e=[25344], snr_db=-1.0),
+    ],
+    "back_to_back": [
+        job(name="first", tb="a", bg=2, z=96, kprime=960, harq=1, wr_buf=0, e=[2000], snr_db=-1.0,
+            action="together"),
+        job(name="second", tb="a", bg=2, z=96, kprime=960, rv=2, harq=2, rd_buf=0, wr_buf=1, e=[2000],
+            snr_db=-1.0, action="together"),
+        job(name="third", tb="a", bg=2, z=96, kprime=960, rv=3, harq=2, rd_buf=1, wr_buf=2, e=[2000],
+            snr_db=-1.0),
+    ],
+    "limited_ncb": chain("ncb", 0, bg=1, z=104, kprime=2000, ncb=3000, qm=2, e=[2500], snr_db=-1.0),
+    "cbg": [
+        job(name="first", tb="a", bg=2, z=64, kprime=600, num_cb=4, harq=1, wr_buf=0, qm=4,
+            e=[800] * 4, snr_db=-3.0),
+        job(name="second", tb="a", bg=2, z=64, kprime=600, num_cb=4, rv=2, harq=2, rd_buf=0, wr_buf=1,
+            qm=4, e=[0, 800, 0, 800], snr_db=-3.0),
+        job(name="third", tb="a", bg=2, z=64, kprime=600, num_cb=4, rv=3, harq=2, rd_buf=1, wr_buf=2,
+            qm=4, e=[800, 0, 0, 800], snr_db=-3.0),
+    ],
+    # Channel values at the byte limits and twice the buffer per transmission
+    "saturation": chain("sat", 0, bg=2, z=32, kprime=296, qm=2, e=[3200], snr_db=15.0),
+    # The four-chunk sizes Z = 320 and 352 on BG1 with no filler and E = N, so that every column
+    # holds values, each combined over rv 0 and 2, between Z = 384 jobs
+    "wide_z": [
+        job(name="z384_before", tb="a", e=[25344], snr_db=1.0),
+        job(name="z320_rv0", tb="b", z=320, harq=1, wr_buf=0, e=[21120], snr_db=-1.0),
+        job(name="z384_between", tb="c", e=[25344], snr_db=1.0),
+        job(name="z320_rv2", tb="b", z=320, rv=2, harq=2, rd_buf=0, wr_buf=1, e=[21120], snr_db=-1.0),
+        job(name="z352_rv0", tb="d", z=352, harq=1, wr_buf=2, e=[23232], snr_db=-1.0),
+        job(name="z352_rv2", tb="d", z=352, rv=2, harq=2, rd_buf=2, wr_buf=3, e=[23232], snr_db=-1.0),
+        job(name="z384_after", tb="e", e=[25344], snr_db=1.0),
+    ],
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the inputs of the top-level HARQ tests.")
+    parser.add_argument("--out", default="build/test/top_harq")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("cases", nargs="*", help="case names, all when empty")
+    args = parser.parse_args()
+    for name in args.cases or list(CASES):
+        if name not in CASES:
+            parser.error(f"unknown case {name}")
+        rng = np.random.default_rng([args.seed, sum(map(ord, name))])
+        count = cases.write_case(pathlib.Path(args.out) / name, CASES[name], rng)
+        print(f"{name}: {count} jobs")
+
+
+if __name__ == "__main__":
+    main()

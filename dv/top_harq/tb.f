@@ -1,0 +1,1 @@
+-f dv/top_ldpc/tb.f
