@@ -111,9 +111,10 @@ clocks.
 Results
 -------
 
-The LDPC core is synthesized on its own until the top level instantiates it,
-and its SRAM is added to that of the top. Cell areas are at the slow corner
-and include the macros.
+The top level holds both decoders, so ``make synth`` synthesizes it whole.
+Cell areas are at the slow corner and include the macros. The figures of the
+LDPC core alone were taken before it was connected, with the same rules and
+``SYN_TOPS=abj_ldpc_core``.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +124,7 @@ and include the macros.
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 6,238 um², of which 1,101 um² in 4 macros
+     - 125,795 um², including 128 macros
      -
      - ``make synth``
    * - ``abj_ldpc_core`` cell area
@@ -135,11 +136,12 @@ and include the macros.
      - under 1,048,576 bits
      - ``make synth``
    * - Setup slack at WC, layout estimate
-     - 8.2 ps (``abj_top``), 3.1 ps (``abj_ldpc_core``)
+     - 28.6 ps (``abj_top``), 3.1 ps (``abj_ldpc_core`` alone)
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair
-     - 223.6 ps (``abj_top``), 20.4 ps (``abj_ldpc_core``)
+     - -271.6 ps at 802 endpoints (``abj_top``), 20.4 ps (``abj_ldpc_core``
+       alone)
      -
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
@@ -182,6 +184,36 @@ After these changes the core has no endpoint with negative slack before
 repair. Its worst path, at 20.4 ps, runs from the record count of
 ``abj_cn_array`` into the pool write data. The margin is thin, and it comes
 from two runs of the same netlist.
+
+With both decoders in it, the top level had 2,179 endpoints with negative
+slack before repair, down to -466.9 ps. The worst of them ran through the
+64-bit CRC steps of the output pass, the packer and the turbo output, where
+the unrolled bit loop left an XOR chain 64 levels deep. ``abj_crc`` now
+computes each remainder bit as the parity of a fixed set of remainder and data
+bits, built at elaboration, so synthesis sees balanced XOR trees. That left
+802 endpoints, down to -271.6 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Endpoints
+     - Worst slack
+   * - ``u_ldpc.u_rate_rec`` (pass loop, input FIFO to slot buffers, divider)
+     - 742
+     - -271.6 ps
+   * - ``u_dma.u_rd`` (read output)
+     - 24
+     - -151.3 ps
+   * - ``u_dma.u_wr`` (write data order queue)
+     - 32
+     - -141.4 ps
+   * - ``u_ldpc.u_core``
+     - 4
+     - -80.1 ps
+
+The full top has not been laid out with the decoders in it. The layout notes
+below are from the front end and DMA alone.
 
 The top level does not close in layout yet. Detailed routing leaves 353
 violations (cut spacing and end-of-line keep-out on M4, M5 and V6), most of

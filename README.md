@@ -9,29 +9,30 @@ manager port. Everything runs on one clock, 400 MHz in the ASAP7 reference
 flow.
 
 ```
-            AXI4-Lite                                   AXI4 256-bit manager
-               |                                                 ^
-        +------v------+   +-----------------------------+   +----+-----+
-        |  abj_regs   |-->| abj_queue                   |<->|          |
-        +-------------+   |  fetch, checks, arbitration |   |          |
-                          |  job slots, code load       |   | abj_dma  |
-                          |  completion ring, irq       |   |          |
-                          +-------------+---------------+   |          |
-                                        | job             +-+          |
-                          +-------------v---------------+ | |          |
-                          | abj_cb_ctrl                 |<+ +----------+
-                          |  abj_rate_rec -> landing    |
-                          |  output pass, abj_crc       |
-                          +-------------+---------------+
-                                        |
-                          +-------------v---------------+
-                          | abj_ldpc_core               |
-                          |  scheduler, scoreboard      |
-                          |  abj_ldpc_shift             |
-                          |  abj_cn_array (128 lanes)   |
-                          |  abj_mem: pool, landing,    |
-                          |  sign memory, edge list     |
-                          +-----------------------------+
+   AXI4-Lite                                          AXI4 256-bit manager
+      |                                                         ^
++-----v------+   +------------------------------+        +------+------+
+| abj_regs   |-->| abj_queue                    |<------>| abj_dma     |
++------------+   |  fetch, checks, arbitration  |        | ten clients |
+                 |  job slots, code load        |        +------+------+
+                 |  completion ring, irq        |               ^
+                 +--------------+---------------+               |
+                                | jobs                          |
+                 +--------------v---------------+               |
+                 | abj_dispatch                 |               |
+                 +-------+---------------+------+               |
+                         |               |                      |
++------------------------v---+   +-------v--------------+       |
+| abj_cb_ctrl (LDPC)         |   | abj_turbo_core       |       |
+|  abj_rate_rec, abj_harq    |   |  abj_turbo_ctrl      |<------+
+|  output pass, abj_crc      |<--|  abj_turbo_qpp, _net |       |
+|  abj_ldpc_core             |   |  abj_turbo_siso (x8) |       |
+|   scheduler, scoreboard    |   |  abj_turbo_mem       |       |
+|   abj_ldpc_shift           |   +----------------------+       |
+|   abj_cn_array (128 lanes) |   override ports into the        |
+|   abj_mem: pool, landing,  |   shared macros                  |
+|   sign memory, edge list   |--------------------------------->+
++----------------------------+
 ```
 
 The specification of everything seen at the ports and in memory is
@@ -39,72 +40,69 @@ The specification of everything seen at the ports and in memory is
 
 ## What works in this build
 
-The front end and the DMA run at the top level. The LDPC decoder units are
-complete and tested at unit and core level, but are not yet connected to
-`abj_top`, so an LDPC descriptor that passes its checks completes with
-UNSUPPORTED in this build.
+Every feature of the specification runs at the top level: LDPC transport
+blocks (both base graphs, every lifting size) with HARQ combining, LTE turbo
+code blocks (all 188 sizes), CODE_LOAD, and the rings, interrupts, errors,
+abort, timeout and quiesce of the front end. No descriptor that passes its
+checks completes with UNSUPPORTED.
 
-| Feature | State | Tested by |
-|---|---|---|
-| AXI4-Lite registers, reset values, access types | top level | `top_reg_reset` |
-| Four submission rings, prefetch, priority then round-robin | top level | `top_ring_*`, `top_arbitration`, `top_random` |
-| Descriptor checks (DESC_ERROR without data traffic) | top level | `top_ring_basic` |
-| CODE_LOAD header check and registration | top level | `top_ring_basic` |
-| Completion ring, coalesced interrupt by count and timer | top level | `top_ring_wrap_full`, `top_irq` |
-| Abort, job timeout, fetch and completion-write errors | top level | `top_abort_timeout`, `top_errors` |
-| Quiesce with idle, reset in mid-traffic, two instances on one memory | top level | `top_quiesce_reset`, `top_two_instances` |
-| AXI4 manager: 16 reads and 8 writes outstanding, any byte alignment, 4 KB split, kill, quiesce | top level and unit | `dma_*` |
-| LDPC core: layered offset min-sum, both base graphs, hazard scoreboard, order tables, syndrome and CRC stop | core level | `ldpc_core_*` against the C model |
-| LDPC shifter at every M and q | unit | `ldpc_shift_all` |
-| Check-node array | unit | `cn_array_random` |
-| NR rate recovery into landing rows | unit | `rate_rec_all` against the C model |
-| CRC24A, CRC24B, CRC16 at 64 bits per cycle | unit | `crc_all` |
-| Code-block control: loader, output pass, byte packing, results | unit (with DMA and core) | `cb_ctrl_*` against the C model |
-| FIFO order and completion order | formal and simulation | `make formal`, `formal_sva_*` |
-
-Not in this build: the LDPC path at the top level, Z = 320 and 352 in the
-decoder core, HARQ combining (modes 1 and 2 complete with UNSUPPORTED) and
-the turbo decoder (TURBO descriptors complete with UNSUPPORTED).
+| Feature | Tested by |
+|---|---|
+| AXI4-Lite registers, reset values, access types, LOADER_WAIT | `top_reg_reset`, `top_ldpc_loader` |
+| Four submission rings, prefetch, priority then round-robin, 16-bit index wrap | `top_ring_*`, `top_arbitration`, `top_random`, `top_index_wrap` |
+| Descriptor checks, CODE_LOAD header check, NO_CODE_TABLE | `top_ring_basic` |
+| Completion ring, coalesced interrupt, performance words | `top_ring_wrap_full`, `top_irq`, `top_cpl_counts` |
+| Abort, job timeout, fetch and completion-write errors, DRAIN_TIMEOUT | `top_abort_timeout`, `top_errors`, `top_drain_timeout` |
+| Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
+| AXI4 manager: 16 reads and 8 writes outstanding, any byte alignment, 4 KB split, kill, quiesce | `dma_*` |
+| LDPC transport blocks end to end against the C model, Qm 1 to 8, rv 0 to 3, filler, limited Ncb, repetition, stop modes | `top_ldpc_*` |
+| HARQ first transmission and combining, interrupted write-back, E = 0 blocks, Z = 320 and 352 | `top_harq_*`, `harq_*` |
+| LDPC core: layered offset min-sum, hazard scoreboard, order tables, four-chunk layout | `ldpc_core_*` |
+| LDPC shifter at every M and q; check-node array | `ldpc_shift_all`, `cn_array_random` |
+| NR rate recovery; CRC24A, CRC24B, CRC16 | `rate_rec_all`, `crc_all` |
+| Turbo decoding end to end against the C model, every K, CRC stop, abort, SLVERR, reset, LDPC and TURBO interleaved | `top_turbo_*`, `turbo_core_*` |
+| Turbo SISO array, QPP addresses and networks at every K | `turbo_siso_*`, `turbo_il_*` |
+| FIFO, completion and fetch order; turbo network permutation | `make formal`, `formal_sva_*` |
 
 ## Measured results
 
 | Target (requirement) | Figure | Measured by |
 |---|---|---|
-| LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.8 % in row order, 90.0 % with a computed order table | `ldpc_core_util`, `ldpc_core_util_order` (core level, three iterations) |
-| Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.375 for the shifter alone; the turbo networks are not built | `make area` |
-| SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros | `make synth` |
-| Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5; the turbo block is not covered | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner | `abj_top` meets before buffering (+223.6 ps); `abj_ldpc_core`, synthesized alone, misses before buffering (-539 ps) and meets only in the estimate after buffering (+1.2 ps) | `make synth` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | `abj_crc` and `abj_ldpc_shift` pass; `abj_top` leaves 353 routing violations and the equivalence step lacks the register-file macros | `make pnr BLOCK=...` |
+| LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level; 87.8 % at core level in row order, 90.0 % with a computed order table | `top_ldpc_utilization`; `ldpc_core_util`, `ldpc_core_util_order` |
+| Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, 814 of 848 cycles at K = 6144; no bank stall, by construction and asserted | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
+| Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 | `make area` |
+| SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders | `make synth` |
+| Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3 | `make accuracy` |
+| 400 MHz at the ASAP7 slow corner | met in the layout estimate (+28.6 ps); 802 endpoints still have negative slack before repair, worst -271.6 ps | `make synth` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | `abj_crc` and `abj_ldpc_shift` pass; the full top was not laid out with the decoders in it | `make pnr BLOCK=...` |
 
 ## Known issues
 
-* The LDPC job path (`abj_cb_ctrl`) is not connected in `abj_top`. Its
-  landing buffer has no read port for rate recovery's read-modify-write rows,
-  so blocks with repetition, filler or Qm other than 2 would load wrong rows
-  through it. The `cb_ctrl_*` tests avoid those cases.
-* The decoder core does not take Z = 320 or 352 (four chunks per circulant).
-* Rate recovery misses one input beat per cycle on some blocks after two
-  design attempts: 11 of 110 blocks with filler run at 0.900 to 0.993 beats
-  per cycle (`rate_rec_rate`), and lifting sizes below 64 run slower, down to
-  Z/32 (`rate_rec_rate_small`). Both tests stay in the suite as known issues.
-* `top_two_instances` passes under the simulator but fails under Verilator:
-  the memory model reports an AR change before ready on the second
-  instance's port. A scheduling race of the testbench's gated second clock is
-  suspected but not confirmed, so an RTL cause is not excluded.
-* A degree-1 LLR saturated at ±31 with the wrong sign blocks the syndrome
+* The full top meets 400 MHz only in the layout estimate of `make synth`
+  (+28.6 ps). Before repair, 802 endpoints still miss, worst -271.6 ps: 742
+  in the rate-recovery pass loop and divider, the rest in the DMA read output
+  and write data and 4 in the LDPC core (`doc/physical.rst`). Two rounds of
+  pipelining closed the core alone, the output pass, the packer and the CRC
+  steps, but not these.
+* The full top has not been placed and routed since the decoders were added,
+  and the equivalence step has no model of the register-file macros.
+* At Z = 320 and 352 a code block lands only after the previous decode and
+  output pass, so the decoder waits for the loader there (design review
+  row 12 is not built). Every other lifting size keeps the load overlap.
+* Rate recovery misses one input beat per cycle on some blocks: filler
+  blocks reach 0.900 to 0.993 beats per cycle (`rate_rec_rate`) and lifting
+  sizes below 64 run slower, down to Z/32 (`rate_rec_rate_small`). In the
+  top-level runs the decoder never waited because of it.
+* A degree-1 LLR saturated at +-31 with the wrong sign blocks the syndrome
   stop when OFFSET is 1 or more, so such a block runs to MAXIT.
-* The LDPC core misses 400 MHz before buffering (`doc/physical.rst`).
-  `abj_top` does not yet route cleanly (353 cut-spacing and end-of-line
-  violations on M4 to V6), hold repair reaches its buffer limit, and the
-  equivalence step has no model of the register-file macros.
+* HARQ write-back runs at about 0.6 beats per cycle at 100 cycles of latency,
+  because each column is one short burst and eight write bursts may be open.
+  The combiner holds about 12,700 flops of column registers.
 * The ring-order property of the descriptor prefetch is proved only to a
   bound of 11 cycles.
-* CI took 16 minutes on eight cores, mostly Verilator builds of the large
-  testbenches, against an aim of ten minutes. Coverage and formal are not yet
-  in CI.
-* Not yet checked at the top level: completion words 5 to 7, the
-  16-bit index wrap, DRAIN_TIMEOUT with STATUS.FATAL.
+* The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
+  bit 10 of the stored beta) are never reached by any test. Their widths rest
+  on the spread bound in `doc/turbo_siso.rst`.
 
 The tests listed in `dv/known_issues.list` run in every CI pass and are
 reported apart.
@@ -118,10 +116,11 @@ make ci
 runs lint (Verilator `-Wall` and slang on every file list in `rtl/`), the
 reference-model checks, every self-checking test under the simulator and
 under Verilator, the elaboration check of the synthesis tool, and the mutant
-run. It ends with a line `N passed, N failed`. `.ci/run` installs what the
-checks need and calls `make ci`. Targets outside CI: `make synth`,
+run, all in one job pool. The test step prints a line `N passed, N failed`.
+`.ci/run` installs what the checks need and calls `make ci`. Targets outside CI: `make synth`,
 `make area`, `make pnr BLOCK=NAME`, `make coverage`, `make formal` and
-`make accuracy`. Which tool carries out each step, with its version, is in
+`make accuracy` and `make turbo-clique` (also run by the model checks).
+Which tool carries out each step, with its version, is in
 `tools/README.rst`. The Python checks use py3gpp 0.6.0 and NumPy.
 
 ## Documents
@@ -132,6 +131,7 @@ checks need and calls `make ci`. Targets outside CI: `make synth`,
 | `doc/design_review.rst` | faults found in the architecture, with their fixes and covering tests |
 | `doc/test_plan.rst` | top-level tests and cover points |
 | `doc/verification.rst` | how lint, tests, elaboration and mutants run |
-| `doc/ldpc.rst`, `doc/dma.rst`, `doc/rate_rec.rst` | unit notes |
+| `doc/ldpc.rst`, `doc/dma.rst`, `doc/rate_rec.rst`, `doc/cb_ctrl.rst`, `doc/harq.rst` | LDPC path unit notes |
+| `doc/turbo.rst`, `doc/turbo_siso.rst`, `doc/turbo_il.rst` | turbo unit notes |
 | `doc/physical.rst` | memory macros, synthesis and layout figures |
 | `doc/formal.rst` | formal proofs |
