@@ -186,8 +186,9 @@ set-up of the test.
        iterations and 100 cycles of memory latency: LOADER_WAIT is 0 after
        the first block, and above 0 for the first block of an idle engine
    * - ``top_ldpc_loader_figures``
-     - The same for blocks with filler, Z below 64 and repetition. The counts
-       after the first block are printed, not judged
+     - The same for blocks with filler, Z below 64, repetition and HARQ
+       combining. The HARQ group (BG1 Z = 384, E = Ncb, combining) must read
+       0 after the first block; the other counts are printed, not judged
 
 Turbo tests
 -----------
@@ -304,8 +305,10 @@ Limits
 * The bits of a HARQ buffer past position Ncb − 1, in its last byte and up to
   the next block's buffer, are not compared, because the specification gives
   them no value.
-* LOADER_WAIT after the first block is judged only for the floor case. The
-  count of the first block after an idle engine must be above 0 in every
-  group, as a check that the counter counts.
+* LOADER_WAIT after the first block is judged only for the floor and HARQ
+  groups. The count of the first block after an idle engine must be above 0
+  in the floor group, as a check that the counter counts. A small block can
+  land before the decoder has loaded the job's edge list, and then the
+  decoder never waits for it.
 * A hardware set and a software clear of one ERR_STATUS bit in the same cycle
   is not aimed at.

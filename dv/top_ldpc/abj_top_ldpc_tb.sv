@@ -1003,9 +1003,10 @@ module abj_top_ldpc_tb;
       reg_read(RegLoaderWait, wait_cycles_seen);
       $display("loader %s: LOADER_WAIT %0d cycles over the %0d code blocks after the warm-up, memory latency %0d",
                group, wait_cycles_seen, blocks, Latency);
-      if (group == "floor")
-        check(wait_cycles_seen == 0, $sformatf("loader floor: LOADER_WAIT %0d, the specification allows 0",
-                                               wait_cycles_seen));
+      // BG1 Z = 384 with E = Ncb at two iterations, without and with HARQ combining
+      if (group == "floor" || group == "harq")
+        check(wait_cycles_seen == 0, $sformatf("loader %s: LOADER_WAIT %0d, the specification allows 0",
+                                               group, wait_cycles_seen));
     end
   endtask
 

@@ -135,8 +135,8 @@ CASES = {
         job(bg=1, e=[25344], snr_db=1.0, stop_syn=0, stop_crc=0, maxit=6),
     ],
     # Groups of back-to-back jobs at two fixed iterations. The first job of a group warms the
-    # loader up, and LOADER_WAIT counts from its decode on. Only the floor group must read 0,
-    # the figures of the other groups are printed.
+    # loader up, and LOADER_WAIT counts from its decode on. The floor and harq groups must read
+    # 0, the figures of the other groups are printed.
     "loader": [
         job(name="floor_warm", e=[25344], **FIXED2),
         job(name="floor_a", num_cb=3, e=[25344] * 3, **FIXED2),
@@ -154,6 +154,9 @@ CASES = {
         job(name="repetition_warm", num_cb=2, e=[38016] * 2, **FIXED2),
         job(name="repetition_a", num_cb=2, e=[38016] * 2, **FIXED2),
         job(name="repetition_b", num_cb=2, e=[38016] * 2, **FIXED2),
+        job(name="harq_warm", num_cb=2, e=[25344] * 2, harq=1, wr_buf=0, **FIXED2),
+        job(name="harq_a", num_cb=2, e=[25344] * 2, harq=2, rd_buf=0, wr_buf=1, **FIXED2),
+        job(name="harq_b", num_cb=2, e=[25344] * 2, harq=2, rd_buf=1, wr_buf=2, **FIXED2),
     ],
 }
 
