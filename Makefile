@@ -323,7 +323,7 @@ $(FORMAL_DIR)/%.proof: FORCE
 
 formal: $(FORMAL_RUNS:=.proof)
 	@$(if $(FORMAL_RUNS),,echo "no task in formal/*.sby" >&2; exit 1)
-	@$(if $(FORMAL_UNNAMED),echo "no [tasks] section in $(FORMAL_UNNAMED)" >&2; exit 1)
+	@$(if $(strip $(FORMAL_UNNAMED)),echo "no [tasks] section in $(FORMAL_UNNAMED)" >&2; exit 1)
 	@known=""; \
 	if [ -f $(FORMAL_KNOWN) ]; then \
 	  bad=$$(grep -Env '^[[:space:]]*(#.*)?$$|^[A-Za-z0-9_]+[[:space:]]+#[[:space:]]*[^[:space:]]' $(FORMAL_KNOWN)); \

@@ -242,13 +242,12 @@ We estimate the wall time on eight cores from these figures as follows.
   and 550 s. The total is 4,367 s of CPU, 546 s over eight cores, so the
   estimate is about 9 minutes.
 
-The estimate assumes that make packs the jobs without gaps, which a real run
-will not quite do, and the CPU figures were taken on a loaded machine, which
-makes them higher than on an idle one. ``make ci`` itself was not run, so the
-figure is not confirmed. ``.ci/run`` prints the wall time of ``make ci`` so
-that the next CI run measures it. The top-level LDPC and turbo tests are
-listed as known issues today, and their runs may grow as those paths are
-completed.
+The estimate assumed that make packs the jobs without gaps and was taken
+while the top-level LDPC, HARQ and turbo tests still completed their jobs as
+UNSUPPORTED. With every path decoding, ``.ci/run`` measured ``make ci`` at
+1,425 s (24 minutes) on eight cores, with 382 runs passing, against the aim of
+ten minutes. The decoded top-level runs, not the builds, now set the time. We
+have not yet measured where in the runs it goes.
 
 Coverage
 --------

@@ -100,6 +100,11 @@ checks completes with UNSUPPORTED.
   The combiner holds about 12,700 flops of column registers.
 * The ring-order property of the descriptor prefetch is proved only to a
   bound of 11 cycles.
+* `make ci` took 1,425 s (24 minutes) on eight cores (`.ci/run`), against an
+  aim of ten minutes. Every unit now runs at the top level, but coverage
+  and formal are not yet in CI: coverage was not measured this session, and
+  `make formal` last stopped on an unnamed-task check of its own recipe
+  (fixed, not re-run) after the bounded fetch-order check passed.
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
   bit 10 of the stored beta) are never reached by any test. Their widths rest
   on the spread bound in `doc/turbo_siso.rst`.
