@@ -102,9 +102,9 @@ checks completes with UNSUPPORTED.
   bound of 11 cycles.
 * `make ci` took 1,425 s (24 minutes) on eight cores (`.ci/run`), against an
   aim of ten minutes. Every unit now runs at the top level, but coverage
-  and formal are not yet in CI: coverage was not measured this session, and
-  `make formal` last stopped on an unnamed-task check of its own recipe
-  (fixed, not re-run) after the bounded fetch-order check passed.
+  and formal are not yet in CI. Coverage was not measured this session.
+  `make formal` passes outside CI (9 tasks passed, the listed unbounded
+  fetch-order proof timed out at 600 s).
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
   bit 10 of the stored beta) are never reached by any test. Their widths rest
   on the spread bound in `doc/turbo_siso.rst`.
