@@ -114,18 +114,20 @@ module abj_crc (
 
   for (genvar p = 0; p < Polys; p++) begin : g_poly
     localparam matrix_t Word = matrix(WordBits, poly_of(p), width_of(p));
+    crc_t word_next;
 
     assign state_in[p] = first_i ? '0 : state_q[p];
+    assign word_next   = apply(Word, state_in[p], data_i);
 
     always_ff @(posedge clk_i) begin
       if (valid_i && !last_i) begin
-        state_q[p] <= apply(Word, state_in[p], data_i);
+        state_q[p] <= word_next;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (valid_i && last_i) begin
-        tail_poly_q[p] <= full_last ? apply(Word, state_in[p], data_i) : state_in[p];
+        tail_poly_q[p] <= full_last ? word_next : state_in[p];
       end
     end
   end
