@@ -1096,6 +1096,45 @@ Same-cycle events
 * A Q_HEAD write while the engine reads Q_HEAD: the engine sees either value.
 * A CPL_CONS write in the same cycle as a CPL_PROD increment: both apply.
 
+Shared buffers and resources
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are the places where two requests can meet on one address or resource.
+Each gives the outcome, or says that the order is free.
+
+* Jobs of two rings that name the same HARQ buffer run in job start order,
+  which arbitration sets and software does not control across rings. The
+  later job's HARQ reads wait for the earlier job's HARQ writes to return, so
+  it combines against the complete write-back, or against the part that was
+  written when the earlier job ended with HARQ_INCOMPLETE. The loader takes
+  one code block at a time, so every HARQ read of a job has returned before a
+  later job issues a HARQ write. Which of the two jobs goes first is free, and
+  software that needs an order between two transmissions of one HARQ process
+  posts them to one ring.
+* A CODE_LOAD runs in job start order. LDPC jobs that start after it wait
+  until it completes and then use its table, or the previous registration
+  after TABLE_ERROR. An LDPC job that started before it reads the
+  registration for its base graph when its decoder side starts, which can be
+  after the CODE_LOAD has completed, so such a job uses either table. Software
+  that registers a new table while jobs of that base graph are in flight keeps
+  the old table in memory unchanged until they complete.
+* A completion-ring restart with entry writes in flight: CPL_CTRL.RESTART
+  clears CPL_STOPPED at once, but the engine writes no entry until the
+  responses of the writes in flight have returned. It then writes the failed
+  entry and every later one again, with the same content, so entries already
+  in memory are rewritten unchanged. Clearing CPL_CTRL.ENABLE stops new entry
+  writes only; entry writes already issued finish and advance CPL_PROD.
+* An abort or timeout that races a completion: a job that has committed is
+  not affected and completes with its own status, and a job that has not
+  committed completes with ABORTED or TIMEOUT. Either way the job has exactly
+  one entry.
+* Two instances on one memory keep their own rings, completion rings and job
+  buffers, which software must keep apart. They may share a code table, which
+  is only read. Reads and writes of the two instances are not ordered with
+  each other, so one instance reads a buffer that the other writes only after
+  software has seen the writer's completion. Quiesce of one instance, and its
+  reset once STATUS.IDLE is 1, leave the other's transactions unchanged.
+
 Abort
 ~~~~~
 
