@@ -1,18 +1,16 @@
 [tasks]
-bmc
-cover
 prove
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 11
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 12
-prove: mode prove
-prove: depth 8
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --top abj_fetch_check -D SYNTHESIS abj_pkg.sv abj_desc_check.sv abj_queue_fetch.sv abj_fetch_check.sv
