@@ -18,3 +18,10 @@ formal_sva_fetch_TOP := abj_fetch_sva_tb
 formal_sva_fetch_SEEDS := 1 2 3
 formal_sva_fetch_ARGS :=
 formal_sva_fetch_C :=
+
+TESTS += formal_sva_dispatch
+formal_sva_dispatch_FILES := dv/formal_sva/dispatch_tb.f
+formal_sva_dispatch_TOP := abj_dispatch_sva_tb
+formal_sva_dispatch_SEEDS := 1 2 3
+formal_sva_dispatch_ARGS :=
+formal_sva_dispatch_C :=
