@@ -25,3 +25,10 @@ formal_sva_dispatch_TOP := abj_dispatch_sva_tb
 formal_sva_dispatch_SEEDS := 1 2 3
 formal_sva_dispatch_ARGS :=
 formal_sva_dispatch_C :=
+
+TESTS += formal_sva_hazard
+formal_sva_hazard_FILES := dv/formal_sva/hazard_tb.f
+formal_sva_hazard_TOP := abj_hazard_sva_tb
+formal_sva_hazard_SEEDS := 1 2 3
+formal_sva_hazard_ARGS :=
+formal_sva_hazard_C :=
