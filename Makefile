@@ -18,7 +18,7 @@ all: ci
 ci:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget ci-steps
 
-ci-steps: model-check test lint elab mutants
+ci-steps: model-check test lint elab mutants formal
 	@echo "ci: every step passed"
 
 # The Python models build their C libraries on first import. One import ahead of the parallel
@@ -306,7 +306,7 @@ coverage: FORCE
 # PASS counts. A counterexample, an undecided proof, an error or a timeout fails the task.
 # Tasks named in formal/known_issues.list still run, and their failures are listed apart.
 FORMAL_DIR     := build/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 300
 FORMAL_KNOWN   := formal/known_issues.list
 formal_tasks    = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]\+$$/p}' $(1))
 FORMAL_RUNS    := $(foreach f,$(wildcard formal/*.sby),$(addprefix $(FORMAL_DIR)/$(basename $(notdir $(f)))-,$(call formal_tasks,$(f))))
