@@ -32,3 +32,10 @@ formal_sva_hazard_TOP := abj_hazard_sva_tb
 formal_sva_hazard_SEEDS := 1 2 3
 formal_sva_hazard_ARGS :=
 formal_sva_hazard_C :=
+
+TESTS += formal_sva_harq
+formal_sva_harq_FILES := dv/formal_sva/harq_tb.f
+formal_sva_harq_TOP := abj_harq_tb
+formal_sva_harq_SEEDS := 1 2 3
+formal_sva_harq_ARGS := +test=random
+formal_sva_harq_C :=

@@ -1,0 +1,272 @@
+// Read-after-write proof harness for the HARQ combiner.
+module abj_harq_check
+  import abj_pkg::*;
+  import abj_harq_pkg::*;
+#(
+    parameter int unsigned OpenWrites = 4,
+    parameter bit HeldRequests = 1'b1,  // also check requests held on offer
+    localparam int unsigned Slots = AbjDefaultCfg.JobSlots,
+    localparam int unsigned Lanes = AbjDefaultCfg.Lanes,
+    localparam int unsigned LlrBits = AbjDefaultCfg.LlrWidth,
+    localparam int unsigned OpenBits = $clog2(OpenWrites + 1),
+    localparam int unsigned PtrBits = $clog2(OpenWrites)
+) (
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 cb_valid_i,
+    input harq_cb_t                             cb_i,
+    input logic                                 land_done_i,
+    input logic                                 abort_i,
+    input logic                                 job_clear_i,
+    input job_id_t                              job_clear_id_i,
+    input logic                                 rd_req_ready_i,
+    input logic                                 rd_valid_i,
+    input dma_rd_t                              rd_i,
+    input logic                                 wr_req_ready_i,
+    input logic                                 wr_ready_i,
+    input logic                                 wr_rsp_valid_i,
+    input dma_wr_rsp_t                          wr_rsp_i,
+    input logic        [Lanes-1:0][LlrBits-1:0] lb_rdata_i
+);
+
+  // DESIGN
+  logic                 cb_ready;
+  logic     [Slots-1:0] wr_open;
+  logic                 rd_req_valid;
+  dma_req_t             rd_req;
+  logic                 rd_ready;
+  logic                 wr_req_valid;
+  dma_req_t             wr_req;
+  logic                 wr_valid;
+  logic                 wr_rsp_ready;
+
+  abj_harq #(
+      .OpenWrites(OpenWrites)
+  ) u_harq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cb_valid_i    (cb_valid_i),
+      .cb_ready_o    (cb_ready),
+      .cb_i          (cb_i),
+      .land_done_i   (land_done_i),
+      .cb_done_o     (),
+      .abort_i       (abort_i),
+      .job_clear_i   (job_clear_i),
+      .job_clear_id_i(job_clear_id_i),
+      .wr_open_o     (wr_open),
+      .blocks_ok_o   (),
+      .rd_err_valid_o(),
+      .rd_err_resp_o (),
+      .wr_err_valid_o(),
+      .wr_err_job_o  (),
+      .wr_err_resp_o (),
+      .rd_req_valid_o(rd_req_valid),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req),
+      .rd_valid_i    (rd_valid_i),
+      .rd_ready_o    (rd_ready),
+      .rd_i          (rd_i),
+      .wr_req_valid_o(wr_req_valid),
+      .wr_req_ready_i(wr_req_ready_i),
+      .wr_req_o      (wr_req),
+      .wr_valid_o    (wr_valid),
+      .wr_ready_i    (wr_ready_i),
+      .wr_o          (),
+      .wr_rsp_valid_i(wr_rsp_valid_i),
+      .wr_rsp_ready_o(wr_rsp_ready),
+      .wr_rsp_i      (wr_rsp_i),
+      .lb_en_o       (),
+      .lb_we_o       (),
+      .lb_addr_o     (),
+      .lb_wdata_o    (),
+      .lb_rdata_i    (lb_rdata_i)
+  );
+
+  // RESET FIRST
+  // Formal only: the first cycle is a reset, taken from an initial value.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // READS IN FLIGHT
+  logic       rd_req_fire;
+  logic [7:0] reads_open_q;
+
+  assign rd_req_fire = rd_req_valid && rd_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_open_q <= '0;
+    end else begin
+      reads_open_q <= reads_open_q + 8'(rd_req_fire) - 8'(rd_valid_i && rd_ready && rd_i.last);
+    end
+  end
+
+  // WRITES AWAITING A RESPONSE
+  // Write responses return in request order, so the job of each response is the job of the
+  // oldest write request without one.
+  logic                                   wr_req_fire;
+  logic                                   rsp_fire;
+  job_id_t [OpenWrites-1:0]               pending_job_q;
+  logic    [   PtrBits-1:0]               pending_head_q;
+  logic    [  OpenBits-1:0]               pending_count_q;
+  logic    [     Slots-1:0][OpenBits-1:0] per_job;
+  logic    [     Slots-1:0]               other_open;
+  logic    [     Slots-1:0]               job_open;
+  logic    [   PtrBits-1:0]               pending_tail;
+
+  assign wr_req_fire  = wr_req_valid && wr_req_ready_i;
+  assign rsp_fire     = wr_rsp_valid_i && wr_rsp_ready;
+  assign pending_tail = pending_head_q + PtrBits'(pending_count_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_head_q  <= '0;
+      pending_count_q <= '0;
+    end else begin
+      if (rsp_fire) pending_head_q <= pending_head_q + 1'b1;
+      pending_count_q <= pending_count_q + OpenBits'(wr_req_fire) - OpenBits'(rsp_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_req_fire) pending_job_q[pending_tail] <= wr_req.job;
+  end
+
+  always_comb begin
+    per_job = '0;
+    for (int k = 0; k < OpenWrites; k++) begin
+      logic [PtrBits-1:0] position;
+      position = pending_head_q + PtrBits'(k);
+      if (k < 32'(pending_count_q)) per_job[pending_job_q[position]] += 1'b1;
+    end
+    for (int s = 0; s < Slots; s++) begin
+      job_open[s]   = per_job[s] != '0;
+      other_open[s] = job_open[s] && job_id_t'(s) != rd_req.job;
+    end
+  end
+
+  // ENVIRONMENT
+  // Read beats come only for open reads, and a write response only for an open write.
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni) begin
+      assume (!rd_valid_i || reads_open_q != '0);
+      assume (!wr_rsp_valid_i || pending_count_q != '0);
+    end
+  end
+
+  // READ AFTER WRITE
+  // A request that was not on offer in the previous cycle is new. Once on offer it stays until
+  // taken, which the held-request form covers.
+  logic offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) offered_q <= 1'b0;
+    else offered_q <= rd_req_valid && !rd_req_ready_i;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      new_request_c : assert (!(rd_req_valid && !offered_q) || other_open == '0);
+      open_flags_c : assert (wr_open == job_open);
+    end
+  end
+
+  if (HeldRequests) begin : g_held
+    always_comb begin
+      if (rst_ni) begin
+        read_after_writes_c : assert (!rd_req_fire || other_open == '0);
+      end
+    end
+  end
+
+  // REACHABILITY
+  logic waited_q;  // the block held started while another job had writes open
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q <= 1'b0;
+    end else if (cb_valid_i && cb_ready) begin
+      waited_q <= 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        if (job_open[s] && job_id_t'(s) != cb_i.job) waited_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      read_k : cover (rd_req_fire);
+      read_with_own_writes_k : cover (rd_req_fire && per_job[rd_req.job] != '0);
+      read_held_k : cover (rd_req_valid && !rd_req_ready_i && per_job[rd_req.job] != '0);
+      read_after_wait_k : cover (rd_req_fire && waited_q);
+    end
+  end
+
+  // INDUCTION STRENGTHENING
+  // These tie the record of open writes to the tag FIFO and the per-slot counters of the
+  // combiner, keep the packer's column inside the block held, and keep every stage behind the
+  // last column of a block empty. They are proof aids only.
+  typedef logic [2:0] harq_state_t;
+  localparam harq_state_t StBase = 3'd4;
+  localparam harq_state_t StRun = 3'd5;
+  localparam harq_state_t StAbort = 3'd6;
+
+  logic [Slots-1:0] counts_match;
+  logic             walk_valid;
+  logic             walk_next;
+
+  assign walk_valid = u_harq.u_walk.valid_q;
+  assign walk_next  = u_harq.u_walk.next_valid_q;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      counts_match[s] = 32'(u_harq.open_q[s]) == 32'(per_job[s]);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      counts_c : assert (&counts_match);
+      tag_count_c : assert (32'(u_harq.u_tags.count_q) == 32'(pending_count_q));
+      tag_head_c : assert (u_harq.u_tags.read_ptr_q == pending_head_q);
+      tag_tail_c : assert (u_harq.u_tags.write_ptr_q == pending_tail);
+      tag_bound_c : assert (32'(pending_count_q) <= OpenWrites);
+      pack_in_block_c : assert (!u_harq.u_pack.busy_q || u_harq.state_q inside {StRun, StAbort});
+      pack_job_c : assert (!u_harq.u_pack.busy_q || u_harq.u_pack.req_q.job == u_harq.cb_q.job);
+      stages_in_block_c :
+      assert (u_harq.state_q inside {StRun, StAbort}
+              || (!u_harq.u_gather.hold_q && !u_harq.u_gather.old_valid_o));
+      walk_in_block_c :
+      assert (u_harq.state_q inside {StBase, StRun, StAbort} || (!walk_valid && !walk_next));
+      walk_after_last_c : assert (!(walk_valid && u_harq.u_walk.col_o.last) || !walk_next);
+      gather_after_last_c :
+      assert (!(u_harq.u_gather.hold_q && u_harq.u_gather.col_q.last) || (!walk_valid && !walk_next));
+      combine_after_last_c :
+      assert (!(u_harq.u_gather.old_valid_o && u_harq.u_gather.old_col_o.last)
+              || (!u_harq.u_gather.hold_q && !walk_valid && !walk_next));
+      pack_after_last_c :
+      assert (!(u_harq.u_pack.busy_q && u_harq.u_pack.last_col_q)
+              || (!u_harq.u_gather.old_valid_o && !u_harq.u_gather.hold_q && !walk_valid
+                  && !walk_next));
+    end
+  end
+
+  for (genvar k = 0; k < OpenWrites; k++) begin : g_tag
+    logic [PtrBits-1:0] position;
+
+    assign position = pending_head_q + PtrBits'(k);
+
+    always_comb begin
+      if (rst_ni && k < 32'(pending_count_q)) begin
+        tag_job_c : assert (u_harq.u_tags.store_q[position].job == pending_job_q[position]);
+      end
+    end
+  end
+
+endmodule
