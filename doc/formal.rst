@@ -3,7 +3,7 @@ Formal proofs
 
 We prove the ordering and exactly-once rules that random simulation reaches
 least often. Each proof has one SymbiYosys file ``formal/NAME.sby`` and one
-harness ``formal/NAME_check.sv``. The harness instantiates the unit unchanged,
+harness ``formal/*_check.sv``. The harness instantiates the unit unchanged,
 drives its inputs freely under the assumptions listed below, and keeps small
 records of what went in and what came out. Yosys reads the RTL through
 ``read_slang`` with ``SYNTHESIS`` defined, so the units' own concurrent
@@ -20,24 +20,30 @@ Running
 -------
 
 ``make formal`` runs every task of every ``formal/*.sby`` file in its own
-folder under ``build/formal/``. A task passes only when SymbiYosys ends with
-PASS. A counterexample, an undecided proof, an error or the 600 s timeout
-fails it. Tasks named in ``formal/known_issues.list`` still run, and their
-failures are printed as KNOWN-FAIL and are not counted. The step ends with
-``N formal tasks passed, N failed``. It is not yet part of ``make ci``.
+folder under ``build/formal/``, and ``make ci`` runs it as one of its steps. A
+task passes only when SymbiYosys ends with PASS. A counterexample, an
+undecided proof, an error or the timeout (``FORMAL_TIMEOUT``, 300 s of wall
+time per task) fails it. Tasks named in ``formal/known_issues.list`` still
+run, and their failures are printed as KNOWN-FAIL and are not counted. The
+list is empty in this build. The step ends with ``N formal tasks passed, N
+failed``.
 
 Results
 -------
 
-All results below were measured by ``make formal`` (proofs) and
-``make test`` (the concurrent forms). Times are wall clock on a two-core
-machine.
+The proofs were measured by ``make JOBS=4 formal`` and the concurrent forms
+by ``make test`` runs of the named tests under the simulator and Verilator.
+Times are the wall clock of each task as printed by ``make formal``, on an
+eight-core machine shared with other work. That target runs the 16 tasks one
+after the other, which took 3 min 40 s in all. The longest task is the HARQ
+``bmc`` at 111 s. In ``make ci`` the tasks share the job pool with the other
+steps.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
-     - Unit
+     - Unit and size
      - Task and engine
      - Depth or induction
      - Result
@@ -47,18 +53,18 @@ machine.
      - ``abj_fifo``, Depth 4
      - ``abj_fifo_order`` ``depth4_pdr``, abc pdr
      - unbounded
-     - PASS, 5 s
+     - PASS, 4 s
    * - The same
      - ``abj_fifo``, Depth 4
      - ``abj_fifo_order`` ``depth4_induction``, smtbmc yices
      - k-induction, k = 8
-     - PASS, 1 s
+     - PASS, 2 s
    * - The same, through the compare-based head of a depth that is not a
        power of two
      - ``abj_fifo``, Depth 3
      - ``abj_fifo_order`` ``depth3_pdr``, abc pdr
      - unbounded
-     - PASS, 3 s
+     - PASS, 2 s
    * - Completions are freed in job start order. A slot is never started
        again while its job is open, only open and done jobs complete, a
        completion entry is read only from a done job, and at most four jobs
@@ -66,40 +72,83 @@ machine.
      - ``abj_job_ctrl`` with ``abj_cpl`` and ``abj_code_load``, four slots
      - ``abj_jobs_order`` ``prove``, smtbmc yices
      - k-induction, k = 6
-     - PASS, 3 s
+     - PASS, 2 s
+   * - Reachability of the job-slot proof (see below)
+     - same
+     - ``abj_jobs_order`` ``cover``, smtbmc yices
+     - 16 cycles
+     - PASS, 5 s
    * - The turbo network delivers a permutation for every switch setting, in
        both directions, the read network undoes the write network, and a
        QPP control puts SISO j on lane (q0 + a·j + b·j²) mod 8
      - ``abj_turbo_net``, eight lanes
      - ``abj_turbo_net`` ``prove_smt``, smtbmc yices
      - combinational, every one of the 512 control values
-     - PASS, 5 s
+     - PASS, 4 s
    * - The same
      - ``abj_turbo_net``, eight lanes
      - ``abj_turbo_net`` ``prove_pdr``, abc pdr
      - unbounded
-     - PASS, 2 s
-   * - Reachability of the job-slot proof (see below)
-     - same
-     - ``abj_jobs_order`` ``cover``, smtbmc yices
-     - 16 cycles
-     - PASS, 6 s
+     - PASS, 1 s
    * - A ring's descriptors start in ring-index order, from index 0 after
        reset, with no index skipped or repeated
      - ``abj_queue_fetch``, four rings of two slots
-     - ``abj_fetch_order`` ``bmc``, smtbmc yices
-     - bounded, 11 cycles
-     - PASS, 36 s
+     - ``abj_fetch_order`` ``prove``, smtbmc bitwuzla
+     - k-induction, k = 2
+     - PASS, 11 s
    * - Reachability of the prefetch check (see below)
      - same
      - ``abj_fetch_order`` ``cover``, smtbmc yices
      - 12 cycles
-     - PASS, 3 s
-   * - The same ring-order property, unbounded
+     - PASS, 5 s
+   * - Only an engine with open jobs owns the shared macros, so at most one
+       engine has open jobs. The owner changes only after a cycle with no
+       open job and no start. A start goes to exactly one engine, the one
+       the opcode names, unchanged, and every engine result reaches the
+       queue from the engine that gave it
+     - ``abj_dispatch``, four slots
+     - ``abj_dispatch_owner`` ``prove``, abc pdr
+     - unbounded
+     - PASS, 2 s
+   * - Reachability of the dispatcher proof (see below)
      - same
-     - ``abj_fetch_order`` ``prove``, smtbmc yices
-     - k-induction, k = 8
-     - UNKNOWN, known issue
+     - ``abj_dispatch_owner`` ``cover``, smtbmc yices
+     - 12 cycles
+     - PASS, 1 s
+   * - The issue-stage mark and the record prefetch marks never let a row
+       with a write-back in flight be read, and the issue stage is held back
+       only for such a row. The write buffer clears only rows it holds, two
+       different rows at most per cycle, into banks no read claims. A held
+       row clears within as many drain chances as the buffer has slots
+     - ``abj_ldpc_scoreboard`` with ``abj_ldpc_wbuf``, 16 rows, four banks,
+       four buffer slots
+     - ``abj_ldpc_hazard`` ``prove``, smtbmc bitwuzla
+     - k-induction, k = 2
+     - PASS, 23 s
+   * - Reachability of the hazard proof (see below)
+     - same
+     - ``abj_ldpc_hazard`` ``cover``, smtbmc yices
+     - 16 cycles
+     - PASS, 4 s
+   * - A HARQ read request is offered only while no job other than its own
+       has a HARQ write without its response, and ``wr_open_o`` flags
+       exactly the slots with such writes
+     - ``abj_harq``, four slots, four open writes
+     - ``abj_harq_order`` ``prove``, smtbmc bitwuzla
+     - k-induction, k = 2
+     - PASS, 14 s
+   * - The same, and no HARQ read request is taken while a job other than its
+       own has a HARQ write without its response, counting requests held on
+       offer
+     - same
+     - ``abj_harq_order`` ``bmc``, smtbmc bitwuzla
+     - bounded, 32 cycles
+     - PASS, 111 s
+   * - Reachability of the HARQ check (see below)
+     - same
+     - ``abj_harq_order`` ``cover``, smtbmc yices
+     - 28 cycles
+     - PASS, 26 s
    * - Concurrent forms of the FIFO properties
      - ``abj_fifo``, Depth 4
      - test ``formal_sva_fifo``, seeds 1 to 3
@@ -114,6 +163,23 @@ machine.
      - ``abj_queue_fetch``
      - test ``formal_sva_fetch``, seeds 1 to 3
      - 40,000 cycles
+     - PASS
+   * - Concurrent forms of the dispatcher properties
+     - ``abj_dispatch``, four slots
+     - test ``formal_sva_dispatch``, seeds 1 to 3
+     - 30,000 cycles, about 2,600 jobs and 800 hand-overs a seed
+     - PASS
+   * - Concurrent forms of the hazard properties
+     - ``abj_ldpc_scoreboard`` with ``abj_ldpc_wbuf``, 512 rows, four banks,
+       eight buffer slots
+     - test ``formal_sva_hazard``, seeds 1 to 3
+     - 40,000 cycles
+     - PASS
+   * - Concurrent forms of the HARQ properties, bound into the HARQ
+       testbench
+     - ``abj_harq``, default size
+     - test ``formal_sva_harq``, seeds 1 to 3
+     - the ``harq_random`` traffic
      - PASS
 
 Queue order at four entries
@@ -177,12 +243,23 @@ Descriptor prefetch order
 -------------------------
 
 The harness drives all four rings, with free Q_HEAD, ring size, enable,
-enable set, abort, open-job, kill, quiesce and fatal inputs. Descriptor reads return in issue order as two beats
-each, with any response code and kill flag. A ring is started only while its
-descriptor is ready. The property is that each start of ring q carries the
-next ring index of q, counted from 0 after reset. The cover task reaches the
-first start of a ring in 6 cycles and the second in 10, so the bounded task
-sees one or two starts per ring.
+enable set, abort, open-job, kill, quiesce and fatal inputs. Descriptor reads
+return in issue order as two beats each, with any response code and kill
+flag. A ring is started only while its descriptor is ready. The property is
+that each start of ring q carries the next ring index of q, counted from 0
+after reset. The cover task reaches the first start of a ring in 6 cycles and
+the second in 10.
+
+The proof is unbounded, by k-induction at k = 2. The strengthening
+invariants in the harness tie the ring order to the slot states and indices,
+the return-order FIFO, the beat counter and the check pipeline. With yices
+the same invariants did not close. The induction step at k = 8 ran past the
+600 s limit, and at k = 2 and 4 it had not finished its first step after
+several minutes, while abc pdr had not converged after one minute. Bitwuzla
+closes the induction step at k = 2 in seconds, so the task uses it. Because
+the proof holds from every state that meets the invariants, it covers every
+trip around the ring, with every slot of every ring in flight and the 16-bit
+index wrapping.
 
 Fault found and fixed
 ~~~~~~~~~~~~~~~~~~~~~
@@ -193,18 +270,118 @@ entries of that ring's later reads stayed in the FIFO until their data came
 back, and with eight reads in flight a refetch wrote a ninth entry over the
 oldest one. Later returns were then matched to the wrong slots, and in
 ``formal_sva_fetch`` a ring started the same index twice. The sequence needs
-about 25 cycles, past the bounded task's depth, so it was found by the
-concurrent form in simulation. A pick now waits for room in the FIFO, and
-``formal_sva_fetch`` passes on seeds 1 to 3 under both simulators.
+about 25 cycles, past the depth of the bounded task used at the time, so it
+was found by the concurrent form in simulation. A pick now waits for room in
+the FIFO, and ``formal_sva_fetch`` passes on seeds 1 to 3 under both
+simulators.
 
-The unbounded task still ends undecided: neither k-induction nor PDR converges
-within the time limit. It stays in ``formal/known_issues.list``.
+Dispatcher ownership
+--------------------
+
+The harness drives ``abj_dispatch`` with free start requests (any opcode and
+slot), free ready signals of both engines and free results. It counts the
+open jobs of each engine from the starts each engine took and the results it
+gave. These are the assumptions, each the input contract of the unit:
+
+* the front end presents a start only while fewer than four jobs are open,
+  because it has four job slots,
+* an engine gives a result only while it has an open job.
+
+The properties are the ownership rule, the hand-over rule and the routing
+rules of the results table. Hand-over is checked against the previous cycle:
+when ``turbo_sel_o`` changes, the cycle before had no open job and took no
+start. Abc pdr proves them without help. The cover task reaches four open
+LDPC jobs, a hand-over back from the turbo engine, and a turbo start while a
+turbo job is open.
+
+LDPC pool hazards
+-----------------
+
+The harness connects ``abj_ldpc_scoreboard`` to ``abj_ldpc_wbuf`` as
+``abj_ldpc_sched`` does, with the write buffer's clears driving the
+scoreboard. It keeps one record per pool row: idle, marked (read issued, write
+not yet in the buffer) or held (write in the buffer). The issue row and the
+two prefetch records are harness registers that change only as the
+scoreboard is told: the issue row takes ``issue_next_i`` on
+``issue_load_i``, the current record takes the following one on a move, and
+both take free values on a code-block start. The assumptions are the
+scheduler's side of the contract:
+
+* a row is marked only while idle, which the scheduler's hazard check
+  gives, and the posterior row and the two record rows marked in one cycle
+  differ,
+* a write enters the buffer only for a marked row, once, and the two record
+  rows and the posterior row written in one cycle differ,
+* the rows held plus the rows arriving never exceed the buffer's slots,
+  which the scheduler's write credits give.
+
+Bank reads (``busy_i``) and the awaited row are free.
+
+The read property is stated for both readers of the pool. The issue stage
+reads its row when ``issue_marked_o`` is low, so the row must then be idle,
+and when it is high the row must not be idle. The record prefetch reads a
+row when its bit of ``prefetch_marked_o`` is low, so the row must then be
+idle. Both hold from the first ``issue_load_i`` and the first code-block
+start on, as in the unit's own assertions.
+
+The clear bound counts drain chances. A held row has a chance in a cycle in
+which no read claims its bank and no other held row of the same bank is
+awaited. In such a cycle the buffer drains this row or an older one, and a
+row has at most Depth minus one older rows, so it clears within Depth
+chances. The task asserts that a row is cleared no later than in its Depth-th
+chance. In cycles without a chance the bound does not count, because the
+scheduler can keep a bank busy with reads, and the time from a mark to the
+write's arrival in the buffer is the check-node array's, which the harness
+leaves free. The unit's simulation assertion ``mark_clears_a`` covers that
+whole path in the core tests, with a bound of 4096 cycles.
+
+The induction aids tie the row record to ``marked_q`` and to the three
+tracking registers of the scoreboard, match each held row to exactly one
+valid buffer slot, keep the age matrix of the buffer a strict total order
+over the valid slots, and bound each row's chances by Depth minus the number
+of older rows. The cover task reaches a full buffer, two clears in a cycle,
+a row cleared in its last chance, and an issue row held back by a buffered
+write.
+
+HARQ read after write
+---------------------
+
+The rule is enforced in ``abj_harq``. A read request is offered only while
+``wr_open_o`` shows no open write of a slot other than the block's own, and a
+request on offer is kept until the DMA takes it. The harness instantiates
+``abj_harq`` unchanged with four open writes (the block takes 16). Code
+blocks of any size, mode and job, aborts, landing pulses, job clears and all
+DMA ready and response fields are free. The harness records the job of every
+write request at the port in request order. The assumptions are the DMA's
+contract:
+
+* read beats arrive only while a read request is open,
+* a write response arrives only while a write request has none, and
+  responses come in request order.
+
+The ``prove`` task shows by k-induction at k = 2 that a read request is
+offered only while no other job has a write without its response, and that
+``wr_open_o`` flags exactly the slots with such writes. Its aids match the
+record to the tag FIFO and the per-slot counters, keep the packer's column in
+the block held, and keep every stage behind the last column of a block
+empty.
+
+That a request held on offer is not overtaken by another job's writes needs
+more. It depends on the issue walker being done once the last column of the
+block leaves the gather stage, which relates two walkers and the read
+returns. We did not find those invariants, and abc pdr did not converge on
+the whole rule in three minutes. The ``bmc`` task therefore checks the whole
+rule, held requests included, to a depth of 32 cycles. The shortest trace in
+which a read waits for writes of another job and then issues takes 24 cycles
+(cover ``read_after_wait_k``), so the bounded task sees that case with eight
+cycles to spare, but not longer traces. The cover task also reaches a read
+with writes of its own job open and a read held on offer.
 
 Sanity checks
 -------------
 
 To confirm that the properties can fail, we applied deliberate test bugs by
-hand to copies of the RTL under ``build/formal/`` and ran the task named
+hand to copies of the RTL under ``build/`` and ran the task named
 below. They are not part of ``make formal``, and the RTL was not changed.
 
 .. list-table::
@@ -246,26 +423,63 @@ below. They are not part of ``make formal``, and the RTL was not changed.
      - ``entry_only_done_c``
    * - ``abj_queue_fetch``
      - read slot pointer not advanced on a start
-     - ``bmc``
-     - ``write_slot_c`` (an induction aid). The ring-order property alone
-       does not fail within 11 cycles, because the skipped index is only
-       started later.
+     - ``prove``
+     - the induction step fails (UNKNOWN) at ``new_index_c``, an induction
+       aid, and the base case passes
+   * - ``abj_dispatch``
+     - owner changes on any opcode mismatch, with jobs open
+     - ``prove``
+     - ``handover_idle_c``, ``ldpc_owns_c`` and ``result_kept_c`` at step 4
+   * - ``abj_ldpc_scoreboard``
+     - a mark of the issue row in the same cycle is not kept in the issue
+       mark
+     - ``prove`` fails in the induction step, and a bounded run of 12
+       cycles
+     - ``issue_track_c`` (an aid) at step 2, ``issue_read_idle_c`` in the
+       induction step
+   * - ``abj_ldpc_wbuf``
+     - second drain picks the youngest row instead of the oldest
+     - ``prove`` fails in the induction step, and a bounded run of 16
+       cycles
+     - ``drain_by_bound_c`` at step 8
+   * - ``abj_harq``
+     - reads not held back for open writes of other jobs
+     - ``prove`` fails in the induction step, and ``bmc``
+     - ``new_request_c`` in the induction step, and ``new_request_c`` and
+       ``read_after_writes_c`` at step 24 of ``bmc``
 
 The job-slot test bug that frees every done slot was also run in
 ``formal_sva_jobs``. Under the simulator ``slot_not_reused_a`` fired, and
 under Verilator, which stops at the first failure, the unit's own
 ``free_done_once_a`` fired first.
 
+Three of the new test bugs were also run under the simulator with seed 1. The
+dispatcher bug fired ``ldpc_owns_a`` and ``handover_idle_a`` in
+``formal_sva_dispatch``, and the scoreboard bug fired ``issue_read_idle_a`` in
+``formal_sva_hazard``. The HARQ bug fired ``new_request_a`` and
+``read_after_writes_a`` in ``formal_sva_harq``, next to the testbench's own
+order check and the unit's ``order_a``. The write-buffer bug was not caught by
+``formal_sva_hazard`` at seeds 1 and 2, with heavy phases of three busy banks
+and awaited rows. Starving a row that way needs awaited hits on younger rows
+in several chances running, which random traffic did not produce, so that
+rule rests on the proof.
+
 Limits
 ------
 
 * Only safety is proved. That every started job eventually completes, and that
   every fetched descriptor eventually starts, is not proved. It depends on the
-  decoder, the DMA and software making progress.
-* The prefetch proof is bounded at 11 cycles and sees at most two starts per
-  ring. The unbounded proof waits on the fix above.
+  decoder, the DMA and software making progress. The LDPC clear bound counts
+  drain chances, not cycles, for the reason given above.
+* The HARQ rule for a read request held on offer is bounded at 32 cycles.
+  Only the offer of each request is proved unbounded.
 * The induction aids read registers inside the units. A rename inside a unit
   breaks the harness at elaboration, which fails the task. The aids are not
   repeated as concurrent SVA, because they are not rules of the units.
-* The proofs run at the default configuration (four slots, four rings, two
-  prefetch slots) and, for the FIFO, at depths 3 and 4 with 8-bit data.
+* The proofs run at small sizes: four slots, four rings and two prefetch
+  slots (the default configuration), 16 pool rows in four banks with four
+  write-buffer slots, four open HARQ writes, and for the FIFO depths 3 and 4
+  with 8-bit data. The concurrent forms of the hazard and HARQ properties run
+  at the sizes of the block.
+* The HARQ proof reads the combiner's whole data path, which takes about 45 s
+  of elaboration per task.
