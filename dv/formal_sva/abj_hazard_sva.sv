@@ -202,7 +202,7 @@ module abj_hazard_sva #(
   else $error("abj_hazard_sva: buffer count %0d for %0d rows held", count_i, held);
   drain_by_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !overdue)
-  else $error("abj_hazard_sva: row %0d missed %0d chances to drain", overdue_row, Depth);
+  else $error("abj_hazard_sva: row %0d missed %0d chances to drain", $sampled(overdue_row), Depth);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -299,6 +299,80 @@ module abj_hazard_sva_tb;
     end
   endtask
 
+  // AWAITED-ROW PHASE
+  // A row in bank 1 waits while each cycle brings a record pair into banks 0 and 1 and the
+  // issue stage awaits the bank-0 row of the pair before. The first drain then takes the
+  // awaited row, and the second must take the old row rather than the younger bank-1 row.
+  // Random traffic seldom builds this, so it is driven on purpose in rows outside the window.
+  localparam int unsigned Pairs = Depth + 2;
+
+  int unsigned phases = 0;
+
+  task automatic quiet();
+    clear_frames  = 1'b0;
+    prefetch_move = 1'b0;
+    issue_load    = 1'b0;
+    post_mark     = 1'b0;
+    rec_mark      = 1'b0;
+    wr_post       = 1'b0;
+    wr_rec        = 1'b0;
+    awaited_valid = 1'b0;
+  endtask
+
+  task automatic awaited_phase();
+    logic [AddrBits-1:0] base;
+    logic [AddrBits-1:0] old_row;
+
+    // The old row is a core row, below the frame-offset table's end, in bank 1.
+    base    = AddrBits'(256 + 64 * (phases % 4));
+    old_row = AddrBits'(32 + 4 * (phases % 16) + 1);
+    if (state[old_row] != Idle) return;
+    for (int r = 0; r < 4 * (Pairs + 1); r++) begin
+      if (state[base+AddrBits'(r)] != Idle) return;
+    end
+
+    // drain the buffer with no marks or reads
+    quiet();
+    busy = '0;
+    while (held != 0) @(negedge clk);
+
+    // mark the old row and the first pair, then write both with banks 1 to 3 read
+    post_mark = 1'b1;
+    post_addr = old_row;
+    rec_mark  = 1'b1;
+    rec_addr  = base + AddrBits'(4);
+    @(negedge clk);
+    quiet();
+    wr_post                   = 1'b1;
+    wr_post_addr              = old_row;
+    busy                      = 4'b1110;
+    rec_mark                  = 1'b1;
+    rec_addr                  = base + AddrBits'(8);
+    wr_rec                    = 1'b1;
+    wr_rec_addr               = base + AddrBits'(4);
+    rec_of[base+AddrBits'(4)] = 1'b0;
+
+    // each cycle: await the previous pair, write the next, mark the one after
+    for (int j = 1; j < Pairs; j++) begin
+      @(negedge clk);
+      quiet();
+      busy                = 4'b1100;
+      awaited_valid       = 1'b1;
+      awaited_addr        = base + AddrBits'(4 * j);
+      wr_rec              = 1'b1;
+      wr_rec_addr         = base + AddrBits'(4 * (j + 1));
+      rec_of[wr_rec_addr] = 1'b0;
+      if (j + 2 <= Pairs) begin
+        rec_mark = 1'b1;
+        rec_addr = base + AddrBits'(4 * (j + 2));
+      end
+    end
+    @(negedge clk);
+    quiet();
+    busy = '0;
+    phases++;
+  endtask
+
   initial begin
     clear_frames  = 1'b0;
     post_mark     = 1'b0;
@@ -322,6 +396,7 @@ module abj_hazard_sva_tb;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
       if (cycle % 2000 == 0) heavy = $urandom_range(1) == 0;
+      if (cycle % 2000 == 1000) awaited_phase();
       drive();
     end
     @(negedge clk);
@@ -329,8 +404,10 @@ module abj_hazard_sva_tb;
     rec_mark  = 1'b0;
     $display("%0d rows marked, %0d cleared, %0d issue stalls, %0d prefetch stalls, %0d cycles full",
              marks, clears, issue_stalls, prefetch_stalls, full_cycles);
+    $display("%0d awaited-row phases", phases);
     if (clears < Cycles / 10) $error("only %0d rows cleared", clears);
     if (issue_stalls == 0 || prefetch_stalls == 0) $error("no read was held back");
+    if (phases == 0) $error("no awaited-row phase ran");
     $display("PASS formal_sva_hazard");
     $finish;
   end
