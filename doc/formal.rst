@@ -453,16 +453,19 @@ The job-slot test bug that frees every done slot was also run in
 under Verilator, which stops at the first failure, the unit's own
 ``free_done_once_a`` fired first.
 
-Three of the new test bugs were also run under the simulator with seed 1. The
-dispatcher bug fired ``ldpc_owns_a`` and ``handover_idle_a`` in
-``formal_sva_dispatch``, and the scoreboard bug fired ``issue_read_idle_a`` in
-``formal_sva_hazard``. The HARQ bug fired ``new_request_a`` and
+The new test bugs of the dispatcher, the scoreboard and the HARQ combiner were
+also run under the simulator with seed 1. The dispatcher bug fired
+``ldpc_owns_a`` and ``handover_idle_a`` in ``formal_sva_dispatch``, and the
+scoreboard bug fired ``issue_read_idle_a`` in ``formal_sva_hazard``. The HARQ bug fired ``new_request_a`` and
 ``read_after_writes_a`` in ``formal_sva_harq``, next to the testbench's own
 order check and the unit's ``order_a``. The write-buffer bug was not caught by
-``formal_sva_hazard`` at seeds 1 and 2, with heavy phases of three busy banks
-and awaited rows. Starving a row that way needs awaited hits on younger rows
-in several chances running, which random traffic did not produce, so that
-rule rests on the proof.
+the random traffic of ``formal_sva_hazard`` at seeds 1 and 2. Starving a row
+that way needs awaited hits on younger rows in several chances running, which
+random traffic did not produce. The testbench therefore drives that pattern
+every 2,000 cycles: an old row waits in bank 1 while each cycle brings a
+record pair into banks 0 and 1 and the issue stage awaits the bank-0 row of
+the pair before. With it, ``drain_by_bound_a`` fires on the bug at seed 1
+under both simulators, and the unchanged RTL passes seeds 1 to 3.
 
 Limits
 ------
