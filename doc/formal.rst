@@ -252,14 +252,14 @@ the second in 10.
 
 The proof is unbounded, by k-induction at k = 2. The strengthening
 invariants in the harness tie the ring order to the slot states and indices,
-the return-order FIFO, the beat counter and the check pipeline. With yices
-the same invariants did not close. The induction step at k = 8 ran past the
-600 s limit, and at k = 2 and 4 it had not finished its first step after
-several minutes, while abc pdr had not converged after one minute. Bitwuzla
-closes the induction step at k = 2 in seconds, so the task uses it. Because
-the proof holds from every state that meets the invariants, it covers every
-trip around the ring, with every slot of every ring in flight and the 16-bit
-index wrapping.
+the return-order FIFO, the beat counter and the check pipeline. These
+invariants were already in place when the task ran with yices at k = 8 and
+ended undecided at the time limit. We stopped yices at k = 2, 4 and 8 after
+about 90 s each, still in the first induction step, and abc pdr after about
+70 s without convergence. Bitwuzla closes the induction step at k = 2 in
+seconds, so the task uses it. Because the proof holds from every state that
+meets the invariants, it covers every trip around the ring, with every slot
+of every ring in flight and the 16-bit index wrapping.
 
 Fault found and fixed
 ~~~~~~~~~~~~~~~~~~~~~
