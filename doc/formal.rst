@@ -456,9 +456,10 @@ under Verilator, which stops at the first failure, the unit's own
 The new test bugs of the dispatcher, the scoreboard and the HARQ combiner were
 also run under the simulator with seed 1. The dispatcher bug fired
 ``ldpc_owns_a`` and ``handover_idle_a`` in ``formal_sva_dispatch``, and the
-scoreboard bug fired ``issue_read_idle_a`` in ``formal_sva_hazard``. The HARQ bug fired ``new_request_a`` and
-``read_after_writes_a`` in ``formal_sva_harq``, next to the testbench's own
-order check and the unit's ``order_a``. The write-buffer bug was not caught by
+scoreboard bug fired ``issue_read_idle_a`` in ``formal_sva_hazard``. The HARQ
+bug fired ``new_request_a`` and ``read_after_writes_a`` in
+``formal_sva_harq``, next to the testbench's own order check and the unit's
+``order_a``. The write-buffer bug was not caught by
 the random traffic of ``formal_sva_hazard`` at seeds 1 and 2. Starving a row
 that way needs awaited hits on younger rows in several chances running, which
 random traffic did not produce. The testbench therefore drives that pattern
