@@ -369,8 +369,13 @@ empty.
 That a request held on offer is not overtaken by another job's writes needs
 more. It depends on the issue walker being done once the last column of the
 block leaves the gather stage, which relates two walkers and the read
-returns. We did not find those invariants, and abc pdr did not converge on
-the whole rule in three minutes. The ``bmc`` task therefore checks the whole
+returns. Abc pdr did not converge on the whole rule in three minutes. We also
+tried invariants that track each walker's position in steps of Z and bound
+the reads in flight by the columns between the issue walker and the gather
+stage (with Z of at least 2 assumed, as every lifting size is). The induction
+step with them had not finished after five minutes under bitwuzla, and abc
+pdr did not converge on them in three minutes, so they are not part of the
+harness. The ``bmc`` task therefore checks the whole
 rule, held requests included, to a depth of 32 cycles. The shortest trace in
 which a read waits for writes of another job and then issues takes 24 cycles
 (cover ``read_after_wait_k``), so the bounded task sees that case with eight
