@@ -78,8 +78,8 @@ module abj_cpl
   assign offset = {req_idx_q[11:0] & index_mask, 5'd0};
 
   // ENTRY ADDRESS
-  // Only the low bits wait for the ring offset. Their carry picks the upper base bits or
-  // their increment.
+  // Only the low bits wait for the ring offset, and their carry selects the upper base bits
+  // or their increment.
   localparam int unsigned OffsetBits = $bits(offset);
 
   logic      [            OffsetBits:0] addr_low;
@@ -149,8 +149,8 @@ module abj_cpl
   assign rsp_bad        = wr_rsp_valid_i && !err_mode_q && (wr_rsp_i.resp[1] || wr_rsp_i.killed);
   assign drained        = inflight_q == '0 && data_credit_q == '0 && !data_valid_q;
 
-  // After a failed entry the later writes drain, then every pointer returns
-  // to the failed entry so that a restart writes it and its followers again.
+  // After a failed entry the later writes drain and every pointer returns to the failed
+  // entry, so that a restart writes it and its followers again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_ptr_q     <= '0;

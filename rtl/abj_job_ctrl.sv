@@ -94,7 +94,7 @@ module abj_job_ctrl
   assign start_fire        = start_valid_i && start_ready_o;
   assign start_fetch_error = start_verdict_i inside {StSlvErr, StDecErr};
 
-  // A fetch error completes as such even while its ring aborts.
+  // A fetch error keeps its status even while its ring aborts.
   always_comb begin
     start_run    = 1'b0;
     start_status = start_verdict_i;
@@ -141,8 +141,8 @@ module abj_job_ctrl
   assign disp_table_ok = !disp_ldpc || loaded_q[disp_bg2];
   assign disp_no_table = disp_run && !disp_code_load && !code_load_open && !disp_table_ok;
 
-  // Valid is raised only with ready, so a job stopped before dispatch simply
-  // leaves the queue and a presented start never has to be withdrawn.
+  // Valid is raised only with ready. A job stopped before dispatch then leaves the queue,
+  // and a presented start never has to be withdrawn.
   assign load_start_valid = disp_run && disp_code_load && load_start_ready;
   assign dec_start_valid_o = disp_run && !disp_code_load && !code_load_open && disp_table_ok
                              && dec_start_ready_i;
@@ -366,6 +366,7 @@ module abj_job_ctrl
     assign job_kill_o[s] = state_q[s] == JobStop;
 
     // CODE TABLE REGISTRATION
+    // Only the table fields of the descriptor view are read.
     /* verilator lint_off UNUSEDSIGNAL */
     code_load_desc_t load_desc;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -375,7 +376,7 @@ module abj_job_ctrl
     assign register_addr[s]  = load_desc.table_addr[AxiAddrBits-1:0];
   end
 
-  // ALLOCATION, FATAL STOP AND TABLES
+  // ALLOCATION, FATAL STOP, TABLES
   logic [Queues-1:0] axi_error_ring;
 
   always_comb begin

@@ -9,8 +9,8 @@ module abj_regs
     localparam int unsigned AddrBits = Cfg.AxilAddrWidth
 ) (
     input  logic      clk_i,
-    // The synchronized reset also gates the ready outputs, so that no access is
-    // accepted while it is asserted and the first one right after its release.
+    // The reset also gates the ready outputs, which lint counts as a synchronous use. No access is
+    // accepted while it is asserted, and the first is accepted right after its release.
     /* verilator lint_off SYNCASYNCNET */
     input  logic      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -250,8 +250,8 @@ module abj_regs
   endfunction
 
   // AXI4-LITE HANDSHAKE
-  // Accepted accesses are registered before they are decoded, so the decode and
-  // read multiplexer start from flops rather than from the bus inputs.
+  // Accepted accesses are registered before the decode, so that the decode and the read
+  // multiplexer start from flops rather than from the bus inputs.
   logic                   write_accept;
   logic                   read_accept;
   logic                   write_pending_q;
@@ -344,7 +344,7 @@ module abj_regs
     assign queue_write[q] = write_fire && write_dec.queue_hit && (32'(write_dec.ring) == q);
   end
 
-  // Strobed bytes replace those of the current register value.
+  // Byte strobe merge
   logic [31:0] write_merged;
 
   always_comb write_merged = apply_strobe(read_value(write_dec), write_data, write_strb);
@@ -355,8 +355,8 @@ module abj_regs
   logic [ErrBits-1:0] err_set;
   logic [ErrBits-1:0] err_clear;
 
-  // The consumer check merges the strobes into CPL_CONS itself. The merge through the
-  // decode and read multiplexer leaves no time for the subtract and compare.
+  // The consumer check merges the strobes into CPL_CONS directly, because the path through
+  // the decode and read multiplexer leaves no time for the subtract and compare.
   logic [       15:0] cpl_cons_merged;
 
   assign cpl_cons_merged = 16'(apply_strobe({16'd0, cpl_cons_q}, write_data, write_strb));
