@@ -7,7 +7,7 @@ module abj_dispatch
     localparam int unsigned CountBits = $clog2(Slots + 1)
 ) (
     input logic clk_i,
-    // The lint counts the disable iff of the assertions as a synchronous use of the reset.
+    // Assertions are disabled on the reset, which lint counts as a synchronous use.
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -56,8 +56,8 @@ module abj_dispatch
   assign turbo_start_o       = dec_start_i;
 
   // OPEN JOBS AND HAND-OVER
-  // The macros change owner only while the owning engine has no open job. The front end presents
-  // its next job before it raises valid, so the hand-over follows the presented opcode.
+  // The macros change owner only while the owning engine has no open job. The hand-over follows
+  // the presented opcode, because the front end presents its next job before it raises valid.
   logic [CountBits-1:0] open_q;
   logic                 result_valid;
 

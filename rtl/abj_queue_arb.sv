@@ -36,7 +36,7 @@ module abj_queue_arb #(
     assign candidate[q] = ready_i[q] && priority_i[q] == top_level;
   end
 
-  // ROUND-ROBIN AFTER THE LAST GRANT OF THAT LEVEL
+  // ROUND-ROBIN WITHIN THE LEVEL
   always_comb begin
     grant_o = last_q[top_level];
     for (int k = Queues; k >= 1; k--) begin

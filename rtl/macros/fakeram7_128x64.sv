@@ -10,8 +10,8 @@ module fakeram7_128x64 (
 
   logic [63:0] mem_q[128];
 
-  // The output follows the port on every clock, as in the platform's behavioural model: a write
-  // returns the old word and a cycle without ce_in returns X, so no reader may rely on it holding.
+  // As in the platform's behavioural model, a write returns the old word and a cycle without
+  // ce_in returns X. Readers must not rely on the output holding.
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) mem_q[addr_in] <= wd_in;
