@@ -12,7 +12,7 @@ module abj_turbo_core
     localparam int unsigned RowBits      = TurboStepBits
 ) (
     input logic clk_i,
-    // The lint counts the disable iff of the assertions as a synchronous use of the reset.
+    // Assertions are disabled on the reset, which lint counts as a synchronous use.
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -161,8 +161,8 @@ module abj_turbo_core
   );
 
   // INTERLEAVED SYSTEMATIC PASS
-  // The pass walks the SISO fetch order (windows upward, steps downward inside a window), since
-  // that is the order the interleaver steps through.
+  // The pass walks the SISO fetch order (windows upward, steps downward inside a window),
+  // because that is the order the interleaver steps through.
   logic               pass_run_q;
   logic [RowBits-1:0] pass_step_q;
   logic [RowBits-1:0] pass_low_q;
@@ -299,7 +299,7 @@ module abj_turbo_core
 
   // FETCH PIPELINE
   // Cycle 1 reads the channel columns at the step row and the extrinsic column at the
-  // interleaver row, cycle 2 gathers the extrinsic lanes through the read network, cycle 3
+  // interleaver row. Cycle 2 gathers the extrinsic lanes through the read network, and cycle 3
   // presents the SISO inputs. The pass uses the same path on the Ls column.
   logic                                        f1_valid_q;
   logic                                        f1_pass_q;
@@ -348,7 +348,7 @@ module abj_turbo_core
     f3_step_q    <= f2_step_q;
   end
 
-  // Channel columns: 0 Ls, 1 Lp1, 2 Lp2, 3 interleaved Ls.
+  // Column reads (0 Ls, 1 Lp1, 2 Lp2, 3 interleaved Ls)
   always_comb begin
     col_re   = '0;
     col_rrow = '0;
@@ -417,7 +417,7 @@ module abj_turbo_core
   assign siso_in_valid = f3_valid_q && !f3_pass_q;
   assign siso_in       = f3_in_q;
 
-  // Column writes: the copy fills Ls, Lp1 and Lp2, the pass fills the interleaved Ls.
+  // Column writes (copy to Ls, Lp1, Lp2, pass to interleaved Ls)
   always_comb begin
     for (int c = 0; c < 3; c++) begin
       col_we[c]    = copy_we[c];
@@ -439,8 +439,8 @@ module abj_turbo_core
   end
 
   // WRITE PIPELINE
-  // Cycle 1 waits for the interleaver row, cycle 2 scatters Le and the hard decision to their
-  // memory lanes, cycle 3 writes Le1 (decoder 1) or Le2 and the hard buffer (decoder 2).
+  // Cycle 1 waits for the interleaver row. Cycle 2 scatters Le and the hard decision to their
+  // memory lanes, and cycle 3 writes Le1 (decoder 1) or Le2 and the hard buffer (decoder 2).
   logic                                        w1_valid_q;
   wr_lanes_t                                   w1_data_q;
   logic                                        w2_valid_q;
@@ -493,7 +493,7 @@ module abj_turbo_core
   end
 
   // HALF-ITERATION LENGTH
-  // Counted from the first fetch to the last extrinsic write, both cycles included.
+  // From the first fetch to the last extrinsic write, both included
   logic        half_run_q;
   logic        siso_done_q;
   logic [31:0] half_count_q;

@@ -10,7 +10,7 @@ module abj_turbo_ctrl
     localparam int unsigned RowBits  = TurboStepBits
 ) (
     input logic clk_i,
-    // The lint counts the disable iff of the assertions as a synchronous use of the reset.
+    // Assertions are disabled on the reset, which lint counts as a synchronous use.
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -91,8 +91,8 @@ module abj_turbo_ctrl
   localparam int unsigned IterBits = 5;
 
   // JOB QUEUE
-  // The landing side takes a job at start, and the decode side works on the head of this queue
-  // and releases it with the result, so the next block lands while the current one decodes.
+  // The landing side takes a job at start, and the decode side holds the head of this queue
+  // until the result. The next block can then land while the current one decodes.
   logic        land_job_ready;
   logic        start_fire;
   logic        jobs_empty;
@@ -232,8 +232,8 @@ module abj_turbo_ctrl
   logic                      out_buffer_q;
 
   // OUTPUT STAGE
-  // The output pass of a block runs while the next block is copied and starts decoding. The
-  // next block waits only before its first decoder-2 half, which writes a hard buffer.
+  // The output pass of a block overlaps the copy and first half of the next block. The next
+  // block waits only before its first decoder-2 half, because that half writes a hard buffer.
   logic                      post_q;
   job_id_t                   post_job_q;
   logic       [IterBits-1:0] post_iter_q;

@@ -9,7 +9,7 @@ module abj_turbo_ctrl_copy
     localparam int unsigned Streams  = 3
 ) (
     input logic clk_i,
-    // The lint counts the disable iff of the assertions as a synchronous use of the reset.
+    // Assertions are disabled on the reset, which lint counts as a synchronous use.
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET

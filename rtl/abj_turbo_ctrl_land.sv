@@ -8,7 +8,7 @@ module abj_turbo_ctrl_land
     localparam int unsigned LaneBits = InBits * TurboStates
 ) (
     input logic clk_i,
-    // The lint counts the disable iff of the assertions as a synchronous use of the reset.
+    // Assertions are disabled on the reset, which lint counts as a synchronous use.
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -96,8 +96,8 @@ module abj_turbo_ctrl_land
   logic [  WordBytes-1:0][InBits-1:0] word_q;
 
   // GEARBOX
-  // One landing word per cycle: up to eight bytes, cut at the beat end, the word end and the
-  // segment end. Tail bytes go one per cycle into the record.
+  // One landing word of up to eight bytes is written per cycle, cut at the beat end, the word
+  // end and the segment end. Tail bytes go into the record one per cycle.
   logic                               in_tail;
   logic [            2:0]             fill;
   logic [            3:0]             room;
@@ -254,8 +254,8 @@ module abj_turbo_ctrl_land
 
   // LANDING MAP
   // Stream 0 segment j sits in macro j, words 0 to 95. Stream 1 takes the upper halves of
-  // macros 4 to 7 and the lower halves of 8 to 11, stream 2 the upper halves of 0 to 3 and
-  // 8 to 11. Each stream thus spans eight distinct macros and is read in one cycle.
+  // macros 4 to 7 and the lower halves of 8 to 11, and stream 2 the upper halves of 0 to 3 and
+  // 8 to 11. Each stream spans eight distinct macros, so it is read in one cycle.
   logic [3:0] macro;
   logic       upper;
 

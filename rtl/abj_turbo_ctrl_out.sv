@@ -6,7 +6,7 @@ module abj_turbo_ctrl_out
     localparam int unsigned RowBits = TurboStepBits
 ) (
     input logic clk_i,
-    // The lint counts the disable iff of the assertions as a synchronous use of the reset.
+    // Assertions are disabled on the reset, which lint counts as a synchronous use.
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET

@@ -10,7 +10,7 @@ module abj_turbo_mem
     localparam int unsigned HardGroups = 7  // address bits of a hard group
 ) (
     input logic clk_i,
-    // The lint counts the disable iff of the assertions as a synchronous use of the reset.
+    // Assertions are disabled on the reset, which lint counts as a synchronous use.
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -94,7 +94,7 @@ module abj_turbo_mem
   always_comb begin
     pool_req = '0;
 
-    // channel columns
+    // Channel columns
     for (int c = 0; c < Columns; c++) begin
       for (int m = 0; m < ColMacros; m++) begin
         if (col_we_i[c] && 32'(col_wrow_i[c][RowBits-1:MacroRow]) == m) begin
@@ -109,7 +109,7 @@ module abj_turbo_mem
       end
     end
 
-    // extrinsic columns
+    // Extrinsic columns
     for (int e = 0; e < 2; e++) begin
       for (int m = 0; m < ColMacros; m++) begin
         if (ext_we_i[e] && 32'(ext_wrow_i[e][RowBits-1:MacroRow]) == m) begin
@@ -124,7 +124,7 @@ module abj_turbo_mem
       end
     end
 
-    // hard decisions
+    // Hard decisions
     for (int b = 0; b < 2; b++) begin
       for (int m = 0; m < TurboStates; m++) begin
         if (hard_we_i[b] && 32'(hard_wrow_i[2:0]) == m) begin
@@ -139,7 +139,7 @@ module abj_turbo_mem
       end
     end
 
-    // next-iteration metrics, never read and written in one cycle
+    // Next-iteration metrics, never read and written in one cycle
     for (int m = 0; m < NiiMacros; m++) begin
       pool_req[NiiBase+m].en    = nii_re_i || nii_we_i;
       pool_req[NiiBase+m].we    = nii_we_i;
@@ -200,8 +200,8 @@ module abj_turbo_mem
 
   // WINDOW BUFFER
   // The register file returns X for a read of the word written in the same cycle, while the
-  // window buffer must return the old word. Each write is therefore held one cycle, and a read
-  // of the held word is answered from the hold register.
+  // window buffer must return the old word. Each write is held one cycle, and a read of the
+  // held word is answered from the hold register.
   logic                 hold_valid_q;
   logic [          4:0] hold_addr_q;
   logic [QFifoBits-1:0] hold_data_q;
