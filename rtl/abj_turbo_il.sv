@@ -10,7 +10,7 @@ module abj_turbo_il
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
-    // job setup
+    // JOB SETUP
     input  logic                                start_i,
     input  logic [   KBits-1:0]                 k_i,
     input  logic [StepBits-1:0]                 m_i,
@@ -18,22 +18,22 @@ module abj_turbo_il
     input  logic [CoefBits-1:0]                 f2_i,
     input  logic                                interleaved_i,
     output logic                                ready_o,
-    // fetch requests of the SISOs
+    // SISO FETCH REQUESTS
     input  logic                                fetch_valid_i,
     input  logic [StepBits-1:0]                 fetch_step_i,
     input  logic                                fetch_first_i,
-    // memory read, data one cycle after the row
+    // MEMORY READ (data one cycle after the row)
     output logic                                mem_re_o,
     output logic [StepBits-1:0]                 mem_raddr_o,
     input  logic [   Lanes-1:0][ ReadWidth-1:0] mem_rdata_i,
-    // read data in SISO order, three cycles after the fetch
+    // READ DATA (SISO order, three cycles after the fetch)
     output logic                                read_valid_o,
     output logic [   Lanes-1:0][ ReadWidth-1:0] read_data_o,
-    // SISO results in SISO order
+    // SISO RESULTS (SISO order)
     input  logic                                write_valid_i,
     input  logic [StepBits-1:0]                 write_step_i,
     input  logic [   Lanes-1:0][WriteWidth-1:0] write_data_i,
-    // memory write in lane order, one cycle after the result
+    // MEMORY WRITE (lane order, one cycle after the result)
     output logic                                mem_we_o,
     output logic [StepBits-1:0]                 mem_waddr_o,
     output logic [   Lanes-1:0][WriteWidth-1:0] mem_wdata_o

@@ -8,7 +8,7 @@ module abj_turbo_qpp
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
-    // job setup
+    // JOB SETUP
     input  logic                      start_i,
     input  logic       [   KBits-1:0] k_i,
     input  logic       [StepBits-1:0] m_i,            // K/8
@@ -16,14 +16,14 @@ module abj_turbo_qpp
     input  logic       [CoefBits-1:0] f2_i,
     input  logic                      interleaved_i,  // decoder 2
     output logic                      ready_o,
-    // fetch side, windows in order, each from its highest step down
+    // FETCH SIDE (windows in order, each from its highest step down)
     input  logic                      fetch_valid_i,
     input  logic       [StepBits-1:0] fetch_step_i,
     input  logic                      fetch_first_i,
     output logic                      rd_valid_o,
     output logic       [StepBits-1:0] rd_row_o,
     output lane_ctrl_t                rd_ctrl_o,
-    // write side, steps in forward order
+    // WRITE SIDE (steps in forward order)
     input  logic                      wr_valid_i,
     input  logic       [StepBits-1:0] wr_step_i,
     output logic                      wr_valid_o,
@@ -38,7 +38,7 @@ module abj_turbo_qpp
   typedef logic [StepBits-1:0] step_t;
   typedef logic [KBits-1:0] value_t;
 
-  // Mixed radix: pi = lane * M + row with row below M, so K = 8M needs no divide.
+  // Mixed radix (pi = lane * M + row, row below M), so K = 8M needs no divide
   typedef struct packed {
     lane_t lane;
     step_t row;
@@ -133,7 +133,7 @@ module abj_turbo_qpp
   step_t walk_t_q;
   step_t walk_target_q;
 
-  // Start of every pass, taken from the walker when setup ends
+  // Pass start values
   pos_t  init_pi_q;
   pos_t  init_gap_q;
   pos_t  init_back_q;
@@ -375,10 +375,11 @@ module abj_turbo_qpp
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // The checks sample the reset in their clocked disable condition, which builds no flop.
   // verilator lint_off SYNCASYNCNET
-  // From the second clock edge of a reset on, the control state holds its reset values.
-  // The flag exists in simulation only and starts at 0, so that the first edge, which applies
-  // the reset, is not checked.
+  // The control state must hold its reset values from the second clock edge of a reset on.
+  // The flag starts at 0 in simulation, so that the first edge, which applies the reset, is
+  // not checked.
   // verilator lint_off PROCASSINIT
   bit reset_edge_seen = 1'b0;
   // verilator lint_on PROCASSINIT
