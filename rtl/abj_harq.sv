@@ -225,8 +225,8 @@ module abj_harq
   end
 
   // READ REQUESTS
-  // Reads are held back while an earlier job has HARQ writes without a response, and while rate
-  // recovery runs they keep to a small share of the DMA read buffer, which the LLR reads need.
+  // Reads are held back while an earlier job has HARQ writes without a response. While rate
+  // recovery runs they keep to a small share of the DMA read buffer, because the LLR reads need it.
   logic                       issue_valid;
   // The issuing walker only supplies the read range of each column.
   // verilator lint_off UNUSEDSIGNAL
@@ -552,8 +552,8 @@ module abj_harq
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o && rd_req_ready_i |-> !other_open)
   else $error("abj_harq: read issued while an earlier job has HARQ writes open");
 
-  // The rows of a block are final once its land_done_i pulse arrived, counted at the ports:
-  // every block that reads landing rows takes one pulse, in order, and an abort gives up the
+  // The rows of a block are final once its land_done_i pulse has arrived, counted at the ports.
+  // Every block that reads landing rows takes one pulse in order, and an abort gives up the
   // pulse of the block held when that pulse has not arrived.
   longint unsigned land_pulses;
   longint unsigned land_needed;

@@ -5,7 +5,7 @@ module abj_out_pack
     parameter int unsigned PosBits = 22  // output bit positions of a transport block
 ) (
     input logic clk_i,
-    // The lint counts the disable iff of the assertions as a synchronous use of the reset.
+    // Assertions are disabled on the reset, which lint counts as a synchronous use.
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
@@ -181,8 +181,8 @@ module abj_out_pack
   );
 
   // ONE WRITE PER BEAT
-  // A beat covers its bytes from the first to the last decoded one, so bytes of
-  // a code block that is not decoded are not written.
+  // A beat covers its bytes from the first to the last decoded one, so that bytes of a code
+  // block that is not decoded are not written.
   logic [ByteBits-1:0] first_byte;
   logic [ByteBits-1:0] last_byte;
   logic [BeatBits-1:0] bus_order;
@@ -235,7 +235,7 @@ module abj_out_pack
   assign err_resp_o = rsp_i.resp;
 
   // TRANSPORT-BLOCK CRC
-  // The bits left are counted down, so that the word size leaves a register.
+  // The bits left are counted down so that the word size comes from a register.
   logic                tb_first_q;
   logic [ PosBits-1:0] tb_left_q;
   logic                tb_last;
