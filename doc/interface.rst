@@ -17,7 +17,7 @@ Ports
 -----
 
 Everything runs on one clock. AXI request and response structs are type
-parameters of ``abj_top``; the defaults come from ``abj_pkg``.
+parameters of ``abj_top``, and the defaults come from ``abj_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -78,11 +78,11 @@ Parameters of ``abj_top``:
 Reset
 ~~~~~
 
-``rst_ni`` is asserted asynchronously: the internal reset follows its falling
-edge at once. It resets every control register, ring pointer, job and outstanding
-transaction count. Memory contents (SRAMs, descriptor buffers, datapath
-registers) are not reset and nothing depends on them. The internal reset is
-released two rising edges of ``clk_i`` after ``rst_ni`` rises.
+``rst_ni`` is asserted asynchronously, and the internal reset follows its
+falling edge at once. It resets every control register, ring pointer, job and
+outstanding transaction count. Memory contents (SRAMs, descriptor buffers,
+datapath registers) are not reset and nothing depends on them. The internal
+reset is released two rising edges of ``clk_i`` after ``rst_ni`` rises.
 
 While the internal reset is asserted:
 
@@ -104,15 +104,15 @@ AXI4-Lite subordinate
 ~~~~~~~~~~~~~~~~~~~~~
 
 * One read and one write are processed at a time. A write is accepted when
-  both AW and W are valid; AWREADY and WREADY are asserted together in that
+  both AW and W are valid. AWREADY and WREADY are asserted together in that
   cycle. The B response follows no earlier than the next cycle.
 * WSTRB is honoured per byte. Byte lanes with strobe 0 keep their value.
 * Bits [1:0] of the address are ignored.
 * An address that maps to no register returns SLVERR. Such a read returns 0
   and such a write changes nothing.
 * A write to a read-only register returns OKAY and changes nothing.
-* A read and a write in the same cycle to the same register: the read returns
-  the value before the write.
+* When a read and a write reach the same register in the same cycle, the read
+  returns the value before the write.
 
 AXI4 manager
 ~~~~~~~~~~~~
@@ -132,20 +132,20 @@ AXI4 manager
    * - AxLOCK, AxCACHE, AxPROT, AxQOS
      - 0, 4'b0011, 3'b000, 0
    * - IDs
-     - one per client (table below); a client's transactions complete in
-       issue order
+     - one per client (table below). A client's transactions complete in
+       issue order.
    * - Write data
      - W beats follow AW order, and no W beat of a burst is sent before the
-       cycle in which its AW is accepted
+       cycle in which its AW is accepted.
    * - Strobes
-     - WSTRB is 1 exactly for the bytes inside the request; partial first and
-       last beats are normal
+     - WSTRB is 1 exactly for the bytes inside the request. Partial first and
+       last beats are normal.
    * - Read addresses
-     - any byte address and any length; the burst covers the aligned beats
-       that hold the requested bytes
+     - any byte address and any length, with a burst that covers the aligned
+       beats holding the requested bytes
    * - Ready
-     - RREADY and BREADY may be deasserted; the manager accepts every R beat
-       of a burst for which it has reserved buffer space
+     - RREADY and BREADY may be deasserted. The manager accepts every R beat
+       of a burst for which it has reserved buffer space.
 
 .. list-table:: AXI IDs
    :header-rows: 1
@@ -254,7 +254,7 @@ to trigger (reads 0).
      - CPL_BASE_LO
      - RW
      - 0
-     - [31:5] completion ring base address bits [31:5]; bits [4:0] read 0
+     - [31:5] completion ring base address bits [31:5], bits [4:0] read 0
    * - 0x044
      - CPL_BASE_HI
      - RW
@@ -285,10 +285,10 @@ to trigger (reads 0).
      - LOADER_WAIT
      - RO
      - 0
-     - Performance count, saturating at 2^32 − 1: cycles in which the
-       LDPC decoder had finished its previous code block (and, for a new
-       job, its edge-list load) while a started code block was still
-       landing. Cleared by reset and by a write of any value to
+     - Performance count of the cycles in which the LDPC decoder had
+       finished its previous code block (and, for a new job, its edge-list
+       load) while a started code block was still landing. It saturates at
+       2^32 − 1 and is cleared by reset and by a write of any value to
        LOADER_WAIT_CLR.
    * - 0x064
      - LOADER_WAIT_CLR
@@ -308,7 +308,7 @@ to trigger (reads 0).
      - Q_BASE_LO
      - RW
      - 0
-     - [31:6] ring base address bits [31:6]; bits [5:0] read 0
+     - [31:6] ring base address bits [31:6], bits [5:0] read 0
    * - +0x04
      - Q_BASE_HI
      - RW
@@ -341,9 +341,9 @@ to trigger (reads 0).
      - [0] ENABLED, [1] ABORTING, [2] FETCH_STOPPED
 
 Q_BASE_LO, Q_BASE_HI and Q_SIZE writes are ignored while Q_STATUS.ENABLED or
-Q_STATUS.ABORTING is 1. Q_SIZE and CPL_SIZE read back the value written; the
-clamping to 1 to 12 applies only to their use. CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE writes are ignored while
-CPL_CTRL.ENABLE is 1.
+Q_STATUS.ABORTING is 1. CPL_BASE_LO, CPL_BASE_HI and CPL_SIZE writes are
+ignored while CPL_CTRL.ENABLE is 1. Q_SIZE and CPL_SIZE read back the value
+written, and the clamping to 1 to 12 applies only to their use.
 
 The register header ``sw/include/abj_regs.h`` carries the same offsets and
 fields for the driver.
@@ -355,7 +355,7 @@ Submission rings
 ~~~~~~~~~~~~~~~~
 
 Ring q holds 2^Q_SIZE descriptors of 64 bytes at Q_BASE. Indices are 16-bit
-free-running counts; index i lives at ``Q_BASE + 64·(i mod 2^Q_SIZE)``.
+free-running counts, and index i lives at ``Q_BASE + 64·(i mod 2^Q_SIZE)``.
 Software writes descriptors, then writes the new producer index to Q_HEAD.
 The ring holds ``(Q_HEAD − Q_TAIL) mod 2^16`` pending descriptors, which
 software keeps at or below the ring size.
@@ -363,15 +363,15 @@ software keeps at or below the ring size.
 While Q_CTRL.ENABLE is 1 and the engine is not quiesced or stopped, the
 engine fetches descriptors at Q_TAIL in ring order, at most two ahead of the
 job start. Q_TAIL advances when a descriptor's data has arrived, so a slot may
-be rewritten once Q_TAIL has passed it. Clearing Q_CTRL.ENABLE stops fetching;
-descriptors already fetched still start and complete normally.
+be rewritten once Q_TAIL has passed it. Clearing Q_CTRL.ENABLE stops fetching,
+but descriptors already fetched still start and complete normally.
 
 A fetched descriptor is ready two cycles after its data has arrived. It starts
 as soon as one of the four job slots is free. When descriptors of several
-rings are ready in the same cycle, arbitration picks one: the highest
-Q_CTRL.PRIORITY wins, and among rings of equal priority the choice is
-round-robin, starting after the ring that started the previous job of that
-priority (after reset, ring 0 comes first). Tests that check the arbitration order keep the four job slots
+rings are ready in the same cycle, the highest Q_CTRL.PRIORITY wins. Among
+rings of equal priority the choice is round-robin, starting after the ring
+that started the previous job of that priority (after reset, ring 0 comes
+first). Tests that check the arbitration order keep the four job slots
 occupied while the rings prefetch.
 
 A job starts when arbitration picks it. Jobs of all rings start one at a time
@@ -409,8 +409,8 @@ Descriptors
 -----------
 
 Descriptors and completion entries are little-endian. Word n is bytes
-4n to 4n+3. Addresses are 64-bit fields; bits 63 to 48 must be 0. Byte 0 of
-every descriptor is the opcode.
+4n to 4n+3. Addresses are 64-bit fields whose bits 63 to 48 must be 0. Byte 0
+of every descriptor is the opcode.
 
 .. list-table:: Word 0 of LDPC and CODE_LOAD descriptors
    :header-rows: 1
@@ -552,10 +552,15 @@ lifting size Z and length K' before filler.
      - ORDER_ADDR
      - order table, 0 means row order
 
-Derived values: K = 22Z (BG1) or 10Z (BG2); F = K − K' filler bits;
-N = 66Z or 50Z; Ncb = NCB or N; L_CB = 24 if C > 1, else 0; L_TB = 16 if
-TB_CRC16, else 24; B = C·(K' − L_CB) output bits, which include the
-transport-block CRC.
+Derived values:
+
+* K = 22Z (BG1) or 10Z (BG2)
+* F = K − K' filler bits
+* N = 66Z or 50Z
+* Ncb = NCB or N
+* L_CB = 24 if C > 1, else 0
+* L_TB = 16 if TB_CRC16, else 24
+* B = C·(K' − L_CB) output bits, which include the transport-block CRC
 
 The code-block table gives, in word 0 of entry r, E_r, the number of LLRs of
 code block r (38.212 section 5.4.2.1). E_r = 0 marks a code block that is not
@@ -633,12 +638,12 @@ CODE_LOAD descriptor
 
 CODE_LOAD reads the 32-byte table header and checks the magic word, word 1
 bits [7:0], word 2 bits [15:0], word 3 bits [7:0] and [23:16], and that words
-4 to 7 are 0. When the header
-matches, the engine records TABLE_ADDR for the base graph, sets
-STATUS.BG1_LOADED or BG2_LOADED and completes with OK. Otherwise the previous
-registration of that base graph stays, and the job completes with
-TABLE_ERROR. The table stays in host memory; each LDPC job reads the part it
-needs, so software must not change a registered table while LDPC jobs run.
+4 to 7 are 0. When the header matches, the engine records TABLE_ADDR for the
+base graph, sets STATUS.BG1_LOADED or BG2_LOADED and completes with OK.
+Otherwise the previous registration of that base graph stays, and the job
+completes with TABLE_ERROR. The table stays in host memory, and each LDPC job
+reads the part it needs, so software must not change a registered table while
+LDPC jobs run.
 
 .. list-table:: Code table header
    :header-rows: 1
@@ -671,7 +676,7 @@ little-endian. The edges of each row must be contiguous. The list sets the
 order in which rows are decoded and the order of edges within a row. A row
 index outside the decoded rows, a repeated edge or a missing edge makes the
 job complete with DESC_ERROR before any LLR is read. The order of rows
-changes decoded results; the order of edges within a row does not.
+changes decoded results, but the order of edges within a row does not.
 
 Without an order table, rows are decoded in increasing index, and edges in
 increasing column.
@@ -689,7 +694,7 @@ Completion entry
    * - 0
      - 31:0
      - TAG
-     - from the descriptor; 0 when the descriptor could not be fetched
+     - from the descriptor, or 0 when the descriptor could not be fetched
    * - 1
      - 7:0
      - STATUS
@@ -701,15 +706,15 @@ Completion entry
    * - 1
      - 23:16
      - OPCODE
-     - from the descriptor; 0 when it could not be fetched
+     - from the descriptor, or 0 when it could not be fetched
    * - 1
      - 24
      - TB_CRC_OK
-     - LDPC: transport-block CRC passed; TURBO: the selected CRC passed
+     - the transport-block CRC (LDPC) or the selected CRC (TURBO) passed
    * - 1
      - 25
      - CB_CRC_ALL
-     - LDPC: every scheduled code block passed its CRC
+     - every scheduled code block passed its CRC (LDPC)
    * - 1
      - 26
      - HARQ_INCOMPLETE
@@ -741,11 +746,11 @@ Completion entry
    * - 6
      - 31:0
      - HAZARD_STALLS
-     - performance count; TURBO: HALF_ITERATION_MAX
+     - performance count, HALF_ITERATION_MAX for TURBO
    * - 7
      - 31:0
      - BANK_STALLS
-     - performance count; TURBO: bank-conflict stalls
+     - performance count, bank-conflict stalls for TURBO
 
 Words 5 to 7 are performance counts. They are not part of the reference
 model and tests compare them only against limits. For TURBO jobs the
@@ -765,10 +770,10 @@ a memory bank.
      - Meaning
    * - 0
      - OK
-     - the job ran to its end; decoding success is in the CRC flags
+     - the job ran to its end, and decoding success is in the CRC flags
    * - 1
      - DESC_ERROR
-     - a field check failed; the job made no data transfer
+     - a field check failed, and the job made no data transfer
    * - 2
      - UNSUPPORTED
      - the descriptor asks for a feature this build does not have
@@ -833,7 +838,7 @@ Code-block results
    * - 2
      - 31:0
      - DECODE_CYCLES
-     - performance count: first read to last write of the decode
+     - performance count from the first read to the last write of the decode
    * - 3
      - 15:0
      - HAZARD_STALLS
@@ -854,11 +859,13 @@ engine makes no other transfer for it.
 
 * OPCODE is 1, 2 or 3.
 * Every address field has bits 63 to 48 at 0.
-* LDPC: Z is a valid lifting size; QM is 1, 2, 4, 6 or 8; MAXIT is not 0;
-  NUM_CB is not 0; HARQ is not 3; K' is at least 2Z + 1 and at most K;
-  NCB is 0 or between K − 2Z and N; LAYERS is 0 or between 4 and the row
-  count; C · (K' − L_CB) is a whole number of bytes.
-* TURBO: K is a valid LTE size; MAXIT is not 0; CRC_SEL is not 3.
+* In an LDPC descriptor, Z is a valid lifting size, QM is 1, 2, 4, 6 or 8,
+  MAXIT is not 0, NUM_CB is not 0 and HARQ is not 3.
+* In an LDPC descriptor, K' is at least 2Z + 1 and at most K, NCB is 0 or
+  between K − 2Z and N, LAYERS is 0 or between 4 and the row count, and
+  C · (K' − L_CB) is a whole number of bytes.
+* In a TURBO descriptor, K is a valid LTE size, MAXIT is not 0 and CRC_SEL
+  is not 3.
 
 F1 and F2 are not checked. They must be the pair that 36.212 Table 5.1.3-3
 gives for K. With another pair the decoded bits are undefined, but the job
@@ -898,7 +905,7 @@ HARQ
 
 With HARQ = 1 the soft values after step 5 are written to the write buffer.
 With HARQ = 2 the buffer at HARQ_RD_ADDR is read first and each soft value
-becomes sat6(old + new) before step 5; filler positions stay +31. The buffer
+becomes sat6(old + new) before step 5. Filler positions stay +31. The buffer
 of code block r starts at byte ``r · S`` with S = ceil(6·Ncb/8) rounded up to
 a multiple of 32. Position p occupies bits 6p to 6p + 5 of that buffer as a
 little-endian bit string, two's complement. Filler positions are written
@@ -939,16 +946,16 @@ For each row m in order, for each of its Z check equations:
 
 An iteration passes over every decoded row once. After an iteration:
 
-* the syndrome weight is the number of unsatisfied equations seen in step 3
-  during that iteration;
-* with STOP_SYN, decoding stops when the weight is 0 and no hard decision
-  changed during the iteration;
-* with STOP_CRC, the code block's hard decisions (bit n is 1 when P_n < 0) are
+* The syndrome weight is the number of unsatisfied equations seen in step 3
+  during that iteration.
+* With STOP_SYN, decoding stops when the weight is 0 and no hard decision
+  changed during the iteration.
+* With STOP_CRC, the code block's hard decisions (bit n is 1 when P_n < 0) are
   checked with CRC24B when C > 1, or with the transport-block CRC when C = 1,
-  and decoding stops when it passes;
-* decoding stops after MAXIT iterations.
+  and decoding stops when it passes.
+* Decoding stops after MAXIT iterations.
 
-The code block's result: ITERATIONS is the number of iterations run, the
+In the code block's result, ITERATIONS is the number of iterations run, the
 weight is that of the last iteration, and CRC_OK is the CRC of the final hard
 decisions.
 
@@ -1032,12 +1039,12 @@ holds the remaining steps (M mod 32, or 32). Metrics are unbounded integers.
   metrics modulo 2^12. Their spread stays below 2^11.
 
 Outputs of step k. With Λ0 and Λ1 the largest α_k(s) + (p = 0 ? Lp : 0) +
-β_(k+1)(s') over the branches with u = 0 and with u = 1,
+β_(k+1)(s') over the branches with u = 0 and with u = 1, the values are:
 
-* the raw extrinsic value is e = Λ0 − Λ1;
-* the stored extrinsic value is Le = sat8(floor(e · S / 16)), where S is
-  EXT_SCALE, and 16 when EXT_SCALE is 0;
-* the a-posteriori value is Λ = Ls + La + e, using the same Ls and La as the
+* the raw extrinsic value e = Λ0 − Λ1
+* the stored extrinsic value Le = sat8(floor(e · S / 16)), where S is
+  EXT_SCALE, and 16 when EXT_SCALE is 0
+* the a-posteriori value Λ = Ls + La + e, using the same Ls and La as the
   branch metrics. Its hard decision is 1 when Λ < 0.
 
 Hard decisions and stopping. The hard decisions of iteration i are those of
@@ -1082,7 +1089,7 @@ Ordering rules
   response.
 * A job's HARQ reads wait for every earlier HARQ write of the instance.
 * The order in which one job's reads and writes reach memory is otherwise
-  free; software must not let a job's input, output, HARQ, code-block and ring
+  free. Software must not let a job's input, output, HARQ, code-block and ring
   areas overlap. The result of such overlap is undefined, but the job still
   completes.
 * Writes of two instances that share a memory are not ordered with each other.
@@ -1090,11 +1097,13 @@ Ordering rules
 Same-cycle events
 ~~~~~~~~~~~~~~~~~
 
-* A commit and an abort or timeout in the same cycle: the commit wins.
-* A hardware set of an ERR_STATUS bit and a software clear of the same bit in
-  the same cycle: the bit stays set.
-* A Q_HEAD write while the engine reads Q_HEAD: the engine sees either value.
-* A CPL_CONS write in the same cycle as a CPL_PROD increment: both apply.
+* When a commit and an abort or timeout fall in the same cycle, the commit
+  wins.
+* When hardware sets an ERR_STATUS bit and software clears the same bit in
+  the same cycle, the bit stays set.
+* When Q_HEAD is written while the engine reads it, the engine sees either
+  value.
+* A CPL_CONS write and a CPL_PROD increment in the same cycle both apply.
 
 Shared buffers and resources
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1118,13 +1127,14 @@ Each gives the outcome, or says that the order is free.
   after the CODE_LOAD has completed, so such a job uses either table. Software
   that registers a new table while jobs of that base graph are in flight keeps
   the old table in memory unchanged until they complete.
-* A completion-ring restart with entry writes in flight: CPL_CTRL.RESTART
-  clears CPL_STOPPED at once, but the engine writes no entry until the
-  responses of the writes in flight have returned. It then writes the failed
-  entry and every later one again, with the same content, so entries already
-  in memory are rewritten unchanged. Clearing CPL_CTRL.ENABLE stops new entry
-  writes only; entry writes already issued finish and advance CPL_PROD.
-* An abort or timeout that races a completion: a job that has committed is
+* When the completion ring is restarted with entry writes in flight,
+  CPL_CTRL.RESTART clears CPL_STOPPED at once, but the engine writes no entry
+  until the responses of the writes in flight have returned. It then writes
+  the failed entry and every later one again, with the same content, so
+  entries already in memory are rewritten unchanged. Clearing CPL_CTRL.ENABLE
+  stops new entry writes only, and entry writes already issued finish and
+  advance CPL_PROD.
+* When an abort or timeout races a completion, a job that has committed is
   not affected and completes with its own status, and a job that has not
   committed completes with ABORTED or TIMEOUT. Either way the job has exactly
   one entry.
@@ -1166,10 +1176,10 @@ starts or stops, so a later write does not change a running timer.
 
 DRAIN_TIMEOUT limits the cycles between stopping a job (abort, timeout or AXI
 error) and the return of its last issued transaction. When it expires, the
-engine sets ERR_STATUS.DRAIN_TIMEOUT and STATUS.FATAL and stops: it fetches no
-descriptors, starts no job and writes no further completion. A completion whose write was already
-presented to the DMA in that cycle may still be written. Only a reset
-recovers.
+engine sets ERR_STATUS.DRAIN_TIMEOUT and STATUS.FATAL and stops. It then
+fetches no descriptors, starts no job and writes no further completion. A
+completion whose write was already presented to the DMA in that cycle may
+still be written. Only a reset recovers.
 
 Errors
 ~~~~~~
@@ -1197,12 +1207,12 @@ Errors
 Quiesce
 ~~~~~~~
 
-While CTRL.QUIESCE is 1, the engine issues no new AXI address on AR or AW,
-for any client, fetches no descriptor and starts no job. Bursts whose address was accepted finish, including their W
-data. Jobs keep their internal state and continue when QUIESCE clears.
-STATUS.IDLE is 1 while QUIESCE is 1 and no AXI transaction is outstanding. No
-transaction can start while IDLE is 1, so software may then reset the instance
-alone.
+While CTRL.QUIESCE is 1, the engine issues no new AXI address on AR or AW, for
+any client, fetches no descriptor and starts no job. Bursts whose address was
+accepted finish, including their W data. Jobs keep their internal state and
+continue when QUIESCE clears. STATUS.IDLE is 1 while QUIESCE is 1 and no AXI
+transaction is outstanding. No transaction can start while IDLE is 1, so
+software may then reset the instance alone.
 
 STATUS.BUSY is 1 while any job has started and not written its completion.
 
