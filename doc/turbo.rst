@@ -14,7 +14,7 @@ through the override ports of ``abj_mem`` and ``abj_cn_array`` while
 Memory map
 ----------
 
-All positions are kept in the shared-row layout: with M = K/8, natural
+All positions are kept in the shared-row layout. With M = K/8, natural
 position p is lane p div M of row p mod M, and one 64-bit word holds the
 eight lanes of a row. Channel values take 6 bits per lane (48 bits of the
 word), extrinsic values 8 bits per lane and hard decisions 1 bit per lane.
@@ -57,8 +57,8 @@ word), extrinsic values 8 bits per lane and hard decisions 1 bit per lane.
      -
 
 A hard-decision buffer spreads eight consecutive rows over eight macros, so
-one access returns eight steps of every segment. That is what lets the CRC
-and the output walk the block in natural order at one byte per cycle.
+one access returns eight steps of every segment. The CRC and the output can
+then walk the block in natural order at one byte per cycle.
 
 .. list-table:: Landing macros (256 words of 64 bits)
    :header-rows: 1
@@ -86,10 +86,13 @@ written in the same cycle, while the SISO expects the old word, so
 ``abj_turbo_mem`` delays every write by one cycle and answers a read of the
 delayed word from its hold register.
 
-No two accesses of one cycle meet in one macro. Decoder 1 reads Ls, Lp1 and
-Le2 and writes Le1, decoder 2 reads interleaved Ls, Lp2 and Le1 and writes Le2
-and one hard buffer, and the CRC pass reads the other hard buffer. The
-assertions of ``abj_turbo_mem`` check this.
+No two accesses of one cycle meet in one macro, which the assertions of
+``abj_turbo_mem`` check. The accesses are:
+
+* decoder 1 reads Ls, Lp1 and Le2 and writes Le1
+* decoder 2 reads interleaved Ls, Lp2 and Le1 and writes Le2 and one hard
+  buffer
+* the CRC pass reads the other hard buffer
 
 Job flow
 --------
@@ -107,12 +110,12 @@ Job flow
    SISO fetch order. Each step reads the Ls row π(t) mod M, gathers it
    through the read network and writes interleaved Ls row t. Decoder 2 then
    needs no network for its channel values.
-4. Half-iterations. Per half the interleaver is restarted, which takes one
-   cycle once it holds the block's constants, and the SISO array is
+4. Half-iterations. For each half the interleaver is restarted, which takes
+   one cycle once it holds the block's constants, and the SISO array is
    started. The SISO is the schedule master. A fetch request is mapped to
-   rows by ``abj_turbo_qpp`` (cycle 1), the memories are read (cycle 2), La
-   goes through the read network into a register (cycle 3), so the inputs
-   arrive FetchLatency = 3 cycles after the request. Outputs take the
+   rows by ``abj_turbo_qpp`` in cycle 1, the memories are read in cycle 2,
+   and La goes through the read network into a register in cycle 3. The
+   inputs therefore arrive FetchLatency = 3 cycles after the request. Outputs take the
    write-side row from ``abj_turbo_qpp``, go through the scatter network
    and are written two cycles after the SISO presents them. La is forced to
    0 in the first half.
@@ -154,17 +157,34 @@ stall. The turbo tests check every half against it and print it. No stall
 can occur, because the fetch path has no back-pressure towards the SISO and
 the memory map gives every access its own macro.
 
-We propose this text for the Completion entry table of the specification
-(DECODE_CYCLES): "TURBO: the longest half-iteration of the job, from the
-first fetch to the last extrinsic write; at most K/8 + 80." The top-level
-test can then check it against the limit.
+We propose the following text for DECODE_CYCLES in the Completion entry
+table of the specification, so that the top-level test can check it against
+the limit: "TURBO: the longest half-iteration of the job, from the first
+fetch to the last extrinsic write, at most K/8 + 80."
 
-Measured by ``turbo_core_large`` (K = 6144, M = 768): the block lands in
-2530 cycles, the copy takes 774, the interleaver setup 37 (once per block),
-the interleaved pass 772, each half-iteration 813 (limit 848) with 3 cycles
-between halves,
-and the output about 830 cycles up to the write response, overlapped with
-the copy and the interleaved pass of the next block.
+The test ``turbo_core_large`` (``make test TESTS=turbo_core_large``)
+measured these cycle counts at K = 6144 (M = 768):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Landing
+     - 2530
+   * - Copy
+     - 774
+   * - Interleaver setup, once per block
+     - 37
+   * - Interleaved pass
+     - 772
+   * - Each half-iteration (limit 848)
+     - 813
+   * - Gap between halves
+     - 3
+   * - Output up to the write response, overlapped with the copy and the
+       interleaved pass of the next block
+     - about 830
 
 Kill and AXI errors
 -------------------
@@ -184,7 +204,7 @@ Engine hand-over
 ``abj_dispatch`` sits between the decoder start and result ports of
 ``abj_queue`` and the two engines. It routes a job by its opcode and owns
 ``turbo_sel``. The macros change owner only while the owning engine has no
-open job (started and no result yet). Since only the owner ever holds jobs,
+open job (started and no result yet). Because only the owner ever holds jobs,
 results return in start order without a reorder buffer.
 
 The rule costs a gap when the job type changes. The new owner is set two
