@@ -83,7 +83,7 @@ identity control (q0 = 0, a = 1, b = 0).
      - Description
    * - ``start_i``, ``k_i``, ``m_i``, ``f1_i``, ``f2_i``, ``interleaved_i``
      - in
-     - setup, sampled in the cycle of ``start_i``; ``interleaved_i`` selects decoder 2
+     - setup, sampled in the cycle of ``start_i`` (``interleaved_i`` selects decoder 2)
    * - ``ready_o``
      - out
      - setup done, stays high until the next ``start_i``
@@ -116,13 +116,12 @@ bit 0, 1, 2, and with ``Scatter`` = 0 (read side, lane q_j to SISO j) they
 run bit 2, 1, 0 with the same settings, so the read network is the inverse
 of the write network.
 
-Since bit k of q_j is bit k of j flipped by a function of the lower bits of
-j, stage k applies exactly that flip, and the flips are bits of
-q_0 to q_3:
+Because bit k of q_j is bit k of j flipped by a function of the lower bits
+of j, stage k applies exactly that flip. The flips are bits of q_0 to q_3:
 
-* stage 0: one setting for all four switches, bit 0 of q0;
-* stage 1: bit 1 of q_0 and q_1, chosen by the lane of the value;
-* stage 2: bit 2 of q_0 to q_3, chosen by the lane of the value.
+* stage 0 uses bit 0 of q0 as one setting for all four switches
+* stage 1 uses bit 1 of q_0 and q_1, chosen by the lane of the value
+* stage 2 uses bit 2 of q_0 to q_3, chosen by the lane of the value
 
 The network computes q_1 = q0 + a + b, q_2 = q0 + 2a + 4b and
 q_3 = q0 + 3a + b (3-bit adds) from the control every cycle and places the
