@@ -4,10 +4,11 @@ HARQ combiner
 ``abj_harq`` combines the soft values of one LDPC code block with the HARQ
 read buffer and writes the result to the HARQ write buffer, following the
 interface specification, section "HARQ". It sits in the loader behind rate
-recovery. Rate recovery writes its landing rows as before; once it reports the
-block done, the combiner reads the rows back one block column at a time, adds
-the stored values, writes the rows again and sends the column to the write
-buffer. The landing buffer is committed after the combiner's pass.
+recovery. Rate recovery writes its landing rows as it does without HARQ. Once
+it reports the block done, the combiner reads the rows back one block column
+at a time, adds the stored values, writes the rows again and sends the column
+to the write buffer. The landing buffer is committed after the combiner's
+pass.
 
 We combine after rate recovery rather than inside its row engine because a
 landing row is final only when rate recovery is done with the block. The row
@@ -122,7 +123,8 @@ Ports
        arrives while no block waits for one is kept for the next block
    * - ``cb_done_o``
      - out
-     - One-cycle pulse: every row combined, every write request and beat sent
+     - One-cycle pulse once every row is combined and every write request and
+       beat is sent
    * - ``abort_i``
      - in
      - Stop the block, drain, then return to idle without ``cb_done_o``
@@ -168,13 +170,13 @@ Besides the handshake checks, the unit carries checks that keep their own
 count at the ports instead of restating the control logic:
 
 * ``order_a`` numbers the write requests and responses and checks that, at a
-  read request, every write of another job has its response;
+  read request, every write of another job has its response.
 * ``rows_final_a`` counts ``land_done_i`` pulses against the blocks that read
-  landing rows, and fails on a landing read of a block whose pulse is missing;
+  landing rows, and fails on a landing read of a block whose pulse is missing.
 * ``write_after_read_a`` and ``read_once_a`` (``abj_harq_comb``) follow every
-  landing row from its read to its write-back;
+  landing row from its read to its write-back.
 * ``ready_old_a`` and ``beats_before_move_a`` (``abj_harq_gather``) count the
-  columns in and out and the beats of each column read;
+  columns in and out and the beats of each column read.
 * ``address_a`` (``abj_harq_walk``) compares the split column address with the
   full 48-bit sum.
 
@@ -262,9 +264,9 @@ blocks whose OKAY responses cover all their bytes.
    * - ``harq_rate``
      - The throughput measurement above
 
-These are deliberate test bugs, planted by hand in copies of the RTL under the
-build folder and not part of the mutant flow. Each was run under Verilator with
-seed 1 against the tests named:
+The deliberate test bugs below were applied to copies of the RTL under the
+build folder and are not part of the mutant flow. Each copy was run under
+Verilator with seed 1 against the tests named.
 
 .. list-table::
    :header-rows: 1
@@ -288,8 +290,9 @@ Known limits
 * The unit holds four column registers (read beats, stored values, combined
   values and the write string) of about 2,300 to 2,600 bits each. Synthesized
   alone at the ASAP7 slow corner with the project constraints, it takes
-  about 10,090 um² in 77,000 cells, 12,660 of them registers (synthesis rule of
-  the Makefile with ``SYN_DIR`` in a build folder, not part of CI).
+  about 10,090 um² in 77,000 cells, 12,660 of them registers. This was
+  measured by the synthesis rule of the Makefile with ``SYN_DIR`` in a build
+  folder, outside CI.
 * The walker adds the byte index to the low 16 bits of the base only and
   takes the high half or its successor, registered while the base is steady.
   The layout has not been run again since this change.
