@@ -22,6 +22,7 @@ module abj_rst_sync (
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // The checks sample the reset on the clock, which builds no flop.
   /* verilator lint_off SYNCASYNCNET */
   release_after_two_edges_a :
   assert property (@(posedge clk_i) (!rst_ni ##1 rst_ni [* 3]) |-> rst_no && $past(!rst_no))

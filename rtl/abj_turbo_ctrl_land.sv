@@ -72,6 +72,7 @@ module abj_turbo_ctrl_land
   logic        [RowBits-1:0] m_q;
   logic                      stop_q;
   status_e                   status_q;
+  // Only the block fields of the descriptor are read.
   /* verilator lint_off UNUSEDSIGNAL */
   turbo_desc_t               desc;
   /* verilator lint_on UNUSEDSIGNAL */
