@@ -7,7 +7,7 @@ module abj_harq_pack
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic clear_i,  // new block: no tail bits carried
+    input logic clear_i,  // new block, no tail bits carried
     input logic stop_i,  // take no further column
     input abj_pkg::job_id_t job_i,
 

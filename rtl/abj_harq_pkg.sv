@@ -19,10 +19,10 @@ package abj_harq_pkg;
   localparam int unsigned NcbBits = 16;
   localparam int unsigned OffsetBits = 3;
 
-  // One code block, handed over by the loader together with its rate recovery
+  // Code block from the loader, handed over with its rate recovery
   typedef struct packed {
     abj_pkg::harq_mode_e   mode;     // HarqFirst or HarqCombine
-    logic                  e_zero;   // E_r = 0: no channel values, the rows come from the buffer
+    logic                  e_zero;   // E_r = 0, rows come from the buffer alone
     abj_pkg::job_id_t      job;
     logic [IndexBits-1:0]  index;    // code block r
     logic                  bg2;
@@ -36,7 +36,7 @@ package abj_harq_pkg;
     abj_pkg::axi_addr_t    wr_addr;  // HARQ_WR_ADDR of the job
   } harq_cb_t;
 
-  // One block column: its landing rows and its bytes in both soft buffers
+  // Block column, with its landing rows and its bytes in both soft buffers
   typedef struct packed {
     logic                   last;
     logic [RowAddrBits-1:0] row;      // landing row of chunk 0
