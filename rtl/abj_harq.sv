@@ -1,4 +1,4 @@
-// HARQ combiner: stored soft values in, combined landing rows and write buffer out.
+// HARQ combiner that adds stored soft values to the landing rows and fills the write buffer.
 module abj_harq
   import abj_pkg::*;
   import abj_harq_pkg::*;

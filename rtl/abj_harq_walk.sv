@@ -1,4 +1,4 @@
-// Block-column walker: landing rows, filler and soft-buffer bytes of each column in turn.
+// Block-column walker over the landing rows, filler and soft-buffer bytes of each column.
 module abj_harq_walk
   import abj_harq_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Hard-bit packer: transport-block bits to output bytes, DMA writes and the transport-block CRC.
+// Packs transport-block hard bits into output writes and checks the transport-block CRC.
 module abj_out_pack
   import abj_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Turbo decoder engine: job control, interleaver, SISO array and their memory paths.
+// Turbo decoder engine with its job control, interleaver, SISO array and memory paths.
 module abj_turbo_core
   import abj_pkg::*;
 #(

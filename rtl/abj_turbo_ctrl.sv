@@ -1,4 +1,4 @@
-// Turbo job control: landing, copy, half-iteration sequence, CRC stop, output and result.
+// Turbo job control from landing to result, with the half-iteration sequence and CRC stop.
 module abj_turbo_ctrl
   import abj_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Turbo interleaver: QPP addresses with the read and write lane networks around a one-cycle memory.
+// Turbo interleaver with the QPP addresses and both lane networks around a one-cycle memory.
 module abj_turbo_il
   import abj_turbo_il_pkg::*;
 #(
