@@ -878,7 +878,7 @@ Decoding
 --------
 
 The reference model reproduces the following arithmetic exactly. Saturation
-is symmetric: sat_n(x) clamps x to ±(2^(n−1) − 1).
+is symmetric, and sat_n(x) clamps x to ±(2^(n−1) − 1).
 
 Rate recovery
 ~~~~~~~~~~~~~
@@ -887,13 +887,13 @@ Rate recovery follows 38.212 sections 5.4.2.1 and 5.4.2.2 in reverse, for
 each code block r with E = E_r.
 
 1. Each input byte x becomes sat6(x).
-2. Bit de-interleaving: the value at input position i + j·Qm (i < Qm,
+2. Bit de-interleaving. The value at input position i + j·Qm (i < Qm,
    j < E/Qm) is e_(i·E/Qm + j).
-3. Bit selection: with k0 from 38.212 Table 5.4.2.1-2, e_k belongs to
+3. Bit selection. With k0 from 38.212 Table 5.4.2.1-2, e_k belongs to
    circular-buffer position p_k, where p_0 is the first non-filler position at
    or after k0 and each p_(k+1) is the next non-filler position after p_k,
    wrapping at Ncb. Filler positions are K' − 2Z to K − 2Z − 1.
-4. Accumulation: the soft value at position p is sat6 of the running sum of
+4. Accumulation. The soft value at position p is sat6 of the running sum of
    every e_k mapped to p, added in increasing k.
 5. Filler positions hold +31. Positions that received no value hold 0.
 6. The codeword LLR of bit n is the soft value of position n − 2Z for
@@ -926,12 +926,12 @@ degree 2 or more, message R_(m,n) (sign and 5-bit magnitude) on each edge.
 The degree-1 columns (one per extension row) keep λ_n. Edges of undecoded rows
 are ignored, and so are the columns that only those rows use.
 
-Start: P_n = λ_n and every R = 0.
+At the start, P_n = λ_n and every R = 0.
 
 For each row m in order, for each of its Z check equations:
 
-1. For each edge n: Q_n = sat8(P_n − R_(m,n)) for a column of degree 2 or more,
-   and Q_n = λ_n for a degree-1 column.
+1. For each edge n, Q_n = sat8(P_n − R_(m,n)) for a column of degree 2 or
+   more, and Q_n = λ_n for a degree-1 column.
 2. Magnitude a_n = min(|Q_n|, 31), sign s_n = 1 when Q_n < 0.
    min1 and min2 are the smallest and second smallest a_n, idx the edge of
    min1, S the XOR of every s_n.
@@ -1023,17 +1023,18 @@ Segments and windows. With M = K/8, step k belongs to segment j = k div M.
 A segment is cut into windows of 32 steps from its start, and its last window
 holds the remaining steps (M mod 32, or 32). Metrics are unbounded integers.
 
-* α runs forward through the whole segment: α_(k+1)(s') = max over the
+* α runs forward through the whole segment, with α_(k+1)(s') = max over the
   branches s → s' of α_k(s) + γ. At step 0, α(0) = 0 and every other state
   has −512. At the start of segment j > 0, α is the vector that segment j − 1
   reached at that step in the previous run of the same decoder, or all 0 in
   its first run.
-* β runs backward inside each window only: β_k(s) = max over the branches
-  s → s' of γ + β_(k+1)(s'). At the end of the last window of segment 7
-  (step K), β is the result of the three tail steps from β_(K+3) = 0 in
-  every state. At every other window end, β is the vector that the window
-  starting at that step reached at its first step in the previous run of
-  the same decoder, or all 0 in its first run.
+* β runs backward inside each window only, with β_k(s) = max over the
+  branches s → s' of γ + β_(k+1)(s'). At the end of the last window of
+  segment 7 (step K), β is the result of the three tail steps from
+  β_(K+3) = 0 in every state.
+  At every other window end, β is the vector that the window starting at that
+  step reached at its first step in the previous run of the same decoder, or
+  all 0 in its first run.
 * A common offset added to a start vector changes no result, so an
   implementation may store these vectors relative to one state and may hold
   metrics modulo 2^12. Their spread stays below 2^11.
@@ -1067,15 +1068,15 @@ Jobs, ordering and errors
 Job life
 ~~~~~~~~
 
-1. Fetch: the descriptor is read from its ring.
-2. Start: arbitration picks it. The job timer starts.
-3. Run: the job's reads and writes.
-4. Commit: the last B response of the job's output, HARQ and result writes
+1. Fetch. The descriptor is read from its ring.
+2. Start. Arbitration picks it, and the job timer starts.
+3. Run. The job makes its reads and writes.
+4. Commit. The last B response of the job's output, HARQ and result writes
    has returned OKAY. A job with no data writes (CODE_LOAD, DESC_ERROR,
    UNSUPPORTED, NO_CODE_TABLE) commits when its last read returns, or at
    start when it has none. After the commit the job timer stops and neither
    abort nor timeout applies.
-5. Completion: the entry is written once every earlier job's entry has been
+5. Completion. The entry is written once every earlier job's entry has been
    written and ring space is available.
 
 Exactly one completion entry is written for every descriptor that the engine
