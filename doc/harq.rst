@@ -38,12 +38,12 @@ columns are in flight:
   the next column's request, and the last column of the block writes its final
   byte with zeros above 6·Ncb.
 
-Two column walkers (``abj_harq_walk``) step through the block: one ahead for the
-read requests and one for the gather stage. Each keeps the remaining positions,
-the bit address and the filler bounds relative to the column start, so a step
-is a few subtractions and no position is divided. The block setup computes Ncb,
-the filler range and the buffer offset r·S with a shift-and-add over the bits
-of r, in 4 to 12 cycles.
+Two column walkers (``abj_harq_walk``) step through the block, one ahead for
+the read requests and one for the gather stage. Each keeps the remaining
+positions, the bit address and the filler bounds relative to the column start,
+so a step is a few subtractions and no position is divided. The block setup
+computes Ncb, the filler range and the buffer offset r·S with a shift-and-add
+over the bits of r, in 4 to 12 cycles.
 
 .. list-table:: Modes
    :header-rows: 1
@@ -66,12 +66,12 @@ of r, in 4 to 12 cycles.
    * - 2
      - 0
      - read
-     - written: stored values, +31 at filler
+     - written with the stored values, +31 at filler
      - stored values (saturated to ±31)
    * - 1
      - 0
      - not read
-     - written: 0, +31 at filler
+     - written with 0, +31 at filler
      - zeros
 
 Filler positions are +31 in the rows and 0 in the write buffer in every mode.

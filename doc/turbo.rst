@@ -35,7 +35,7 @@ word), extrinsic values 8 bits per lane and hard decisions 1 bit per lane.
      - Lp2, parity 2
      - as above
    * - 18 to 23
-     - interleaved Ls: row t, lane j holds Ls(π(jM + t))
+     - interleaved Ls (row t, lane j holds Ls(π(jM + t)))
      - as above
    * - 24 to 29
      - Le1, written by decoder 1
