@@ -932,7 +932,7 @@ For each row m in order, for each of its Z check equations:
 
 1. For each edge n, Q_n = sat8(P_n − R_(m,n)) for a column of degree 2 or
    more, and Q_n = λ_n for a degree-1 column.
-2. Magnitude a_n = min(|Q_n|, 31), sign s_n = 1 when Q_n < 0.
+2. Magnitude a_n = min(\|Q_n\|, 31), sign s_n = 1 when Q_n < 0.
    min1 and min2 are the smallest and second smallest a_n, idx the edge of
    min1, S the XOR of every s_n.
 3. The read-time hard decision of an edge is h_n = 1 when P_n < 0 for a column
