@@ -38,7 +38,6 @@ module abj_dispatch
 );
 
   // ROUTING
-  // Only the opcode byte of the descriptor is read here.
   logic want_turbo;
   logic owner_match;
   logic engine_ready;
