@@ -330,6 +330,14 @@ module abj_cn_array #(
 
   assign unsat = parity & syn_mask;
 
+  // An add rather than $countones, which counts an unknown bit as 0 in simulation.
+  function automatic logic [GroupCountBits-1:0] group_count(logic [GroupLanes-1:0] bits);
+    logic [GroupCountBits-1:0] count;
+    count = '0;
+    for (int unsigned i = 0; i < GroupLanes; i++) count += GroupCountBits'(bits[i]);
+    return count;
+  endfunction
+
   always_comb begin
     syn_sum = '0;
     for (int unsigned g = 0; g < Groups; g++) syn_sum += CountBits'(group_count_q[g]);
@@ -338,7 +346,7 @@ module abj_cn_array #(
   always_ff @(posedge clk_i) begin
     if (rec_new_q) begin
       for (int unsigned g = 0; g < Groups; g++) begin
-        group_count_q[g] <= GroupCountBits'($countones(unsat[g*GroupLanes+:GroupLanes]));
+        group_count_q[g] <= group_count(unsat[g*GroupLanes+:GroupLanes]);
       end
     end
     if (syn_sum_valid_q) begin

@@ -57,16 +57,15 @@ module abj_cn_lane #(
     logic                sign;
   } msg_t;
 
+  // The data path uses selects rather than if, so an unknown operand stays unknown in simulation.
   function automatic logic [PostBits-1:0] sat_post(logic signed [SumBits-1:0] sum);
-    if (sum > SumBits'(PostMax)) return PostBits'(PostMax);
-    if (sum < -SumBits'(PostMax)) return PostBits'(-PostMax);
-    return sum[PostBits-1:0];
+    return (sum > SumBits'(PostMax)) ? PostBits'(PostMax) :
+        (sum < -SumBits'(PostMax)) ? PostBits'(-PostMax) : sum[PostBits-1:0];
   endfunction
 
   function automatic logic [MagBits-1:0] less_offset(logic [MagBits-1:0] mag,
                                                      logic [OffsetBits-1:0] offset);
-    if (mag > MagBits'(offset)) return mag - MagBits'(offset);
-    return '0;
+    return (mag > MagBits'(offset)) ? mag - MagBits'(offset) : '0;
   endfunction
 
   function automatic logic signed [SumBits-1:0] signed_mag(logic [MagBits-1:0] mag, logic neg);
@@ -123,6 +122,12 @@ module abj_cn_lane #(
   assign q_abs = q_neg ? -q_o : q_o;
   assign q_mag = (q_abs > PostBits'(MagMax)) ? MagBits'(MagMax) : q_abs[MagBits-1:0];
 
+  logic below_min1;
+  logic below_min2;
+
+  assign below_min1 = q_mag < rec_o.min1;
+  assign below_min2 = q_mag < rec_o.min2;
+
   always_ff @(posedge clk_i) begin
     if (min_load_i) begin
       if (min_first_i) begin
@@ -132,13 +137,9 @@ module abj_cn_lane #(
         rec_o.sign <= q_neg;
         parity_o   <= hard_o;
       end else begin
-        if (q_mag < rec_o.min1) begin
-          rec_o.min1 <= q_mag;
-          rec_o.min2 <= rec_o.min1;
-          rec_o.idx  <= min_edge_i;
-        end else if (q_mag < rec_o.min2) begin
-          rec_o.min2 <= q_mag;
-        end
+        rec_o.min1 <= below_min1 ? q_mag : rec_o.min1;
+        rec_o.min2 <= below_min1 ? rec_o.min1 : below_min2 ? q_mag : rec_o.min2;
+        rec_o.idx  <= below_min1 ? min_edge_i : rec_o.idx;
         rec_o.sign <= rec_o.sign ^ q_neg;
         parity_o   <= parity_o ^ hard_o;
       end

@@ -45,10 +45,9 @@ module abj_harq_comb
 
   function automatic logic [LlrBits-1:0] sat_add(input logic [LlrBits-1:0] a,
                                                  input logic [LlrBits-1:0] b);
-    logic signed [LlrBits:0] sum = $signed({a[LlrBits-1], a}) + $signed({b[LlrBits-1], b});
-    if (sum > SumLimit) return LlrLimit;
-    if (sum < -SumLimit) return -LlrLimit;
-    return sum[LlrBits-1:0];
+    logic signed [LlrBits:0] sum;
+    sum = $signed({a[LlrBits-1], a}) + $signed({b[LlrBits-1], b});
+    return (sum > SumLimit) ? LlrLimit : (sum < -SumLimit) ? -LlrLimit : sum[LlrBits-1:0];
   endfunction
 
   // CHUNK SCHEDULE
