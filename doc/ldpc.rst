@@ -155,7 +155,10 @@ no bank.
 The write buffer (``abj_ldpc_wbuf``) holds eight rows. It drains up to two
 rows per cycle to banks that no read uses in that cycle. The row that a
 stalled issue waits for goes first, and the oldest row otherwise. Rows stay
-marked while they wait. The buffer accepts a write-phase edge only with
+marked while they wait. Each bank has one candidate row, the awaited row or
+its oldest row, chosen from registers alone. The bank claims of the reads
+arrive late in the cycle, so they only pick among the four candidates and
+never steer the row address or the write data of a macro. The buffer accepts a write-phase edge only with
 three free slots after reserving two for every sub-layer whose record is
 still to come, because the check-node array offers a record without a
 handshake.

@@ -384,13 +384,13 @@ module abj_ldpc_sched #(
     pool_we_o    = drain_en;
     pool_row_o   = drain_row;
     pool_wdata_o = drain_data;
-    if (issue_pool) begin
-      pool_en_o[i_addr_q[BankBits-1:0]]  = 1'b1;
-      pool_row_o[i_addr_q[BankBits-1:0]] = i_addr_q[AddrBits-1:BankBits];
-    end
     if (out_pool) begin
       pool_en_o[out_addr[BankBits-1:0]]  = 1'b1;
       pool_row_o[out_addr[BankBits-1:0]] = out_addr[AddrBits-1:BankBits];
+    end
+    if (issue_pool) begin
+      pool_en_o[i_addr_q[BankBits-1:0]]  = 1'b1;
+      pool_row_o[i_addr_q[BankBits-1:0]] = i_addr_q[AddrBits-1:BankBits];
     end
     if (pf_read) begin
       pool_en_o[pf_bank]  = 1'b1;

@@ -36,18 +36,24 @@ module abj_ldpc_wbuf #(
     output logic [CountBits-1:0]               count_o
 );
 
-  logic [   Depth-1:0]               valid_q;
-  logic [   Depth-1:0][AddrBits-1:0] addr_q;
-  logic [   Depth-1:0][DataBits-1:0] data_q;
-  logic [   Depth-1:0][   Depth-1:0] older_q;  // older_q[i][j]: slot i entered before slot j
+  logic [Depth-1:0]               valid_q;
+  logic [Depth-1:0][AddrBits-1:0] addr_q;
+  logic [Depth-1:0][DataBits-1:0] data_q;
+  logic [Depth-1:0][   Depth-1:0] older_q;  // older_q[i][j]: slot i entered before slot j
 
-  // DRAIN SELECTION
-  logic [   Depth-1:0]               eligible;
-  logic [   Depth-1:0]               first_pick;
-  logic [   Depth-1:0]               second_pick;
-  logic [   Depth-1:0]               awaited_hit;
-  logic [   Depth-1:0]               eligible_second;
-  logic [BankBits-1:0]               first_bank;
+  // DRAIN CANDIDATES
+  // Each bank has one candidate, the row that a stalled issue waits for or else its oldest
+  // row. The candidates and their rows and data follow from registers alone, so the late bank
+  // claims of the reads only choose among four banks and never steer the 1,024-bit data or
+  // the row address.
+  logic [Depth-1:0]               awaited_hit;
+  logic [Banks-1:0][   Depth-1:0] in_bank;
+  logic [Banks-1:0][   Depth-1:0] cand;
+  logic [Banks-1:0]               cand_valid;
+  logic [Banks-1:0]               cand_awaited;
+  logic [Banks-1:0][   Banks-1:0] cand_older;  // [b][c]: candidate of b entered first
+  logic [Banks-1:0][AddrBits-1:0] cand_addr;
+  logic [Banks-1:0][DataBits-1:0] cand_data;
 
   function automatic logic [Depth-1:0] oldest(input logic [Depth-1:0] candidates,
                                               input logic [Depth-1:0][Depth-1:0] older);
@@ -61,48 +67,91 @@ module abj_ldpc_wbuf #(
     return pick;
   endfunction
 
-  for (genvar i = 0; i < Depth; i++) begin : gen_eligible
-    assign eligible[i] = valid_q[i] && !busy_i[addr_q[i][BankBits-1:0]];
-    assign awaited_hit[i] = eligible[i] && awaited_valid_i && addr_q[i] == awaited_addr_i;
+  for (genvar i = 0; i < Depth; i++) begin : gen_awaited
+    assign awaited_hit[i] = valid_q[i] && awaited_valid_i && addr_q[i] == awaited_addr_i;
   end
 
-  assign first_pick = (awaited_hit != '0) ? awaited_hit : oldest(eligible, older_q);
+  for (genvar b = 0; b < Banks; b++) begin : gen_cand
+    for (genvar i = 0; i < Depth; i++) begin : gen_entry
+      assign in_bank[b][i] = valid_q[i] && addr_q[i][BankBits-1:0] == BankBits'(b);
+    end
 
-  always_comb begin
-    first_bank = '0;
-    for (int i = 0; i < Depth; i++) begin
-      if (first_pick[i]) first_bank = addr_q[i][BankBits-1:0];
+    assign cand_awaited[b] = (awaited_hit & in_bank[b]) != '0;
+    assign cand[b] = cand_awaited[b] ? awaited_hit & in_bank[b] : oldest(in_bank[b], older_q);
+    assign cand_valid[b] = in_bank[b] != '0;
+
+    always_comb begin
+      cand_addr[b] = '0;
+      cand_data[b] = '0;
+      for (int i = 0; i < Depth; i++) begin
+        if (cand[b][i]) begin
+          cand_addr[b] = addr_q[i];
+          cand_data[b] = data_q[i];
+        end
+      end
     end
   end
 
-  for (genvar i = 0; i < Depth; i++) begin : gen_second
-    assign eligible_second[i] = eligible[i] && !first_pick[i] &&
-        addr_q[i][BankBits-1:0] != first_bank;
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      for (int c = 0; c < Banks; c++) begin
+        cand_older[b][c] = 1'b0;
+        for (int i = 0; i < Depth; i++) begin
+          for (int j = 0; j < Depth; j++) begin
+            if (cand[b][i] && cand[c][j] && older_q[i][j]) cand_older[b][c] = 1'b1;
+          end
+        end
+      end
+    end
   end
 
-  assign second_pick = oldest(eligible_second, older_q);
+  // BANK CHOICE
+  // The awaited row goes first when its bank is free, then the oldest candidates, at most two
+  // banks per cycle.
+  logic [Banks-1:0] bank_ok;
+  logic [Banks-1:0] first_bank;
+  logic [Banks-1:0] second_bank;
+
+  assign bank_ok = cand_valid & ~busy_i;
+
+  always_comb begin
+    logic [Banks-1:0] awaited_ok;
+    awaited_ok = bank_ok & cand_awaited;
+    for (int b = 0; b < Banks; b++) begin
+      first_bank[b] = bank_ok[b];
+      for (int c = 0; c < Banks; c++) begin
+        if (c != b && bank_ok[c] && cand_older[c][b]) first_bank[b] = 1'b0;
+      end
+    end
+    if (awaited_ok != '0) first_bank = awaited_ok;
+    for (int b = 0; b < Banks; b++) begin
+      second_bank[b] = bank_ok[b] && !first_bank[b];
+      for (int c = 0; c < Banks; c++) begin
+        if (c != b && bank_ok[c] && !first_bank[c] && cand_older[c][b]) second_bank[b] = 1'b0;
+      end
+    end
+  end
 
   // DRAIN PORTS
+  logic [Depth-1:0] leaving;
+
   always_comb begin
-    wr_en_o     = '0;
-    wr_row_o    = '0;
-    wr_data_o   = '0;
+    wr_en_o     = first_bank | second_bank;
     clr_valid_o = '0;
     clr_addr_o  = '0;
-    for (int i = 0; i < Depth; i++) begin
-      if (first_pick[i]) begin
+    leaving     = '0;
+    for (int b = 0; b < Banks; b++) begin
+      wr_row_o[b]  = cand_addr[b][AddrBits-1:BankBits];
+      wr_data_o[b] = cand_data[b];
+      if (first_bank[b]) begin
         clr_valid_o[0] = 1'b1;
-        clr_addr_o[0]  = addr_q[i];
+        clr_addr_o[0]  = cand_addr[b];
       end
-      if (second_pick[i]) begin
+      if (second_bank[b]) begin
         clr_valid_o[1] = 1'b1;
-        clr_addr_o[1]  = addr_q[i];
+        clr_addr_o[1]  = cand_addr[b];
       end
-      if (first_pick[i] || second_pick[i]) begin
-        wr_en_o[addr_q[i][BankBits-1:0]]   = 1'b1;
-        wr_row_o[addr_q[i][BankBits-1:0]]  = addr_q[i][AddrBits-1:BankBits];
-        wr_data_o[addr_q[i][BankBits-1:0]] = data_q[i];
-      end
+      if (wr_en_o[b]) leaving = leaving | cand[b];
     end
   end
 
@@ -113,12 +162,10 @@ module abj_ldpc_wbuf #(
   logic [      2:0][DataBits-1:0] push_data;
   logic [      2:0][   Depth-1:0] slot;
   logic [Depth-1:0]               taken;
-  logic [Depth-1:0]               leaving;
 
   assign push = {rec_valid_i, rec_valid_i, post_valid_i};
   assign push_addr = {rec_addr_i + AddrBits'(1), rec_addr_i, post_addr_i};
   assign push_data = {rec_data_i[DataBits+:DataBits], rec_data_i[0+:DataBits], post_data_i};
-  assign leaving = first_pick | second_pick;
 
   always_comb begin
     logic [Depth-1:0] used;
