@@ -480,6 +480,8 @@ module abj_ldpc_sched #(
       .busy_i         (read_banks),
       .awaited_valid_i(i_valid && i_hazard),
       .awaited_addr_i (i_addr_q),
+      .awaited_load_i (i_load),
+      .awaited_next_i (i_next_addr),
       .wr_en_o        (drain_en),
       .wr_row_o       (drain_row),
       .wr_data_o      (drain_data),

@@ -27,6 +27,8 @@ module abj_ldpc_wbuf #(
     input logic [   Banks-1:0] busy_i,           // banks claimed by reads this cycle
     input logic                awaited_valid_i,
     input logic [AddrBits-1:0] awaited_addr_i,
+    input logic                awaited_load_i,   // the issue stage takes awaited_next_i
+    input logic [AddrBits-1:0] awaited_next_i,
 
     output logic [    Banks-1:0]               wr_en_o,
     output logic [    Banks-1:0][ RowBits-1:0] wr_row_o,
@@ -67,8 +69,12 @@ module abj_ldpc_wbuf #(
     return pick;
   endfunction
 
+  // Every slot is compared with the issue-stage row one cycle ahead (AWAITED ROW below), so that
+  // the drain choice starts from registers.
+  logic [Depth-1:0] awaited_match_q;
+
   for (genvar i = 0; i < Depth; i++) begin : gen_awaited
-    assign awaited_hit[i] = valid_q[i] && awaited_valid_i && addr_q[i] == awaited_addr_i;
+    assign awaited_hit[i] = valid_q[i] && awaited_valid_i && awaited_match_q[i];
   end
 
   for (genvar b = 0; b < Banks; b++) begin : gen_cand
@@ -183,6 +189,22 @@ module abj_ldpc_wbuf #(
       end
     end
     taken = slot[0] | slot[1] | slot[2];
+  end
+
+  // AWAITED ROW
+  logic [AddrBits-1:0] awaited_addr;
+
+  assign awaited_addr = awaited_load_i ? awaited_next_i : awaited_addr_i;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Depth; i++) begin
+      logic [AddrBits-1:0] slot_addr;
+      slot_addr = addr_q[i];
+      for (int p = 0; p < 3; p++) begin
+        if (slot[p][i]) slot_addr = push_addr[p];
+      end
+      awaited_match_q[i] <= slot_addr == awaited_addr;
+    end
   end
 
   // A new row is younger than every row held. Rows arriving together are ordered post,
