@@ -91,7 +91,6 @@ module abj_cb_ctrl
     output logic       [ QFifoBits-1:0]                turbo_qf_rdata_o
 );
 
-  localparam int unsigned LandAddrBits = $clog2(Cfg.LandingRows);
 
   // JOB HAND-OFF
   // The loader takes a job as soon as it is free, and the decoder side gets the
@@ -226,7 +225,6 @@ module abj_cb_ctrl
   logic                          harq_done;
   logic                          harq_abort;
   logic                          land_empty;
-  logic                          pool_free;
   logic                          land_commit;
   logic                          rec_push;
   logic                          rec_full;
@@ -276,7 +274,6 @@ module abj_cb_ctrl
       .harq_done_i    (harq_done),
       .harq_abort_o   (harq_abort),
       .land_empty_i   (land_empty),
-      .pool_free_i    (pool_free),
       .land_commit_o  (land_commit),
       .rec_valid_o    (rec_push),
       .rec_ready_i    (!rec_full),
@@ -392,23 +389,9 @@ module abj_cb_ctrl
   assign lb_addr  = harq_lb_en ? harq_lb_addr : rr_lb_addr;
   assign lb_wdata = harq_lb_en ? harq_lb_wdata : rr_lb_wdata;
 
-  // FOUR-CHUNK ROW MAP
-  // Both clients address landing rows (col - 2) C + chunk. At four chunks the core columns go to
-  // pool row col 4 + chunk and the degree-1 columns to landing row (col - core_cols) 4 + chunk.
-  localparam logic [8:0] CoreRowsBg1 = 9'd96;  // 24 landed core columns
-  localparam logic [8:0] CoreRowsBg2 = 9'd48;  // 12 landed core columns
-  localparam logic [8:0] PoolSkip = 9'd8;  // columns 0 and 1 are not landed
-
-  logic                    land_four;
-  logic [             8:0] core_rows;
-  logic                    land_pool;
-  logic [LandAddrBits-1:0] land_addr;
+  logic land_four;
 
   assign land_four = rr_chunks == 3'd4;
-  assign core_rows = rr_bg2 ? CoreRowsBg2 : CoreRowsBg1;
-  assign land_pool = land_four && lb_addr < core_rows;
-  assign land_addr = !land_four ? LandAddrBits'(lb_addr) :
-      land_pool ? LandAddrBits'(lb_addr + PoolSkip) : LandAddrBits'(lb_addr - core_rows);
 
   // CODE-BLOCK RECORDS
   typedef struct packed {
@@ -436,7 +419,6 @@ module abj_cb_ctrl
   );
 
   // DECODER
-  logic             op_idle;
   logic             core_job_start;
   logic             core_bg2;
   logic [      8:0] core_z;
@@ -496,13 +478,12 @@ module abj_cb_ctrl
       .lanes_o           (unused_core_lanes),
       .land_empty_o      (land_empty),
       .land_we_i         (lb_en && lb_we),
-      .land_addr_i       (land_addr),
+      .land_addr_i       (lb_addr),
       .land_wdata_i      (lb_wdata),
       .land_commit_i     (land_commit),
       .land_re_i         (lb_en && !lb_we),
-      .land_raddr_i      (land_addr),
-      .land_pool_i       (land_pool),
-      .out_done_i        (op_idle),
+      .land_raddr_i      (lb_addr),
+      .land_four_i       (land_four),
       .land_rdata_o      (lb_rdata),
       .cb_start_i        (core_cb_start),
       .cb_landed_i       (core_cb_landed),
@@ -706,7 +687,6 @@ module abj_cb_ctrl
       .op_crc_sel_o           (op_crc_sel),
       .op_busy_i              (op_busy),
       .op_done_i              (op_done),
-      .op_idle_o              (op_idle),
       .op_crc_ok_i            (op_crc_ok),
       .pk_start_o             (pk_start),
       .pk_out_addr_o          (pk_out_addr),
@@ -748,10 +728,6 @@ module abj_cb_ctrl
 
   assign loader_wait_o = loader_wait_q;
 
-  // Pool free for a four-chunk landing. A record still queued, a decode or a pending output pass
-  // each keep it low, and the three overlap when the decoder side takes a record.
-  assign pool_free = rec_empty && !core_cb_busy && op_idle;
-
 `ifndef SYNTHESIS
   // ASSERTIONS
   start_stable_a :
@@ -768,11 +744,6 @@ module abj_cb_ctrl
   wait_has_loader_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_wait |-> load_busy)
   else $error("abj_cb_ctrl: decoder waits for a code block while the loader is idle");
-
-  four_pool_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lb_en && land_four |-> !core_cb_busy && op_idle)
-  else $error("abj_cb_ctrl: four-chunk landing while the decoder side uses the pool");
 
   landing_port_single_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rr_lb_en && harq_lb_en))

@@ -63,7 +63,6 @@ module abj_cb_load
 
     // LANDING BUFFER
     input  logic land_empty_i,
-    input  logic pool_free_i,   // no decode or output pass pending or running
     output logic land_commit_o,
 
     // CODE-BLOCK RECORDS, IN ORDER, ONE END RECORD PER JOB
@@ -352,13 +351,10 @@ module abj_cb_load
           end
         end
 
-        // At four chunks the core rows are landed straight into the pool, so such a block starts
-        // only once the decoder side is done with the pool.
         LdLand: begin
           if (stop) begin
             state_q <= LdEnd;
-          end else if (land_empty_i && rr_ready_i && (harq_ready_i || !harq_on) &&
-                       (pool_free_i || chunks_q != 3'd4)) begin
+          end else if (land_empty_i && rr_ready_i && (harq_ready_i || !harq_on)) begin
             state_q <= LdRun;
           end
         end

@@ -92,7 +92,6 @@ module abj_cb_seq
     output logic [ 1:0] op_crc_sel_o,
     input  logic        op_busy_i,
     input  logic        op_done_i,
-    output logic        op_idle_o,      // no output pass pending or running
     input  logic        op_crc_ok_i,
 
     // PACKER
@@ -352,7 +351,6 @@ module abj_cb_seq
       !flush_q && !stop;
   assign op_final_start = state_q == SqFinal && !final_q && !op_busy_i && !stop;
   assign op_start_o = op_crc_start || op_final_start;
-  assign op_idle_o = !(state_q inside {SqDecode, SqFinal}) && !op_busy_i;
   assign op_write_o = op_final_start;
   assign op_z_o = z_q;
   assign op_chunks_o = core_chunks_i;

@@ -3,7 +3,7 @@ module abj_ldpc_core #(
     parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
     localparam int unsigned Lanes = Cfg.Lanes,
     localparam int unsigned LandBits = Lanes * Cfg.LlrWidth,
-    localparam int unsigned LandAddrBits = $clog2(Cfg.LandingRows),
+    localparam int unsigned LandRowBits = $clog2(Cfg.LandingRows) + 1,
     localparam int unsigned MacroBits = abj_pkg::MacroBits,
     localparam int unsigned PoolMacros = Cfg.PoolBanks * Lanes * Cfg.PostWidth / MacroBits,
     localparam int unsigned LandMacros = LandBits / MacroBits,
@@ -29,16 +29,15 @@ module abj_ldpc_core #(
     output logic [ 6:0] lanes_o,
 
     // loader side of the landing buffer
-    output logic                    land_empty_o,
-    input  logic                    land_we_i,
-    input  logic [LandAddrBits-1:0] land_addr_i,
-    input  logic [    LandBits-1:0] land_wdata_i,
-    input  logic                    land_commit_i,
-    input  logic                    land_re_i,
-    input  logic [LandAddrBits-1:0] land_raddr_i,
-    output logic [    LandBits-1:0] land_rdata_o,
-    input  logic                    land_pool_i,    // the access goes to pool row addr
-    input  logic                    out_done_i,     // no output pass pending or running
+    output logic                   land_empty_o,
+    input  logic                   land_we_i,
+    input  logic [LandRowBits-1:0] land_addr_i,    // row (col - 2) C + chunk
+    input  logic [   LandBits-1:0] land_wdata_i,
+    input  logic                   land_commit_i,
+    input  logic                   land_re_i,
+    input  logic [LandRowBits-1:0] land_raddr_i,
+    output logic [   LandBits-1:0] land_rdata_o,
+    input  logic                   land_four_i,    // the landed block has four chunks
 
     // code block
     input  logic        cb_start_i,
@@ -151,7 +150,6 @@ module abj_ldpc_core #(
   logic [MaxLayers-1:0][4:0] cur_deg_q;
   logic [          6:0]      columns;
   logic [          6:0]      pool_columns;
-  logic                      four;
   logic [          6:0]      core_cols;
   logic [LayerBits-1:0]      layer;
 
@@ -160,8 +158,7 @@ module abj_ldpc_core #(
   assign lanes_o = cur_lanes_q;
   assign columns = cur_bg2_q ? 7'(abj_pkg::Bg2Cols) : 7'(abj_pkg::Bg1Cols);
   assign core_cols = cur_bg2_q ? 7'(CoreCols2) : 7'(CoreCols1);
-  assign four = cur_chunks_q == 3'd4;
-  assign pool_columns = four ? core_cols : columns;
+  assign pool_columns = (cur_chunks_q == 3'd4) ? core_cols : columns;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,26 +242,13 @@ module abj_ldpc_core #(
     end
   end
 
-  // FOUR-CHUNK RELEASE
-  // The output pass of a four-chunk block reads its degree-1 rows from the landing buffer, so the
-  // buffer is released only once that pass has ended, not with the end of the decode.
-  logic out_wait_q;
-  logic land_release;
-
-  assign land_release = four ? out_wait_q && out_done_i : copy_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) out_wait_q <= 1'b0;
-    else if (four && sched_done) out_wait_q <= 1'b1;
-    else if (land_release) out_wait_q <= 1'b0;
-  end
-
   // SCHEDULER
   logic                                                   sched_edge_en;
   logic             [     PosBits-1:0]                    sched_edge_addr;
   logic             [            31:0]                    sched_edge_rdata;
   logic             [       Banks-1:0]                    pool_en;
   logic             [       Banks-1:0]                    pool_we;
+  logic             [       Banks-1:0]                    pool_keep;
   logic             [       Banks-1:0][      RowBits-1:0] pool_row;
   logic             [       Banks-1:0][     PoolBits-1:0] pool_wdata;
   logic             [       Banks-1:0][     PoolBits-1:0] pool_rdata;
@@ -274,9 +258,6 @@ module abj_ldpc_core #(
   logic                                                   sign_we;
   logic             [SignAddrBits-1:0]                    sign_waddr;
   logic             [       Lanes-1:0]                    sign_wdata;
-  logic                                                   dec_land_re;
-  logic             [LandAddrBits-1:0]                    dec_land_raddr;
-  logic             [    LandBits-1:0]                    dec_land_rdata;
   logic             [       Lanes-1:0][Cfg.PostWidth-1:0] shift_in;
   logic             [       Lanes-1:0][Cfg.PostWidth-1:0] shift_out;
   logic             [             6:0]                    shift_q;
@@ -341,6 +322,7 @@ module abj_ldpc_core #(
       .edge_rdata_i   (sched_edge_rdata),
       .pool_en_o      (pool_en),
       .pool_we_o      (pool_we),
+      .pool_keep_o    (pool_keep),
       .pool_row_o     (pool_row),
       .pool_wdata_o   (pool_wdata),
       .pool_rdata_i   (pool_rdata),
@@ -350,9 +332,6 @@ module abj_ldpc_core #(
       .sign_waddr_o   (sign_waddr),
       .sign_wdata_o   (sign_wdata),
       .sign_rdata_i   (sign_rdata),
-      .land_re_o      (dec_land_re),
-      .land_raddr_o   (dec_land_raddr),
-      .land_rdata_i   (dec_land_rdata),
       .shift_data_o   (shift_in),
       .shift_q_o      (shift_q),
       .rd_valid_o     (rd_valid),
@@ -443,8 +422,8 @@ module abj_ldpc_core #(
       .land_re_i         (land_re_i),
       .land_raddr_i      (land_raddr_i),
       .land_rdata_o      (land_rdata_o),
-      .land_pool_i       (land_pool_i),
-      .land_release_i    (land_release),
+      .land_four_i       (land_four_i),
+      .land_release_i    (copy_done),
       .copy_start_i      (copy_start),
       .copy_chunks_i     (cur_chunks_q),
       .copy_landed_i     (landed_q),
@@ -453,11 +432,9 @@ module abj_ldpc_core #(
       .copy_busy_o       (copy_busy),
       .copy_done_o       (copy_done),
       .dec_busy_i        (sched_busy),
-      .dec_land_re_i     (dec_land_re),
-      .dec_land_raddr_i  (dec_land_raddr),
-      .dec_land_rdata_o  (dec_land_rdata),
       .pool_en_i         (pool_en),
       .pool_we_i         (pool_we),
+      .pool_keep_i       (pool_keep),
       .pool_row_i        (pool_row),
       .pool_wdata_i      (pool_wdata),
       .pool_rdata_o      (pool_rdata),
@@ -509,26 +486,6 @@ module abj_ldpc_core #(
   turbo_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) turbo_sel_i |-> !sched_busy && !copy_busy)
   else $error("abj_ldpc_core: turbo decoder took the shared memories during a decode");
-
-  // At four chunks the decoder reads the landed degree-1 rows until it ends, and the loader
-  // writes core rows straight into the pool.
-  four_landing_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) four && sched_busy |-> !land_empty_o)
-  else $error("abj_ldpc_core: landing buffer released during a four-chunk decode");
-
-  held_for_output_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_wait_q |-> !land_we_i && !(land_re_i && land_pool_i))
-  else $error("abj_ldpc_core: loader access while the output pass still reads the landing rows");
-
-  release_after_decode_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_wait_q |-> !sched_busy && !copy_busy)
-  else $error("abj_ldpc_core: decode started before the four-chunk landing buffer was released");
-
-  pool_landing_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   land_pool_i && (land_we_i || land_re_i) |-> !sched_busy && !copy_busy)
-  else $error("abj_ldpc_core: loader access to the pool during a copy or a decode");
 
   first_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid && wr_first |-> !$isunknown(

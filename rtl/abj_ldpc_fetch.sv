@@ -46,7 +46,7 @@ module abj_ldpc_fetch #(
     output logic                    first_o,
     output logic                    last_o,
     output logic                    deg1_o,
-    output logic                    land_o,       // degree-1 row read from the landing buffer
+    output logic                    land_o,       // degree-1 row in a record row
     output logic [             4:0] edge_o,
     output logic [    AddrBits-1:0] addr_o,
     output logic [             6:0] frame_o,
@@ -141,11 +141,15 @@ module abj_ldpc_fetch #(
   assign d_deg1  = d_entry.col >= core_cols_i;
   assign d_land  = d_deg1 && chunks_i == 3'd4;
 
-  // At four chunks the pool holds the core columns only, and degree-1 row (col - core_cols) * 4
-  // + chunk is read from the landing buffer.
+  // At four chunks degree-1 row r of column col sits in the second row of record
+  // (col - core_cols) 4 + r, at pool address core_cols 4 + 2 ((col - core_cols) 4 + r) + 1.
+  logic [6:0] d_slot;
+
+  assign d_slot = 7'({d_entry.col, 1'b0} - {1'b0, core_cols_i} + 8'(d_row[1]));
+
   always_comb begin
     if (d_land) begin
-      d_addr = AddrBits'({d_entry.col - core_cols_i, 2'b00}) + AddrBits'(d_row);
+      d_addr = AddrBits'({d_slot, d_row[0], 1'b1});
     end else begin
       d_addr = AddrBits'(d_entry.col) * AddrBits'(chunks_i) + AddrBits'(d_row);
     end

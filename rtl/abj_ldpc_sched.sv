@@ -11,9 +11,7 @@ module abj_ldpc_sched #(
     localparam int unsigned SignAddrBits = $clog2(Cfg.SignRows),
     localparam int unsigned PosBits = $clog2(2 * Cfg.EdgeListRows),
     localparam int unsigned LayerBits = $clog2(abj_pkg::Bg1Rows),
-    localparam int unsigned TagBits = AddrBits + SignAddrBits,
-    localparam int unsigned LandBits = Lanes * Cfg.LlrWidth,
-    localparam int unsigned LandAddrBits = $clog2(Cfg.LandingRows)
+    localparam int unsigned TagBits = AddrBits + SignAddrBits
 ) (
     input logic clk_i,
     // The lint counts the disable iff of the assertions as a synchronous use of the reset.
@@ -64,6 +62,7 @@ module abj_ldpc_sched #(
     // pool
     output logic [Banks-1:0]               pool_en_o,
     output logic [Banks-1:0]               pool_we_o,
+    output logic [Banks-1:0]               pool_keep_o,
     output logic [Banks-1:0][ RowBits-1:0] pool_row_o,
     output logic [Banks-1:0][PoolBits-1:0] pool_wdata_o,
     input  logic [Banks-1:0][PoolBits-1:0] pool_rdata_i,
@@ -76,10 +75,6 @@ module abj_ldpc_sched #(
     output logic [       Lanes-1:0] sign_wdata_o,
     input  logic [       Lanes-1:0] sign_rdata_i,
 
-    // degree-1 rows in the landing buffer at four chunks
-    output logic                    land_re_o,
-    output logic [LandAddrBits-1:0] land_raddr_o,
-    input  logic [    LandBits-1:0] land_rdata_i,
 
     // rotator
     output logic [PoolBits-1:0] shift_data_o,
@@ -243,7 +238,7 @@ module abj_ldpc_sched #(
   assign i_lambda = i_deg1_q ? '0 : i_row_lambda;
   assign i_diff = {1'b0, i_frame_q} - {1'b0, i_lambda};
   assign i_q = i_diff[7] ? 7'(i_diff + lanes_full) : i_diff[6:0];
-  assign i_hazard = !i_deg1_q && i_marked;
+  assign i_hazard = (!i_deg1_q || i_land_q) && i_marked;
 
   // B STAGE (pool read data)
   logic                b_valid_q;
@@ -309,7 +304,9 @@ module abj_ldpc_sched #(
   always_ff @(posedge clk_i) begin
     if (out_take) begin
       if (out_land) begin
-        out_addr_q <= AddrBits'({out_col_i - core_cols_i, 2'b00}) + AddrBits'(out_chunk_i);
+        out_addr_q <= AddrBits'({
+          7'({out_col_i, 1'b0} - {1'b0, core_cols_i} + 8'(out_chunk_i[1])), out_chunk_i[0], 1'b1
+        });
       end else begin
         out_addr_q <= AddrBits'(out_col_i) * AddrBits'(chunks_i) + AddrBits'(out_chunk_i);
       end
@@ -318,16 +315,11 @@ module abj_ldpc_sched #(
     end
   end
 
-  // Reads of the landing buffer claim no pool bank.
   logic issue_pool;
-  logic issue_land;
   logic out_pool;
 
-  assign issue_pool = issue && !i_land_q;
-  assign issue_land = issue && i_land_q;
-  assign out_pool = out_issue && !out_land_q;
-  assign land_re_o = issue_land || (out_issue && out_land_q);
-  assign land_raddr_o = issue_land ? LandAddrBits'(i_addr_q) : LandAddrBits'(out_addr_q);
+  assign issue_pool = issue;
+  assign out_pool = out_issue;
 
   // RECORD PREFETCH
   assign consumed = rd_valid_o && rd_ready_i && rd_first_o;
@@ -337,7 +329,7 @@ module abj_ldpc_sched #(
   always_comb begin
     pf_taken = '0;
     if (issue_pool) pf_taken[i_addr_q[BankBits-1:0]] = 1'b1;
-    if (b_valid_q && !b_advance && !b_land_q) pf_taken[b_bank_q] = 1'b1;
+    if (b_valid_q && !b_advance) pf_taken[b_bank_q] = 1'b1;
     if (out_pool) pf_taken[out_addr[BankBits-1:0]] = 1'b1;
   end
 
@@ -406,14 +398,24 @@ module abj_ldpc_sched #(
   logic [PoolBits-1:0] b_hold_q;
   logic [Lanes-1:0] b_sign_hold_q;
 
+  // A four-chunk degree-1 row holds six-bit values from macro DegMacro of a record row up.
+  localparam int unsigned DegBit = (88 - Lanes / 2) * $bits(abj_pkg::cn_rec_t);
+
+  logic [PoolBits-1:0] b_pool_row;
   logic [Lanes-1:0][Cfg.PostWidth-1:0] land_row;
+
+  assign b_pool_row = pool_rdata_i[b_bank_q];
 
   for (genvar i = 0; i < Lanes; i++) begin : gen_land_extend
     localparam int unsigned Lw = Cfg.LlrWidth;
-    assign land_row[i] = Cfg.PostWidth'($signed(land_rdata_i[i*Lw+:Lw]));
+    if (DegBit + (i + 1) * Lw <= PoolBits) begin : gen_lane
+      assign land_row[i] = Cfg.PostWidth'($signed(b_pool_row[DegBit+i*Lw+:Lw]));
+    end else begin : gen_none
+      assign land_row[i] = '0;
+    end
   end
 
-  assign shift_data_o = !b_fresh_q ? b_hold_q : b_land_q ? land_row : pool_rdata_i[b_bank_q];
+  assign shift_data_o = !b_fresh_q ? b_hold_q : b_land_q ? land_row : b_pool_row;
   assign rd_sign_o = b_fresh_q ? sign_rdata_i : b_sign_hold_q;
 
   always_ff @(posedge clk_i) begin
@@ -477,6 +479,7 @@ module abj_ldpc_sched #(
       .rec_valid_i    (rec_valid_i),
       .rec_addr_i     (rec_addr_q),
       .rec_data_i     (rec_i),
+      .rec_keep_i     (chunks_i == 3'd4),
       .busy_i         (read_banks),
       .awaited_valid_i(i_valid && i_hazard),
       .awaited_addr_i (i_addr_q),
@@ -484,6 +487,7 @@ module abj_ldpc_sched #(
       .awaited_next_i (i_next_addr),
       .wr_en_o        (drain_en),
       .wr_row_o       (drain_row),
+      .wr_keep_o      (pool_keep_o),
       .wr_data_o      (drain_data),
       .clr_valid_o    (clr_valid),
       .clr_addr_o     (clr_addr),

@@ -23,6 +23,7 @@ module abj_ldpc_wbuf #(
     input logic                  rec_valid_i,
     input logic [  AddrBits-1:0] rec_addr_i,
     input logic [2*DataBits-1:0] rec_data_i,
+    input logic                  rec_keep_i,   // the second row keeps its degree-1 macros
 
     input logic [   Banks-1:0] busy_i,           // banks claimed by reads this cycle
     input logic                awaited_valid_i,
@@ -32,6 +33,7 @@ module abj_ldpc_wbuf #(
 
     output logic [    Banks-1:0]               wr_en_o,
     output logic [    Banks-1:0][ RowBits-1:0] wr_row_o,
+    output logic [    Banks-1:0]               wr_keep_o,
     output logic [    Banks-1:0][DataBits-1:0] wr_data_o,
     output logic [          1:0]               clr_valid_o,
     output logic [          1:0][AddrBits-1:0] clr_addr_o,
@@ -41,6 +43,7 @@ module abj_ldpc_wbuf #(
   logic [Depth-1:0]               valid_q;
   logic [Depth-1:0][AddrBits-1:0] addr_q;
   logic [Depth-1:0][DataBits-1:0] data_q;
+  logic [Depth-1:0]               keep_q;
   logic [Depth-1:0][   Depth-1:0] older_q;  // older_q[i][j]: slot i entered before slot j
 
   // DRAIN CANDIDATES
@@ -56,6 +59,7 @@ module abj_ldpc_wbuf #(
   logic [Banks-1:0][   Banks-1:0] cand_older;  // [b][c]: candidate of b entered first
   logic [Banks-1:0][AddrBits-1:0] cand_addr;
   logic [Banks-1:0][DataBits-1:0] cand_data;
+  logic [Banks-1:0]               cand_keep;
 
   function automatic logic [Depth-1:0] oldest(input logic [Depth-1:0] candidates,
                                               input logic [Depth-1:0][Depth-1:0] older);
@@ -89,10 +93,12 @@ module abj_ldpc_wbuf #(
     always_comb begin
       cand_addr[b] = '0;
       cand_data[b] = '0;
+      cand_keep[b] = 1'b0;
       for (int i = 0; i < Depth; i++) begin
         if (cand[b][i]) begin
           cand_addr[b] = addr_q[i];
           cand_data[b] = data_q[i];
+          cand_keep[b] = keep_q[i];
         end
       end
     end
@@ -149,6 +155,7 @@ module abj_ldpc_wbuf #(
     for (int b = 0; b < Banks; b++) begin
       wr_row_o[b]  = cand_addr[b][AddrBits-1:BankBits];
       wr_data_o[b] = cand_data[b];
+      wr_keep_o[b] = cand_keep[b];
       if (first_bank[b]) begin
         clr_valid_o[0] = 1'b1;
         clr_addr_o[0]  = cand_addr[b];
@@ -245,6 +252,7 @@ module abj_ldpc_wbuf #(
         if (slot[p][i]) begin
           addr_q[i] <= push_addr[p];
           data_q[i] <= push_data[p];
+          keep_q[i] <= rec_keep_i && p == 2;
         end
       end
     end

@@ -8,6 +8,7 @@ module abj_mem #(
     localparam int unsigned PoolBits = Lanes * Cfg.PostWidth,
     localparam int unsigned LandBits = Lanes * Cfg.LlrWidth,
     localparam int unsigned LandAddrBits = $clog2(Cfg.LandingRows),
+    localparam int unsigned LandRowBits = LandAddrBits + 1,
     localparam int unsigned SignAddrBits = $clog2(Cfg.SignRows),
     localparam int unsigned EdgeAddrBits = $clog2(2 * Cfg.EdgeListRows),
     localparam int unsigned EdgeWordBits = $clog2(Cfg.EdgeListRows),
@@ -22,35 +23,31 @@ module abj_mem #(
     // verilator lint_on SYNCASYNCNET
 
     // loader side of the landing buffer
-    output logic                    land_empty_o,
-    input  logic                    land_we_i,
-    input  logic [LandAddrBits-1:0] land_addr_i,
-    input  logic [    LandBits-1:0] land_wdata_i,
-    input  logic                    land_commit_i,  // last row of the code block written
-    input  logic                    land_re_i,
-    input  logic [LandAddrBits-1:0] land_raddr_i,
-    output logic [    LandBits-1:0] land_rdata_o,   // one cycle after land_re_i
-    input  logic                    land_pool_i,    // the access goes to that pool row instead
-    input  logic                    land_release_i, // the landed rows are no longer needed
+    output logic                   land_empty_o,
+    input  logic                   land_we_i,
+    input  logic [LandRowBits-1:0] land_addr_i,
+    input  logic [   LandBits-1:0] land_wdata_i,
+    input  logic                   land_commit_i,  // last row of the code block written
+    input  logic                   land_re_i,
+    input  logic [LandRowBits-1:0] land_raddr_i,
+    output logic [   LandBits-1:0] land_rdata_o,   // one cycle after land_re_i
+    input  logic                   land_four_i,    // the loader's block has four chunks
+    input  logic                   land_release_i, // the landed rows are no longer needed
 
     // landing copy
     input  logic       copy_start_i,
     input  logic [2:0] copy_chunks_i,
     input  logic [6:0] copy_landed_i,     // columns held by the landing buffer, from column 2
-    input  logic [6:0] copy_columns_i,    // pool columns to fill
+    input  logic [6:0] copy_columns_i,
     input  logic [6:0] copy_core_cols_i,
     output logic       copy_busy_o,
     output logic       copy_done_o,
 
-    // degree-1 rows read by the decoder at four chunks
-    input  logic                    dec_busy_i,        // the decoder may write the pool
-    input  logic                    dec_land_re_i,
-    input  logic [LandAddrBits-1:0] dec_land_raddr_i,
-    output logic [    LandBits-1:0] dec_land_rdata_o,
-
     // decoder pool port, one command per bank
+    input  logic                           dec_busy_i,    // the decoder may write the pool
     input  logic [Banks-1:0]               pool_en_i,
     input  logic [Banks-1:0]               pool_we_i,
+    input  logic [Banks-1:0]               pool_keep_i,   // leave the degree-1 macros of the row
     input  logic [Banks-1:0][ RowBits-1:0] pool_row_i,
     input  logic [Banks-1:0][PoolBits-1:0] pool_wdata_i,
     output logic [Banks-1:0][PoolBits-1:0] pool_rdata_o,
@@ -105,52 +102,84 @@ module abj_mem #(
     end
   end
 
+  // FOUR-CHUNK LANDING MAP
+  // At four chunks a landing row holds at most 88 lanes, nine slices of 64 bits. Row r keeps its
+  // slices rotated by 3 (r mod 4) macros, so the three free macros of a row move with r mod 4.
+  // The eight rows from 256 up (columns 66 and 67 at BG1) use those free macros: slices 3j to
+  // 3j + 2 of row 256 + o sit in row 4o + 1 + j. Every row is then one access of the macros.
+  localparam int unsigned LandSlices = LandMacros;
+  localparam int unsigned FourSlices = 9;
+  localparam int unsigned TurnSlices = 3;
+
+  typedef struct packed {
+    logic                    over;  // a row from 256 up
+    logic [1:0]              turn;  // rotation in steps of three slices
+    logic [LandAddrBits-1:0] row;
+  } land_map_t;
+
+  function automatic land_map_t land_map(logic [LandRowBits-1:0] addr, logic four);
+    land_map_t map;
+    map.over = four && addr[LandRowBits-1];
+    map.turn = (four && !addr[LandRowBits-1]) ? addr[1:0] : 2'd0;
+    map.row  = addr[LandAddrBits-1:0];
+    return map;
+  endfunction
+
+  // Slice held by macro g of a row with rotation turn.
+  function automatic int unsigned slice_of(int unsigned g, logic [1:0] turn);
+    return (g + LandSlices - TurnSlices * int'(turn)) % LandSlices;
+  endfunction
+
   // LANDING COPY
   // Columns 0 and 1 are punctured and columns past the landed ones were not written by the
   // loader, so the copy writes zero rows for both instead of reading the landing buffer.
-  // At four chunks the loader writes the core columns straight into the pool and the degree-1
-  // columns stay in the landing buffer, so the copy writes only the zero rows, core rows into
-  // the pool and degree-1 rows into the landing buffer.
+  // At four chunks a degree-1 row goes into the free macros of a record row, the second row of
+  // record (col - core_cols) 4 + chunk, where the decoder reads it as six-bit values. The
+  // decoder never writes those macros.
   typedef enum logic [1:0] {
     CopyIdle,
     CopyRun,
     CopyLast
   } copy_state_e;
 
+  // A record row holds lanes 64 and up in its second row, 24 of them at most at four chunks.
+  localparam int unsigned DegMacro = (88 - Lanes / 2) * $bits(abj_pkg::cn_rec_t) / MacroBits;
+  localparam int unsigned DegBit = DegMacro * MacroBits;
+
   copy_state_e                    copy_state_q;
   logic        [             6:0] copy_col_q;
   logic        [             2:0] copy_chunk_q;
-  logic        [LandAddrBits-1:0] copy_land_q;
+  logic        [ LandRowBits-1:0] copy_land_q;
   logic        [PoolAddrBits-1:0] copy_pool_q;
+  logic        [PoolAddrBits-1:0] copy_deg_q;
   logic                           copy_read;
   logic                           copy_zero;
   logic                           copy_wr_valid_q;
   logic                           copy_wr_zero_q;
+  logic                           copy_wr_deg_q;
   logic        [PoolAddrBits-1:0] copy_wr_addr_q;
   logic                           copy_step_last;
   logic                           copy_four;
-  logic                           copy_core;
-  logic                           copy_land_wr_q;
-  logic        [LandAddrBits-1:0] copy_wr_land_q;
+  logic                           copy_deg;
 
   assign copy_busy_o = copy_state_q != CopyIdle;
   assign copy_zero = (copy_col_q < 7'd2) || (copy_col_q >= copy_landed_i + 7'd2);
   assign copy_four = copy_chunks_i == 3'd4;
-  assign copy_core = copy_col_q < copy_core_cols_i;
-  assign copy_read = copy_state_q == CopyRun && !copy_zero && !copy_four;
-  assign copy_step_last = copy_col_q == copy_columns_i - 7'd1 &&
+  assign copy_deg = copy_four && copy_col_q >= copy_core_cols_i;
+  assign copy_read = copy_state_q == CopyRun && !copy_zero;
+  // At four chunks the copy runs four columns past the last one, so that the record rows of the
+  // four layers without a degree-1 column also start with zeros in their degree-1 macros.
+  assign copy_step_last = copy_col_q == (copy_four ? copy_columns_i + 7'd3 : copy_columns_i - 7'd1) &&
       copy_chunk_q == copy_chunks_i - 3'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_state_q    <= CopyIdle;
       copy_wr_valid_q <= 1'b0;
-      copy_land_wr_q  <= 1'b0;
       copy_done_o     <= 1'b0;
     end else begin
       copy_done_o     <= 1'b0;
-      copy_wr_valid_q <= copy_state_q == CopyRun && (!copy_four || (copy_zero && copy_core));
-      copy_land_wr_q  <= copy_state_q == CopyRun && copy_four && copy_zero && !copy_core;
+      copy_wr_valid_q <= copy_state_q == CopyRun;
       unique case (copy_state_q)
         CopyIdle: begin
           if (copy_start_i) copy_state_q <= CopyRun;
@@ -172,6 +201,7 @@ module abj_mem #(
       copy_chunk_q <= '0;
       copy_land_q  <= '0;
       copy_pool_q  <= '0;
+      copy_deg_q   <= PoolAddrBits'({copy_core_cols_i, 2'b01});
     end else if (copy_state_q == CopyRun) begin
       if (copy_chunk_q == copy_chunks_i - 3'd1) begin
         copy_chunk_q <= '0;
@@ -179,31 +209,66 @@ module abj_mem #(
       end else begin
         copy_chunk_q <= copy_chunk_q + 3'd1;
       end
-      if (copy_col_q >= (copy_four ? copy_core_cols_i : 7'd2)) copy_land_q <= copy_land_q + 1'b1;
+      if (copy_col_q >= 7'd2) copy_land_q <= copy_land_q + 1'b1;
+      if (copy_deg) copy_deg_q <= copy_deg_q + PoolAddrBits'(2);
       copy_pool_q <= copy_pool_q + 1'b1;
     end
-    copy_wr_zero_q <= copy_zero || copy_four;
-    copy_wr_addr_q <= copy_pool_q;
-    copy_wr_land_q <= copy_land_q;
+    copy_wr_zero_q <= copy_zero;
+    copy_wr_deg_q  <= copy_deg;
+    copy_wr_addr_q <= copy_deg ? copy_deg_q : copy_pool_q;
   end
 
   // LANDING BUFFER
-  logic                land_write;
-  logic                land_read;
-  logic                land_ldpc_en;
-  logic [LandBits-1:0] land_rdata;
-  logic [PoolBits-1:0] copy_row;
+  logic                                       land_write;
+  logic                                       land_read;
+  logic                                       land_ldpc_en;
+  logic      [LandRowBits-1:0]                land_acc_addr;
+  land_map_t                                  land_acc;
+  logic      [            1:0]                land_turn_q;  // rotation of the last read
+  logic                                       land_four_q;
+  logic      [ LandSlices-1:0][MacroBits-1:0] land_raw;
+  logic      [ LandSlices-1:0][MacroBits-1:0] land_rdata;
+  logic      [ LandSlices-1:0][MacroBits-1:0] land_wslices;
+  logic      [   PoolBits-1:0]                copy_row;
 
-  assign land_write = land_we_i && !land_pool_i;
-  assign land_read = land_re_i && !land_pool_i;
-  assign land_ldpc_en = land_write || land_read || copy_read || copy_land_wr_q || dec_land_re_i;
-  assign dec_land_rdata_o = land_rdata;
+  assign land_write = land_we_i;
+  assign land_read = land_re_i;
+  assign land_ldpc_en = land_write || land_read || copy_read;
+  assign land_acc_addr = land_we_i ? land_addr_i : land_re_i ? land_raddr_i : copy_land_q;
+  assign land_acc = land_map(land_acc_addr, (land_we_i || land_re_i) ? land_four_i : copy_four);
+  assign land_wslices = land_wdata_i;
+
+  always_ff @(posedge clk_i) begin
+    if (land_ldpc_en) begin
+      land_turn_q <= land_acc.turn;
+      land_four_q <= (land_we_i || land_re_i) ? land_four_i : copy_four;
+    end
+  end
 
   for (genvar g = 0; g < LandMacros; g++) begin : gen_land
     logic                    en;
     logic                    we;
     logic [LandAddrBits-1:0] addr;
     logic [   MacroBits-1:0] wdata;
+    logic                    slot_used;  // the macro holds a slice of the accessed row
+    logic [LandAddrBits-1:0] slot_row;
+    logic [   MacroBits-1:0] slot_wdata;
+
+    always_comb begin
+      slot_used  = 1'b1;
+      slot_row   = land_acc.row;
+      slot_wdata = land_wslices[0];
+      for (int t = 0; t < 4; t++) begin
+        if (land_acc.turn == 2'(t)) begin
+          slot_used  = !land_four_i || slice_of(g, 2'(t)) < FourSlices;
+          slot_wdata = land_wslices[slice_of(g, 2'(t))];
+        end
+      end
+      if (land_acc.over) begin
+        slot_used = g < FourSlices;
+        slot_row  = LandAddrBits'({land_acc.row[2:0], 2'(g / TurnSlices + 1)});
+      end
+    end
 
     always_comb begin
       if (turbo_sel_i) begin
@@ -212,14 +277,10 @@ module abj_mem #(
         addr  = LandAddrBits'(turbo_land_req_i[g].addr);
         wdata = turbo_land_req_i[g].wdata;
       end else begin
-        en = land_ldpc_en;
-        we = land_write || copy_land_wr_q;
-        if (land_write) addr = land_addr_i;
-        else if (land_read) addr = land_raddr_i;
-        else if (copy_land_wr_q) addr = copy_wr_land_q;
-        else if (dec_land_re_i) addr = dec_land_raddr_i;
-        else addr = copy_land_q;
-        wdata = copy_land_wr_q ? '0 : land_wdata_i[g*MacroBits+:MacroBits];
+        en    = land_read || copy_read || (land_write && slot_used);
+        we    = land_write;
+        addr  = slot_row;
+        wdata = slot_wdata;
       end
     end
 
@@ -232,47 +293,49 @@ module abj_mem #(
         .we_i   (we),
         .addr_i (addr),
         .wdata_i(wdata),
-        .rdata_o(land_rdata[g*MacroBits+:MacroBits])
+        .rdata_o(land_raw[g])
     );
 
-    assign turbo_land_rdata_o[g] = land_rdata[g*MacroBits+:MacroBits];
+    assign turbo_land_rdata_o[g] = land_raw[g];
   end
 
-  // LOADER ROWS OF THE POOL
-  // A loader row is sign-extended on its way into the pool, and a pool row read by the
-  // loader returns the low bits of each lane, which hold the whole value.
-  logic [LandAddrBits-1:0] load_addr;
-  logic [       Banks-1:0] load_bank_en;
-  logic [    PoolBits-1:0] side_row;
-  logic                    load_read_q;
-  logic [    BankBits-1:0] load_bank_q;
-  logic [    LandBits-1:0] load_rdata;
-
-  assign load_addr = land_we_i ? land_addr_i : land_raddr_i;
-
-  for (genvar b = 0; b < Banks; b++) begin : gen_load_bank
-    assign load_bank_en[b] = land_pool_i && (land_we_i || land_re_i) &&
-        load_addr[BankBits-1:0] == BankBits'(b);
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (land_re_i) begin
-      load_read_q <= land_pool_i;
-      load_bank_q <= land_raddr_i[BankBits-1:0];
+  // Slices past the ninth are not part of a four-chunk row and read as 0.
+  always_comb begin
+    land_rdata = land_raw;
+    for (int t = 0; t < 4; t++) begin
+      if (land_turn_q == 2'(t)) begin
+        for (int s = 0; s < LandSlices; s++) begin
+          land_rdata[s] = land_raw[(s+TurnSlices*t)%LandSlices];
+        end
+      end
+    end
+    if (land_four_q) begin
+      for (int s = FourSlices; s < LandSlices; s++) land_rdata[s] = '0;
     end
   end
+
+  // POOL ROWS OF THE COPY
+  // A core row is sign-extended on its way into the pool. A degree-1 row at four chunks keeps
+  // its six-bit values and lands in the macros of the record row from DegMacro up.
+  logic [LandBits-1:0] land_flat;
+
+  assign land_flat = land_rdata;
 
   for (genvar i = 0; i < Lanes; i++) begin : gen_extend
     localparam int unsigned Lw = Cfg.LlrWidth;
     localparam int unsigned Pw = Cfg.PostWidth;
-    assign copy_row[i*Pw+:Pw] = copy_wr_zero_q ? '0 :
-        {{(Pw - Lw) {land_rdata[i*Lw+Lw-1]}}, land_rdata[i*Lw+:Lw]};
-    assign side_row[i*Pw+:Pw] = copy_wr_valid_q ? copy_row[i*Pw+:Pw] :
-        {{(Pw - Lw) {land_wdata_i[i*Lw+Lw-1]}}, land_wdata_i[i*Lw+:Lw]};
-    assign load_rdata[i*Lw+:Lw] = pool_rdata_o[load_bank_q][i*Pw+:Lw];
+    logic [Pw-1:0] extended;
+
+    assign extended = Pw'($signed(land_flat[i*Lw+:Lw]));
+    if (i * Pw < DegBit) begin : gen_low
+      assign copy_row[i*Pw+:Pw] = (copy_wr_zero_q || copy_wr_deg_q) ? '0 : extended;
+    end else begin : gen_high
+      assign copy_row[i*Pw+:Pw] = copy_wr_zero_q ? '0 :
+          copy_wr_deg_q ? land_flat[i*Pw-DegBit+:Pw] : extended;
+    end
   end
 
-  assign land_rdata_o = load_read_q ? load_rdata : land_rdata;
+  assign land_rdata_o = land_rdata;
 
   // POOL CLIENT MUX
   logic [Banks-1:0] copy_bank_en;
@@ -285,12 +348,11 @@ module abj_mem #(
 
     assign copy_bank_en[b] = copy_wr_valid_q && (copy_wr_addr_q[BankBits-1:0] == BankBits'(b));
     // The write data follows the decoder state, a register, instead of the client enables,
-    // so that the late loader and drain enables do not select 1,024 data bits.
-    assign en = copy_bank_en[b] || load_bank_en[b] || pool_en_i[b];
-    assign we = copy_bank_en[b] || (load_bank_en[b] && land_we_i) || pool_we_i[b];
-    assign row = copy_bank_en[b] ? RowBits'(copy_wr_addr_q >> BankBits) :
-        load_bank_en[b] ? RowBits'(load_addr >> BankBits) : pool_row_i[b];
-    assign wdata = dec_busy_i ? pool_wdata_i[b] : side_row;
+    // so that the late drain enables do not select 1,024 data bits.
+    assign en = copy_bank_en[b] || pool_en_i[b];
+    assign we = copy_bank_en[b] || pool_we_i[b];
+    assign row = copy_bank_en[b] ? RowBits'(copy_wr_addr_q >> BankBits) : pool_row_i[b];
+    assign wdata = dec_busy_i ? pool_wdata_i[b] : copy_row;
 
     for (genvar g = 0; g < BankMacros; g++) begin : gen_macro
       localparam int unsigned M = b * BankMacros + g;
@@ -299,6 +361,13 @@ module abj_mem #(
       logic                 macro_we;
       logic [  RowBits-1:0] macro_row;
       logic [MacroBits-1:0] macro_wdata;
+      logic                 keep;
+
+      if (g >= DegMacro) begin : gen_keep
+        assign keep = pool_keep_i[b];
+      end else begin : gen_no_keep
+        assign keep = 1'b0;
+      end
 
       always_comb begin
         if (turbo_sel_i) begin
@@ -307,7 +376,7 @@ module abj_mem #(
           macro_row   = RowBits'(turbo_pool_req_i[M].addr);
           macro_wdata = turbo_pool_req_i[M].wdata;
         end else begin
-          macro_en    = en;
+          macro_en    = en && !(we && keep);
           macro_we    = we;
           macro_row   = row;
           macro_wdata = wdata[g*MacroBits+:MacroBits];
@@ -415,8 +484,7 @@ module abj_mem #(
   // Turbo ownership
   turbo_ldpc_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   turbo_sel_i |-> !land_ldpc_en && copy_bank_en == '0 && load_bank_en == '0 &&
-                   pool_en_i == '0)
+                   turbo_sel_i |-> !land_ldpc_en && copy_bank_en == '0 && pool_en_i == '0)
   else $error("abj_mem: LDPC access to a shared macro while the turbo decoder owns them");
 
   // One access per single-port macro
@@ -426,7 +494,7 @@ module abj_mem #(
 
       pool_one_access_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-          {copy_bank_en[b], load_bank_en[b], pool_en_i[b], turbo_sel_i && turbo_pool_req_i[M].en}
+          {copy_bank_en[b], pool_en_i[b], turbo_sel_i && turbo_pool_req_i[M].en}
       ))
       else $error("abj_mem: two accesses to pool macro %0d in one cycle", M);
 
@@ -441,26 +509,24 @@ module abj_mem #(
   for (genvar g = 0; g < LandMacros; g++) begin : gen_land_checks
     land_one_access_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        {
-          land_write,
-          land_read,
-          copy_read,
-          copy_land_wr_q,
-          dec_land_re_i,
-          turbo_sel_i && turbo_land_req_i[g].en
-        }
+        {land_write, land_read, copy_read, turbo_sel_i && turbo_land_req_i[g].en}
     ))
     else $error("abj_mem: two accesses to landing macro %0d in one cycle", g);
   end
+
+  land_row_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   land_ldpc_en |-> !land_acc_addr[LandRowBits-1] ||
+                   (land_acc.over && land_acc_addr[LandAddrBits-1:3] == '0))
+  else $error("abj_mem: landing row %0d beyond the buffer", land_acc_addr);
 
   decoder_write_owner_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pool_we_i != '0 |-> dec_busy_i)
   else $error("abj_mem: decoder pool write outside a decode");
 
   side_write_owner_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   copy_wr_valid_q || (land_pool_i && land_we_i) |-> !dec_busy_i)
-  else $error("abj_mem: copy or loader pool write during a decode");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_wr_valid_q |-> !dec_busy_i)
+  else $error("abj_mem: copy write to the pool during a decode");
 
   copy_when_full_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_start_i |-> land_full_q)

@@ -71,11 +71,10 @@ module abj_ldpc_core_tb;
   logic [      6:0] lanes;
   logic             land_empty;
   logic             land_we = 1'b0;
-  logic [      7:0] land_addr = '0;
+  logic [      8:0] land_addr = '0;
   logic [    767:0] land_wdata = '0;
   logic             land_commit = 1'b0;
   logic             cb_start = 1'b0;
-  logic             out_done = 1'b1;  // the output pass of the last decoded block has ended
   logic [      6:0] cb_landed = '0;
   logic [      1:0] cb_offset = '0;
   logic [      4:0] cb_maxit = '0;
@@ -99,8 +98,8 @@ module abj_ldpc_core_tb;
   logic             out_hard_valid;
   logic [Lanes-1:0] out_hard;
   logic             land_re = 1'b0;
-  logic             land_pool = 1'b0;
-  logic [      7:0] land_raddr = '0;
+  logic             land_four = 1'b0;
+  logic [      8:0] land_raddr = '0;
   logic [    767:0] land_rdata;
 
   localparam int unsigned PoolMacros = abj_pkg::PoolMacros;
@@ -143,8 +142,7 @@ module abj_ldpc_core_tb;
       .land_re_i         (land_re),
       .land_raddr_i      (land_raddr),
       .land_rdata_o      (land_rdata),
-      .land_pool_i       (land_pool),
-      .out_done_i        (out_done),
+      .land_four_i       (land_four),
       .cb_start_i        (cb_start),
       .cb_landed_i       (cb_landed),
       .cb_offset_i       (cb_offset),
@@ -318,8 +316,6 @@ module abj_ldpc_core_tb;
   endtask
 
   // Landing rows follow the lane layout: lane i < M holds element (i mod L) * C + chunk.
-  // At four chunks the core columns go straight into pool row col * 4 + chunk, and degree-1
-  // column col into landing row (col - core columns) * 4 + chunk.
   // A block with the override flag lands every row as the loader's read-modify-write does,
   // low half first, and reads all rows back before the commit.
   function automatic int core_columns_of(input int bg);
@@ -334,8 +330,7 @@ module abj_ldpc_core_tb;
     int c, l, m;
     int rows;
     logic [767:0] expected[272];
-    logic [7:0] exp_addr[272];
-    logic exp_pool[272];
+    logic [8:0] exp_addr[272];
     layout(blocks[b].z, c, l, m);
     rows = 0;
     while (!land_empty) @(negedge clk);
@@ -344,17 +339,10 @@ module abj_ldpc_core_tb;
         logic [767:0] row;
         row = '0;
         for (int i = 0; i < m; i++) row[6*i+:6] = 6'(llr[b][col*blocks[b].z+(i%l)*c+chunk]);
-        if (c == 4) begin
-          land_pool = col < core_columns_of(blocks[b].bg);
-          land_addr = land_pool ? 8'(col * 4 + chunk) :
-              8'((col - core_columns_of(blocks[b].bg)) * 4 + chunk);
-        end else begin
-          land_pool = 1'b0;
-          land_addr = 8'((col - 2) * c + chunk);
-        end
+        land_four = c == 4;
+        land_addr = 9'((col - 2) * c + chunk);
         expected[rows] = row;
         exp_addr[rows] = land_addr;
-        exp_pool[rows] = land_pool;
         rows++;
         if (blocks[b].override != 0) begin
           land_we    = 1'b1;
@@ -366,8 +354,7 @@ module abj_ldpc_core_tb;
           @(negedge clk);
           land_re = 1'b0;
           if (land_rdata !== {384'(0), row[383:0]}) begin
-            $error("landing row %0d (pool %0b): read-back of the low half differs", land_addr,
-                   land_pool);
+            $error("landing row %0d: read-back of the low half differs", land_addr);
             errors++;
           end
           row[383:0] = land_rdata[383:0];
@@ -382,17 +369,16 @@ module abj_ldpc_core_tb;
       for (int r = 0; r < rows; r++) begin
         land_re    = 1'b1;
         land_raddr = exp_addr[r];
-        land_pool  = exp_pool[r];
         @(negedge clk);
         if (land_rdata !== expected[r]) begin
-          $error("landing row %0d (pool %0b): read-back differs", exp_addr[r], exp_pool[r]);
+          $error("landing row %0d: read-back differs", exp_addr[r]);
           errors++;
         end
       end
       land_re = 1'b0;
       $display("%s block %0d: %0d landing rows read back", test_name, b, rows);
     end
-    land_pool   = 1'b0;
+    land_four   = 1'b0;
     land_commit = 1'b1;
     @(negedge clk);
     land_commit = 1'b0;
@@ -618,7 +604,6 @@ module abj_ldpc_core_tb;
 
     cols = columns_of(blocks[b].bg);
     read_hard(b, cols, hard);
-    out_done = 1'b1;
     mismatches = 0;
     for (int n = 0; n < cols * blocks[b].z; n++) begin
       if (hard[n] !== exp_hard[n]) begin
@@ -644,7 +629,7 @@ module abj_ldpc_core_tb;
     tbl_valid   = 1'b0;
     land_we     = 1'b0;
     land_re     = 1'b0;
-    land_pool   = 1'b0;
+    land_four   = 1'b0;
     land_commit = 1'b0;
     cb_start    = 1'b0;
     turbo_sel   = 1'b0;
@@ -745,7 +730,6 @@ module abj_ldpc_core_tb;
       current_block = b;
       crc_requests  = 0;
       cb_start      = 1'b1;
-      out_done      = 1'b0;
       cb_landed     = 7'(landed_end(b) - 2);
       cb_offset     = 2'(blocks[b].offset);
       cb_maxit      = 5'(blocks[b].maxit);
@@ -766,7 +750,6 @@ module abj_ldpc_core_tb;
         $display("%s block %0d: reset %0d cycles into the decode", test_name, b,
                  blocks[b].reset_after);
         pulse_reset();
-        out_done = 1'b1;
         continue;
       end
 
