@@ -44,8 +44,16 @@ CASES = {
                           stop_syn=0, snr_db=1.0),
     "loader_repeat": dict(bg=1, z=384, kprime=8000, num_cb=3, qm=8, e=[25344] * 3, maxit=2,
                           stop_syn=0, snr_db=1.0),
-    # Four chunks per circulant. The core columns land in the pool and the degree-1 columns in
-    # the landing buffer. The partial case lands only part of the columns and skips a block.
+    # The same at four chunks, every column landed (264 rows at BG1), and Z = 352 jobs between
+    # Z = 384 jobs with +mix.
+    "loader_four_bg1": dict(bg=1, z=352, kprime=7744, num_cb=3, qm=2, e=[23232] * 3, maxit=2,
+                            stop_syn=0, snr_db=1.0),
+    "loader_four_z320": dict(bg=1, z=320, kprime=7040, num_cb=3, qm=2, e=[21120] * 3, maxit=2,
+                             stop_syn=0, snr_db=1.0),
+    "loader_mix_four": dict(bg=1, z=352, kprime=7744, num_cb=3, qm=2, e=[23232] * 3, maxit=2,
+                            stop_syn=0, snr_db=1.0, place=1),
+    # Four chunks per circulant. The partial case lands only part of the columns and skips a
+    # block.
     "four_bg1": dict(bg=1, z=352, kprime=7744, num_cb=2, qm=2, e=[23232, 23232], snr_db=0.3),
     "four_bg2": dict(bg=2, z=320, kprime=3000, num_cb=2, qm=4, rv=2, e=[16000, 16004],
                      snr_db=-0.5),

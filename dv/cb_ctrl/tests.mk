@@ -177,8 +177,30 @@ cb_ctrl_loader_filler_SEEDS := 1
 cb_ctrl_loader_filler_ARGS := +test=loader_filler +name=loader_filler +jobs=2 +latency=100
 cb_ctrl_loader_filler_C := dv/model/abj_model_ldpc.c
 
-# Four chunks per circulant, and four-chunk jobs between Z = 384 jobs, where the loader must wait
-# for the decode and output pass of the job before it.
+# Back-to-back four-chunk blocks at BG1 with every column landed, and Z = 352 jobs between
+# Z = 384 jobs, each with the loader ahead of the decoder.
+TESTS += cb_ctrl_loader_four_bg1
+cb_ctrl_loader_four_bg1_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_four_bg1_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_four_bg1_SEEDS := 1
+cb_ctrl_loader_four_bg1_ARGS := +test=loader_four_bg1 +name=loader_four_bg1 +jobs=2 +latency=100 +loader_wait_max=0 +warmup_min=100
+cb_ctrl_loader_four_bg1_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_four_z320
+cb_ctrl_loader_four_z320_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_four_z320_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_four_z320_SEEDS := 1
+cb_ctrl_loader_four_z320_ARGS := +test=loader_four_z320 +name=loader_four_z320 +jobs=2 +latency=100 +loader_wait_max=0 +warmup_min=100
+cb_ctrl_loader_four_z320_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_mix
+cb_ctrl_loader_mix_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_mix_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_mix_SEEDS := 1
+cb_ctrl_loader_mix_ARGS := +test=loader_bg1 +mix=loader_mix_four +name=loader_mix +jobs=4 +latency=100 +loader_wait_max=0 +warmup_min=100
+cb_ctrl_loader_mix_C := dv/model/abj_model_ldpc.c
+
+# Four chunks per circulant, and four-chunk jobs between Z = 384 jobs.
 TESTS += cb_ctrl_four_bg1
 cb_ctrl_four_bg1_FILES := dv/cb_ctrl/tb.f
 cb_ctrl_four_bg1_TOP := abj_cb_ctrl_tb
