@@ -108,28 +108,10 @@ write port and its read port (``land_re_i``, ``land_raddr_i``,
 read-modify-write of rows that take values from two streams or from
 repetition, and the combining pass.
 
-Both clients address landing row (col − 2)·C + chunk. The unit maps that row
-onto the core's ports:
-
-.. list-table::
-   :header-rows: 1
-
-   * - C
-     - Column
-     - ``land_pool_i``
-     - Core address
-   * - 1 to 3
-     - any
-     - 0
-     - row
-   * - 4
-     - core column (col < 26 at BG1, 14 at BG2)
-     - 1
-     - row + 8, the pool row col·4 + chunk
-   * - 4
-     - degree-1 column
-     - 0
-     - row − 96 at BG1, row − 48 at BG2
+Both clients address landing row (col − 2)·C + chunk, which the unit passes
+to the core unchanged, with ``land_four_i`` set for a block of four chunks.
+At four chunks the rows reach 263 at BG1, and the core places them in the
+unused lanes of the landing buffer (``ldpc.rst``, "Four chunks").
 
 HARQ results
 ------------
@@ -146,20 +128,11 @@ run for it, and the combiner fills its rows from the read buffer alone.
 Four chunks
 -----------
 
-At Z = 320 and 352 the loader writes the core columns straight into the pool,
-and the degree-1 rows stay in the landing buffer until the block has been read
-out (``ldpc.rst``). We keep the core's rules as follows:
-
-* a four-chunk block starts landing only when no record is queued, the
-  decoder is idle and no output pass is pending or running (``pool_free``);
-* the core keeps the landing buffer full after a four-chunk decode until
-  ``out_done_i`` reports that its output pass has ended. ``abj_cb_seq``
-  drives that input (``op_idle_o``), which is low in SqDecode and SqFinal and
-  while the output pass runs.
-
-So a four-chunk block is never landed during a decode, and it is not loaded
-ahead of the decoder as the other sizes are. The HARQ combiner follows the
-same mapping, so its pool read-back returns the low six bits of each lane.
+At Z = 320 and 352 the loader lands a block like any other size, and the
+core moves its rows into the pool during the landing copy (``ldpc.rst``). The
+loader therefore runs one code block ahead of the decoder at every lifting
+size. The HARQ combiner follows the same row numbering, and its read-back
+returns the landed six-bit values.
 
 Loader wait
 -----------
@@ -177,7 +150,10 @@ list on the shared table client, and that first wait was 636 to 736 cycles
 with 100 cycles of read latency. After the first block the count stayed at 0
 with E = Ncb and two iterations in every case we ran (the
 ``cb_ctrl_loader_*`` tests below, which clear the count when the first decode
-starts).
+starts). At four chunks with every column landed the first wait was 603 cycles
+at Z = 352 and 537 at Z = 320, and the count stayed at 0 after it, also with
+Z = 352 jobs between Z = 384 jobs (``make test TESTS=cb_ctrl_loader_four_bg1``,
+``cb_ctrl_loader_four_z320``, ``cb_ctrl_loader_mix``).
 
 Output bytes
 ------------
@@ -253,6 +229,12 @@ recovery over DPI.
      - As above at Z = 16, and with filler at Qm = 8 (E = Ncb repeats F values)
    * - ``cb_ctrl_loader_filler``
      - As above with filler and E = Ncb − F. The count is reported only
+   * - ``cb_ctrl_loader_four_bg1``, ``cb_ctrl_loader_four_z320``
+     - As ``cb_ctrl_loader_bg1`` at BG1, Z = 352 and Z = 320, every column
+       landed (264 rows), Qm = 2
+   * - ``cb_ctrl_loader_mix``
+     - Four jobs alternating between ``cb_ctrl_loader_bg1`` and its Z = 352
+       partner (``+mix``), LOADER_WAIT 0 after the first block
    * - ``cb_ctrl_four_bg1``, ``cb_ctrl_four_bg2``
      - Two jobs of two blocks at BG1, Z = 352 and at BG2, Z = 320 with filler,
        Qm = 4 and rv 2 (the second with 100-cycle read latency)
@@ -267,12 +249,6 @@ recovery over DPI.
 Known limits
 ------------
 
-* A four-chunk code block is loaded only after the previous decode and its
-  output pass, so at Z = 320 and 352 the decoder waits for every load
-  (LOADER_WAIT counts it).
-* The four-chunk row map adds a 9-bit compare and add behind the combiner's
-  row address, which is itself formed by an add in the same cycle. Its timing
-  has not been checked with synthesis.
 * No job of the ``dv/cb_ctrl`` tests has HARQ on. The combiner is tested in
   ``dv/harq`` and, inside this unit, at the top level in ``dv/top_harq``.
 * An LDPC job with an order table waits for the decoder side to check the

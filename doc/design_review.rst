@@ -121,12 +121,16 @@ case marked "not built" names a fix that is not in this build.
        per block at BG1 with HARQ combining.
      - medium
      - At four chunks only 80 or 88 lanes are in use. Each degree-1 row is
-       kept in the unused lanes of its sub-layer's two record rows, and the
-       eight landing rows above 256 go into unused landing lanes, so these
-       sizes use the overlapped load like every other size.
-     - Not built. This build takes row 1's fix, so a four-chunk code block
-       does not overlap its load with a decode. ``top_harq_wide_z`` covers the
-       decoding, not the overlap.
+       kept as six-bit values in the unused macros of a record's second row,
+       and the eight landing rows above 256 go into the unused landing macros
+       of rows 1 to 31, whose slices are rotated by row. These sizes use the
+       overlapped load like every other size, and row 1's fallback is gone.
+     - ``cb_ctrl_loader_four_bg1`` and ``cb_ctrl_loader_four_z320``
+       (back-to-back BG1 blocks at Z = 352 and 320, every column landed, two
+       iterations, LOADER_WAIT 0 after the first block), ``cb_ctrl_loader_mix``
+       (Z = 352 and Z = 384 jobs alternating, LOADER_WAIT 0), ``ldpc_core_four``
+       and ``ldpc_core_four_mix`` (bit-exact against the model), and
+       ``top_harq_wide_z``.
    * - 13
      - Two E values and one switch index cannot describe a code-block-group
        retransmission, where unscheduled blocks have E = 0 (0, E, 0, E).

@@ -38,7 +38,8 @@ where position is the edge's place in the decode order.
 
 The landing copy at code-block start writes every column row, with zero rows
 for columns 0 and 1 and for columns the loader did not land. It owns the pool
-while it runs, and the decoder starts after it.
+while it runs, and the decoder starts after it. The copy empties the landing
+buffer, so the loader can land the next block during the decode.
 
 Four chunks
 -----------
@@ -46,49 +47,53 @@ Four chunks
 Z = 320 and 352 use C = 4 with L = 80 or 88. Every column in the pool would
 take 272 column rows and 368 record rows at BG1, more than the 512 rows of
 the pool, and 264 landing rows, more than the 256 of the landing buffer. At
-four chunks the pool therefore holds the core columns and the records only,
-and the degree-1 columns stay in the landing buffer for the whole decode.
+four chunks at most 88 of the 128 lanes are used, so both overflows go into
+unused lanes, and these sizes load the next block during the decode like
+every other size.
 
 .. list-table::
    :header-rows: 1
 
    * - Rows
-     - Memory
      - Address
+     - Macros
    * - core column col (col < 26 at BG1, 14 at BG2)
-     - pool
      - col·4 + chunk
+     - all
    * - record of sub-layer n
-     - pool
      - core_cols·4 + 2n and core_cols·4 + 2n + 1
-   * - degree-1 column col
-     - landing buffer
-     - (col − core_cols)·4 + chunk
+     - all of the first row, 0 to 5 of the second
+   * - degree-1 row r of column col
+     - core_cols·4 + 2m + 1 with m = (col − core_cols)·4 + r
+     - 6 to 15, six bits per lane
 
-At BG1 this takes 104 column rows and 368 record rows of the pool and 168
-landing rows. The sign memory needs 316·4 = 1,264 of its 1,280 rows.
+The second record row holds lanes 64 to 87, which fill its first six macros.
+The degree-1 row is stored there as 6-bit values from bit 384 up (528 bits at
+L = 88). At BG1 this takes 104 column rows and 368 record rows, and the 168
+degree-1 rows share the first 168 records. The sign memory needs
+316·4 = 1,264 of its 1,280 rows.
 
-The loader writes the landed core rows straight into the pool through the
-landing port with ``land_pool_i`` set, and the landed degree-1 rows into the
-landing buffer with ``land_pool_i`` clear. A pool access takes the same
-port timing as a landing access, and a pool row read with ``land_re_i``
-returns the low six bits of each lane. The copy at code-block start then
-writes only the zero rows: columns 0 and 1 and unlanded core columns into the
-pool, and unlanded degree-1 columns into the landing buffer.
+The decoder never writes macros 6 to 15 of a second record row at four
+chunks. The write buffer marks those rows when the record arrives, and the
+pool mux drops the write enable of the upper macros for them. A degree-1 edge
+is issued like a core edge: it reads the record row of its slot, claims that
+bank, and waits on the scoreboard if the record row is still marked. The B
+stage sign-extends the six-bit values before the rotator. An output-pass read
+of a degree-1 column works the same way.
 
-The scheduler reads a degree-1 edge or an output-pass read of a degree-1
-column from the landing buffer and sign-extends it to 8 bits. Such a read
-claims no pool bank. The landing buffer stays full until the decode has ended
-and ``out_done_i`` reports that the output pass of that code block has ended
-too, because the output pass still reads the degree-1 rows. Assertions fire on
-a loader write or a pool read-back while it is held.
+The landing copy at code-block start reads every landed row. Core rows are
+written sign-extended to their pool row. Degree-1 rows are written as they
+are into their record row, and the copy runs four columns past the last one,
+so that the records of the four layers without a degree-1 column also hold
+zeros there.
 
-The loader must also write or read the pool only while the decoder is idle
-and after the output pass of the previous code block has ended.
-
-So a four-chunk code block is landed after the previous one is read out, and
-the load does not overlap a decode. Assertions in ``abj_ldpc_core`` fire on a
-pool access by the loader during a copy or a decode.
+The landing buffer keeps the loader's row numbering (col − 2)·4 + chunk, up
+to 263 at BG1, with ``land_four_i`` set. A row at four chunks is nine slices
+of 64 bits. Row r keeps its slices rotated by 3·(r mod 4) macros, so the
+three free macros of a row change with r mod 4. Row 256 + o places slices
+3j to 3j + 2 into the free macros of row 4o + 1 + j, for j = 0 to 2. Every
+row is therefore one access, and only the macros of the row are written.
+Read data comes back in slice order with slices 9 to 11 at zero.
 
 Frame offsets
 -------------
@@ -118,11 +123,11 @@ The scheduler issues one edge per cycle through four stages:
    * - D
      - pool address, frame, sign-memory row and record address from the entry
    * - I
-     - scoreboard check, λ look-up and rotation amount; pool and sign read,
-       or a landing-buffer read for a degree-1 edge at four chunks
+     - scoreboard check, λ look-up and rotation amount; pool and sign read
    * - B
-     - pool data through the rotator into the check-node array, with the
-       prefetched record on the first edge of a sub-layer
+     - pool data (sign-extended for a degree-1 row at four chunks) through
+       the rotator into the check-node array, with the prefetched record on
+       the first edge of a sub-layer
 
 F to I sit in ``abj_ldpc_fetch``. The check-node array returns the same
 edges in the same order for the write phase. The write phase of a sub-layer
@@ -356,7 +361,7 @@ they are sampled.
        rows are written by read-modify-write and read back (seeds 1 and 2)
    * - ``ldpc_core_four``
      - Z = 320 and 352 at BG1 and BG2, with the override run and the
-       read-modify-write landing through the pool, LAYERS of 12, and two
+       read-modify-write landing of all 264 rows, LAYERS of 12, and two
        blocks that land only part of their columns after a full block, so the
        copy must clear the stale rows
    * - ``ldpc_core_four_mix``
@@ -368,5 +373,7 @@ Limits
 
 * An output-pass read is answered by a one-cycle ``out_valid_o`` without
   backpressure, and the output pass reads one chunk every other cycle.
-* At four chunks the loader cannot land a code block during the previous
-  decode and output pass.
+* At four chunks a degree-1 edge claims a pool bank and can wait for the
+  record write of its slot. The blocks of ``make test TESTS=ldpc_core_four``
+  take 0.1 to 0.5 % more decode cycles than with degree-1 reads from the
+  landing buffer, and reach 79.4 to 89.7 % utilization.
