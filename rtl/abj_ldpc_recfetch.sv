@@ -21,6 +21,9 @@ module abj_ldpc_recfetch #(
 
     // pool read
     input  logic [   Banks-1:0]               taken_banks_i,  // banks of other reads
+    input  logic                              issue_i,        // an edge is issued
+    input  logic [BankBits-1:0]               issue_bank_i,
+    output logic                              want_o,         // read_o but for the issued edge
     output logic                              read_o,
     output logic [AddrBits-1:0]               addr_o,
     output logic [AddrBits-1:0]               record_o,       // first row of the record
@@ -49,8 +52,9 @@ module abj_ldpc_recfetch #(
   assign record_next_o = (sub_q == subs_i - 1'b1) ? base_q : next_q + AddrBits'(2);
   assign addr_o = next_q + AddrBits'(rows_q[0]);
   assign bank = addr_o[BankBits-1:0];
-  assign read_o = running_i && it_q != '0 && it_q < maxit_i && rows_q != 2'd2 && !marked_i[rows_q[0]] &&
+  assign want_o = running_i && it_q != '0 && it_q < maxit_i && rows_q != 2'd2 && !marked_i[rows_q[0]] &&
       !taken_banks_i[bank];
+  assign read_o = want_o && !(issue_i && issue_bank_i == bank);
 
   always_ff @(posedge clk_i) begin
     if (capture_q) rec_o[capture_row_q] <= pool_rdata_i[capture_bank_q];

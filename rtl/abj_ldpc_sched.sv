@@ -326,9 +326,12 @@ module abj_ldpc_sched #(
   assign pf_bank = pf_read_addr[BankBits-1:0];
 
   // The prefetch keeps off the banks of the issued edge, a held B stage and an output read.
+  // The issued edge comes last, so the bank claims of the reads wait for the issue decision
+  // only where the two meet in one bank, and there the issue claims the bank anyway.
+  logic pf_want;
+
   always_comb begin
     pf_taken = '0;
-    if (issue_pool) pf_taken[i_addr_q[BankBits-1:0]] = 1'b1;
     if (b_valid_q && !b_advance) pf_taken[b_bank_q] = 1'b1;
     if (out_pool) pf_taken[out_addr[BankBits-1:0]] = 1'b1;
   end
@@ -348,6 +351,9 @@ module abj_ldpc_sched #(
       .maxit_i      (maxit_i),
       .consumed_i   (consumed),
       .taken_banks_i(pf_taken),
+      .issue_i      (issue_pool),
+      .issue_bank_i (i_addr_q[BankBits-1:0]),
+      .want_o       (pf_want),
       .read_o       (pf_read),
       .addr_o       (pf_read_addr),
       .record_o     (pf_record),
@@ -368,7 +374,7 @@ module abj_ldpc_sched #(
     read_banks = '0;
     if (issue_pool) read_banks[i_addr_q[BankBits-1:0]] = 1'b1;
     if (out_pool) read_banks[out_addr[BankBits-1:0]] = 1'b1;
-    if (pf_read) read_banks[pf_bank] = 1'b1;
+    if (pf_want) read_banks[pf_bank] = 1'b1;
   end
 
   always_comb begin
@@ -380,13 +386,13 @@ module abj_ldpc_sched #(
       pool_en_o[out_addr[BankBits-1:0]]  = 1'b1;
       pool_row_o[out_addr[BankBits-1:0]] = out_addr[AddrBits-1:BankBits];
     end
+    if (pf_want) begin
+      pool_en_o[pf_bank]  = 1'b1;
+      pool_row_o[pf_bank] = pf_read_addr[AddrBits-1:BankBits];
+    end
     if (issue_pool) begin
       pool_en_o[i_addr_q[BankBits-1:0]]  = 1'b1;
       pool_row_o[i_addr_q[BankBits-1:0]] = i_addr_q[AddrBits-1:BankBits];
-    end
-    if (pf_read) begin
-      pool_en_o[pf_bank]  = 1'b1;
-      pool_row_o[pf_bank] = pf_read_addr[AddrBits-1:BankBits];
     end
   end
 

@@ -119,28 +119,32 @@ module abj_ldpc_wbuf #(
 
   // BANK CHOICE
   // The awaited row goes first when its bank is free, then the oldest candidates, at most two
-  // banks per cycle.
-  logic [Banks-1:0] bank_ok;
-  logic [Banks-1:0] first_bank;
-  logic [Banks-1:0] second_bank;
+  // banks per cycle. The order of the candidates is known early, so a bank needs only the count
+  // of free banks ahead of it.
+  logic [Banks-1:0]            bank_ok;
+  logic [Banks-1:0][Banks-1:0] goes_before;  // [c][b]: candidate of c drains before that of b
+  logic [Banks-1:0]            first_bank;
+  logic [Banks-1:0]            second_bank;
 
   assign bank_ok = cand_valid & ~busy_i;
 
   always_comb begin
-    logic [Banks-1:0] awaited_ok;
-    awaited_ok = bank_ok & cand_awaited;
     for (int b = 0; b < Banks; b++) begin
-      first_bank[b] = bank_ok[b];
       for (int c = 0; c < Banks; c++) begin
-        if (c != b && bank_ok[c] && cand_older[c][b]) first_bank[b] = 1'b0;
+        goes_before[c][b] = c != b && (cand_awaited[c] || (!cand_awaited[b] && cand_older[c][b]));
       end
     end
-    if (awaited_ok != '0) first_bank = awaited_ok;
+  end
+
+  always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      second_bank[b] = bank_ok[b] && !first_bank[b];
+      logic [1:0] ahead;
+      ahead = '0;
       for (int c = 0; c < Banks; c++) begin
-        if (c != b && bank_ok[c] && !first_bank[c] && cand_older[c][b]) second_bank[b] = 1'b0;
+        if (bank_ok[c] && goes_before[c][b] && ahead != 2'd2) ahead = ahead + 2'd1;
       end
+      first_bank[b]  = bank_ok[b] && ahead == 2'd0;
+      second_bank[b] = bank_ok[b] && ahead == 2'd1;
     end
   end
 
