@@ -180,9 +180,11 @@ accepts a request every other cycle and answers each one with
 taken. The record prefetch
 (``abj_ldpc_recfetch``) starts from the second iteration (the first one
 reads zero records), reads only unmarked rows, and avoids the banks of the
-issued edge, of a held B stage and of an output-pass read. An issue that
-waits for its record, for write credits or for the check-node array counts
-as a bank stall.
+issued edge, of a held B stage and of an output-pass read. Its bank counts
+as claimed for the write buffer whether or not an edge issues to the same
+bank, because the issued edge would claim it then, so the drain choice does
+not wait for the issue decision. An issue that waits for its record, for
+write credits or for the check-node array counts as a bank stall.
 
 Iteration control and stop
 --------------------------
