@@ -18,7 +18,7 @@ all: ci
 ci:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget ci-steps
 
-ci-steps: model-check test lint elab mutants formal
+ci-steps: model-check test lint elab mutants coverage formal
 	@echo "ci: every step passed"
 
 # The Python models build their C libraries on first import. One import ahead of the parallel
@@ -149,8 +149,14 @@ $(TEST_DIR)/$(SIM_TAG)/%.result: $(TEST_DIR)/prep/$$(*D).done FORCE
 # VERILATOR MODELS
 # The testbench warnings stay fatal, as in lint. Registers start from random values to match
 # the four-state start of the simulator; each run draws them from its own seed.
-VL_BUILD_FLAGS := --cc --exe --main --timing --assert -j 0 --x-assign unique --x-initial unique
-VL_RUN_FLAGS    = +verilator+seed+$(TB_SEED) +verilator+rand+reset+2
+# Every model counts line, branch and cover-point hits, and every run writes them beside its log
+# for make coverage, so that the suite runs once for both. The line counters inside the shifter's
+# loops make Verilator see a combinational cycle there (UNOPTFLAT), which costs speed only, so
+# that one warning is not fatal.
+VL_BUILD_FLAGS := --cc --exe --main --timing --assert -j 0 --x-assign unique --x-initial unique \
+                  --coverage-line --coverage-user -Wno-UNOPTFLAT
+VL_RUN_FLAGS    = +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(TB_COVERAGE)
+TB_COVERAGE     = $(@:.result=.dat)
 VL_MODELS      := $(TEST_DIR)/verilator-models
 VL_RUNTIME     := $(TEST_DIR)/verilator-runtime
 DPI_OBJECTS    := $(TEST_DIR)/dpi
@@ -176,7 +182,7 @@ vl_options = { echo 'OPT_FAST = -O1'; echo 'OPT_SLOW = -O0'; echo 'OPT_GLOBAL = 
 
 $(TEST_DIR)/verilator/%.result: $(VL_MODELS)/$$(call model_key,$$(*D))/build.done \
                                 $(TEST_DIR)/prep/$$(*D).done FORCE
-	@mkdir -p $(@D); \
+	@mkdir -p $(@D); rm -f $(TB_COVERAGE); \
 	if ! grep -qx ok $(word 2,$^); then echo "test inputs were not made" > $(TB_LOG); rc=build; \
 	elif grep -qx ok $<; then \
 	  timeout -k 10 $(TEST_TIMEOUT) $(<D)/obj/Vsim $(VL_RUN_FLAGS) $(TB_ARGS) > $(TB_LOG) 2>&1; rc=$$?; \
@@ -273,33 +279,17 @@ mutants: $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$(firstword $(subst :, ,$(
 	@$(PYTHON) scripts/mutants.py report --sim $(SIM_TAG) --test-dir $(TEST_DIR) $(MUTANT_IDS)
 
 # COVERAGE
-COV_DIR := build/coverage
-COV_MIN := 90
+# The Verilator runs of make test are the data. A run of any SIMS setting is taken, so that
+# make coverage alone runs the suite under Verilator only.
+COV_DIR        := build/coverage
+COV_MIN        := 90
+COV_EXCLUSIONS := dv/coverage_exclusions.list
+VL_RUNS        := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(TEST_DIR)/verilator/$(t)/$(s).result))
 
-# Instrumented models can raise UNOPTFLAT where the plain ones do not, so their warnings
-# are not fatal. The plain models in make test keep them fatal.
-ifdef COVERAGE
-VL_BUILD_FLAGS += --coverage-line -Wno-fatal
-VL_RUN_FLAGS   += +verilator+coverage+file+$(@:.result=.dat)
-endif
-
-coverage: FORCE
-	@rm -rf $(COV_DIR); status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) test COVERAGE=1 SIMS=verilator TEST_DIR=$(COV_DIR) || status=1; \
-	verilator_coverage --write-info $(COV_DIR)/all.info $$(find $(COV_DIR)/verilator -name '*.dat') || exit 1; \
-	awk -v min=$(COV_MIN) -v root=$(CURDIR)/rtl/ ' \
-	  /^SF:/ { keep = (index($$0, "SF:rtl/") == 1 || index($$0, "SF:" root) == 1) } \
-	  keep && /^DA:/ { split(substr($$0, 4), f, ","); lines++; if (f[2] > 0) hit++ } \
-	  keep && /^BRDA:/ { split(substr($$0, 6), f, ","); branches++; if (f[4] != "-" && f[4] > 0) taken++ } \
-	  END { \
-	    if (lines == 0 || branches == 0) { print "coverage: no RTL lines or branches in the report"; exit 1 } \
-	    printf "line coverage %.1f%% (%d of %d), branch coverage %.1f%% (%d of %d), limit %d%%\n", \
-	      100 * hit / lines, hit, lines, 100 * taken / branches, taken, branches, min; \
-	    exit (100 * hit < min * lines || 100 * taken < min * branches) }' $(COV_DIR)/all.info || status=1; \
-	for source in $$(grep -h '^rtl/.*\.sv$$' $(SHIPPED) | grep -v '_pkg\.sv$$' | sort -u); do \
-	  grep -qx "SF:$$source" $(COV_DIR)/all.info || { echo "coverage: no test reaches $$source"; status=1; }; \
-	done; \
-	exit $$status
+coverage: $(MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
+	@mkdir -p $(COV_DIR)
+	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclusions $(COV_EXCLUSIONS) --known $(KNOWN_ISSUES) \
+	  --sources $(SHIPPED) --out $(COV_DIR) $(VL_RUNS)
 
 # FORMAL
 # Every task of every formal/*.sby runs in its own folder. Only a proof or cover that ends
