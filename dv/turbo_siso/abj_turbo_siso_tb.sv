@@ -516,6 +516,104 @@ module abj_turbo_siso_tb #(
     repeat (2) @(posedge clk);
   endtask
 
+  // COVER POINTS
+  // K classes by M = K/8: 40, each step size of the LTE size table, and 6144. Inside a
+  // covergroup the name start is its own method, so the port is sampled through a wire.
+  wire half_start = rst_n && start;
+
+  covergroup cg_size @(posedge clk iff half_start);
+    cp_m: coverpoint m {
+      bins k_40 = {5};
+      bins step_8 = {[6 : 64]};
+      bins step_16 = {[66 : 128]};
+      bins step_32 = {[132 : 256]};
+      bins step_64 = {[264 : 760]};
+      bins k_6144 = {768};
+    }
+  endgroup
+
+  // A metric wraps when its top two bits pass between 11 and 00 in one step.
+  localparam int unsigned MetricBits = abj_pkg::TurboMetricBits;
+
+  function automatic bit wraps(input logic [MetricBits-1:0] old_value,
+                               input logic [MetricBits-1:0] new_value);
+    return old_value[MetricBits-1-:2] == 2'b11 && new_value[MetricBits-1-:2] == 2'b00 ||
+        old_value[MetricBits-1-:2] == 2'b00 && new_value[MetricBits-1-:2] == 2'b11;
+  endfunction
+
+  logic [Sisos-1:0] beta_wrap;
+  logic [Sisos-1:0] alpha_wrap;
+
+  for (genvar j = 0; j < Sisos; j++) begin : g_wrap
+    assign beta_wrap[j] = u_dut.gen_siso[j].u_lane.beta_step_i &&
+        !u_dut.gen_siso[j].u_lane.beta_load_i &&
+        wraps(
+        u_dut.gen_siso[j].u_lane.beta_q[0], u_dut.gen_siso[j].u_lane.beta_next[0]
+    );
+    assign alpha_wrap[j] = u_dut.gen_siso[j].u_lane.alpha_step_i &&
+        !u_dut.gen_siso[j].u_lane.alpha_load_i &&
+        wraps(
+        u_dut.gen_siso[j].u_lane.alpha_q[0], u_dut.gen_siso[j].u_lane.alpha_next[0]
+    );
+  end
+
+  // Widest metric vector in the DUT's recursions and largest stored beta field, against the top
+  // bits of the modular compare (2^10) and of the NII field (2^9).
+  localparam int unsigned NiiFieldBits = 11;
+
+  function automatic int vector_spread(input logic [7:0][MetricBits-1:0] vector);
+    int low;
+    int high;
+    low  = 0;
+    high = 0;
+    for (int s = 1; s < 8; s++) begin
+      int relative;
+      relative = int'($signed(MetricBits'(vector[s] - vector[0])));
+      if (relative < low) low = relative;
+      if (relative > high) high = relative;
+    end
+    return high - low;
+  endfunction
+
+  int lane_spread[Sisos];
+
+  for (genvar j = 0; j < Sisos; j++) begin : g_spread
+    always @(posedge clk) begin
+      lane_spread[j] = 0;
+      if (u_dut.gen_siso[j].u_lane.beta_step_i)
+        lane_spread[j] = vector_spread(u_dut.gen_siso[j].u_lane.beta_q);
+      if (u_dut.gen_siso[j].u_lane.alpha_step_i && vector_spread(
+              u_dut.gen_siso[j].u_lane.alpha_q
+          ) > lane_spread[j])
+        lane_spread[j] = vector_spread(u_dut.gen_siso[j].u_lane.alpha_q);
+    end
+  end
+
+  int dut_spread = 0;
+  int dut_nii = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      foreach (lane_spread[j]) if (lane_spread[j] > dut_spread) dut_spread = lane_spread[j];
+      if (nii_we) begin
+        for (int f = 0; f < NiiBits / NiiFieldBits; f++) begin
+          int value;
+          value = int'($signed(nii_wdata[f*NiiFieldBits+:NiiFieldBits]));
+          if (value < 0) value = -value;
+          if (value > dut_nii) dut_nii = value;
+        end
+      end
+    end
+  end
+
+  covergroup cg_wrap @(posedge clk iff rst_n);
+    cp_beta: coverpoint beta_wrap != '0 {bins seen = {1};}
+    cp_alpha: coverpoint alpha_wrap != '0 {bins seen = {1};}
+  endgroup
+
+  cg_size cov_size = new();
+  cg_wrap cov_wrap = new();
+
   // TESTS
   initial begin
     string test;
@@ -560,6 +658,15 @@ module abj_turbo_siso_tb #(
         run_block(264, 15, 0, 0, 8, 0);
         run_block(40, 0, 0, 0, 8, 0);
       end
+      // every input at +-31 and scaling off: signs of the codeword drive La to +-127, random
+      // signs give the widest metric vectors
+      "saturated": begin
+        run_block(6144, 0, 127, 0, 8, 0);
+        run_block(40, 0, 127, 0, 8, 0);
+        run_block(6144, 0, 127, 255, 8, 0);
+        run_block(1008, 0, 127, 255, 8, 0);
+        run_block(264, 0, 127, 255, 8, 0);
+      end
       // reset in the middle of a half-iteration, then a new block from random start state
       "reset": begin
         new_block(1008, 11, 24, 40);
@@ -586,6 +693,8 @@ module abj_turbo_siso_tb #(
         FetchLatency, halves_run, steps_checked, Budget, min_margin, max_write_age);
     $display("largest metric spread %0d, largest stored beta relative to state 0 %0d", max_spread,
              max_beta_rel);
+    $display("in the DUT: largest metric spread %0d, largest stored beta field %0d", dut_spread,
+             dut_nii);
     if (errors == 0 && steps_checked > 0 && halves_run > 0)
       $display("PASS abj_turbo_siso_tb %s", test);
     else $display("FAIL abj_turbo_siso_tb %s: %0d errors", test, errors);

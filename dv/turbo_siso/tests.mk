@@ -53,3 +53,10 @@ turbo_siso_latency6_TOP := abj_turbo_siso_lat6_tb
 turbo_siso_latency6_SEEDS := 1
 turbo_siso_latency6_ARGS := +test=sizes
 turbo_siso_latency6_C := dv/model/abj_model_turbo.c dv/model/abj_model_turbo_dpi.c dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c
+
+TESTS += turbo_siso_saturated
+turbo_siso_saturated_FILES := dv/turbo_siso/tb.f
+turbo_siso_saturated_TOP := abj_turbo_siso_tb
+turbo_siso_saturated_SEEDS := 1
+turbo_siso_saturated_ARGS := +test=saturated
+turbo_siso_saturated_C := dv/model/abj_model_turbo.c dv/model/abj_model_turbo_dpi.c dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c
