@@ -660,6 +660,70 @@ module abj_ldpc_core_tb;
     pulse_reset();
   endtask
 
+  // COVER POINTS
+  typedef enum int {
+    ZBelow128,
+    ZOther,
+    ZMultiple128,
+    ZFourChunks
+  } z_class_e;
+
+  typedef enum int {
+    StopSyndrome,
+    StopCrc,
+    StopMaxit
+  } stop_e;
+
+  function automatic z_class_e z_class(input int z_value);
+    if (z_value == 320 || z_value == 352) return ZFourChunks;
+    if (z_value % 128 == 0) return ZMultiple128;
+    if (z_value < 128) return ZBelow128;
+    return ZOther;
+  endfunction
+
+  covergroup cg_shift with function sample (int shift, int z_value);
+    cp_zero: coverpoint shift == 0 {bins hit = {1};}
+    cp_last: coverpoint shift == z_value - 1 {bins hit = {1};}
+  endgroup
+
+  covergroup cg_block with function sample (
+      int bg, z_class_e size, stop_e reason, bit hazard, bit bank
+  );
+    cp_bg: coverpoint bg {bins bg1 = {1}; bins bg2 = {2};}
+    cp_size: coverpoint size {
+      bins below_128 = {ZBelow128};
+      bins other = {ZOther};
+      bins multiple_128 = {ZMultiple128};
+      bins four_chunks = {ZFourChunks};
+    }
+    cp_stop: coverpoint reason {
+      bins syndrome = {StopSyndrome}; bins crc = {StopCrc}; bins maxit = {StopMaxit};
+    }
+    cp_hazard_stall: coverpoint hazard {bins seen = {1};}
+    cp_bank_stall: coverpoint bank {bins seen = {1};}
+    x_bg_size: cross cp_bg, cp_size;
+  endgroup
+
+  cg_shift cov_shift = new();
+  cg_block cov_block = new();
+
+  // The intake reduces each code-table shift V to V mod Z.
+  always @(posedge clk) begin
+    if (u_dut.u_intake.take) cov_shift.sample(int'(tbl_data[15:0]) % int'(z), int'(z));
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cb_done) begin
+      block_t p;
+      stop_e  reason;
+      p = blocks[current_block];
+      if (p.stop_syn != 0 && cb_weight == 0) reason = StopSyndrome;
+      else if (p.stop_crc != 0 && last_crc_pass != 0) reason = StopCrc;
+      else reason = StopMaxit;
+      cov_block.sample(p.bg, z_class(p.z), reason, hazard_stalls != 0, bank_stalls != 0);
+    end
+  end
+
   initial begin
     int rc;
     int model_iterations;
