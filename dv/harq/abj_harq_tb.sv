@@ -922,6 +922,38 @@ module abj_harq_tb;
     end
   endtask
 
+  // COVER POINTS
+  // Saturation is seen at the adder of the combine stage, before its result is written back.
+  logic sat_high;
+  logic sat_low;
+
+  always_comb begin
+    sat_high = 1'b0;
+    sat_low  = 1'b0;
+    for (int i = 0; i < Lanes; i++) begin
+      int sum;
+      sum = int'($signed(u_dut.u_comb.land_row[i])) + int'($signed(u_dut.u_comb.old_row_q[i]));
+      if (sum > abj_pkg::LlrMax) sat_high = 1'b1;
+      if (sum < -abj_pkg::LlrMax) sat_low = 1'b1;
+    end
+  end
+
+  covergroup cg_block @(posedge clk iff (rst_ni && cb_valid && cb_ready));
+    cp_mode: coverpoint cb.mode {
+      bins first = {abj_pkg::HarqFirst}; bins combine = {abj_pkg::HarqCombine};
+    }
+    cp_e_zero: coverpoint cb.e_zero {bins e_above_zero = {1'b0}; bins e_zero = {1'b1};}
+    x_mode_e_zero: cross cp_mode, cp_e_zero;
+  endgroup
+
+  covergroup cg_saturation @(posedge clk iff (rst_ni && u_dut.u_comb.inflight_q));
+    cp_high: coverpoint sat_high {bins seen = {1};}
+    cp_low: coverpoint sat_low {bins seen = {1};}
+  endgroup
+
+  cg_block cov_block = new();
+  cg_saturation cov_saturation = new();
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "sizes";
     pattern_seed = {$urandom, $urandom};
