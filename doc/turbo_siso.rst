@@ -140,6 +140,15 @@ of segment 0 included) and a largest stored β of 313 relative to state 0.
 The top bit of the modular compare and the top bit of the NII field are
 therefore never exercised by the tests.
 
+``turbo_siso_saturated`` aims at these bits. Every input is ±31 and scaling
+is off, once with the signs of a codeword, which drives La to ±127, and once
+with random signs. The testbench measures the metric registers and the NII
+writes of the DUT itself, and they reach the same figures, a spread of 574
+and a stored β of 313. A candidate difference then stays below 574 + 189 =
+763, short of 2^10, and an NII field below 2^9. The widths stay as they are,
+because the bounds derived above need every bit, and a cut would first need a
+proof of a tighter bound.
+
 Start and end vectors
 ---------------------
 
@@ -256,6 +265,10 @@ over DPI, and so are the inputs the testbench feeds and the tail pairs.
      - strong inputs at every EXT_SCALE, so the stored values saturate
    * - ``turbo_siso_noise``
      - uniform random input bytes, for the widest metric spreads
+   * - ``turbo_siso_saturated``
+     - every input at ±31 with scaling off, K = 40, 264, 1008 and 6144,
+       eight half-iterations each; prints the widest metric vector and the
+       largest stored β field seen in the DUT
    * - ``turbo_siso_reset``
      - reset in the middle of a half-iteration, then new blocks with the
        memories and the unreset registers left at random values
