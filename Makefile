@@ -150,11 +150,12 @@ $(TEST_DIR)/$(SIM_TAG)/%.result: $(TEST_DIR)/prep/$$(*D).done FORCE
 # The testbench warnings stay fatal, as in lint. Registers start from random values to match
 # the four-state start of the simulator; each run draws them from its own seed.
 # Every model counts line, branch and cover-point hits, and every run writes them beside its log
-# for make coverage, so that the suite runs once for both. The line counters inside the shifter's
-# loops make Verilator see a combinational cycle there (UNOPTFLAT), which costs speed only, so
-# that one warning is not fatal.
+# for make coverage, so that the suite runs once for both. dv/coverage.vlt keeps the line and
+# branch counters out of the testbenches, which cuts the build of the instrumented models. The
+# counters inside the shifter's loops make Verilator see a combinational cycle there (UNOPTFLAT),
+# which costs speed only, so that one warning is not fatal.
 VL_BUILD_FLAGS := --cc --exe --main --timing --assert -j 0 --x-assign unique --x-initial unique \
-                  --coverage-line --coverage-user -Wno-UNOPTFLAT
+                  --coverage-line --coverage-user -Wno-UNOPTFLAT $(CURDIR)/dv/coverage.vlt
 VL_RUN_FLAGS    = +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(TB_COVERAGE)
 TB_COVERAGE     = $(@:.result=.dat)
 VL_MODELS      := $(TEST_DIR)/verilator-models
