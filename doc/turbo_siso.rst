@@ -266,7 +266,7 @@ over DPI, and so are the inputs the testbench feeds and the tail pairs.
    * - ``turbo_siso_noise``
      - uniform random input bytes, for the widest metric spreads
    * - ``turbo_siso_saturated``
-     - every input at ±31 with scaling off, K = 40, 264, 1008 and 6144,
+     - every input at ±31 with scaling off, K = 40, 264, 2048, 4160 and 6144,
        eight half-iterations each; prints the widest metric vector and the
        largest stored β field seen in the DUT
    * - ``turbo_siso_reset``

@@ -664,7 +664,8 @@ module abj_turbo_siso_tb #(
         run_block(6144, 0, 127, 0, 8, 0);
         run_block(40, 0, 127, 0, 8, 0);
         run_block(6144, 0, 127, 255, 8, 0);
-        run_block(1008, 0, 127, 255, 8, 0);
+        run_block(4160, 0, 127, 255, 8, 0);
+        run_block(2048, 0, 127, 255, 8, 0);
         run_block(264, 0, 127, 255, 8, 0);
       end
       // reset in the middle of a half-iteration, then a new block from random start state
