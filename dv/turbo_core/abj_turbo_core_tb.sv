@@ -659,6 +659,32 @@ module abj_turbo_core_tb;
   end
 
   // SCENARIOS
+  // COVER POINTS
+  // Input bytes beyond +-31 are saturated where the landing unit packs them into words.
+  logic in_sat_high;
+  logic in_sat_low;
+
+  always_comb begin
+    in_sat_high = 1'b0;
+    in_sat_low  = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      int value;
+      value = int'($signed(u_dut.u_ctrl.u_land.placed[8*k+:8]));
+      if (k >= int'(u_dut.u_ctrl.u_land.fill) &&
+          k < int'(u_dut.u_ctrl.u_land.fill) + int'(u_dut.u_ctrl.u_land.take)) begin
+        if (value > 31) in_sat_high = 1'b1;
+        if (value < -31) in_sat_low = 1'b1;
+      end
+    end
+  end
+
+  covergroup cg_input @(posedge clk iff (rst_n && u_dut.u_ctrl.u_land.run));
+    cp_high: coverpoint in_sat_high {bins seen = {1};}
+    cp_low: coverpoint in_sat_low {bins seen = {1};}
+  endgroup
+
+  cg_input cov_input = new();
+
   initial begin
     int seed;
     int sizes[$];
@@ -710,6 +736,12 @@ module abj_turbo_core_tb;
         make_job(5, 528, 5, 12, 2, 0, 1, 0);
         jobs[4].kill_after  = 0;  // in its output stage, while job 5 decodes
         jobs[4].kill_output = 1'b1;
+        make_job(6, 6144, 5, 12, 6, 0, 1, 0);
+        make_job(7, 1008, 5, 12, 2, 0, 1, 0);
+        jobs[7].kill_after = 4000;  // landed, while job 6 still decodes
+        make_job(8, 1008, 5, 12, 6, 1, 1, 0);
+        jobs[8].kill_after  = 0;  // in its output pass after the CRC passed
+        jobs[8].kill_output = 1'b1;
       end
       "axi_error": begin
         make_job(0, 1008, 5, 12, 2, 0, 1, 0);
