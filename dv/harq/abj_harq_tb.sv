@@ -585,6 +585,8 @@ module abj_harq_tb;
     byte unsigned bytes[$];
     addr_t wr_base = b.wr_addr + longint'(b.index) * b.stride;
     int land_delay = (land_delay_fixed >= 0) ? land_delay_fixed : $urandom_range(400);
+    // Now and then rate recovery finishes before the combiner takes the block.
+    bit land_early = !b.e0 && land_delay_fixed < 0 && $urandom_range(7) == 0;
     longint unsigned start_cycle;
     bit stopped = 1'b0;
     int requests_at_start;
@@ -604,6 +606,12 @@ module abj_harq_tb;
     requests_at_start = write_requests;
 
     @(negedge clk);
+    if (land_early) begin
+      land_final = 1'b1;
+      land_done  = 1'b1;
+      @(negedge clk);
+      land_done = 1'b0;
+    end
     cb_valid = 1'b1;
     cb = command(b);
     while (!cb_ready) @(negedge clk);
