@@ -259,8 +259,11 @@ HARQ tests
 Cover points
 ------------
 
-The testbenches print ``cover`` lines at the end of every test. We read them
-over the whole suite.
+The top-level testbenches print ``cover`` lines at the end of every test. We
+read them over the whole suite. The testbenches of the SISO array, the turbo
+core, the LDPC core and the HARQ combiner hold covergroups, and
+``make coverage`` fails on any of their bins that no Verilator run hits
+(``doc/verification.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -287,6 +290,30 @@ over the whole suite.
      - ``ring_wrap_full``, ``abort_timeout``
    * - Reset with transactions open, and access in the first cycle after
      - ``quiesce_reset``, ``two_instances``, ``reg_reset``, ``drain_timeout``
+   * - SISO: K = 40, K from each step size of the size table (8, 16, 32
+       and 64), K = 6144
+     - ``turbo_siso_sizes``, ``short``, ``scale``, ``random`` and
+       ``saturated``, the 64 step in ``random`` and ``saturated`` only
+   * - SISO: α and β metrics wrap modulo 2^12
+     - every ``turbo_siso_*`` test
+   * - LDPC core: shift 0 and shift Z − 1 at the intake
+     - every decoding ``ldpc_core_*`` test
+   * - LDPC core: Z below 128, above 128 and no multiple of 128, a multiple
+       of 128, and 320 or 352, each with both base graphs
+     - ``ldpc_core_bg1``, ``bg2``, ``z36``, ``four``, ``four_mix``, ``layers``,
+       ``two_cb`` (BG1, Z = 288) and ``two_jobs`` (BG2, Z = 208)
+   * - LDPC core: stop by syndrome, by CRC and at MAXIT
+     - ``ldpc_core_bg1`` (syndrome), ``crc_stop`` and ``four_mix`` (CRC),
+       ``util`` and ``layers`` (MAXIT)
+   * - LDPC core: layer-hazard stall and bank stall in a block
+     - every decoding ``ldpc_core_*`` test
+   * - HARQ combiner: first transmission and combining, each with E above 0
+       and E = 0
+     - ``harq_sizes``, ``chain`` and ``random``
+   * - HARQ combiner: sum saturated at +31 and at −31
+     - every ``harq_*`` test
+   * - Turbo landing: input byte above +31 and below −31
+     - ``turbo_core_sizes``
 
 Limits
 ------
