@@ -289,7 +289,7 @@ VL_RUNS        := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(T
 
 coverage: $(MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
 	@mkdir -p $(COV_DIR)
-	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclusions $(COV_EXCLUSIONS) --known $(KNOWN_ISSUES) \
+	@$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclusions $(COV_EXCLUSIONS) --known $(KNOWN_ISSUES) \
 	  --sources $(SHIPPED) --out $(COV_DIR) $(VL_RUNS)
 
 # FORMAL
