@@ -272,6 +272,7 @@ module abj_turbo_core_tb;
     longint out_addr;
     int     kill_after;   // cycles from start to kill, -1 for none
     bit     kill_output;  // kill when the job's output request appears
+    bit     kill_crc;     // kill in the cycle after the job's CRC passed
     bit     in_error;     // error beats in the input streams
     bit     out_error;    // error beat in the output bytes
     int     exp_iter;
@@ -324,6 +325,7 @@ module abj_turbo_core_tb;
     j.out_addr    = 64'h80_0000 + 64'(n) * 64'h1000 + $urandom_range(63);
     j.kill_after  = -1;
     j.kill_output = 1'b0;
+    j.kill_crc    = 1'b0;
     j.in_error    = 1'b0;
     j.out_error   = 1'b0;
     j.slot        = n % Slots;
@@ -434,6 +436,10 @@ module abj_turbo_core_tb;
           if (jobs[index].kill_output) begin
             while (!(wr_req_valid[DmaTurboOut] && wr_req[DmaTurboOut].job == job_id_t'(slot)))
             @(posedge clk);
+          end else if (jobs[index].kill_crc) begin
+            while (!(u_dut.u_ctrl.state_q.name() == "SeqCrcWait" && u_dut.u_ctrl.crc_pass_q &&
+                     u_dut.u_ctrl.job_q == job_id_t'(slot)))
+            @(posedge clk);
           end else begin
             repeat (jobs[index].kill_after) @(posedge clk);
           end
@@ -485,7 +491,8 @@ module abj_turbo_core_tb;
         if (j.kill_after >= 0) begin
           check(result.status inside {StOk, StAborted}, $sformatf(
                 "killed job %0d status %0d", n, result.status));
-          when = j.kill_output ? "during its output" : $sformatf("after %0d cycles", j.kill_after);
+          when = j.kill_output ? "during its output" : j.kill_crc ? "after its CRC passed" :
+              $sformatf("after %0d cycles", j.kill_after);
           $display("job %0d killed %s: status %0d", n, when, result.status);
         end else if (j.in_error) begin
           check(result.status == 8'(first_error(j.in_addr, 3 * (j.k + 4))), $sformatf(
@@ -742,6 +749,9 @@ module abj_turbo_core_tb;
         make_job(8, 1008, 5, 12, 6, 1, 1, 0);
         jobs[8].kill_after  = 0;  // in its output pass after the CRC passed
         jobs[8].kill_output = 1'b1;
+        make_job(9, 1008, 5, 12, 6, 1, 1, 0);
+        jobs[9].kill_after = 0;  // in the cycle after its CRC passed
+        jobs[9].kill_crc   = 1'b1;
       end
       "axi_error": begin
         make_job(0, 1008, 5, 12, 2, 0, 1, 0);
