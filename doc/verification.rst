@@ -2,10 +2,10 @@ Verification flow
 =================
 
 Every check runs from the repository root through the top-level Makefile. CI
-runs ``make ci``, which holds ``lint``, ``model-check``, ``test``, ``elab`` and
-``mutants`` in one make run with one pool of ``JOBS`` jobs (all cores unless
-set). Each step runs even when another one failed, and the run fails if any
-step failed. How the steps share the cores is described under CI time below.
+runs ``make ci``, which holds ``lint``, ``model-check``, ``test``, ``elab``,
+``mutants`` and ``coverage`` in one make run with one pool of ``JOBS`` jobs
+(all cores unless set). Each step runs even when another one failed, and the
+run fails if any step failed. How the steps share the cores is described under CI time below.
 Which tool carries out each step is listed in ``tools/README.rst``.
 
 Lint
@@ -249,12 +249,145 @@ UNSUPPORTED. With every path decoding, ``.ci/run`` measured ``make ci`` at
 ten minutes. The decoded top-level runs, not the builds, now set the time. We
 have not yet measured where in the runs it goes.
 
+Coverage instrumentation makes the models larger and slower. We timed models
+and runs with no coverage, with counters everywhere, and with counters in the
+RTL only (``dv/coverage.vlt``), which is what CI builds. The targets were the
+same as above, and the machine carried a load of 11 to 68 on eight cores, so
+repeats differed by up to a third on short runs.
+
+.. list-table:: CPU time of instrumented models and runs, in seconds
+   :header-rows: 1
+
+   * - Item
+     - No coverage
+     - Counters everywhere
+     - Counters in the RTL only
+   * - Build of ``abj_crc_tb``
+     - 7.9
+     - 8.4
+     -
+   * - Build of ``abj_turbo_siso_tb``
+     - 39.5
+     - 50.7
+     -
+   * - Build of ``abj_harq_tb``
+     -
+     - 117.6
+     - 84.3
+   * - Build of ``abj_top_turbo_tb``
+     - 175.8
+     - 270.3
+     - 223.4
+   * - Run of ``top_turbo_cycles``
+     - 5.6
+     - 8.0
+     - 5.8
+   * - Run of ``top_turbo_sizes_0``
+     - 13.3
+     - 18.9
+     - 14.0
+   * - Run of ``harq_sizes``
+     - 2.6
+     - 3.3 and 3.1
+     - 4.0
+
+Most of the cost of counters everywhere sat in the testbench processes,
+which Verilator inlines into very long functions, so the counters now stay
+in the RTL. With them the top-level build takes about a quarter more CPU
+than without coverage and the runs about 5 % more. Applied to the table
+above, that adds about 370 s to the 1,378 s of the builds and 40 s to the
+733 s of the Verilator runs, about 9 % of the total CPU, or under a minute
+of wall time on eight cores. The longest chain, the top-level testbench,
+grows by about a quarter of its C++ build, some 50 s. Judging the data
+(``scripts/coverage.py`` over 192 data files) took 4.4 s.
+
+A whole ``make coverage`` with ``JOBS=3`` under a load of 40 to 60 took
+3,136 s of CPU and 58 minutes, with the three top-level models built
+beforehand (745 s for ``abj_top_tb`` and ``abj_top_ldpc_tb`` with counters
+everywhere, ``abj_top_turbo_tb`` as in the table). Its top-level runs used
+models with counters everywhere, so the figure is higher than CI would see.
+
 Coverage
 --------
 
-``make coverage`` runs every test under Verilator with line coverage and fails
-if the RTL is below 90% of its lines or branches, or if a file of a shipped
-build is reached by no test. It is not yet part of CI.
+Coverage comes from the Verilator runs of ``make test``, so the suite runs
+once for both. Every Verilator model is built with ``--coverage-line`` and
+``--coverage-user``, and every run writes its counts beside its log
+(``build/test/verilator/NAME/SEED.dat``). ``dv/coverage.vlt`` keeps the line
+and branch counters out of the testbench files, so lines and branches are
+counted in ``rtl/`` only, while covergroups and cover properties count
+wherever they are written. ``make coverage`` depends on the Verilator run of
+every test and seed. In ``make ci`` it takes the runs of the test step, and on
+its own it runs the suite under Verilator only. ``scripts/coverage.py`` then
+merges the data files and judges them.
+
+* A line is reached when a point that covers it has a count. A branch is one
+  arm of an ``if``, a ``case`` item or a ``?:``, and is reached when it is
+  taken. Instances and runs are merged.
+* The report gives lines and branches for each RTL file and in total, and
+  writes every line and branch never reached to ``build/coverage/missed.txt``.
+* The step fails below 90 % of lines or of branches in total, when a file of
+  a shipped build is reached by no test, and when a run left no data file. A
+  failing run of a test in ``dv/known_issues.list`` is left out instead.
+* Every cover point in any data file is counted, each bin of a covergroup and
+  each cover property, whatever testbench holds it. The step fails on any bin
+  that no run hit and prints its name. Verilator's ``get_coverage()`` returns
+  0, so only the data files are read.
+
+Verilator does not count an arm of an ``if`` or ``case`` that returns from a
+function. Such an arm shows 0 even where a test takes it, which a small case
+with a saturating add confirmed. Where a cover point shows that the arm is
+taken, the line is excluded and the rule names that cover point. The other
+arms stay in the count.
+
+Exclusions are rules in ``dv/coverage_exclusions.list``, one a line: a file
+(or a pattern), a kind and the reason after ``#``. The kinds are
+``function NAME`` (the function's lines), ``ifndef MACRO`` (every such
+region), ``line TEXT`` (lines that contain the text) and ``file``. Excluded
+lines leave both counts. A rule that excludes no measured line fails the
+step, so that a stale rule is removed. Apart from the returning arms above,
+an exclusion never covers logic that a legal input can reach. Such gaps are
+closed with tests.
+
+``make coverage`` measured the figures below. The top-level models had
+counters everywhere, which changes no RTL count. Four top-level runs passed
+the 600 s wall-clock limit on the loaded machine and were run again with
+``TEST_TIMEOUT=3000`` before the data was judged. A file below 95 % in either
+count is listed, and every other file is at or above it.
+
+.. list-table:: Coverage of ``rtl/`` by ``make coverage``
+   :header-rows: 1
+
+   * - Scope
+     - Lines
+     - Branches
+   * - All RTL files
+     - 4,455 of 4,498 (99.0 %)
+     - 1,865 of 1,904 (98.0 %)
+   * - ``abj_cb_ctrl.sv``
+     - 28 of 35 (80.0 %)
+     - 19 of 20 (95.0 %)
+   * - ``abj_cb_load.sv``
+     - 122 of 132 (92.4 %)
+     - 41 of 48 (85.4 %)
+   * - ``abj_cn_lane.sv``
+     - 54 of 54 (100 %)
+     - 39 of 42 (92.9 %), three returning arms
+   * - ``abj_desc_check.sv``
+     - 50 of 60 (83.3 %), returning arms
+     - 21 of 24 (87.5 %)
+   * - ``abj_rate_rec.sv``
+     - 256 of 257 (99.6 %)
+     - 87 of 94 (92.6 %), six returning arms
+   * - ``abj_rr_rows.sv``
+     - 97 of 101 (96.0 %)
+     - 24 of 28 (85.7 %), four returning arms
+   * - ``abj_turbo_ctrl.sv``
+     - 159 of 159 (100 %)
+     - 53 of 56 (94.6 %)
+
+All 41 cover bins were hit. The unit cover points are listed in
+``doc/test_plan.rst``.
 
 Formal
 ------
