@@ -279,6 +279,14 @@ repeats differed by up to a third on short runs.
      - 175.8
      - 270.3
      - 223.4
+   * - Build of ``abj_top_tb``
+     - about 300 (above)
+     - 518.9
+     - 534.8
+   * - Run of ``top_index_wrap``
+     - 212 and 242 (above)
+     -
+     - 286.6
    * - Run of ``top_turbo_cycles``
      - 5.6
      - 8.0
@@ -292,14 +300,19 @@ repeats differed by up to a third on short runs.
      - 3.3 and 3.1
      - 4.0
 
-Most of the cost of counters everywhere sat in the testbench processes,
-which Verilator inlines into very long functions, so the counters now stay
-in the RTL. With them the top-level build takes about a quarter more CPU
-than without coverage and the runs about 5 % more. Applied to the table
-above, that adds about 370 s to the 1,378 s of the builds and 40 s to the
-733 s of the Verilator runs, about 9 % of the total CPU, or under a minute
-of wall time on eight cores. The longest chain, the top-level testbench,
-grows by about a quarter of its C++ build, some 50 s. Judging the data
+Most of the cost of counters everywhere sat in the testbench processes of
+``abj_top_turbo_tb`` and ``abj_harq_tb``, so the counters now stay in the RTL.
+With them the build of ``abj_top_turbo_tb`` takes about a quarter more CPU
+than without coverage and its runs about 5 % more. ``abj_top_tb`` gained
+nothing from keeping the counters out of its testbench, and against the
+figures of the earlier measurement its build and ``top_index_wrap`` take up
+to three quarters and up to a third more, although the load of the two
+measurements differed. Applied to the table above, that adds 370 s to 1,070 s
+to the 1,378 s of the builds and 40 s to 260 s to the 733 s of the Verilator
+runs, 9 % to 30 % of the total CPU, or one to three minutes of wall time on
+eight cores. The longest chain, the top-level testbench and
+``top_index_wrap``, grows by one to five minutes. We have not timed a whole
+``make ci`` with coverage. Judging the data
 (``scripts/coverage.py`` over 192 data files) took 4.4 s.
 
 A whole ``make coverage`` with ``JOBS=3`` under a load of 40 to 60 took
