@@ -280,13 +280,17 @@ repeats differed by up to a third on short runs.
      - 270.3
      - 223.4
    * - Build of ``abj_top_tb``
-     - about 300 (above)
+     -
      - 518.9
      - 534.8
    * - Run of ``top_index_wrap``
-     - 212 and 242 (above)
+     -
      -
      - 286.6
+   * - Run of ``top_random`` (seed 1)
+     -
+     -
+     - 215.7
    * - Run of ``top_turbo_cycles``
      - 5.6
      - 8.0
@@ -304,16 +308,16 @@ Most of the cost of counters everywhere sat in the testbench processes of
 ``abj_top_turbo_tb`` and ``abj_harq_tb``, so the counters now stay in the RTL.
 With them the build of ``abj_top_turbo_tb`` takes about a quarter more CPU
 than without coverage and its runs about 5 % more. ``abj_top_tb`` gained
-nothing from keeping the counters out of its testbench, and against the
-figures of the earlier measurement its build and ``top_index_wrap`` take up
-to three quarters and up to a third more, although the load of the two
-measurements differed. Applied to the table above, that adds 370 s to 1,070 s
-to the 1,378 s of the builds and 40 s to 260 s to the 733 s of the Verilator
-runs, 9 % to 30 % of the total CPU, or one to three minutes of wall time on
-eight cores. The longest chain, the top-level testbench and
-``top_index_wrap``, grows by one to five minutes. We have not timed a whole
-``make ci`` with coverage. Judging the data
-(``scripts/coverage.py`` over 192 data files) took 4.4 s.
+nothing from keeping the counters out of its testbench. We did not build it
+without coverage on this tree, and the run figures earlier in this section
+date from before its jobs decoded, so they cannot be compared. The runs of
+``top_index_wrap`` and ``top_random`` now take 287 s and 216 s, far more
+than the per-run figures above, and they set the longest chain. At the
+ratios of ``abj_top_turbo_tb``, coverage adds about 370 s to the 1,378 s of
+the builds and 40 s to the 733 s of the Verilator runs, under a minute of
+wall time on eight cores. We have not timed a whole ``make ci`` with
+coverage. Judging the data (``scripts/coverage.py`` over 192 data files)
+took 4.4 s.
 
 A whole ``make coverage`` with ``JOBS=3`` under a load of 40 to 60 took
 3,136 s of CPU and 58 minutes, with the three top-level models built
