@@ -776,7 +776,7 @@ a memory bank.
      - a field check failed, and the job made no data transfer
    * - 2
      - UNSUPPORTED
-     - the descriptor asks for a feature this build does not have
+     - reserved, never written by this build
    * - 3
      - ABORTED
      - the ring was aborted before the job committed
@@ -798,7 +798,7 @@ a memory bank.
 
 Only OK completions carry meaningful CRC flags, iterations and weights. The
 other statuses write 0 there. A job that ends before any data transfer
-(DESC_ERROR, UNSUPPORTED, NO_CODE_TABLE) reports HARQ_INCOMPLETE as 0, and its
+(DESC_ERROR, NO_CODE_TABLE) reports HARQ_INCOMPLETE as 0, and its
 HARQ write buffer is untouched.
 
 Code-block results
@@ -1073,7 +1073,7 @@ Job life
 3. Run. The job makes its reads and writes.
 4. Commit. The last B response of the job's output, HARQ and result writes
    has returned OKAY. A job with no data writes (CODE_LOAD, DESC_ERROR,
-   UNSUPPORTED, NO_CODE_TABLE) commits when its last read returns, or at
+   NO_CODE_TABLE) commits when its last read returns, or at
    start when it has none. After the commit the job timer stops and neither
    abort nor timeout applies.
 5. Completion. The entry is written once every earlier job's entry has been

@@ -19,12 +19,9 @@ opcode and makes the writes the engine makes, except the performance words.
 The turbo model (``dv/model/abj_model_turbo.c``) does the same for TURBO
 descriptors, and the front-end model calls it for their entries.
 
-The models take the features of the build from one switch,
-``ABJ_MODEL_FEATURES`` in ``dv/model/abj_model_ldpc.h``, which follows the
-specification's list of features this build lacks. Today it holds LDPC, HARQ
-and TURBO, so no descriptor completes UNSUPPORTED. The HARQ tests turn the
-HARQ modes on in the model with ``+harq`` in any case, so that they check the
-specified behaviour whatever the switch holds.
+The models run every opcode and HARQ mode of the specification. A
+descriptor that passes its checks is decoded, and UNSUPPORTED is never
+predicted.
 
 ``make model-check`` compares the models with py3gpp:
 
@@ -273,7 +270,7 @@ core, the LDPC core and the HARQ combiner hold covergroups, and
    * - Status OK, DESC_ERROR, TABLE_ERROR
      - ``ring_basic``, ``random``
    * - Status UNSUPPORTED
-     - none, because this build lacks no feature
+     - none, because the code is reserved
    * - Status NO_CODE_TABLE
      - ``ring_basic``, ``cpl_counts``, ``top_ldpc_reset_mid``
    * - Status ABORTED and TIMEOUT

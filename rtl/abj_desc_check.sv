@@ -2,11 +2,7 @@
 module abj_desc_check
   import abj_pkg::*;
 #(
-    parameter int unsigned TagBits      = 4,
-    parameter bit          LdpcPresent  = 1'b0,
-    parameter bit          TurboPresent = 1'b0,
-    parameter bit          HarqPresent  = 1'b0,
-    parameter bit          WideZPresent = 1'b0   // Z = 320 and 352, four chunks per circulant
+    parameter int unsigned TagBits = 4
 ) (
     input  logic                    clk_i,
     // Assertions are disabled on the reset, which lint counts as a synchronous use.
@@ -121,11 +117,7 @@ module abj_desc_check
   logic               s1_valid_q;
   logic [TagBits-1:0] s1_tag_q;
   logic               s1_ldpc_q;
-  logic               s1_turbo_q;
-  logic               s1_code_load_q;
   logic               s1_ok_q;
-  logic               s1_harq_q;
-  logic               s1_wide_z_q;
   logic [  KBits-1:0] s1_k_q;
   logic [  KBits-1:0] s1_kprime_min_q;
   logic [  KBits-1:0] s1_kprime_q;
@@ -145,13 +137,9 @@ module abj_desc_check
     if (valid_i) begin
       s1_tag_q <= tag_i;
       s1_ldpc_q <= is_ldpc;
-      s1_turbo_q <= is_turbo;
-      s1_code_load_q <= is_code_load;
       s1_ok_q         <= (is_ldpc && ldpc_addr_ok && ldpc_fields_ok)
                          || (is_turbo && turbo_addr_ok && turbo_fields_ok)
                          || (is_code_load && code_load_addr_ok);
-      s1_harq_q <= ctrl.harq != 2'(HarqOff);
-      s1_wide_z_q <= z == 9'd320 || z == 9'd352;
       s1_k_q <= k_bits;
       s1_kprime_min_q <= kprime_min;
       s1_kprime_q <= KBits'(ldpc.kprime);
@@ -168,17 +156,7 @@ module abj_desc_check
   assign ldpc_range_ok = s1_kprime_q >= s1_kprime_min_q && s1_kprime_q <= s1_k_q
                          && (s1_ncb_q == '0 || (s1_ncb_q >= s1_ncb_min_q && s1_ncb_q <= s1_n_q));
 
-  always_comb begin
-    verdict = StDescError;
-    if (s1_code_load_q && s1_ok_q) begin
-      verdict = StOk;
-    end else if (s1_ldpc_q && s1_ok_q && ldpc_range_ok) begin
-      verdict = (LdpcPresent && (HarqPresent || !s1_harq_q) && (WideZPresent || !s1_wide_z_q))
-                ? StOk : StUnsupported;
-    end else if (s1_turbo_q && s1_ok_q) begin
-      verdict = TurboPresent ? StOk : StUnsupported;
-    end
-  end
+  assign verdict = (s1_ok_q && (!s1_ldpc_q || ldpc_range_ok)) ? StOk : StDescError;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -3,10 +3,6 @@ module abj_queue
   import abj_pkg::*;
 #(
     parameter  abj_cfg_t    Cfg          = AbjDefaultCfg,
-    parameter  bit          LdpcPresent  = 1'b0,
-    parameter  bit          TurboPresent = 1'b0,
-    parameter  bit          HarqPresent  = 1'b0,
-    parameter  bit          WideZPresent = 1'b0,                              // Z = 320 and 352
     localparam int unsigned Queues       = Cfg.Queues,
     localparam int unsigned Slots        = Cfg.JobSlots,
     localparam int unsigned RingBits     = (Queues > 1) ? $clog2(Queues) : 1
@@ -101,11 +97,7 @@ module abj_queue
   logic                         fatal;
 
   abj_queue_fetch #(
-      .Cfg         (Cfg),
-      .LdpcPresent (LdpcPresent),
-      .TurboPresent(TurboPresent),
-      .HarqPresent (HarqPresent),
-      .WideZPresent(WideZPresent)
+      .Cfg(Cfg)
   ) u_fetch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -3,10 +3,6 @@ module abj_queue_fetch
   import abj_pkg::*;
 #(
     parameter  abj_cfg_t    Cfg          = AbjDefaultCfg,
-    parameter  bit          LdpcPresent  = 1'b0,
-    parameter  bit          TurboPresent = 1'b0,
-    parameter  bit          HarqPresent  = 1'b0,
-    parameter  bit          WideZPresent = 1'b0,                               // Z = 320 and 352
     localparam int unsigned Queues       = Cfg.Queues,
     localparam int unsigned Depth        = Cfg.PrefetchDepth,
     localparam int unsigned JobSlots     = Cfg.JobSlots,
@@ -290,11 +286,7 @@ module abj_queue_fetch
   end
 
   abj_desc_check #(
-      .TagBits     (TagBits),
-      .LdpcPresent (LdpcPresent),
-      .TurboPresent(TurboPresent),
-      .HarqPresent (HarqPresent),
-      .WideZPresent(WideZPresent)
+      .TagBits(TagBits)
   ) u_check (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

@@ -174,11 +174,7 @@ module abj_top #(
   axi_addr_t   [1:0] table_addr;
 
   abj_queue #(
-      .Cfg         (Cfg),
-      .LdpcPresent (1'b1),
-      .TurboPresent(1'b1),
-      .HarqPresent (1'b1),
-      .WideZPresent(1'b1)
+      .Cfg(Cfg)
   ) u_queue (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),

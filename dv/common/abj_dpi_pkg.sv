@@ -36,14 +36,8 @@ package abj_dpi_pkg;
   import "DPI-C" function int abj_model_prod(input int inst);
   import "DPI-C" function int abj_model_ldpc_decoded(input int inst);
   import "DPI-C" function int abj_model_turbo_decoded(input int inst);
-  import "DPI-C" function int unsigned abj_model_features();
   import "DPI-C" function void abj_model_drain_timeout(input int inst);
   import "DPI-C" function void abj_model_set_verbose(input int on);
-
-  // FEATURES OF THIS BUILD, AS IN THE REFERENCE MODEL
-  localparam int unsigned FeatureLdpc  = 1;
-  localparam int unsigned FeatureHarq  = 2;
-  localparam int unsigned FeatureTurbo = 4;
 
   // REGION KINDS
   localparam int RegionReadResp   = 0;

@@ -441,7 +441,6 @@ static int64_t ldpc_lane_updates(const struct instance *m, const uint8_t *raw) {
 /* Status of an LDPC job. For a decoded job, words 1 to 4 of the entry are filled in. */
 static int predict_ldpc(int inst, const uint8_t *raw, uint32_t e[5], int *decoded) {
   struct instance *m = inst_get(inst);
-  int harq = (raw32(raw, 0) & ABJ_D_HARQ_MASK) != 0;
   int bg2 = (raw32(raw, 0) & ABJ_D_BG2) != 0;
   struct job_check check = {inst, 0, 0};
   abj_model_ldpc_t ldpc;
@@ -451,8 +450,6 @@ static int predict_ldpc(int inst, const uint8_t *raw, uint32_t e[5], int *decode
   int result;
   *decoded = 0;
   if (!ldpc_fields_ok(raw)) return ABJ_ST_DESC_ERROR;
-  if (!(ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_LDPC)) return ABJ_ST_UNSUPPORTED;
-  if (harq && !(ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_HARQ)) return ABJ_ST_UNSUPPORTED;
   if (!m->bg_loaded[bg2]) return ABJ_ST_NO_CODE_TABLE;
   abj_model_ldpc_init(&ldpc, job_read, job_write, &check);
   ldpc.table_addr[0] = m->table_addr[0];
@@ -484,8 +481,7 @@ static int predict_turbo(int inst, const uint8_t *raw, uint32_t e[5], int *decod
   abj_model_turbo_cpl_t cpl;
   uint8_t entry[32];
   char text[240];
-  int result = abj_model_turbo_job(raw, (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_TURBO) != 0, job_read, job_write,
-                                   &check, &cpl);
+  int result = abj_model_turbo_job(raw, job_read, job_write, &check, &cpl);
   *decoded = 0;
   if (result != ABJ_TURBO_OK && result != ABJ_TURBO_EMEM) {
     snprintf(text, sizeof(text), "turbo model refused tag 0x%08x (%d)", raw32(raw, 4), result);
@@ -567,9 +563,7 @@ static int predict_status(int inst, const uint8_t *raw) {
     case ABJ_OP_LDPC:
       return ldpc_fields_ok(raw) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
     case ABJ_OP_TURBO:
-      if (!turbo_fields_ok(raw)) return ABJ_ST_DESC_ERROR;
-      if (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_TURBO) return ABJ_ST_OK;
-      return ABJ_ST_UNSUPPORTED;
+      return turbo_fields_ok(raw) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
     case ABJ_OP_CODE_LOAD:
       if (!addr_ok(raw, 0x10)) return ABJ_ST_DESC_ERROR;
       return table_header_status(inst, raw);
@@ -591,8 +585,7 @@ static uint32_t merge(uint32_t old, uint32_t data, uint32_t bm, uint32_t field) 
 }
 
 static int ldpc_descriptor(const uint8_t *raw) {
-  return (raw32(raw, 0) & 0xFF) == ABJ_OP_LDPC && ldpc_fields_ok(raw) &&
-         (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_LDPC);
+  return (raw32(raw, 0) & 0xFF) == ABJ_OP_LDPC && ldpc_fields_ok(raw);
 }
 
 static int ldpc_pending(struct instance *m) {

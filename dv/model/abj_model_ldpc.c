@@ -535,13 +535,9 @@ static int lte_size_valid(int k) {
   return 0;
 }
 
-unsigned abj_model_features(void) { return ABJ_MODEL_FEATURES; }
-
 void abj_model_ldpc_init(abj_model_ldpc_t *model, abj_model_mem_read_fn read,
                          abj_model_mem_write_fn write, void *user) {
   memset(model, 0, sizeof(*model));
-  model->ldpc_enabled = (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_LDPC) != 0;
-  model->harq_enabled = (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_HARQ) != 0;
   model->read = read;
   model->write = write;
   model->user = user;
@@ -675,11 +671,10 @@ static int turbo_job(const uint8_t *desc, abj_model_ldpc_cpl_t *cpl) {
   int crc_sel = (int)(ctrl >> 26 & 3u);
   int valid = lte_size_valid(k) && maxit != 0 && crc_sel != 3 && !(get64(desc + 0x10) >> 48) &&
               !(get64(desc + 0x18) >> 48);
-  cpl->status = valid ? ABJ_MODEL_ST_UNSUPPORTED : ABJ_MODEL_ST_DESC_ERROR;
+  cpl->status = ABJ_MODEL_ST_DESC_ERROR;
 
-  /* A build with the turbo path needs the turbo model for the result */
-  if (valid && (ABJ_MODEL_FEATURES & ABJ_MODEL_FEATURE_TURBO)) return ABJ_MODEL_EARG;
-  return ABJ_MODEL_OK;
+  /* A valid TURBO descriptor needs the turbo model for its result */
+  return valid ? ABJ_MODEL_EARG : ABJ_MODEL_OK;
 }
 
 typedef struct {
@@ -908,8 +903,6 @@ int abj_model_ldpc_job(abj_model_ldpc_t *model, const uint8_t desc[64],
     ldpc_desc_parse(desc, &d);
     if (!ldpc_desc_valid(desc, &d)) {
       cpl->status = ABJ_MODEL_ST_DESC_ERROR;
-    } else if (!model->ldpc_enabled || (d.harq != 0 && !model->harq_enabled)) {
-      cpl->status = ABJ_MODEL_ST_UNSUPPORTED;
     } else if (!model->table_valid[d.bg - 1]) {
       cpl->status = ABJ_MODEL_ST_NO_CODE_TABLE;
     } else {

@@ -7,16 +7,6 @@
 extern "C" {
 #endif
 
-/* FEATURES OF THIS BUILD
-   One bit per feature of the specification's list of features this build
-   lacks. Both reference models take their feature set from here. */
-#define ABJ_MODEL_FEATURE_LDPC  0x1u
-#define ABJ_MODEL_FEATURE_HARQ  0x2u
-#define ABJ_MODEL_FEATURE_TURBO 0x4u
-#ifndef ABJ_MODEL_FEATURES
-#define ABJ_MODEL_FEATURES (ABJ_MODEL_FEATURE_LDPC | ABJ_MODEL_FEATURE_HARQ | ABJ_MODEL_FEATURE_TURBO)
-#endif
-
 /* LIMITS */
 #define ABJ_MODEL_MAX_Z        384
 #define ABJ_MODEL_MAX_EDGES    316
@@ -158,8 +148,6 @@ typedef int (*abj_model_mem_write_fn)(void *user, uint64_t addr, const uint8_t *
 typedef struct {
   uint64_t table_addr[2];  /* registered code tables of BG1 and BG2 */
   int table_valid[2];
-  int ldpc_enabled;        /* 0: LDPC completes with UNSUPPORTED */
-  int harq_enabled;        /* 0: HARQ modes 1 and 2 complete with UNSUPPORTED */
   abj_model_mem_read_fn read;
   abj_model_mem_write_fn write;
   void *user;
@@ -178,10 +166,7 @@ typedef struct {
   uint32_t syndrome_weight;
 } abj_model_ldpc_cpl_t;
 
-/* ABJ_MODEL_FEATURES as compiled */
-unsigned abj_model_features(void);
-
-/* Starts with the features of this build and no registered table. */
+/* Starts with no registered table. */
 void abj_model_ldpc_init(abj_model_ldpc_t *model, abj_model_mem_read_fn read,
                          abj_model_mem_write_fn write, void *user);
 

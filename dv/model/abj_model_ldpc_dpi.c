@@ -82,8 +82,7 @@ static int state_write(void *user, uint64_t addr, const uint8_t *data, uint32_t 
 }
 
 /* DPI ENTRY POINTS
-   import "DPI-C" function chandle abj_model_ldpc_dpi_new(input int ldpc_enabled,
-                                                          input int harq_enabled);
+   import "DPI-C" function chandle abj_model_ldpc_dpi_new();
    import "DPI-C" function void abj_model_ldpc_dpi_free(input chandle state);
    import "DPI-C" function int abj_model_ldpc_job_dpi(input chandle state, input byte desc[64],
                                                       input int queue, input int index,
@@ -96,12 +95,10 @@ static int state_write(void *user, uint64_t addr, const uint8_t *data, uint32_t 
    Each job starts a new list of expected writes. The return value is the
    model status of abj_model_ldpc_job. */
 
-void *abj_model_ldpc_dpi_new(int ldpc_enabled, int harq_enabled) {
+void *abj_model_ldpc_dpi_new(void) {
   dpi_state_t *state = (dpi_state_t *)calloc(1, sizeof(dpi_state_t));
   if (state == NULL) return NULL;
   abj_model_ldpc_init(&state->model, state_read, state_write, state);
-  state->model.ldpc_enabled = ldpc_enabled;
-  state->model.harq_enabled = harq_enabled;
   return state;
 }
 

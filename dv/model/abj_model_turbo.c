@@ -749,8 +749,8 @@ int abj_model_turbo_desc(const uint8_t desc[64], abj_model_turbo_args_t *args,
 
 static int error_status(int resp) { return resp == 3 ? ABJ_TURBO_ST_DECERR : ABJ_TURBO_ST_SLVERR; }
 
-int abj_model_turbo_job(const uint8_t desc[64], int turbo_enabled, abj_model_turbo_read_fn read,
-                        abj_model_turbo_write_fn write, void *user, abj_model_turbo_cpl_t *cpl) {
+int abj_model_turbo_job(const uint8_t desc[64], abj_model_turbo_read_fn read, abj_model_turbo_write_fn write,
+                        void *user, abj_model_turbo_cpl_t *cpl) {
   if (desc == NULL || cpl == NULL) return ABJ_TURBO_EARG;
   abj_model_turbo_args_t args;
   uint64_t in_addr;
@@ -760,10 +760,6 @@ int abj_model_turbo_job(const uint8_t desc[64], int turbo_enabled, abj_model_tur
   int checked = abj_model_turbo_desc(desc, &args, &in_addr, &out_addr, &cpl->tag);
   if (checked != ABJ_TURBO_OK) {
     cpl->status = ABJ_TURBO_ST_DESC_ERROR;
-    return ABJ_TURBO_OK;
-  }
-  if (!turbo_enabled) {
-    cpl->status = ABJ_TURBO_ST_UNSUPPORTED;
     return ABJ_TURBO_OK;
   }
   if (read == NULL || write == NULL) return ABJ_TURBO_EARG;

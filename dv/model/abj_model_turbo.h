@@ -240,11 +240,10 @@ typedef struct {
 int abj_model_turbo_desc(const uint8_t desc[64], abj_model_turbo_args_t *args, uint64_t *in_addr,
                          uint64_t *out_addr, uint32_t *tag);
 
-/* Runs one TURBO descriptor: reads IN_ADDR, decodes when turbo_enabled is
-   1, writes the output bytes. turbo_enabled 0 gives UNSUPPORTED for a
-   descriptor that passes its checks, as this build. */
-int abj_model_turbo_job(const uint8_t desc[64], int turbo_enabled, abj_model_turbo_read_fn read,
-                        abj_model_turbo_write_fn write, void *user, abj_model_turbo_cpl_t *cpl);
+/* Runs one TURBO descriptor: reads IN_ADDR, decodes and writes the output
+   bytes. */
+int abj_model_turbo_job(const uint8_t desc[64], abj_model_turbo_read_fn read, abj_model_turbo_write_fn write,
+                        void *user, abj_model_turbo_cpl_t *cpl);
 
 /* 32-byte completion entry, performance words 0. */
 void abj_model_turbo_cpl_pack(const abj_model_turbo_cpl_t *cpl, int queue, int index,
@@ -297,7 +296,7 @@ void abj_model_turbo_cpl_pack(const abj_model_turbo_cpl_t *cpl, int queue, int i
    returned instead of written:
 
    import "DPI-C" function int abj_model_turbo_job_dpi(
-     input byte desc[64], input int turbo_enabled, input int queue, input int index,
+     input byte desc[64], input int queue, input int index,
      output byte entry[32], output int out_len, output longint out_addr,
      output byte out_bytes[768]); */
 int abj_model_turbo_decode_dpi(int k, int f1, int f2, int ext_scale, int stop_crc, int maxit,
@@ -319,8 +318,8 @@ int abj_model_turbo_dpi_hard(void *handle, int position);
 int abj_model_turbo_dpi_tail(void *handle, int decoder, int i, int *sys, int *par);
 int abj_model_turbo_dpi_alpha_start(void *handle, int decoder, int segment, int *metric);
 int abj_model_turbo_dpi_beta_start(void *handle, int decoder, int segment, int window, int *metric);
-int abj_model_turbo_job_dpi(const char *desc, int turbo_enabled, int queue, int index, char *entry,
-                            int *out_len, int64_t *out_addr, char *out_bytes);
+int abj_model_turbo_job_dpi(const char *desc, int queue, int index, char *entry, int *out_len,
+                            int64_t *out_addr, char *out_bytes);
 
 #ifdef __cplusplus
 }

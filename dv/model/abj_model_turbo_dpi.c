@@ -142,13 +142,13 @@ static int job_write(void *user, uint64_t addr, const uint8_t *data, uint32_t le
   return 0;
 }
 
-int abj_model_turbo_job_dpi(const char *desc, int turbo_enabled, int queue, int index,
-                            char *entry, int *out_len, int64_t *out_addr, char *out_bytes) {
+int abj_model_turbo_job_dpi(const char *desc, int queue, int index, char *entry, int *out_len,
+                            int64_t *out_addr, char *out_bytes) {
   abj_model_turbo_cpl_t cpl;
   job_sink_t sink = {(uint8_t *)out_bytes, 0, 0};
   uint8_t raw[64];
   memcpy(raw, desc, sizeof(raw));
-  int status = abj_model_turbo_job(raw, turbo_enabled, job_read, job_write, &sink, &cpl);
+  int status = abj_model_turbo_job(raw, job_read, job_write, &sink, &cpl);
   abj_model_turbo_cpl_pack(&cpl, queue, index, (uint8_t *)entry);
   *out_len = (int)sink.len;
   *out_addr = (int64_t)sink.addr;

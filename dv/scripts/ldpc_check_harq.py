@@ -49,7 +49,7 @@ def combined_case(bg, z, kprime, ncb, qm, scale, rng):
     memory = ldpc_model.Memory()
     for graph in (1, 2):
         memory.write(vec.TABLE_ADDR[graph], ldpc_tables.code_table(graph))
-    model = ldpc_model.JobModel(memory, ldpc_enabled=True, harq_enabled=True)
+    model = ldpc_model.JobModel(memory)
     for graph in (1, 2):
         model.run(vec.code_load(graph))
     total = np.zeros(n)
@@ -133,7 +133,7 @@ def unscheduled_case(rng):
     memory = ldpc_model.Memory()
     for graph in (1, 2):
         memory.write(vec.TABLE_ADDR[graph], ldpc_tables.code_table(graph))
-    model = ldpc_model.JobModel(memory, ldpc_enabled=True, harq_enabled=True)
+    model = ldpc_model.JobModel(memory)
     for graph in (1, 2):
         model.run(vec.code_load(graph))
     blocks, _ = vec.transport_block(bg, z, kprime, num_cb, 1, rng)
@@ -167,7 +167,7 @@ def incomplete_case(rng):
     memory = ldpc_model.Memory()
     for graph in (1, 2):
         memory.write(vec.TABLE_ADDR[graph], ldpc_tables.code_table(graph))
-    model = ldpc_model.JobModel(memory, ldpc_enabled=True, harq_enabled=True)
+    model = ldpc_model.JobModel(memory)
     for graph in (1, 2):
         model.run(vec.code_load(graph))
     memory.write(vec.CB_ADDR, struct.pack("<I", 400))

@@ -10,7 +10,7 @@ import ldpc_model  # noqa: E402
 import ldpc_tables  # noqa: E402
 import ldpc_vectors as vec  # noqa: E402
 
-OK, DESC_ERROR, UNSUPPORTED, SLVERR, DECERR, NO_CODE_TABLE, TABLE_ERROR = 0, 1, 2, 5, 6, 7, 8
+OK, DESC_ERROR, SLVERR, DECERR, NO_CODE_TABLE, TABLE_ERROR = 0, 1, 5, 6, 7, 8
 failures = []
 
 
@@ -27,8 +27,8 @@ def fresh_memory():
     return memory
 
 
-def loaded_model(memory, **features):
-    model = ldpc_model.JobModel(memory, **features)
+def loaded_model(memory):
+    model = ldpc_model.JobModel(memory)
     for bg in (1, 2):
         status, cpl = model.run(vec.code_load(bg))
         expect(status == 0 and cpl.status == OK, f"CODE_LOAD of BG{bg}")
@@ -47,11 +47,11 @@ def set_bits(desc, word_offset, shift, width, value):
     return patch(desc, word_offset, (word & ~(mask << shift)) | (value & mask) << shift)
 
 
-# CODE TABLES AND FEATURES
+# CODE TABLES AND OPCODES
 
 def check_code_load():
     memory = fresh_memory()
-    model = ldpc_model.JobModel(memory, ldpc_enabled=True)
+    model = ldpc_model.JobModel(memory)
     desc = vec.descriptor(2, 15, 120, 3, qm=2)
     status, cpl = model.run(desc)
     expect(cpl.status == NO_CODE_TABLE and not model.reads and not model.writes,
@@ -72,37 +72,26 @@ def check_code_load():
     status, cpl = model.run(vec.code_load(2))
     expect(cpl.status == OK and not model.writes, "CODE_LOAD after the header was restored")
 
-    # Features of this build, as the model was compiled
-    this_build = loaded_model(fresh_memory())
-    features = ldpc_model.FEATURES
-    expect(this_build.state.ldpc_enabled == bool(features & ldpc_model.FEATURE_LDPC) and
-           this_build.state.harq_enabled == bool(features & ldpc_model.FEATURE_HARQ),
-           f"model state does not follow the feature switch 0x{features:x}")
-    for name, d, feature in (("LDPC", desc, ldpc_model.FEATURE_LDPC),
-                             ("LDPC HARQ 1", vec.descriptor(2, 15, 120, 3, harq=1),
-                              ldpc_model.FEATURE_LDPC | ldpc_model.FEATURE_HARQ),
-                             ("LDPC HARQ 2", vec.descriptor(2, 15, 120, 3, harq=2),
-                              ldpc_model.FEATURE_LDPC | ldpc_model.FEATURE_HARQ)):
-        status, cpl = this_build.run(d)
-        if features & feature == feature:
-            expect(cpl.status != UNSUPPORTED, f"{name} in this build: status {cpl.status}")
-        else:
-            expect(cpl.status == UNSUPPORTED and not this_build.reads and not this_build.writes,
-                   f"{name} in this build: status {cpl.status}")
+    # Every valid opcode runs
+    every = loaded_model(fresh_memory())
+    for name, d in (("LDPC", desc), ("LDPC HARQ 1", vec.descriptor(2, 15, 120, 3, harq=1)),
+                    ("LDPC HARQ 2", vec.descriptor(2, 15, 120, 3, harq=2))):
+        status, cpl = every.run(d)
+        expect(status == 0 and cpl.status == OK, f"{name}: model {status}, status {cpl.status}")
     turbo = struct.pack("<IIIIQQ", 2 | 1 << 20 | 6 << 21 | 1 << 26, 7, 6144, 263 | 480 << 16,
                         0x1000, 0x2000) + bytes(32)
-    if not features & ldpc_model.FEATURE_TURBO:
-        status, cpl = this_build.run(turbo)
-        expect(cpl.status == UNSUPPORTED and cpl.tag == 7, f"TURBO: status {cpl.status}")
-    status, cpl = this_build.run(patch(turbo, 8, 6100))
+    status, cpl = every.run(turbo)
+    expect(status == -1 and not every.reads and not every.writes,
+           f"TURBO left to the turbo model: model {status}, status {cpl.status}")
+    status, cpl = every.run(patch(turbo, 8, 6100))
     expect(cpl.status == DESC_ERROR, f"TURBO with K 6100: status {cpl.status}")
-    print(f"code tables and build features 0x{features:x}")
+    print("code tables and every opcode")
 
 
 # DESCRIPTOR CHECKS
 
 def check_descriptor_errors():
-    model = loaded_model(fresh_memory(), ldpc_enabled=True)
+    model = loaded_model(fresh_memory())
     base = vec.descriptor(1, 12, 25, 8, qm=2)
     status, cpl = model.run(base)
     expect(cpl.status == OK, f"K' = 2Z + 1 with eight code blocks: status {cpl.status}")
@@ -165,7 +154,7 @@ def check_decoded_job():
     memory.write(vec.IN_ADDR, np.concatenate(stream).tobytes())
     out_bytes = num_cb * (kprime - 24) // 8
     memory.write(vec.OUT_ADDR - 1, bytes([0xAA] * (out_bytes + 2)))
-    model = loaded_model(memory, ldpc_enabled=True)
+    model = loaded_model(memory)
     desc = vec.descriptor(bg, z, kprime, num_cb, qm=qm, tb_crc16=1, tag=0x55, maxit=6)
     status, cpl = model.run(desc)
     entry = unpack_cpl(ldpc_model.JobModel.pack(cpl, 2, 9))
@@ -240,7 +229,7 @@ def check_harq():
     first = vec.llr_bytes(vec.rate_match(bg, z, kprime, 0, 0, qm, e, codeword), rng, 0.0)
     memory.write(vec.CB_ADDR, struct.pack("<I", e))
     memory.write(vec.IN_ADDR, first.tobytes())
-    model = loaded_model(memory, ldpc_enabled=True, harq_enabled=True)
+    model = loaded_model(memory)
     status, cpl = model.run(vec.descriptor(bg, z, kprime, 1, qm=qm, harq=1, tb_crc16=1))
     expect(cpl.status == OK, f"HARQ first transmission: status {cpl.status}")
 

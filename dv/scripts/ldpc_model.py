@@ -48,7 +48,6 @@ WRITE_FN = ctypes.CFUNCTYPE(ctypes.c_int, ctypes.c_void_p, ctypes.c_uint64,
 
 class ModelState(ctypes.Structure):
     _fields_ = [("table_addr", ctypes.c_uint64 * 2), ("table_valid", ctypes.c_int * 2),
-                ("ldpc_enabled", ctypes.c_int), ("harq_enabled", ctypes.c_int),
                 ("read", READ_FN), ("write", WRITE_FN), ("user", ctypes.c_void_p)]
 
 
@@ -68,13 +67,10 @@ def _load():
                         str(SOURCE), "-o", str(LIBRARY), "-lm"], check=True)
     lib = ctypes.CDLL(str(LIBRARY))
     lib.abj_model_crc.restype = ctypes.c_uint32
-    lib.abj_model_features.restype = ctypes.c_uint
     return lib
 
 
 LIB = _load()
-FEATURE_LDPC, FEATURE_HARQ, FEATURE_TURBO = 0x1, 0x2, 0x4
-FEATURES = LIB.abj_model_features()
 
 
 def _ptr(array, ctype):
@@ -206,9 +202,9 @@ class Memory:
 
 
 class JobModel:
-    """Job-level model over a Memory, with the features of this build unless overridden."""
+    """Job-level model over a Memory."""
 
-    def __init__(self, memory, ldpc_enabled=None, harq_enabled=None):
+    def __init__(self, memory):
         self.memory = memory
         self.writes = []
         self.reads = []
@@ -234,10 +230,6 @@ class JobModel:
         self._write = WRITE_FN(write)
         self.state = ModelState()
         LIB.abj_model_ldpc_init(ctypes.byref(self.state), self._read, self._write, None)
-        if ldpc_enabled is not None:
-            self.state.ldpc_enabled = int(ldpc_enabled)
-        if harq_enabled is not None:
-            self.state.harq_enabled = int(harq_enabled)
 
     def run(self, descriptor):
         desc = (ctypes.c_uint8 * 64).from_buffer_copy(bytes(descriptor))

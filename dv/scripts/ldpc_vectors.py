@@ -142,7 +142,7 @@ def build_job(case, rng):
                    descriptor(bg, z, kprime, num_cb, tag=case.get("tag", 0x1234),
                               order_addr=order_addr, **params)]
     initial = dict(memory.data)
-    model = ldpc_model.JobModel(memory, ldpc_enabled=True)
+    model = ldpc_model.JobModel(memory)
     completions, writes = [], []
     for index, desc in enumerate(descriptors):
         status, cpl = model.run(desc)

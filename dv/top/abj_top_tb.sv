@@ -696,9 +696,6 @@ module abj_top_tb;
       print_cover(i);
       check(abj_model_pending(i) == 0,
             $sformatf("instance %0d: %0d descriptors have no completion", i, abj_model_pending(i)));
-      if ((abj_model_features() & FeatureHarq) == 0)
-        check(u_mem.aw_count[i][4] == 0,
-              $sformatf("instance %0d: %0d HARQ writes, and this build has no HARQ", i, u_mem.aw_count[i][4]));
       for (int id = 5; id < 7; id++)
         check(abj_model_ldpc_decoded(i) != 0 || u_mem.aw_count[i][id] == 0,
               $sformatf("instance %0d: %0d data writes with ID %0d, and no job decoded", i,

@@ -197,14 +197,10 @@
     end
     wait_done(0, 200_000);
     check(abj_model_completed(0) == count + 6 + 13 + 28, "completions of the valid jobs");
-    if ((abj_model_features() & FeatureLdpc) != 0) begin
-      int expected = (abj_model_features() & FeatureHarq) != 0 ? 16 : 8;
-      check(abj_model_ldpc_decoded(0) == expected, $sformatf("%0d LDPC jobs decoded, expected %0d",
-                                                            abj_model_ldpc_decoded(0), expected));
-    end
-    if ((abj_model_features() & FeatureTurbo) != 0)
-      check(abj_model_turbo_decoded(0) == 12, $sformatf("%0d turbo jobs decoded, expected 12",
-                                                       abj_model_turbo_decoded(0)));
+    check(abj_model_ldpc_decoded(0) == 16, $sformatf("%0d LDPC jobs decoded, expected 16",
+                                                     abj_model_ldpc_decoded(0)));
+    check(abj_model_turbo_decoded(0) == 12, $sformatf("%0d turbo jobs decoded, expected 12",
+                                                      abj_model_turbo_decoded(0)));
     read_all_registers(0);
     finish_test(2'b01);
   endtask
@@ -837,8 +833,7 @@
       doorbell(0, q);
       wait_done(0, 200_000);
     end
-    if ((abj_model_features() & FeatureLdpc) != 0)
-      check(abj_model_ldpc_decoded(0) == 8, $sformatf("%0d jobs decoded, expected 8", abj_model_ldpc_decoded(0)));
+    check(abj_model_ldpc_decoded(0) == 8, $sformatf("%0d jobs decoded, expected 8", abj_model_ldpc_decoded(0)));
 
     // One turbo job at a time: smallest and largest K, CRC stop and MAXIT
     foreach (turbo_shapes[k]) begin
@@ -848,9 +843,8 @@
       doorbell(0, q);
       wait_done(0, 200_000);
     end
-    if ((abj_model_features() & FeatureTurbo) != 0)
-      check(abj_model_turbo_decoded(0) == 5, $sformatf("%0d turbo jobs decoded, expected 5",
-                                                      abj_model_turbo_decoded(0)));
+    check(abj_model_turbo_decoded(0) == 5, $sformatf("%0d turbo jobs decoded, expected 5",
+                                                     abj_model_turbo_decoded(0)));
     read_all_registers(0);
     finish_test(2'b01);
   endtask

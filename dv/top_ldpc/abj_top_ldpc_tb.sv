@@ -5,7 +5,7 @@ module abj_top_ldpc_tb;
 
   // REFERENCE MODEL AND FILE ACCESS
   import "DPI-C" function int ldpc_top_load(input string path, input longint addr);
-  import "DPI-C" function chandle abj_model_ldpc_dpi_new(input int ldpc_enabled, input int harq_enabled);
+  import "DPI-C" function chandle abj_model_ldpc_dpi_new();
   import "DPI-C" function void abj_model_ldpc_dpi_free(input chandle state);
   import "DPI-C" function int abj_model_ldpc_job_dpi(input chandle state, input byte desc[64], input int ring,
                                                      input int index, output byte entry[32]);
@@ -178,8 +178,6 @@ module abj_top_ldpc_tb;
   int     status_seen[16];
   real    util_worst = 100.0;
   int     util_jobs = 0;
-  int     ldpc_enabled;      // from the model's features, +ldpc_unsupported clears it
-  int     harq_enabled;      // from the model's features, +harq predicts HARQ whatever the build has
   longint harq_buf[int];     // HARQ buffer addresses by number
   longint harq_wr_open[$];   // HARQ write bursts without their B response, in issue order
 
@@ -811,7 +809,7 @@ module abj_top_ldpc_tb;
       jobs[n].live = 1'b0;
     end
     if (model != null) abj_model_ldpc_dpi_free(model);
-    model = abj_model_ldpc_dpi_new(ldpc_enabled, harq_enabled);
+    model = abj_model_ldpc_dpi_new();
     harq_buf.delete();
     expect_mask.delete();
     bus_busy = 1'b0;
@@ -1063,7 +1061,7 @@ module abj_top_ldpc_tb;
     check(outstanding() == 0, $sformatf("%0d descriptors have no completion", outstanding()));
     check(checked + dropped == jobs.size(), $sformatf("%0d completions checked for %0d descriptors, %0d lost to reset",
                                                       checked, jobs.size(), dropped));
-    check(bytes_checked > 0 || ldpc_enabled == 0, "no expected byte was compared");
+    check(bytes_checked > 0, "no expected byte was compared");
     check(u_mem.cpl_log.size() == 0, "completion entries after the last expected one");
     check(u_mem.violations == 0, $sformatf("%0d AXI manager violations", u_mem.violations));
     check(u_bfm.protocol_errors == 0, "AXI-Lite protocol errors");
@@ -1088,10 +1086,6 @@ module abj_top_ldpc_tb;
     if (!$value$plusargs("cases=%s", case_dir)) $fatal(1, "FAIL: no +cases= folder given");
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("watchdog=%d", watchdog_limit));
-    ldpc_enabled = (abj_model_features() & FeatureLdpc) != 0 ? 1 : 0;
-    harq_enabled = (abj_model_features() & FeatureHarq) != 0 ? 1 : 0;
-    if ($test$plusargs("ldpc_unsupported")) ldpc_enabled = 0;
-    if ($test$plusargs("harq")) harq_enabled = 1;
     $display("abj_top_ldpc_tb: test %s seed %0d", test_name, seed);
     abj_mem_init(seed);
     ring_prio = '{0, 0, 0, 0};

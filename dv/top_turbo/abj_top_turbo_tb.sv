@@ -25,7 +25,6 @@ module abj_top_turbo_tb;
   );
   import "DPI-C" function int abj_model_turbo_job_dpi(
     input byte desc[64],
-    input int turbo_enabled,
     input int ring,
     input int index,
     output byte entry[32],
@@ -33,10 +32,7 @@ module abj_top_turbo_tb;
     output longint out_addr,
     output byte out_bytes[768]
   );
-  import "DPI-C" function chandle abj_model_ldpc_dpi_new(
-    input int ldpc_enabled,
-    input int harq_enabled
-  );
+  import "DPI-C" function chandle abj_model_ldpc_dpi_new();
   import "DPI-C" function void abj_model_ldpc_dpi_free(input chandle state);
   import "DPI-C" function int abj_model_ldpc_job_dpi(
     input chandle state,
@@ -203,8 +199,6 @@ module abj_top_turbo_tb;
   longint next_addr = DataBase;
   int status_seen[16];
   int turbo_ok = 0;
-  bit turbo_enabled = 1'b1;  // 0 checks the testbench against a build that completes TURBO with UNSUPPORTED
-  bit ldpc_enabled = 1'b1;
   int over_limit = 0;  // turbo jobs with a half-iteration above K/8 + 80
 
   always @(posedge clk) begin
@@ -360,7 +354,7 @@ module abj_top_turbo_tb;
       $fatal(1, "FAIL %s: no inputs for %s", test_name, j.label);
     desc = turbo_desc(s, f1, f2, 32'h7B00_0000 | number, j.in_addr, j.out_addr);
     for (int b = 0; b < 64; b++) d[b] = desc[8*b+:8];
-    if (abj_model_turbo_job_dpi(d, int'(turbo_enabled), ring, j.index, entry, out_len, model_out_addr, out) != 0)
+    if (abj_model_turbo_job_dpi(d, ring, j.index, entry, out_len, model_out_addr, out) != 0)
       $fatal(1, "FAIL %s: the turbo model refused %s", test_name, j.label);
     for (int b = 0; b < 32; b++) j.entry[8*b+:8] = entry[b];
     if (out_len != 0 && (model_out_addr != j.out_addr || longint'(out_len) != j.out_bytes))
@@ -770,7 +764,7 @@ module abj_top_turbo_tb;
       jobs[n].live = 1'b0;
     end
     if (ldpc_model != null) abj_model_ldpc_dpi_free(ldpc_model);
-    ldpc_model = abj_model_ldpc_dpi_new(int'(ldpc_enabled), 0);
+    ldpc_model = abj_model_ldpc_dpi_new();
     bus_busy   = 1'b0;
   endtask
 
@@ -878,10 +872,8 @@ module abj_top_turbo_tb;
     doorbell(1);
     wait_input_read(8, reads, 1, 100_000);
     wait_cycles(3000);
-    if (turbo_enabled) begin
-      expect_stopped(1, StAborted);
-      expect_stopped(2, StAborted);
-    end
+    expect_stopped(1, StAborted);
+    expect_stopped(2, StAborted);
     reg_write(qreg(1, QCtrl), 32'h100);
     doorbell(0);
     wait_idle(watchdog_limit);
@@ -900,21 +892,21 @@ module abj_top_turbo_tb;
     start(90, 1, 24, 50);
     submit_turbo(2, turbo_spec(2048, 2, 200), "input_slverr");
     region = abj_mem_add_region(0, jobs[0].in_addr + 2048, jobs[0].in_addr + 2080, RegionReadResp, 2);
-    if (turbo_enabled) expect_stopped(0, StSlverr);
+    expect_stopped(0, StSlverr);
     doorbell(2);
     wait_idle(watchdog_limit);
     abj_mem_remove_region(region);
     reg_read(RegErrStatus, value);
-    check(value[10] == turbo_enabled, $sformatf("ERR_STATUS 0x%08h after SLVERR on ring 2", value));
+    check(value[10], $sformatf("ERR_STATUS 0x%08h after SLVERR on ring 2", value));
     reg_write(RegErrStatus, value);
     submit_turbo(3, turbo_spec(1024, 2, 200), "output_decerr");
     region = abj_mem_add_region(0, jobs[1].out_addr, jobs[1].out_addr + 1, RegionWriteResp, 3);
-    if (turbo_enabled) expect_stopped(1, StDecerr);
+    expect_stopped(1, StDecerr);
     doorbell(3);
     wait_idle(watchdog_limit);
     abj_mem_remove_region(region);
     reg_read(RegErrStatus, value);
-    check(value[11] == turbo_enabled, $sformatf("ERR_STATUS 0x%08h after DECERR on ring 3", value));
+    check(value[11], $sformatf("ERR_STATUS 0x%08h after DECERR on ring 3", value));
     reg_write(RegErrStatus, value);
     submit_turbo(2, turbo_spec(1024, 2, 200), "after_errors_ring2");
     submit_turbo(3, turbo_spec(40, 2, 200), "after_errors_ring3");
@@ -932,7 +924,7 @@ module abj_top_turbo_tb;
     doorbell(0);
     wait_input_read(8, reads, 0, 100_000);
     wait_cycles(4000);
-    check(pending[0].size() == int'(turbo_enabled), "the long job completed before the reset");
+    check(pending[0].size() == 1, "the long job completed before the reset");
     $display("[%0d] reset with %0d reads and %0d writes open", cycle, u_mem.reads_open, u_mem.writes_open);
     while (u_mem.llr_log.size() != 0) check_input_read(u_mem.llr_log.pop_front());
     while (u_mem.data_log.size() != 0) check_data_write(u_mem.data_log.pop_front());
@@ -988,7 +980,7 @@ module abj_top_turbo_tb;
       doorbell(0);
       wait_idle(watchdog_limit);
     end
-    check(!turbo_enabled || turbo_ok == 6, $sformatf("%0d of 6 turbo jobs decoded", turbo_ok));
+    check(turbo_ok == 6, $sformatf("%0d of 6 turbo jobs decoded", turbo_ok));
     $display("decode cycles: %0d of %0d turbo jobs with a half-iteration above K/8 + 80", over_limit, turbo_ok);
   endtask
 
@@ -1000,7 +992,7 @@ module abj_top_turbo_tb;
     check(outstanding() == 0, $sformatf("%0d descriptors have no completion", outstanding()));
     check(checked + dropped == jobs.size(), $sformatf(
           "%0d completions checked for %0d descriptors, %0d lost to reset", checked, jobs.size(), dropped));
-    check(bytes_checked > 0 || !turbo_enabled, "no expected byte was compared");
+    check(bytes_checked > 0, "no expected byte was compared");
     check(u_mem.cpl_log.size() == 0, "completion entries after the last expected one");
     check(u_mem.violations == 0, $sformatf("%0d AXI manager violations", u_mem.violations));
     check(u_bfm.protocol_errors == 0, "AXI-Lite protocol errors");
@@ -1027,10 +1019,7 @@ module abj_top_turbo_tb;
     void'($value$plusargs("cases=%s", case_dir));
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("watchdog=%d", watchdog_limit));
-    if ($test$plusargs("turbo_unsupported")) turbo_enabled = 1'b0;
-    if ($test$plusargs("ldpc_unsupported")) ldpc_enabled = 1'b0;
-    $display("abj_top_turbo_tb: test %s seed %0d, turbo %s, LDPC %s", test_name, seed,
-             turbo_enabled ? "decoded" : "UNSUPPORTED", ldpc_enabled ? "decoded" : "UNSUPPORTED");
+    $display("abj_top_turbo_tb: test %s seed %0d", test_name, seed);
     abj_mem_init(seed);
     ring_prio = '{0, 0, 0, 0};
     for (int st = 0; st < 16; st++) status_seen[st] = 0;
