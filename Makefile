@@ -94,7 +94,7 @@ model_test = $(FIRST_TEST_$(1))
 
 # Testbenches with the longest Verilator builds and runs, slowest first, from the figures in
 # doc/verification.rst. Their models and runs start first, and the other tests fill in behind.
-SLOW_TOPS    := abj_top_tb abj_top_ldpc_tb abj_top_turbo_tb abj_cb_ctrl_tb abj_ldpc_core_tb \
+SLOW_TOPS    := abj_top_tb abj_cb_ctrl_tb abj_ldpc_core_tb \
                 abj_harq_tb abj_turbo_core_tb abj_dma_tb abj_model_ldpc_tb abj_cn_array_tb
 SLOW_TESTS   := $(foreach top,$(SLOW_TOPS),$(foreach t,$(TESTS),$(if $(filter $(top),$($(t)_TOP)),$(t))))
 ORDERED      := $(SLOW_TESTS) $(filter-out $(SLOW_TESTS),$(TESTS))

@@ -1,13 +1,24 @@
 Top-level test plan
 ===================
 
-Four testbenches drive ``abj_top`` through its ports only. ``abj_top_tb``
-(``dv/top``) covers the rings, registers, errors and two instances on one
-memory. ``abj_top_ldpc_tb`` (``dv/top_ldpc``) runs decoded LDPC jobs from case
-files, and the HARQ tests of ``dv/top_harq`` run the same testbench with other
-case files. ``abj_top_turbo_tb`` (``dv/top_turbo``) runs turbo jobs, alone and
-mixed with LDPC jobs. We wrote the models and the tests from ``doc/interface.rst``
-alone. Expected values come from the models, never from the design.
+One testbench, ``abj_top_tb`` in ``dv/top``, drives ``abj_top`` through its
+ports only. It holds two instances on one memory model, an AXI4-Lite bus
+model per instance and the DPI binding to the C models, all from
+``dv/common``. The tests come in two kinds:
+
+* Front-end tests (``dv/top/abj_top_tests.svh``) cover the rings, registers,
+  errors and two instances. The front-end model follows every register
+  access, descriptor fetch and completion.
+* Job tests run decoded jobs on instance 0 against the LDPC and turbo models:
+  LDPC jobs from case files (``abj_top_ldpc_tests.svh``, entries in
+  ``dv/top_ldpc`` and ``dv/top_harq``) and turbo jobs, alone and mixed with
+  LDPC jobs (``abj_top_turbo_tests.svh``, entries in ``dv/top_turbo``).
+  Their names start with ``ldpc_`` or ``turbo_``, and ``harq`` runs a HARQ
+  case folder. An ``ldpc_`` name with no test of its own runs the jobs of its
+  case folder in order.
+
+We wrote the models and the tests from ``doc/interface.rst`` alone. Expected
+values come from the models, never from the design.
 
 Reference models
 ----------------
@@ -32,14 +43,14 @@ predicted.
   filler written as 0, an E = 0 block that keeps its stored values, and
   HARQ_INCOMPLETE after SLVERR.
 * ``ldpc_check_decode.py`` and ``ldpc_check_job.py``: decoding, descriptor
-  checks and the feature switch.
+  checks and every opcode.
 
 Testbench
 ---------
 
-The memory models draw latency and backpressure on every channel from the
+The memory model draws latency and backpressure on every channel from the
 test seed, return bursts of different IDs out of order and keep each ID in
-order. Address ranges can answer SLVERR or DECERR or add latency. They check
+order. Address ranges can answer SLVERR or DECERR or add latency. It checks
 that valid and payload hold until ready, that no W beat comes before its AW,
 the burst rules (AxSIZE 5, INCR, at most 16 beats, no 4 KB crossing), the fixed
 AxCACHE, AxPROT, AxLOCK and AxQOS values, the IDs of each direction and the
@@ -47,11 +58,10 @@ outstanding limits.
 
 Completion entries are checked when their B response returns. The entry is
 read back from memory, and consumed entries are refilled with a pattern, so a
-wrong strobe shows up. In ``abj_top_tb`` the LDPC or turbo model runs on each
-decoded job when its entry arrives and compares every byte it would write
-with memory. In ``abj_top_ldpc_tb`` and ``abj_top_turbo_tb`` the models run at
-submission, every expected
-byte starts as its complement, guard bytes around each area must keep their
+wrong strobe shows up. In the front-end tests the LDPC or turbo model runs on
+each decoded job when its entry arrives and compares every byte it would
+write with memory. In the job tests the models run at submission, every
+expected byte starts as its complement, guard bytes around each area must keep their
 value, and every data write must land in an area of a running job with the
 right ID. Jobs run at submission read memory through the writes the model
 predicted for earlier jobs, so a retransmission sees the buffer of the job
@@ -63,7 +73,7 @@ least the lane updates of its iterations over 128 lanes and at most the
 cycles from its descriptor fetch to its entry, and each stall count is at
 most DECODE_CYCLES.
 
-For a decoded TURBO job, both ``abj_top_tb`` and ``abj_top_turbo_tb`` check:
+For a decoded TURBO job, both kinds of test check:
 
 * HALF_ITERATION_MAX (word 6) is at most K/8 + 80 and at least K/8, the
   steps of one SISO at one step per cycle.
@@ -315,9 +325,9 @@ core, the LDPC core and the HARQ combiner hold covergroups, and
 Limits
 ------
 
-* The turbo jobs of ``abj_top_tb`` decode the unwritten memory pattern, so
-  their CRC almost never passes. Blocks that decode correctly are the task of
-  ``dv/top_turbo``.
+* The turbo jobs of the front-end tests decode the unwritten memory pattern,
+  so their CRC almost never passes. Blocks that decode correctly are the task
+  of the turbo job tests.
 * TURBO descriptors carry the F1 and F2 of the size table for their K. The
   specification does not say what another pair does, so none is sent.
 * The floor of K/8 cycles per half-iteration is ours, not the

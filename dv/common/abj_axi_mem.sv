@@ -1,5 +1,6 @@
 module abj_axi_mem
   import abj_dpi_pkg::*;
+  import abj_tb_pkg::*;
 #(
   parameter int unsigned Ports = 2,
   parameter type axi_req_t = abj_pkg::axi_req_t,
@@ -25,6 +26,8 @@ module abj_axi_mem
   int write_lat_min[Ports];
   int write_lat_max[Ports];
   int reorder_pct  [Ports];
+  bit fe_model     [Ports];  // descriptor beats and completions go to the front-end model
+  bit job_logs     [Ports];  // data writes, completions and input reads go to the logs below
 
   // OBSERVATIONS
   longint cycle        [Ports];
@@ -35,6 +38,12 @@ module abj_axi_mem
   int     reads_open   [Ports];
   int     writes_open  [Ports];
   int     violations;
+  int     error_beats  [Ports];  // R beats and B responses sent with SLVERR or DECERR
+
+  // LOGS, DRAINED BY THE TESTBENCH
+  data_write_t data_log[Ports][$];  // strobed bytes of every ID but 7, where the write took effect
+  cpl_write_t  cpl_log [Ports][$];  // completion bursts at their B response
+  read_t       llr_log [Ports][$];  // LLR and turbo input bursts (IDs 2 and 8) at their address handshake
 
   // COVER COUNTS
   int     reordered    [Ports];  // bursts or responses served ahead of an older ID
@@ -54,6 +63,7 @@ module abj_axi_mem
       most_reads[p]    = 0;
       most_writes[p]   = 0;
       stalled[p]       = 0;
+      error_beats[p]   = 0;
       for (int id = 0; id < 16; id++) begin
         ar_count[p][id] = 0;
         aw_count[p][id] = 0;
@@ -68,6 +78,8 @@ module abj_axi_mem
       write_lat_min[p] = 1;
       write_lat_max[p] = 1;
       reorder_pct[p]   = 50;
+      fe_model[p]      = 1'b1;
+      job_logs[p]      = 1'b0;
     end
   end
 
@@ -159,6 +171,7 @@ module abj_axi_mem
         rd_q.delete();
         wr_q.delete();
         b_q.delete();
+        llr_log[p].delete();
         rd_sel = -1;
         b_sel = -1;
         rsp <= '0;
@@ -190,6 +203,8 @@ module abj_axi_mem
           b.due      = cycle[p] + longint'(draw(8 * p + 0, read_lat_min[p], read_lat_max[p])) +
                        longint'(region_delay(b.addr, b.len, RegionReadDelay));
           rd_q.push_back(b);
+          if (job_logs[p] && (b.id == 4'd2 || b.id == 4'd8))
+            llr_log[p].push_back('{int'(b.id), longint'(b.addr), b.len + 1});
           ar_count[p][b.id]++;
           reads_open[p]++;
           if (reads_open[p] > MaxReads) violation($sformatf("%0d reads outstanding", reads_open[p]));
@@ -199,7 +214,8 @@ module abj_axi_mem
         // R
         if (rsp.r_valid && req_i[p].r_ready) begin
           automatic longint beat_addr = longint'({rd_q[rd_sel].addr[47:5], 5'd0}) + 32 * rd_q[rd_sel].beat;
-          if (rd_q[rd_sel].id == 4'd0) abj_model_fetch_beat(p, beat_addr, int'(rsp.r.resp), cycle[p]);
+          if (fe_model[p] && rd_q[rd_sel].id == 4'd0)
+            abj_model_fetch_beat(p, beat_addr, int'(rsp.r.resp), cycle[p]);
           rd_q[rd_sel].beat++;
           if (rd_q[rd_sel].beat > rd_q[rd_sel].len) begin
             rd_q.delete(rd_sel);
@@ -211,10 +227,12 @@ module abj_axi_mem
           if (rd_sel < 0) rd_sel = pick(rd_q, 8 * p + 7);
           if (rd_sel >= 0 && chance(8 * p + 2, r_valid_pct[p])) begin
             automatic longint beat_addr = longint'({rd_q[rd_sel].addr[47:5], 5'd0}) + 32 * rd_q[rd_sel].beat;
+            automatic int resp = abj_mem_region_value(p, beat_addr, RegionReadResp);
+            if (resp != 0) error_beats[p]++;
             rsp.r_valid <= 1'b1;
             rsp.r.id    <= rd_q[rd_sel].id;
             rsp.r.data  <= read_beat(beat_addr);
-            rsp.r.resp  <= 2'(abj_mem_region_value(p, beat_addr, RegionReadResp));
+            rsp.r.resp  <= 2'(resp);
             rsp.r.last  <= rd_q[rd_sel].beat == rd_q[rd_sel].len;
           end else begin
             rsp.r_valid <= 1'b0;
@@ -249,8 +267,12 @@ module abj_axi_mem
           automatic int resp = abj_mem_region_value(p, beat_addr, RegionWriteResp);
           if (resp > wr_q[0].resp) wr_q[0].resp = resp;
           if (resp < 2) begin
-            for (int k = 0; k < 32; k++)
-              if (req_i[p].w.strb[k]) abj_mem_write8(beat_addr + longint'(k), int'(req_i[p].w.data[8*k+:8]));
+            for (int k = 0; k < 32; k++) begin
+              if (!req_i[p].w.strb[k]) continue;
+              abj_mem_write8(beat_addr + longint'(k), int'(req_i[p].w.data[8*k+:8]));
+              if (job_logs[p] && wr_q[0].id != 4'd7)
+                data_log[p].push_back('{int'(wr_q[0].id), beat_addr + longint'(k), byte'(req_i[p].w.data[8*k+:8])});
+            end
           end
           if (req_i[p].w.last != (wr_q[0].beat == wr_q[0].len))
             violation($sformatf("WLAST %0d on beat %0d of %0d", req_i[p].w.last, wr_q[0].beat, wr_q[0].len + 1));
@@ -270,7 +292,8 @@ module abj_axi_mem
           b_q.delete(b_sel);
           b_sel = -1;
           writes_open[p]--;
-          if (b.id == 4'd7) begin
+          if (b.id == 4'd7 && job_logs[p]) cpl_log[p].push_back('{longint'(b.addr), b.resp});
+          if (b.id == 4'd7 && fe_model[p]) begin
             if (abj_model_cpl_write(p, longint'(b.addr), b.resp, b.aw_cycle) != 0)
               $error("abj_axi_mem port %0d: completion at 0x%h does not match the model", p, b.addr);
           end
@@ -279,6 +302,7 @@ module abj_axi_mem
           automatic int pick_b = pick(b_q, 8 * p + 7);
           if (pick_b >= 0 && chance(8 * p + 6, b_valid_pct[p])) begin
             b_sel = pick_b;
+            if (b_q[b_sel].resp != 0) error_beats[p]++;
             rsp.b_valid <= 1'b1;
             rsp.b.id    <= b_q[b_sel].id;
             rsp.b.resp  <= 2'(b_q[b_sel].resp);

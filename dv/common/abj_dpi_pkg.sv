@@ -39,6 +39,27 @@ package abj_dpi_pkg;
   import "DPI-C" function void abj_model_drain_timeout(input int inst);
   import "DPI-C" function void abj_model_set_verbose(input int on);
 
+  // LDPC JOB MODEL
+  import "DPI-C" function chandle abj_model_ldpc_dpi_new();
+  import "DPI-C" function void abj_model_ldpc_dpi_free(input chandle state);
+  import "DPI-C" function int abj_model_ldpc_job_dpi(input chandle state, input byte desc[64], input int ring,
+                                                     input int index, output byte entry[32]);
+  import "DPI-C" function int abj_model_ldpc_expected_count(input chandle state);
+  import "DPI-C" function longint abj_model_ldpc_expected_addr(input chandle state, input int i);
+  import "DPI-C" function int abj_model_ldpc_expected_data(input chandle state, input int i);
+  import "DPI-C" function int abj_model_ldpc_chunks_dpi(input int z, output int chunks, output int lanes,
+                                                        output int m);
+  import "DPI-C" function int abj_model_ldpc_set_index(input int z);
+
+  // TURBO JOB MODEL AND INPUTS
+  import "DPI-C" function int abj_model_turbo_qpp_dpi(input int k, output int f1, output int f2);
+  import "DPI-C" function int abj_model_turbo_job_dpi(input byte desc[64], input int ring, input int index,
+                                                      output byte entry[32], output int out_len,
+                                                      output longint out_addr, output byte out_bytes[768]);
+  import "DPI-C" function int abj_turbo_block(input int k, input int f1, input int f2, input int crc_sel,
+                                              input int seed, input int snr_centi_db, input longint addr,
+                                              input longint sent_addr);
+
   // REGION KINDS
   localparam int RegionReadResp   = 0;
   localparam int RegionWriteResp  = 1;

@@ -1,27 +1,14 @@
 module abj_top_tb;
   import abj_pkg::*;
   import abj_dpi_pkg::*;
+  import abj_tb_pkg::*;
 
   localparam int Instances = 2;
-  localparam longint WatchdogDefault = 600_000;
 
-  // REGISTER MAP
-  localparam int RegId = 'h000, RegCaps = 'h004, RegCtrl = 'h008, RegStatus = 'h00C;
-  localparam int RegErrStatus = 'h010, RegIrqStatus = 'h014, RegIrqEnable = 'h018;
-  localparam int RegJobTimeout = 'h01C, RegDrainTimeout = 'h020, RegIrqThreshold = 'h024;
-  localparam int RegIrqTimer = 'h028, RegCplBaseLo = 'h040, RegCplBaseHi = 'h044;
-  localparam int RegCplSize = 'h048, RegCplProd = 'h04C, RegCplCons = 'h050, RegCplCtrl = 'h054;
-  localparam int RegLoaderWait = 'h060, RegLoaderWaitClr = 'h064;
-  localparam int QBaseLo = 'h00, QBaseHi = 'h04, QSize = 'h08, QHead = 'h0C, QTail = 'h10;
-  localparam int QCtrl = 'h14, QStatus = 'h18;
-
-  function automatic int qreg(int q, int offset);
-    return 'h100 + 'h20 * q + offset;
-  endfunction
-
+  // These shadow the enumerations of abj_pkg, so that expected values come from the testbench.
   localparam int StOk = 0, StDescError = 1, StUnsupported = 2, StAborted = 3, StTimeout = 4;
   localparam int StSlvErr = 5, StDecErr = 6, StNoCodeTable = 7, StTableError = 8;
-  localparam int RespSlvErr = 2, RespDecErr = 3;
+  localparam int OpLdpc = 1, OpTurbo = 2, OpCodeLoad = 3;
 
   typedef logic [511:0] desc_t;
 
@@ -85,11 +72,12 @@ module abj_top_tb;
 
   // STATE
   longint cycle = 0;
-  longint watchdog_limit = WatchdogDefault;
+  longint watchdog_limit = 600_000;
   int     errors = 0;
   string  test_name;
   int     seed;
   string  table_dir;
+  string  case_dir;
 
   longint ring_base [Instances][4];
   int     ring_log2 [Instances][4];
@@ -106,9 +94,10 @@ module abj_top_tb;
       $fatal(1, "watchdog: test %s ran past %0d cycles", test_name, watchdog_limit);
   end
 
+  // Mismatches are counted and the test fails at its end, so that one run shows them all.
   function automatic void fail(string text);
     errors++;
-    $error("%s", text);
+    $display("[%0d] MISMATCH %s", cycle, text);
   endfunction
 
   function automatic void check(bit condition, string text);
@@ -302,7 +291,7 @@ module abj_top_tb;
   // DESCRIPTORS
   function automatic desc_t d_code_load(bit bg2, int tag, longint table_addr);
     desc_t d = '0;
-    d[31:0] = 32'd3 | 32'(bg2) << 8;
+    d[31:0] = 32'(OpCodeLoad) | 32'(bg2) << 8;
     d[63:32] = tag;
     d[128+:64] = table_addr;
     return d;
@@ -676,10 +665,8 @@ module abj_top_tb;
   // END OF TEST
   // The cover lines are collected over the suite and compared with the test plan.
   task automatic print_cover(int inst);
-    string names[9] = '{"OK", "DESC_ERROR", "UNSUPPORTED", "ABORTED", "TIMEOUT", "SLVERR", "DECERR",
-                        "NO_CODE_TABLE", "TABLE_ERROR"};
     for (int st = 0; st < 9; st++)
-      $display("cover %0d status_%s %0d", inst, names[st], abj_model_status_count(inst, st));
+      $display("cover %0d status_%s %0d", inst, status_name(st), abj_model_status_count(inst, st));
     $display("cover %0d reordered_responses %0d", inst, u_mem.reordered[inst]);
     $display("cover %0d most_reads_open %0d", inst, u_mem.most_reads[inst]);
     $display("cover %0d most_writes_open %0d", inst, u_mem.most_writes[inst]);
@@ -715,65 +702,113 @@ module abj_top_tb;
   endtask
 
 `include "abj_top_tests.svh"
+`include "abj_top_jobs.svh"
+`include "abj_top_ldpc_tests.svh"
+`include "abj_top_turbo_tests.svh"
 
   // TEST SELECTION
+  // Test names that start with ldpc_ or turbo_, and harq, run jobs against the job models on
+  // instance 0. Every other name is a front-end test.
+  typedef enum int {
+    KindNone,
+    KindFrontEnd,
+    KindLdpc,
+    KindTurbo
+  } kind_e;
+
+  kind_e test_kind = KindNone;
+
   initial begin
-    longint base_hi;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ring_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
+    void'($value$plusargs("cases=%s", case_dir));
+    if (test_name.substr(0, 4) == "ldpc_" || test_name == "harq") begin
+      watchdog_limit = 500_000;
+      test_kind = KindLdpc;
+    end else if (test_name.substr(0, 5) == "turbo_") begin
+      watchdog_limit = 2_000_000;
+      test_kind = KindTurbo;
+    end else begin
+      test_kind = KindFrontEnd;
+    end
     void'($value$plusargs("watchdog=%d", watchdog_limit));
-    if (!$value$plusargs("tables=%s", table_dir)) $fatal(1, "FAIL: no +tables= folder given");
     $display("abj_top_tb: test %s seed %0d", test_name, seed);
     abj_mem_init(seed);
-    stage_ldpc_inputs();
     abj_model_set_verbose(int'($test$plusargs("verbose")));
-    for (int i = 0; i < Instances; i++) begin
-      base_hi = 64'h12 + 64'h22 * i;
-      for (int q = 0; q < 4; q++) ring_base[i][q] = base_hi << 32 | 64'h0100_0000 + 64'h0010_0000 * q;
-      cpl_base[i] = base_hi << 32 | 64'h0200_0000;
-      table_base[i] = base_hi << 32 | 64'h0300_0000;
-      next_tag[i] = 0;
-      sw_cons[i] = 0;
-      cpl_log2[i] = 1;
-      for (int q = 0; q < 4; q++) begin
-        sw_head[i][q] = 0;
-        ring_log2[i][q] = 1;
-      end
-      abj_model_reset(i);
-      rst_n[i] = 1'b1;
-      mem_rst_n[i] = 1'b1;
-    end
+  end
 
-    // A falling edge on the reset, so that the asynchronous reset acts before the first clock edge
-    #1ns;
-    for (int i = 0; i < Instances; i++) begin
-      rst_n[i] = 1'b0;
-      mem_rst_n[i] = 1'b0;
+  initial begin
+    longint base_hi;
+    wait (test_kind != KindNone);
+    if (test_kind == KindFrontEnd) begin
+      if (!$value$plusargs("tables=%s", table_dir)) $fatal(1, "FAIL: no +tables= folder given");
+      stage_ldpc_inputs();
+      for (int i = 0; i < Instances; i++) begin
+        base_hi = 64'h12 + 64'h22 * i;
+        for (int q = 0; q < 4; q++) ring_base[i][q] = base_hi << 32 | 64'h0100_0000 + 64'h0010_0000 * q;
+        cpl_base[i] = base_hi << 32 | 64'h0200_0000;
+        table_base[i] = base_hi << 32 | 64'h0300_0000;
+        next_tag[i] = 0;
+        sw_cons[i] = 0;
+        cpl_log2[i] = 1;
+        for (int q = 0; q < 4; q++) begin
+          sw_head[i][q] = 0;
+          ring_log2[i][q] = 1;
+        end
+        abj_model_reset(i);
+        rst_n[i] = 1'b1;
+        mem_rst_n[i] = 1'b1;
+      end
+
+      // A falling edge on the reset, so that the asynchronous reset acts before the first clock edge
+      #1ns;
+      for (int i = 0; i < Instances; i++) begin
+        rst_n[i] = 1'b0;
+        mem_rst_n[i] = 1'b0;
+      end
+      second_enable = test_name == "two_instances";
+      repeat (5) @(posedge clk);
+      @(negedge clk);
+      for (int i = 0; i < Instances; i++) begin
+        rst_n[i] = 1'b1;
+        mem_rst_n[i] = 1'b1;
+      end
+      repeat (3) @(posedge clk);
+      case (test_name)
+        "reg_reset": test_reg_reset();
+        "ring_basic": test_ring_basic();
+        "ring_wrap_full": test_ring_wrap_full();
+        "arbitration": test_arbitration();
+        "irq": test_irq();
+        "errors": test_errors();
+        "abort_timeout": test_abort_timeout();
+        "quiesce_reset": test_quiesce_reset();
+        "two_instances": test_two_instances();
+        "random": test_random();
+        "cpl_counts": test_cpl_counts();
+        "index_wrap": test_index_wrap();
+        "drain_timeout": test_drain_timeout();
+        default: $fatal(1, "FAIL: unknown test %s", test_name);
+      endcase
     end
-    second_enable = test_name == "two_instances";
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    for (int i = 0; i < Instances; i++) begin
-      rst_n[i] = 1'b1;
-      mem_rst_n[i] = 1'b1;
+  end
+
+  initial begin
+    wait (test_kind != KindNone);
+    if (test_kind == KindLdpc) begin
+      start_jobs();
+      run_ldpc_test();
+      finish_jobs();
     end
-    repeat (3) @(posedge clk);
-    case (test_name)
-      "reg_reset": test_reg_reset();
-      "ring_basic": test_ring_basic();
-      "ring_wrap_full": test_ring_wrap_full();
-      "arbitration": test_arbitration();
-      "irq": test_irq();
-      "errors": test_errors();
-      "abort_timeout": test_abort_timeout();
-      "quiesce_reset": test_quiesce_reset();
-      "two_instances": test_two_instances();
-      "random": test_random();
-      "cpl_counts": test_cpl_counts();
-      "index_wrap": test_index_wrap();
-      "drain_timeout": test_drain_timeout();
-      default: $fatal(1, "unknown test %s", test_name);
-    endcase
+  end
+
+  initial begin
+    wait (test_kind != KindNone);
+    if (test_kind == KindTurbo) begin
+      start_jobs();
+      run_turbo_test();
+      finish_jobs();
+    end
   end
 
 endmodule

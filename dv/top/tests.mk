@@ -1,5 +1,7 @@
-# Every test loads the code tables of both base graphs, which the preparation writes.
-TOP_C    := dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c dv/model/abj_model_turbo.c
+# Every top-level test runs on one testbench and one model build. The front-end tests load the
+# code tables of both base graphs, which the preparation writes.
+TOP_C    := dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c dv/model/abj_model_ldpc_dpi.c \
+            dv/model/abj_model_turbo.c dv/model/abj_model_turbo_dpi.c dv/common/abj_turbo_block.c
 TOP_PREP  = mkdir -p $(TEST_DIR)/top && flock $(TEST_DIR)/top.lock $(PYTHON) dv/scripts/ldpc_tables.py --out $(TEST_DIR)/top/tables
 TOP_ARGS  = +tables=$(TEST_DIR)/top/tables
 
@@ -8,7 +10,7 @@ top_reg_reset_FILES := dv/top/top_tb.f
 top_reg_reset_TOP := abj_top_tb
 top_reg_reset_SEEDS := 1 2
 top_reg_reset_ARGS = +test=reg_reset $(TOP_ARGS)
-top_reg_reset_C := $(TOP_C)
+top_reg_reset_C = $(TOP_C)
 top_reg_reset_PREP = $(TOP_PREP)
 
 TESTS += top_ring_basic
@@ -16,7 +18,7 @@ top_ring_basic_FILES := dv/top/top_tb.f
 top_ring_basic_TOP := abj_top_tb
 top_ring_basic_SEEDS := 1 2
 top_ring_basic_ARGS = +test=ring_basic $(TOP_ARGS)
-top_ring_basic_C := $(TOP_C)
+top_ring_basic_C = $(TOP_C)
 top_ring_basic_PREP = $(TOP_PREP)
 
 TESTS += top_ring_wrap_full
@@ -24,7 +26,7 @@ top_ring_wrap_full_FILES := dv/top/top_tb.f
 top_ring_wrap_full_TOP := abj_top_tb
 top_ring_wrap_full_SEEDS := 1 2
 top_ring_wrap_full_ARGS = +test=ring_wrap_full $(TOP_ARGS)
-top_ring_wrap_full_C := $(TOP_C)
+top_ring_wrap_full_C = $(TOP_C)
 top_ring_wrap_full_PREP = $(TOP_PREP)
 
 TESTS += top_arbitration
@@ -32,7 +34,7 @@ top_arbitration_FILES := dv/top/top_tb.f
 top_arbitration_TOP := abj_top_tb
 top_arbitration_SEEDS := 1 2
 top_arbitration_ARGS = +test=arbitration $(TOP_ARGS)
-top_arbitration_C := $(TOP_C)
+top_arbitration_C = $(TOP_C)
 top_arbitration_PREP = $(TOP_PREP)
 
 TESTS += top_irq
@@ -40,7 +42,7 @@ top_irq_FILES := dv/top/top_tb.f
 top_irq_TOP := abj_top_tb
 top_irq_SEEDS := 1 2
 top_irq_ARGS = +test=irq $(TOP_ARGS)
-top_irq_C := $(TOP_C)
+top_irq_C = $(TOP_C)
 top_irq_PREP = $(TOP_PREP)
 
 TESTS += top_errors
@@ -48,7 +50,7 @@ top_errors_FILES := dv/top/top_tb.f
 top_errors_TOP := abj_top_tb
 top_errors_SEEDS := 1 2
 top_errors_ARGS = +test=errors $(TOP_ARGS)
-top_errors_C := $(TOP_C)
+top_errors_C = $(TOP_C)
 top_errors_PREP = $(TOP_PREP)
 
 TESTS += top_abort_timeout
@@ -56,7 +58,7 @@ top_abort_timeout_FILES := dv/top/top_tb.f
 top_abort_timeout_TOP := abj_top_tb
 top_abort_timeout_SEEDS := 1 2
 top_abort_timeout_ARGS = +test=abort_timeout $(TOP_ARGS)
-top_abort_timeout_C := $(TOP_C)
+top_abort_timeout_C = $(TOP_C)
 top_abort_timeout_PREP = $(TOP_PREP)
 
 TESTS += top_quiesce_reset
@@ -64,7 +66,7 @@ top_quiesce_reset_FILES := dv/top/top_tb.f
 top_quiesce_reset_TOP := abj_top_tb
 top_quiesce_reset_SEEDS := 1 2
 top_quiesce_reset_ARGS = +test=quiesce_reset $(TOP_ARGS)
-top_quiesce_reset_C := $(TOP_C)
+top_quiesce_reset_C = $(TOP_C)
 top_quiesce_reset_PREP = $(TOP_PREP)
 
 TESTS += top_two_instances
@@ -72,7 +74,7 @@ top_two_instances_FILES := dv/top/top_tb.f
 top_two_instances_TOP := abj_top_tb
 top_two_instances_SEEDS := 1 2
 top_two_instances_ARGS = +test=two_instances $(TOP_ARGS)
-top_two_instances_C := $(TOP_C)
+top_two_instances_C = $(TOP_C)
 top_two_instances_PREP = $(TOP_PREP)
 
 TESTS += top_random
@@ -80,7 +82,7 @@ top_random_FILES := dv/top/top_tb.f
 top_random_TOP := abj_top_tb
 top_random_SEEDS := 1 2 3
 top_random_ARGS = +test=random $(TOP_ARGS)
-top_random_C := $(TOP_C)
+top_random_C = $(TOP_C)
 top_random_PREP = $(TOP_PREP)
 
 TESTS += top_cpl_counts
@@ -88,7 +90,7 @@ top_cpl_counts_FILES := dv/top/top_tb.f
 top_cpl_counts_TOP := abj_top_tb
 top_cpl_counts_SEEDS := 1
 top_cpl_counts_ARGS = +test=cpl_counts $(TOP_ARGS)
-top_cpl_counts_C := $(TOP_C)
+top_cpl_counts_C = $(TOP_C)
 top_cpl_counts_PREP = $(TOP_PREP)
 
 TESTS += top_index_wrap
@@ -96,7 +98,7 @@ top_index_wrap_FILES := dv/top/top_tb.f
 top_index_wrap_TOP := abj_top_tb
 top_index_wrap_SEEDS := 1
 top_index_wrap_ARGS = +test=index_wrap $(TOP_ARGS)
-top_index_wrap_C := $(TOP_C)
+top_index_wrap_C = $(TOP_C)
 top_index_wrap_PREP = $(TOP_PREP)
 
 TESTS += top_drain_timeout
@@ -104,5 +106,5 @@ top_drain_timeout_FILES := dv/top/top_tb.f
 top_drain_timeout_TOP := abj_top_tb
 top_drain_timeout_SEEDS := 1 2
 top_drain_timeout_ARGS = +test=drain_timeout $(TOP_ARGS)
-top_drain_timeout_C := $(TOP_C)
+top_drain_timeout_C = $(TOP_C)
 top_drain_timeout_PREP = $(TOP_PREP)

@@ -1,116 +1,114 @@
 # The case generator imports the reference model, which compiles itself on first use, so the
 # preparations of these tests take turns.
-TOP_LDPC_C := dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c dv/model/abj_model_ldpc_dpi.c \
-              dv/model/abj_model_turbo.c dv/top_ldpc/ldpc_top_dpi.c
 
 TESTS += top_ldpc_single_cb
-top_ldpc_single_cb_FILES := dv/top_ldpc/tb.f
-top_ldpc_single_cb_TOP := abj_top_ldpc_tb
+top_ldpc_single_cb_FILES := dv/top/top_tb.f
+top_ldpc_single_cb_TOP := abj_top_tb
 top_ldpc_single_cb_SEEDS := 1
-top_ldpc_single_cb_ARGS = +test=single_cb +cases=$(TEST_DIR)/top_ldpc/single_cb
-top_ldpc_single_cb_C := $(TOP_LDPC_C)
+top_ldpc_single_cb_ARGS = +test=ldpc_single_cb +cases=$(TEST_DIR)/top_ldpc/single_cb
+top_ldpc_single_cb_C = $(TOP_C)
 top_ldpc_single_cb_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc single_cb
 
 TESTS += top_ldpc_multi_cb
-top_ldpc_multi_cb_FILES := dv/top_ldpc/tb.f
-top_ldpc_multi_cb_TOP := abj_top_ldpc_tb
+top_ldpc_multi_cb_FILES := dv/top/top_tb.f
+top_ldpc_multi_cb_TOP := abj_top_tb
 top_ldpc_multi_cb_SEEDS := 1
-top_ldpc_multi_cb_ARGS = +test=multi_cb +cases=$(TEST_DIR)/top_ldpc/multi_cb
-top_ldpc_multi_cb_C := $(TOP_LDPC_C)
+top_ldpc_multi_cb_ARGS = +test=ldpc_multi_cb +cases=$(TEST_DIR)/top_ldpc/multi_cb
+top_ldpc_multi_cb_C = $(TOP_C)
 top_ldpc_multi_cb_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc multi_cb
 
 TESTS += top_ldpc_qm_rv
-top_ldpc_qm_rv_FILES := dv/top_ldpc/tb.f
-top_ldpc_qm_rv_TOP := abj_top_ldpc_tb
+top_ldpc_qm_rv_FILES := dv/top/top_tb.f
+top_ldpc_qm_rv_TOP := abj_top_tb
 top_ldpc_qm_rv_SEEDS := 1
-top_ldpc_qm_rv_ARGS = +test=qm_rv +cases=$(TEST_DIR)/top_ldpc/qm_rv
-top_ldpc_qm_rv_C := $(TOP_LDPC_C)
+top_ldpc_qm_rv_ARGS = +test=ldpc_qm_rv +cases=$(TEST_DIR)/top_ldpc/qm_rv
+top_ldpc_qm_rv_C = $(TOP_C)
 top_ldpc_qm_rv_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc qm_rv
 
 TESTS += top_ldpc_rv3_filler
-top_ldpc_rv3_filler_FILES := dv/top_ldpc/tb.f
-top_ldpc_rv3_filler_TOP := abj_top_ldpc_tb
+top_ldpc_rv3_filler_FILES := dv/top/top_tb.f
+top_ldpc_rv3_filler_TOP := abj_top_tb
 top_ldpc_rv3_filler_SEEDS := 1
-top_ldpc_rv3_filler_ARGS = +test=rv3_filler +cases=$(TEST_DIR)/top_ldpc/rv3_filler
-top_ldpc_rv3_filler_C := $(TOP_LDPC_C)
+top_ldpc_rv3_filler_ARGS = +test=ldpc_rv3_filler +cases=$(TEST_DIR)/top_ldpc/rv3_filler
+top_ldpc_rv3_filler_C = $(TOP_C)
 top_ldpc_rv3_filler_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc rv3_filler
 
 TESTS += top_ldpc_long_e
-top_ldpc_long_e_FILES := dv/top_ldpc/tb.f
-top_ldpc_long_e_TOP := abj_top_ldpc_tb
+top_ldpc_long_e_FILES := dv/top/top_tb.f
+top_ldpc_long_e_TOP := abj_top_tb
 top_ldpc_long_e_SEEDS := 1
-top_ldpc_long_e_ARGS = +test=long_e +cases=$(TEST_DIR)/top_ldpc/long_e
-top_ldpc_long_e_C := $(TOP_LDPC_C)
+top_ldpc_long_e_ARGS = +test=ldpc_long_e +cases=$(TEST_DIR)/top_ldpc/long_e
+top_ldpc_long_e_C = $(TOP_C)
 top_ldpc_long_e_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc long_e
 
 TESTS += top_ldpc_limited_ncb
-top_ldpc_limited_ncb_FILES := dv/top_ldpc/tb.f
-top_ldpc_limited_ncb_TOP := abj_top_ldpc_tb
+top_ldpc_limited_ncb_FILES := dv/top/top_tb.f
+top_ldpc_limited_ncb_TOP := abj_top_tb
 top_ldpc_limited_ncb_SEEDS := 1
-top_ldpc_limited_ncb_ARGS = +test=limited_ncb +cases=$(TEST_DIR)/top_ldpc/limited_ncb
-top_ldpc_limited_ncb_C := $(TOP_LDPC_C)
+top_ldpc_limited_ncb_ARGS = +test=ldpc_limited_ncb +cases=$(TEST_DIR)/top_ldpc/limited_ncb
+top_ldpc_limited_ncb_C = $(TOP_C)
 top_ldpc_limited_ncb_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc limited_ncb
 
 TESTS += top_ldpc_stop_modes
-top_ldpc_stop_modes_FILES := dv/top_ldpc/tb.f
-top_ldpc_stop_modes_TOP := abj_top_ldpc_tb
+top_ldpc_stop_modes_FILES := dv/top/top_tb.f
+top_ldpc_stop_modes_TOP := abj_top_tb
 top_ldpc_stop_modes_SEEDS := 1
-top_ldpc_stop_modes_ARGS = +test=stop_modes +cases=$(TEST_DIR)/top_ldpc/stop_modes
-top_ldpc_stop_modes_C := $(TOP_LDPC_C)
+top_ldpc_stop_modes_ARGS = +test=ldpc_stop_modes +cases=$(TEST_DIR)/top_ldpc/stop_modes
+top_ldpc_stop_modes_C = $(TOP_C)
 top_ldpc_stop_modes_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc stop_modes
 
 TESTS += top_ldpc_unscheduled
-top_ldpc_unscheduled_FILES := dv/top_ldpc/tb.f
-top_ldpc_unscheduled_TOP := abj_top_ldpc_tb
+top_ldpc_unscheduled_FILES := dv/top/top_tb.f
+top_ldpc_unscheduled_TOP := abj_top_tb
 top_ldpc_unscheduled_SEEDS := 1
-top_ldpc_unscheduled_ARGS = +test=unscheduled +cases=$(TEST_DIR)/top_ldpc/unscheduled
-top_ldpc_unscheduled_C := $(TOP_LDPC_C)
+top_ldpc_unscheduled_ARGS = +test=ldpc_unscheduled +cases=$(TEST_DIR)/top_ldpc/unscheduled
+top_ldpc_unscheduled_C = $(TOP_C)
 top_ldpc_unscheduled_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc unscheduled
 
 TESTS += top_ldpc_queues
-top_ldpc_queues_FILES := dv/top_ldpc/tb.f
-top_ldpc_queues_TOP := abj_top_ldpc_tb
+top_ldpc_queues_FILES := dv/top/top_tb.f
+top_ldpc_queues_TOP := abj_top_tb
 top_ldpc_queues_SEEDS := 1 2
-top_ldpc_queues_ARGS = +test=queues +cases=$(TEST_DIR)/top_ldpc/queues
-top_ldpc_queues_C := $(TOP_LDPC_C)
+top_ldpc_queues_ARGS = +test=ldpc_queues +cases=$(TEST_DIR)/top_ldpc/queues
+top_ldpc_queues_C = $(TOP_C)
 top_ldpc_queues_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc queues
 
 TESTS += top_ldpc_random
-top_ldpc_random_FILES := dv/top_ldpc/tb.f
-top_ldpc_random_TOP := abj_top_ldpc_tb
+top_ldpc_random_FILES := dv/top/top_tb.f
+top_ldpc_random_TOP := abj_top_tb
 top_ldpc_random_SEEDS := 1 2 3
-top_ldpc_random_ARGS = +test=random +cases=$(TEST_DIR)/top_ldpc/random
-top_ldpc_random_C := $(TOP_LDPC_C)
+top_ldpc_random_ARGS = +test=ldpc_random +cases=$(TEST_DIR)/top_ldpc/random
+top_ldpc_random_C = $(TOP_C)
 top_ldpc_random_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc random
 
 TESTS += top_ldpc_reset_mid
-top_ldpc_reset_mid_FILES := dv/top_ldpc/tb.f
-top_ldpc_reset_mid_TOP := abj_top_ldpc_tb
+top_ldpc_reset_mid_FILES := dv/top/top_tb.f
+top_ldpc_reset_mid_TOP := abj_top_tb
 top_ldpc_reset_mid_SEEDS := 1
-top_ldpc_reset_mid_ARGS = +test=reset_mid +cases=$(TEST_DIR)/top_ldpc/reset_mid
-top_ldpc_reset_mid_C := $(TOP_LDPC_C)
+top_ldpc_reset_mid_ARGS = +test=ldpc_reset_mid +cases=$(TEST_DIR)/top_ldpc/reset_mid
+top_ldpc_reset_mid_C = $(TOP_C)
 top_ldpc_reset_mid_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc reset_mid
 
 TESTS += top_ldpc_utilization
-top_ldpc_utilization_FILES := dv/top_ldpc/tb.f
-top_ldpc_utilization_TOP := abj_top_ldpc_tb
+top_ldpc_utilization_FILES := dv/top/top_tb.f
+top_ldpc_utilization_TOP := abj_top_tb
 top_ldpc_utilization_SEEDS := 1
-top_ldpc_utilization_ARGS = +test=utilization +cases=$(TEST_DIR)/top_ldpc/utilization
-top_ldpc_utilization_C := $(TOP_LDPC_C)
+top_ldpc_utilization_ARGS = +test=ldpc_utilization +cases=$(TEST_DIR)/top_ldpc/utilization
+top_ldpc_utilization_C = $(TOP_C)
 top_ldpc_utilization_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc utilization
 
 TESTS += top_ldpc_loader
-top_ldpc_loader_FILES := dv/top_ldpc/tb.f
-top_ldpc_loader_TOP := abj_top_ldpc_tb
+top_ldpc_loader_FILES := dv/top/top_tb.f
+top_ldpc_loader_TOP := abj_top_tb
 top_ldpc_loader_SEEDS := 1
-top_ldpc_loader_ARGS = +test=loader +cases=$(TEST_DIR)/top_ldpc/loader +watchdog=2000000
-top_ldpc_loader_C := $(TOP_LDPC_C)
+top_ldpc_loader_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader +watchdog=2000000
+top_ldpc_loader_C = $(TOP_C)
 top_ldpc_loader_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader
 
 TESTS += top_ldpc_loader_figures
-top_ldpc_loader_figures_FILES := dv/top_ldpc/tb.f
-top_ldpc_loader_figures_TOP := abj_top_ldpc_tb
+top_ldpc_loader_figures_FILES := dv/top/top_tb.f
+top_ldpc_loader_figures_TOP := abj_top_tb
 top_ldpc_loader_figures_SEEDS := 1
-top_ldpc_loader_figures_ARGS = +test=loader +cases=$(TEST_DIR)/top_ldpc/loader_figures +watchdog=2000000
-top_ldpc_loader_figures_C := $(TOP_LDPC_C)
+top_ldpc_loader_figures_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader_figures +watchdog=2000000
+top_ldpc_loader_figures_C = $(TOP_C)
 top_ldpc_loader_figures_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader_figures

@@ -11,8 +11,6 @@ import ldpc_top_cases  # noqa: E402
 job = ldpc_top_cases.job
 
 # One-block LDPC jobs, small enough to interleave with turbo jobs in one run
-FIELDS = ("bg", "z", "kprime", "rv", "qm", "ncb", "offset", "stop_syn", "stop_crc", "maxit",
-          "tb_crc16", "layers")
 MIXED = [
     job(bg=2, z=64, kprime=640, qm=2, e=[3200], snr_db=2.0, maxit=6),
     job(bg=1, z=32, kprime=704, qm=4, e=[2112], snr_db=3.0, maxit=5),
@@ -29,17 +27,8 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng([args.seed, 1007])
     out = pathlib.Path(args.out) / "mixed"
-    ldpc_top_cases.write_case(out, MIXED, rng)
-
-    # Own list, so the testbench does not follow the LDPC tests' file format
-    lines = []
-    for index, spec in enumerate(MIXED):
-        if not (out / f"job{index}.llr").exists():
-            raise FileNotFoundError(f"job{index}.llr was not written")
-        lines.append(f"job{index} job{index}.llr " + " ".join(str(spec[f]) for f in FIELDS) +
-                     f" {spec['e'][0]}")
-    (out / "mixed.txt").write_text("\n".join(lines) + "\n")
-    print(f"mixed: {len(lines)} LDPC jobs")
+    count = ldpc_top_cases.write_case(out, MIXED, rng)
+    print(f"mixed: {count} LDPC jobs")
 
 
 if __name__ == "__main__":

@@ -1,21 +1,9 @@
 #include <math.h>
+#include <stddef.h>
 #include <stdint.h>
-#include <stdio.h>
-#include <stdlib.h>
 
 #include "abj_model_fe.h"
 #include "abj_model_turbo.h"
-
-/* Copies a file into the shared memory model and returns its length, or -1. */
-int turbo_top_load(const char *path, int64_t addr) {
-  FILE *file = fopen(path, "rb");
-  int count = 0;
-  int c;
-  if (file == NULL) return -1;
-  while ((c = fgetc(file)) != EOF) abj_mem_write8(addr + count++, c);
-  fclose(file);
-  return count;
-}
 
 /* BLOCK INPUTS
    Random information bits with the selected CRC, the LTE encoder, BPSK over
@@ -36,7 +24,7 @@ static double gaussian(void) {
   return sqrt(-2.0 * log(uniform())) * cos(6.283185307179586 * uniform());
 }
 
-int turbo_top_block(int k, int f1, int f2, int crc_sel, int seed, int snr_centi_db,
+int abj_turbo_block(int k, int f1, int f2, int crc_sel, int seed, int snr_centi_db,
                     int64_t addr, int64_t sent_addr) {
   static uint8_t bits[ABJ_TURBO_MAX_K];
   static uint8_t streams[3][ABJ_TURBO_STREAM(ABJ_TURBO_MAX_K)];

@@ -1,1 +1,0 @@
--f dv/top_ldpc/tb.f
