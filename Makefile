@@ -64,15 +64,14 @@ model-check:
 	for check in $(MODEL_CHECKS); do \
 	  $(PYTHON) dv/scripts/$$check.py || { echo "FAIL $$check"; status=1; }; \
 	done; \
-	$(PYTHON) dv/scripts/accuracy.py --quick || { echo "FAIL accuracy_quick"; status=1; }; \
-	$(PYTHON) dv/scripts/turbo_accuracy.py --quick || { echo "FAIL turbo_accuracy_quick"; status=1; }; \
+	$(PYTHON) dv/scripts/accuracy.py --quick ldpc || { echo "FAIL accuracy_quick ldpc"; status=1; }; \
+	$(PYTHON) dv/scripts/accuracy.py --quick turbo || { echo "FAIL accuracy_quick turbo"; status=1; }; \
 	$(PYTHON) scripts/turbo_clique.py > build/turbo_clique.log || { echo "FAIL turbo_clique"; status=1; }; \
 	exit $$status
 
 # Full sweep at 1,000 blocks per point, outside CI.
 accuracy:
-	$(PYTHON) dv/scripts/accuracy.py
-	$(PYTHON) dv/scripts/turbo_accuracy.py
+	$(PYTHON) dv/scripts/accuracy.py ldpc turbo
 
 # TESTS
 TEST_DIR     ?= build/test
