@@ -76,6 +76,10 @@ module abj_dma_tb;
       .m_axi_rsp_i   (axi_rsp)
   );
 
+  // The unit keeps its own memory model, rather than the top level's in dv/common. Its error map
+  // answers SLVERR and DECERR on a fixed sparse set of beats over the whole address space, so that
+  // random bursts anywhere meet errors, and the top level's region table cannot express that. It
+  // also checks the unit's client IDs (0 to 4 read, 5 to 9 write), which differ from the engine's.
   abj_dma_mem u_mem (
       .clk_i (clk),
       .rst_ni(rst_ni),
