@@ -1,4 +1,3 @@
-// Register map, AXI IDs and bus records shared by the top-level testbench and its memory model.
 package abj_tb_pkg;
 
   // REGISTER MAP

@@ -702,9 +702,6 @@ module abj_top_tb;
   endtask
 
 `include "abj_top_tests.svh"
-`include "abj_top_jobs.svh"
-`include "abj_top_ldpc_tests.svh"
-`include "abj_top_turbo_tests.svh"
 
   // TEST SELECTION
   // Test names that start with ldpc_ or turbo_, and harq, run jobs against the job models on
@@ -810,5 +807,9 @@ module abj_top_tb;
       finish_jobs();
     end
   end
+
+`include "abj_top_jobs.svh"
+`include "abj_top_ldpc_tests.svh"
+`include "abj_top_turbo_tests.svh"
 
 endmodule
