@@ -325,6 +325,16 @@ beforehand (745 s for ``abj_top_tb`` and ``abj_top_ldpc_tb`` with counters
 everywhere, ``abj_top_turbo_tb`` as in the table). Its top-level runs used
 models with counters everywhere, so the figure is higher than CI would see.
 
+The front-end, LDPC, HARQ and turbo tests now share one testbench, so one
+Verilator model serves every top-level test. Its build took 545 s of CPU
+(243 s of verilation and 302 s of C++, target
+``TEST_DIR/verilator-models/KEY/build.done``), against 459 s for the former
+front-end testbench alone, measured the same way without the shared runtime.
+The job tests add two processes with their tasks inlined (88,000 and 132,000
+lines of C++), which build at -O0 beside the front-end process (191,000
+lines), so the longest single file is the same as before but the total is
+about a fifth higher.
+
 Coverage
 --------
 
