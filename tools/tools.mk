@@ -8,7 +8,17 @@ SIM_REFUSED := ^refused
 SIM_ERROR   := ^(ERROR|FATAL):
 
 # ELABORATION CHECK
-ELAB_LINT = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f $(ELAB_FILES)
+# gatesyn lint only warns of a read that can pass the end of an array (SV-276) and of a written x
+# that can reach two-state logic (SV-217), and no option turns those two codes alone into errors,
+# so the step keeps the messages and fails on either code.
+ELAB_FAIL_CODES := SV-276|SV-217
+ELAB_LINT = mkdir -p $(@D); \
+            gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f $(ELAB_FILES) > $@.log 2>&1; \
+            status=$$?; cat $@.log; \
+            if grep -Eq '\[($(ELAB_FAIL_CODES))\]' $@.log; then \
+              echo "elaboration: $(ELAB_TOP) warns of $(ELAB_FAIL_CODES), which fail this step" >&2; exit 1; \
+            fi; \
+            exit $$status
 
 # SYNTHESIS
 # tools/synth.tcl writes the netlist and its reports (.stat, .results, .ends, .paths, .summary,
