@@ -8,7 +8,8 @@ module abj_dma_arb #(
     input  logic [    Ports-1:0] request_i,
     input  logic                 take_i,     // the granted request is consumed
     output logic                 valid_o,
-    output logic [IndexBits-1:0] index_o
+    output logic [IndexBits-1:0] index_o,
+    output logic [    Ports-1:0] grant_o     // one-hot form of index_o, zero when idle
 );
 
   logic [IndexBits-1:0] last_q;  // most recent winner
@@ -41,6 +42,13 @@ module abj_dma_arb #(
     end
   end
 
+  // The one-hot grant is the lowest set bit of the same request vector, so that wide selects
+  // need no index decode.
+  logic [Ports-1:0] pick;
+
+  assign pick    = (masked != '0) ? masked : request_i;
+  assign grant_o = pick & (~pick + 1'b1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q <= IndexBits'(Ports - 1);
@@ -62,6 +70,10 @@ module abj_dma_arb #(
   idle_index_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o |-> index_o == '0)
   else $error("abj_dma_arb: index moves while nothing is granted");
+  grant_matches_index_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_o == (valid_o ? Ports'(1) << index_o : '0))
+  else $error("abj_dma_arb: one-hot grant differs from the index");
 
   // A waiting port sees at most Ports - 1 grants to other ports before its own
   logic [Ports-1:0][IndexBits:0] passed_q;

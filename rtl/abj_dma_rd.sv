@@ -55,6 +55,7 @@ module abj_dma_rd
   burst_len_t [NumClients-1:0] take_beats;
   fill_t      [NumClients-1:0] quota_q;  // buffer beats a client may still reserve
   fill_t                       unreserved_q;  // buffer beats not reserved by any client
+  fill_t      [NumClients-1:0] unreserved_taken;
 
   for (genvar c = 0; c < NumClients; c++) begin : g_split
     if (Clients[c]) begin : g_on
@@ -116,6 +117,7 @@ module abj_dma_rd
   logic                              ar_room;
   logic                              arb_valid;
   logic             [ClientBits-1:0] arb_index;
+  logic             [NumClients-1:0] arb_grant;
   logic                              ar_load;
   beat_addr_t                        ar_beat_addr;
   burst_len_t                        ar_beats;
@@ -132,15 +134,28 @@ module abj_dma_rd
       .request_i(ar_candidate),
       .take_i   (ar_load),
       .valid_o  (arb_valid),
-      .index_o  (arb_index)
+      .index_o  (arb_index),
+      .grant_o  (arb_grant)
   );
 
-  assign ar_load      = ar_room && arb_valid;
-  assign ar_beat_addr = burst[arb_index].beat_addr;
-  assign ar_beats     = take_beats[arb_index];
+  assign ar_load = ar_room && arb_valid;
+
+  // The granted burst is picked by the one-hot grant.
+  fill_t unreserved_granted;
+
+  always_comb begin
+    ar_beat_addr       = '0;
+    ar_beats           = '0;
+    unreserved_granted = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      ar_beat_addr |= burst[c].beat_addr & {BeatAddrBits{arb_grant[c]}};
+      ar_beats |= take_beats[c] & {BurstBits{arb_grant[c]}};
+      unreserved_granted |= unreserved_taken[c] & {FillBits{arb_grant[c]}};
+    end
+  end
 
   for (genvar c = 0; c < NumClients; c++) begin : g_take
-    assign burst_take[c] = kill_take[c] || (ar_load && (arb_index == ClientBits'(c)));
+    assign burst_take[c] = kill_take[c] || (ar_load && arb_grant[c]);
   end
 
   // AR REGISTERS
@@ -178,20 +193,20 @@ module abj_dma_rd
     end
   end
 
+  // The entries take the arbiter's burst whenever they are free, and only the valid flags
+  // wait on the grant, so the late grant drives two flops rather than the whole address.
   always_ff @(posedge clk_i) begin
-    if (ar_head_free && ar_next_valid_q) begin
-      ar_q <= ar_next_q;
-    end else if (ar_head_free && ar_load) begin
-      ar_q <= ar_new;
+    if (ar_head_free) begin
+      ar_q <= ar_next_valid_q ? ar_next_q : ar_new;
     end
-    if (!ar_head_free && ar_load) begin
+    if (!ar_next_valid_q) begin
       ar_next_q <= ar_new;
     end
   end
 
   // R CAPTURE
   logic                                r0_valid;
-  logic               [ClientBits-1:0] r0_client;
+  logic               [NumClients-1:0] r0_hit;  // one-hot client of the captured beat
   abj_pkg::axi_data_t                  r0_data;
   logic               [           1:0] r0_resp;
   logic                                r0_last;
@@ -209,10 +224,12 @@ module abj_dma_rd
 
   always_ff @(posedge clk_i) begin
     if (r_valid_i && r_ready_o) begin
-      r0_client <= ClientBits'(r_i.id);
-      r0_data   <= r_i.data;
-      r0_resp   <= worst_resp(r_i.resp, abj_pkg::AxiRespOkay);
-      r0_last   <= r_i.last;
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        r0_hit[c] <= Clients[c] && (r_i.id == abj_pkg::axi_id_t'(c));
+      end
+      r0_data <= r_i.data;
+      r0_resp <= worst_resp(r_i.resp, abj_pkg::AxiRespOkay);
+      r0_last <= r_i.last;
     end
   end
 
@@ -262,16 +279,27 @@ module abj_dma_rd
   // Each client keeps its landed beats as a linked list through next_q, in
   // arrival order, which is issue order because each client has its own ID.
   logic                   pop_valid;
-  logic  [ClientBits-1:0] pop_client;
+  logic  [NumClients-1:0] pop_hit;  // one-hot client of the popped beat
   slot_t                  pop_slot;
+  logic                   r0_linked;
+  slot_t                  r0_tail;
   slot_t [NumClients-1:0] head_q;
   slot_t [NumClients-1:0] tail_q;
   fill_t [NumClients-1:0] count_q;
-  slot_t                  next_q     [BufBeats];
-  logic  [           1:0] resp_q     [BufBeats];
+  slot_t                  next_q                                        [BufBeats];
+  logic  [           1:0] resp_q                                        [BufBeats];
   logic  [NumClients-1:0] landed;
 
-  assign pop_slot = head_q[pop_client];
+  always_comb begin
+    pop_slot  = '0;
+    r0_tail   = '0;
+    r0_linked = 1'b0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      pop_slot |= head_q[c] & {SlotBits{pop_hit[c]}};
+      r0_tail |= tail_q[c] & {SlotBits{r0_hit[c]}};
+      r0_linked |= landed[c] && r0_hit[c];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,8 +317,8 @@ module abj_dma_rd
   // The tail of an empty list is stale and may sit inside another client's list,
   // so a link is written only behind a live tail.
   always_ff @(posedge clk_i) begin
-    if (r0_valid && landed[r0_client]) begin
-      next_q[tail_q[r0_client]] <= alloc_slot;
+    if (r0_valid && r0_linked) begin
+      next_q[r0_tail] <= alloc_slot;
     end
     if (r0_valid) begin
       resp_q[alloc_slot] <= r0_resp;
@@ -301,8 +329,8 @@ module abj_dma_rd
     logic push;
     logic pop;
 
-    assign push      = r0_valid && (r0_client == ClientBits'(c));
-    assign pop       = pop_valid && (pop_client == ClientBits'(c));
+    assign push      = r0_valid && r0_hit[c];
+    assign pop       = pop_valid && pop_hit[c];
     assign landed[c] = (count_q[c] != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,8 +356,7 @@ module abj_dma_rd
   // BUFFER RESERVATION
   // Both outcomes of each counter are built before the grant, which then only drives the
   // final select.
-  fill_t [NumClients-1:0] unreserved_taken;
-  fill_t                  unreserved_kept;
+  fill_t unreserved_kept;
 
   assign unreserved_kept = unreserved_q + fill_t'(pop_valid);
 
@@ -339,8 +366,8 @@ module abj_dma_rd
     fill_t quota_kept;
     fill_t quota_taken;
 
-    assign reserve             = ar_load && (arb_index == ClientBits'(c));
-    assign release_beat        = pop_valid && (pop_client == ClientBits'(c));
+    assign reserve             = ar_load && arb_grant[c];
+    assign release_beat        = pop_valid && pop_hit[c];
     assign quota_kept          = quota_q[c] + fill_t'(release_beat);
     assign quota_taken         = quota_kept - fill_t'(take_beats[c]);
     assign unreserved_taken[c] = unreserved_kept - fill_t'(take_beats[c]);
@@ -358,13 +385,14 @@ module abj_dma_rd
     if (!rst_ni) begin
       unreserved_q <= fill_t'(BufBeats);
     end else begin
-      unreserved_q <= ar_load ? unreserved_taken[arb_index] : unreserved_kept;
+      unreserved_q <= ar_load ? unreserved_granted : unreserved_kept;
     end
   end
 
   // READ BUFFER
   abj_pkg::axi_data_t       ram_data;
-  logic               [1:0] ram_resp_q;
+  logic               [1:0] ram_resp;
+  slot_t                    read_slot_q;
 
   abj_ram_1r1w #(
       .Words(BufBeats),
@@ -379,11 +407,15 @@ module abj_dma_rd
       .wdata_i(r0_data)
   );
 
+  // The response is read a cycle later, beside the data. The slot cannot be written again
+  // before then, because it is freed only at the end of the pop cycle.
   always_ff @(posedge clk_i) begin
     if (pop_valid) begin
-      ram_resp_q <= resp_q[pop_slot];
+      read_slot_q <= pop_slot;
     end
   end
+
+  assign ram_resp = resp_q[read_slot_q];
 
   // DELIVERY
   shape_t [NumClients-1:0] record;
@@ -407,9 +439,9 @@ module abj_dma_rd
       .record_full_o(record_full),
       .landed_i     (landed),
       .pop_valid_o  (pop_valid),
-      .pop_client_o (pop_client),
+      .pop_hit_o    (pop_hit),
       .ram_data_i   (ram_data),
-      .ram_resp_i   (ram_resp_q),
+      .ram_resp_i   (ram_resp),
       .rd_valid_o   (rd_valid_o),
       .rd_ready_i   (rd_ready_i),
       .rd_o         (rd_o)
@@ -452,9 +484,12 @@ module abj_dma_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_i && r_ready_o |-> inflight_q != '0)
   else $error("abj_dma_rd: R beat with no read outstanding");
+  r0_client_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r0_valid |-> $onehot(r0_hit))
+  else $error("abj_dma_rd: landed beat without a client");
   r_client_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_valid_i && r_ready_o |-> Clients[ClientBits'(r_i.id)])
+    r_valid_i && r_ready_o |-> (Clients & (NumClients'(1) << r_i.id)) != '0)
   else $error("abj_dma_rd: R beat for ID %0d", r_i.id);
   reserve_limit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(unreserved_q) <= BufBeats)
@@ -468,7 +503,7 @@ module abj_dma_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni) r0_valid |-> alloc_found)
   else $error("abj_dma_rd: read buffer overflow");
   pop_landed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid |-> landed[pop_client])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid |-> $onehot(pop_hit & landed))
   else $error("abj_dma_rd: pop from an empty list");
   unused_clients_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_req_valid_i & ~Clients) == '0)

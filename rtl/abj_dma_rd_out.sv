@@ -16,7 +16,7 @@ module abj_dma_rd_out
     // read buffer
     input  logic               [NumClients-1:0] landed_i,
     output logic                                pop_valid_o,
-    output logic               [ClientBits-1:0] pop_client_o,
+    output logic               [NumClients-1:0] pop_hit_o,
     input  abj_pkg::axi_data_t                  ram_data_i,
     input  logic               [           1:0] ram_resp_i,
     // clients
@@ -44,31 +44,65 @@ module abj_dma_rd_out
 
   abj_pkg::dma_rd_t                  out_beat;
   logic                              s1_valid;
-  logic             [ClientBits-1:0] s1_client;
+  logic             [NumClients-1:0] s1_hit;  // one-hot client in the realign stage
   logic                              s1_emit;
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     if (Clients[c]) begin : g_on
-      logic               out_empty;
-      logic               unused_out_full;
-      logic               out_pop;
-      logic               in_flight;
-      logic [OutBits-1:0] used_q;
-      logic               credit;
+      logic                 out_empty;
+      logic                 unused_out_full;
+      logic                 out_pop;
+      logic                 in_flight;
+      logic   [OutBits-1:0] used_q;
+      logic                 credit;
+      shape_t               queue_head;
+      logic                 queue_empty;
+      logic                 queue_push;
+      logic                 queue_pop;
+      logic                 head_valid_q;
+      shape_t               head_q;
+      logic                 head_free;
+      logic                 bypass;
 
+      // RECORD QUEUE
+      // The head record sits in a register in front of the queue, so that the select starts
+      // from flops. A record pushed while both are empty goes straight to the register. The
+      // late pop is kept out of that choice, so the queue's write enable stays early.
       abj_fifo #(
           .data_t(shape_t),
           .Depth (RecordDepth)
       ) u_records (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .push_i (record_push_i[c]),
+          .push_i (queue_push),
           .data_i (record_i[c]),
-          .pop_i  (record_pop[c]),
-          .data_o (record_head[c]),
-          .empty_o(record_empty[c]),
+          .pop_i  (queue_pop),
+          .data_o (queue_head),
+          .empty_o(queue_empty),
           .full_o (record_full_o[c])
       );
+
+      assign bypass     = record_push_i[c] && !head_valid_q && queue_empty;
+      assign head_free  = !head_valid_q || record_pop[c];
+      assign queue_pop  = head_free && !queue_empty;
+      assign queue_push = record_push_i[c] && !bypass;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          head_valid_q <= 1'b0;
+        end else if (head_free) begin
+          head_valid_q <= !queue_empty || bypass;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (head_free) begin
+          head_q <= queue_empty ? record_i[c] : queue_head;
+        end
+      end
+
+      assign record_head[c]  = head_q;
+      assign record_empty[c] = !head_valid_q;
 
       abj_fifo #(
           .data_t(abj_pkg::dma_rd_t),
@@ -87,7 +121,7 @@ module abj_dma_rd_out
       assign rd_valid_o[c] = !out_empty;
 
       assign out_pop = rd_valid_o[c] && rd_ready_i[c];
-      assign in_flight = s1_valid && (s1_client == ClientBits'(c)) && s1_emit;
+      assign in_flight = s1_valid && s1_hit[c] && s1_emit;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -119,17 +153,20 @@ module abj_dma_rd_out
   end
 
   // SELECT
-  logic                    sel_valid;
-  logic   [ClientBits-1:0] sel_client;
-  shape_t                  sel_record;
-  logic                    sel_flush;
-  logic                    sel_first;
-  logic                    sel_last;
-  logic                    sel_burst_end;
-  logic                    sel_emit;
-  logic                    sel_load;
-  bytes_t                  sel_bytes;
-  logic                    sel_out_last;
+  logic                         sel_valid;
+  logic        [ClientBits-1:0] unused_sel_index;
+  logic        [NumClients-1:0] sel_grant;
+  shape_t                       sel_record;
+  beat_index_t                  sel_beat_index;
+  bytes_t                       sel_flush_bytes;
+  logic                         sel_flush;
+  logic                         sel_first;
+  logic                         sel_last;
+  logic                         sel_burst_end;
+  logic                         sel_emit;
+  logic                         sel_load;
+  bytes_t                       sel_bytes;
+  logic                         sel_out_last;
 
   abj_dma_arb #(
       .Ports(NumClients)
@@ -139,13 +176,26 @@ module abj_dma_rd_out
       .request_i(candidate),
       .take_i   (sel_valid),
       .valid_o  (sel_valid),
-      .index_o  (sel_client)
+      .index_o  (unused_sel_index),
+      .grant_o  (sel_grant)
   );
 
-  assign sel_record    = record_head[sel_client];
-  assign sel_flush     = flush_pending_q[sel_client];
-  assign sel_burst_end = (beat_index_q[sel_client] == beat_index_t'(sel_record.beats - 1'b1));
-  assign sel_first     = sel_record.first && (beat_index_q[sel_client] == '0);
+  // The selected client's state is picked by the one-hot grant.
+  always_comb begin
+    sel_record      = '0;
+    sel_flush       = 1'b0;
+    sel_beat_index  = '0;
+    sel_flush_bytes = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      sel_record |= record_head[c] & {$bits(shape_t) {sel_grant[c]}};
+      sel_flush |= flush_pending_q[c] && sel_grant[c];
+      sel_beat_index |= beat_index_q[c] & {$bits(beat_index_t) {sel_grant[c]}};
+      sel_flush_bytes |= flush_bytes_q[c] & {$bits(bytes_t) {sel_grant[c]}};
+    end
+  end
+
+  assign sel_burst_end = (sel_beat_index == beat_index_t'(sel_record.beats - 1'b1));
+  assign sel_first     = sel_record.first && (sel_beat_index == '0);
   assign sel_last      = sel_record.last && sel_burst_end;
 
   always_comb begin
@@ -154,7 +204,7 @@ module abj_dma_rd_out
     sel_bytes    = bytes_t'(BeatBytes);
     sel_out_last = 1'b0;
     if (sel_flush) begin
-      sel_bytes    = flush_bytes_q[sel_client];
+      sel_bytes    = sel_flush_bytes;
       sel_out_last = 1'b1;
     end else begin
       sel_load = (sel_record.offset != '0);
@@ -168,14 +218,14 @@ module abj_dma_rd_out
     end
   end
 
-  assign pop_valid_o  = sel_valid && !sel_flush && !sel_record.killed;
-  assign pop_client_o = sel_client;
+  assign pop_valid_o = sel_valid && !sel_flush && !sel_record.killed;
+  assign pop_hit_o   = sel_grant;
 
   // SEQUENCE STATE
   for (genvar c = 0; c < NumClients; c++) begin : g_sequence
     logic picked;
 
-    assign picked        = sel_valid && (sel_client == ClientBits'(c));
+    assign picked        = sel_grant[c];
     assign record_pop[c] = picked && !sel_flush && sel_burst_end;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,7 +268,7 @@ module abj_dma_rd_out
 
   always_ff @(posedge clk_i) begin
     if (sel_valid) begin
-      s1_client   <= sel_client;
+      s1_hit      <= sel_grant;
       s1_emit     <= sel_emit;
       s1_from_ram <= pop_valid_o;
       s1_flush    <= sel_flush;
@@ -245,9 +295,17 @@ module abj_dma_rd_out
   assign cur_data = ram_data_i;
   assign cur_resp = s1_from_ram ? ram_resp_i : abj_pkg::AxiRespOkay;
   assign {unused_wrap, rotated} = {cur_data, cur_data} >> {s1_offset, 3'b000};
-  assign res_data = res_data_q[s1_client];
-  assign res_resp = res_resp_q[s1_client];
-  assign res_killed = res_killed_q[s1_client];
+
+  always_comb begin
+    res_data   = '0;
+    res_resp   = '0;
+    res_killed = 1'b0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      res_data |= res_data_q[c] & {abj_pkg::AxiDataBits{s1_hit[c]}};
+      res_resp |= res_resp_q[c] & {2{s1_hit[c]}};
+      res_killed |= res_killed_q[c] && s1_hit[c];
+    end
+  end
 
   always_comb begin
     out_beat.bytes = s1_bytes;
@@ -270,11 +328,11 @@ module abj_dma_rd_out
   end
 
   for (genvar c = 0; c < NumClients; c++) begin : g_residual
-    assign out_push[c] = s1_valid && s1_emit && (s1_client == ClientBits'(c));
+    assign out_push[c] = s1_valid && s1_emit && s1_hit[c];
 
     if (Clients[c]) begin : g_on
       always_ff @(posedge clk_i) begin
-        if (s1_valid && s1_load && (s1_client == ClientBits'(c))) begin
+        if (s1_valid && s1_load && s1_hit[c]) begin
           res_data_q[c]   <= rotated;
           res_resp_q[c]   <= cur_resp;
           res_killed_q[c] <= s1_killed;
@@ -293,7 +351,7 @@ module abj_dma_rd_out
   // verilator lint_off SYNCASYNCNET
   select_has_work_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sel_valid && !sel_flush |-> !record_empty[sel_client])
+    sel_valid && !sel_flush |-> (sel_grant & ~record_empty) != '0)
   else $error("abj_dma_rd_out: beat selected without a burst record");
   bytes_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -90,17 +90,23 @@ module abj_dma_wr
   logic                              aw_q_valid;
   logic                              aw_shown_q;
   abj_pkg::axi_ax_t                  aw_q;
+  logic                              aw_next_valid_q;
+  abj_pkg::axi_ax_t                  aw_next_q;
+  abj_pkg::axi_ax_t                  aw_new;
+  logic                              aw_head_free;
   logic             [ WriteBits-1:0] inflight_q;  // AW loaded and B not yet received
   logic                              aw_accept;
   logic                              arb_valid;
   logic             [ClientBits-1:0] arb_index;
+  logic             [NumClients-1:0] arb_grant;
   logic                              aw_load;
   burst_t                            arb_burst;
   shape_t                            arb_shape;
   logic                              b_take;
 
-  assign aw_room = run_i && !quiesce_i && (32'(inflight_q) < MaxWrites) &&
-                   (!aw_q_valid || aw_accept);
+  // A burst is loaded whenever the second AW entry is free, so AWREADY, which arrives late
+  // from the bus, stays out of the arbitration.
+  assign aw_room = run_i && !quiesce_i && (32'(inflight_q) < MaxWrites) && !aw_next_valid_q;
 
   abj_dma_arb #(
       .Ports(NumClients)
@@ -110,48 +116,67 @@ module abj_dma_wr
       .request_i(candidate),
       .take_i   (arb_valid),
       .valid_o  (arb_valid),
-      .index_o  (arb_index)
+      .index_o  (arb_index),
+      .grant_o  (arb_grant)
   );
 
-  assign arb_burst = burst[arb_index];
+  always_comb begin
+    arb_burst = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      arb_burst |= burst[c] & {$bits(burst_t) {arb_grant[c]}};
+    end
+  end
+
   assign arb_shape = arb_burst.shape;
   assign aw_load   = arb_valid && !arb_shape.killed;
 
   for (genvar c = 0; c < NumClients; c++) begin : g_take
-    assign burst_take[c] = arb_valid && (arb_index == ClientBits'(c));
+    assign burst_take[c] = arb_grant[c];
   end
 
-  // AW REGISTER
-  // An AW loaded just before quiesce_i rises is held back until quiesce_i falls.
-  assign aw_valid_o = aw_q_valid && (aw_shown_q || !quiesce_i);
-  assign aw_accept  = aw_valid_o && aw_ready_i;
-  assign aw_o       = aw_q;
+  // AW REGISTERS
+  // An AW loaded just before quiesce_i rises and not yet shown is held back until quiesce_i
+  // falls.
+  assign aw_valid_o   = aw_q_valid && (aw_shown_q || !quiesce_i);
+  assign aw_accept    = aw_valid_o && aw_ready_i;
+  assign aw_o         = aw_q;
+  assign aw_head_free = !aw_q_valid || aw_accept;
 
+  always_comb begin
+    aw_new       = '0;
+    aw_new.id    = abj_pkg::axi_id_t'(arb_index);
+    aw_new.addr  = {arb_burst.beat_addr, OffsetBits'(0)};
+    aw_new.len   = 8'(arb_shape.beats - 1'b1);
+    aw_new.size  = 3'(OffsetBits);
+    aw_new.burst = abj_pkg::AxiBurstIncr;
+    aw_new.cache = CacheModifiable;
+  end
+
+  // A load while the second entry is full cannot happen, because aw_room needs it empty.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_q_valid <= 1'b0;
-      aw_shown_q <= 1'b0;
+      aw_q_valid      <= 1'b0;
+      aw_next_valid_q <= 1'b0;
+      aw_shown_q      <= 1'b0;
     end else begin
-      if (aw_load) begin
-        aw_q_valid <= 1'b1;
-      end else if (aw_accept) begin
-        aw_q_valid <= 1'b0;
+      if (aw_head_free) begin
+        aw_q_valid      <= aw_next_valid_q || aw_load;
+        aw_next_valid_q <= 1'b0;
+      end else if (aw_load) begin
+        aw_next_valid_q <= 1'b1;
       end
       aw_shown_q <= aw_valid_o && !aw_ready_i;
     end
   end
 
+  // The entries take the arbiter's burst whenever they are free, and only the valid flags
+  // wait on the grant, so the late grant drives two flops rather than the whole address.
   always_ff @(posedge clk_i) begin
-    if (aw_load) begin
-      aw_q.id    <= abj_pkg::axi_id_t'(arb_index);
-      aw_q.addr  <= {arb_burst.beat_addr, OffsetBits'(0)};
-      aw_q.len   <= 8'(arb_shape.beats - 1'b1);
-      aw_q.size  <= 3'(OffsetBits);
-      aw_q.burst <= abj_pkg::AxiBurstIncr;
-      aw_q.lock  <= 1'b0;
-      aw_q.cache <= CacheModifiable;
-      aw_q.prot  <= '0;
-      aw_q.qos   <= '0;
+    if (aw_head_free) begin
+      aw_q <= aw_next_valid_q ? aw_next_q : aw_new;
+    end
+    if (!aw_next_valid_q) begin
+      aw_next_q <= aw_new;
     end
   end
 
@@ -168,29 +193,32 @@ module abj_dma_wr
       .Cfg    (Cfg),
       .Clients(Clients)
   ) u_data (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .run_i         (run_i),
-      .order_push_i  (arb_valid),
-      .order_shape_i (arb_shape),
-      .order_client_i(arb_index),
-      .order_full_o  (order_full),
-      .aw_accept_i   (aw_accept),
-      .wr_valid_i    (wr_valid_i),
-      .wr_ready_o    (wr_ready_o),
-      .wr_i          (wr_i),
-      .w_o           (w_o),
-      .w_valid_o     (w_valid_o),
-      .w_ready_i     (w_ready_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (run_i),
+      .order_push_i (arb_valid),
+      .order_shape_i(arb_shape),
+      .order_grant_i(arb_grant),
+      .order_full_o (order_full),
+      .aw_accept_i  (aw_accept),
+      .wr_valid_i   (wr_valid_i),
+      .wr_ready_o   (wr_ready_o),
+      .wr_i         (wr_i),
+      .w_o          (w_o),
+      .w_valid_o    (w_valid_o),
+      .w_ready_i    (w_ready_i)
   );
 
-  // W data of an accepted AW always precedes its B, so the AW count covers it.
-  assign idle_o = (inflight_q == '0) ||
-                  ((inflight_q == WriteBits'(1)) && aw_q_valid && !aw_valid_o);
+  // W data of an accepted AW always precedes its B, so the AW count covers it. Addresses that
+  // quiesce keeps off the bus do not count as outstanding.
+  logic [WriteBits-1:0] held_off;
+
+  assign held_off = aw_valid_o ? '0 : WriteBits'(aw_q_valid) + WriteBits'(aw_next_valid_q);
+  assign idle_o   = (inflight_q == held_off);
 
   // B CAPTURE
   logic                  b0_valid;
-  logic [ClientBits-1:0] b0_client;
+  logic [NumClients-1:0] b0_hit;  // one-hot client of the captured response
   logic [           1:0] b0_resp;
 
   assign b_ready_o = run_i && (!b0_valid || b_take);
@@ -207,8 +235,10 @@ module abj_dma_wr
 
   always_ff @(posedge clk_i) begin
     if (b_valid_i && b_ready_o) begin
-      b0_client <= ClientBits'(b_i.id);
-      b0_resp   <= worst_resp(b_i.resp, abj_pkg::AxiRespOkay);
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        b0_hit[c] <= Clients[c] && (b_i.id == abj_pkg::axi_id_t'(c));
+      end
+      b0_resp <= worst_resp(b_i.resp, abj_pkg::AxiRespOkay);
     end
   end
 
@@ -239,7 +269,7 @@ module abj_dma_wr
           .full_o (record_full[c])
       );
 
-      assign has_b      = b0_valid && (b0_client == ClientBits'(c));
+      assign has_b      = b0_valid && b0_hit[c];
       assign step       = !empty && (head.killed || has_b) && (!head.last || !rsp_valid_q);
       assign b_taken[c] = step && !head.killed;
 
@@ -281,7 +311,7 @@ module abj_dma_wr
     end
   end
 
-  assign b_take = b0_valid && b_taken[b0_client];
+  assign b_take = b0_valid && ((b_taken & b0_hit) != '0);
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -293,6 +323,9 @@ module abj_dma_wr
       aw_o
   ))
   else $error("abj_dma_wr: AW changed before it was accepted");
+  aw_entries_in_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_next_valid_q |-> aw_q_valid)
+  else $error("abj_dma_wr: second AW entry filled before the first");
   aw_not_quiesced_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o && !$past(
       aw_valid_o && !aw_ready_i
@@ -311,10 +344,10 @@ module abj_dma_wr
   else $error("abj_dma_wr: %0d writes outstanding", inflight_q);
   b_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_valid_i && b_ready_o |-> Clients[ClientBits'(b_i.id)] && (inflight_q != '0))
+    b_valid_i && b_ready_o |-> ((Clients & (NumClients'(1) << b_i.id)) != '0) && (inflight_q != '0))
   else $error("abj_dma_wr: unexpected B for ID %0d", b_i.id);
   b_matches_burst_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b0_valid |-> Clients[b0_client])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b0_valid |-> $onehot(b0_hit))
   else $error("abj_dma_wr: B for a client without a write port");
   unused_clients_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

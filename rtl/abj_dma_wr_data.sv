@@ -4,8 +4,7 @@ module abj_dma_wr_data
 #(
     parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
     parameter logic [abj_pkg::DmaClients-1:0] Clients = 10'h2F0,
-    localparam int unsigned NumClients = abj_pkg::DmaClients,
-    localparam int unsigned ClientBits = $clog2(NumClients)
+    localparam int unsigned NumClients = abj_pkg::DmaClients
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -13,7 +12,7 @@ module abj_dma_wr_data
     // bursts in AW order, killed ones included
     input  logic                              order_push_i,
     input  shape_t                            order_shape_i,
-    input  logic             [ClientBits-1:0] order_client_i,
+    input  logic             [NumClients-1:0] order_grant_i,
     output logic                              order_full_o,
     input  logic                              aw_accept_i,
     // clients
@@ -33,14 +32,15 @@ module abj_dma_wr_data
   typedef logic [BurstBits-2:0] beat_index_t;
 
   typedef struct packed {
-    logic [ClientBits-1:0] client;
+    logic [NumClients-1:0] client;  // one-hot
     shape_t                shape;
   } order_t;
 
   // CLIENT QUEUES
-  abj_pkg::dma_wr_t [NumClients-1:0] in_head;
-  logic             [NumClients-1:0] in_empty;
-  logic             [NumClients-1:0] in_pop;
+  abj_pkg::dma_wr_t   [NumClients-1:0] in_head;
+  logic               [NumClients-1:0] in_empty;
+  logic               [NumClients-1:0] in_pop;
+  abj_pkg::axi_data_t                  residual_q[NumClients];
 
   for (genvar c = 0; c < NumClients; c++) begin : g_in
     if (Clients[c]) begin : g_on
@@ -72,8 +72,11 @@ module abj_dma_wr_data
   end
 
   // BURST ORDER
-  order_t order_head;
-  logic   order_empty;
+  // The head burst sits in a register in front of the queue, so that the step decision and
+  // the byte shift start from flops.
+  order_t queue_head;
+  logic   queue_empty;
+  logic   queue_pop;
   logic   order_pop;
 
   abj_fifo #(
@@ -83,51 +86,93 @@ module abj_dma_wr_data
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (order_push_i),
-      .data_i ('{client: order_client_i, shape: order_shape_i}),
-      .pop_i  (order_pop),
-      .data_o (order_head),
-      .empty_o(order_empty),
+      .data_i ('{client: order_grant_i, shape: order_shape_i}),
+      .pop_i  (queue_pop),
+      .data_o (queue_head),
+      .empty_o(queue_empty),
       .full_o (order_full_o)
   );
 
-  // STEP CONTROL
-  logic        [CreditBits-1:0] credit_q;  // AWs accepted whose W burst has not started
-  beat_index_t                  beat_index_q;
-  logic                         w_q_valid;
-  shape_t                       head;
-  logic                         unused_read_flush;
-  logic        [ClientBits-1:0] client;
-  logic                         burst_end;
-  logic                         first_beat;
-  logic                         last_beat;
-  logic                         flush_beat;
-  logic                         input_ok;
-  logic                         credit_ok;
-  logic                         out_ok;
-  logic                         step;
-  logic                         load_w;
-  logic                         start_burst;
-  logic        [OffsetBits+1:0] end_sum;
+  // HEAD BURST
+  logic head_valid_q;
+  order_t head_q;
+  logic head_wide_q;  // the request ends past the bus beat of its final client beat
+  logic [OffsetBits:0] head_end_bytes_q;  // valid bytes of the final bus beat
+  logic [OffsetBits+1:0] queue_end_sum;
+  logic head_free;
 
-  assign head              = order_head.shape;
-  assign unused_read_flush = head.flush;
-  assign client            = order_head.client;
-  assign burst_end         = (beat_index_q == beat_index_t'(head.beats - 1'b1));
-  assign first_beat        = head.first && (beat_index_q == '0);
-  assign last_beat         = head.last && burst_end;
+  assign head_free     = !head_valid_q || order_pop;
+  assign queue_pop     = !queue_empty && head_free;
+  assign queue_end_sum = (OffsetBits + 2)'(queue_head.shape.offset) + queue_head.shape.tail_bytes;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_free) begin
+      head_valid_q <= !queue_empty;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) begin
+      head_q <= queue_head;
+      head_wide_q <= (queue_end_sum > (OffsetBits + 2)'(BeatBytes));
+      head_end_bytes_q <= (queue_end_sum > (OffsetBits + 2)'(BeatBytes)) ?
+                          (OffsetBits + 1)'(queue_end_sum - BeatBytes) :
+                          (OffsetBits + 1)'(queue_end_sum);
+    end
+  end
+
+  // STEP CONTROL
+  logic               [CreditBits-1:0] credit_q;  // AWs accepted whose W burst has not started
+  beat_index_t                         beat_index_q;
+  logic                                w_q_valid;
+  shape_t                              head;
+  logic                                unused_head_fields;
+  logic               [NumClients-1:0] client;
+  logic                                burst_end;
+  logic                                first_beat;
+  logic                                last_beat;
+  logic                                flush_beat;
+  logic                                input_ok;
+  logic                                credit_ok;
+  logic                                out_ok;
+  logic                                step;
+  logic                                load_w;
+  logic                                start_burst;
+  abj_pkg::dma_wr_t                    in_data;
+  abj_pkg::axi_data_t                  residual;
+
+  assign head               = head_q.shape;
+  assign unused_head_fields = ^{head.flush, head.tail_bytes};
+  assign client             = head_q.client;
+
+  // The client's queue head and residual are picked by the one-hot client.
+  always_comb begin
+    in_data  = '0;
+    residual = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      in_data |= in_head[c] & {$bits(abj_pkg::dma_wr_t) {client[c]}};
+      residual |= residual_q[c] & {abj_pkg::AxiDataBits{client[c]}};
+    end
+  end
+
+  assign burst_end   = (beat_index_q == beat_index_t'(head.beats - 1'b1));
+  assign first_beat  = head.first && (beat_index_q == '0);
+  assign last_beat   = head.last && burst_end;
   // The final bus beat takes no client beat when the request ends past the
   // bus beat of its final client beat.
-  assign flush_beat        = last_beat && (end_sum > (OffsetBits + 2)'(BeatBytes));
-  assign input_ok          = flush_beat || !in_empty[client];
-  assign credit_ok         = head.killed || (beat_index_q != '0) || (credit_q != '0);
-  assign out_ok            = head.killed || !w_q_valid || w_ready_i;
-  assign step              = !order_empty && input_ok && credit_ok && out_ok;
-  assign load_w            = step && !head.killed;
-  assign start_burst       = load_w && (beat_index_q == '0);
-  assign order_pop         = step && burst_end;
+  assign flush_beat  = last_beat && head_wide_q;
+  assign input_ok    = flush_beat || ((client & ~in_empty) != '0);
+  assign credit_ok   = head.killed || (beat_index_q != '0) || (credit_q != '0);
+  assign out_ok      = head.killed || !w_q_valid || w_ready_i;
+  assign step        = head_valid_q && input_ok && credit_ok && out_ok;
+  assign load_w      = step && !head.killed;
+  assign start_burst = load_w && (beat_index_q == '0);
+  assign order_pop   = step && burst_end;
 
   for (genvar c = 0; c < NumClients; c++) begin : g_pop
-    assign in_pop[c] = step && !flush_beat && (client == ClientBits'(c));
+    assign in_pop[c] = step && !flush_beat && client[c];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -145,19 +190,12 @@ module abj_dma_wr_data
   // SHIFT TO THE BUS ADDRESS
   // Client byte j lands on bus byte offset+j. The low offset bytes of a bus beat
   // come from the client beat before, which is held as the residual.
-  abj_pkg::axi_data_t    rotated;
-  abj_pkg::axi_data_t    unused_wrap;
-  abj_pkg::axi_data_t    residual_q [NumClients];
-  abj_pkg::axi_data_t    residual;
-  abj_pkg::axi_data_t    beat_data;
-  abj_pkg::axi_strb_t    beat_strb;
-  logic [OffsetBits:0]   end_bytes;
+  abj_pkg::axi_data_t rotated;
+  abj_pkg::axi_data_t unused_wrap;
+  abj_pkg::axi_data_t beat_data;
+  abj_pkg::axi_strb_t beat_strb;
 
-  assign {rotated, unused_wrap} = {in_head[client].data, in_head[client].data} << {head.offset, 3'b000};
-  assign residual = residual_q[client];
-  assign end_sum = (OffsetBits + 2)'(head.offset) + head.tail_bytes;
-  assign end_bytes = (end_sum > (OffsetBits + 2)'(BeatBytes)) ?
-                     (OffsetBits + 1)'(end_sum - BeatBytes) : (OffsetBits + 1)'(end_sum);
+  assign {rotated, unused_wrap} = {in_data.data, in_data.data} << {head.offset, 3'b000};
 
   always_comb begin
     for (int unsigned b = 0; b < BeatBytes; b++) begin
@@ -167,7 +205,7 @@ module abj_dma_wr_data
         beat_data[8*b+:8] = rotated[8*b+:8];
       end
       beat_strb[b] = !(first_beat && (b < 32'(head.offset))) &&
-                     !(last_beat && (b >= 32'(end_bytes)));
+                     !(last_beat && (b >= 32'(head_end_bytes_q)));
     end
   end
 
@@ -225,8 +263,11 @@ module abj_dma_wr_data
   else $error("abj_dma_wr_data: %0d AWs ahead of W", credit_q);
   client_last_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step && !flush_beat && last_beat |-> in_head[client].last)
-  else $error("abj_dma_wr_data: client %0d beat count short of its request", client);
+    step && !flush_beat && last_beat |-> in_data.last)
+  else $error("abj_dma_wr_data: client beat count short of its request");
+  head_client_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_q |-> $onehot(client))
+  else $error("abj_dma_wr_data: head burst without one client");
   // verilator lint_on SYNCASYNCNET
 `endif
 
