@@ -39,3 +39,15 @@ dma_perf_FILES := dv/dma/dma_tb.f
 dma_perf_TOP := abj_dma_tb
 dma_perf_SEEDS := 1
 dma_perf_ARGS := +test=perf
+
+TESTS += dma_slots
+dma_slots_FILES := dv/dma/dma_slots_tb.f
+dma_slots_TOP := abj_dma_slots_tb
+dma_slots_SEEDS := 1 2 3
+dma_slots_ARGS := +test=errors
+
+TESTS += dma_slots_kill
+dma_slots_kill_FILES := dv/dma/dma_slots_tb.f
+dma_slots_kill_TOP := abj_dma_slots_tb
+dma_slots_kill_SEEDS := 1 2 3
+dma_slots_kill_ARGS := +test=kill
