@@ -55,7 +55,7 @@ module abj_dma_rd
   burst_len_t [NumClients-1:0] take_beats;
   fill_t      [NumClients-1:0] quota_q;  // buffer beats a client may still reserve
   fill_t                       unreserved_q;  // buffer beats not reserved by any client
-  fill_t      [NumClients-1:0] unreserved_taken;
+  fill_t      [NumClients-1:0] unreserved_taken;  // room left after a grant to each client
 
   for (genvar c = 0; c < NumClients; c++) begin : g_split
     if (Clients[c]) begin : g_on
@@ -142,15 +142,18 @@ module abj_dma_rd
 
   // The granted burst is picked by the one-hot grant.
   fill_t unreserved_granted;
+  fill_t unreserved_granted_back;  // the same with a beat popped in this cycle
 
   always_comb begin
-    ar_beat_addr       = '0;
-    ar_beats           = '0;
-    unreserved_granted = '0;
+    ar_beat_addr            = '0;
+    ar_beats                = '0;
+    unreserved_granted      = '0;
+    unreserved_granted_back = '0;
     for (int unsigned c = 0; c < NumClients; c++) begin
       ar_beat_addr |= burst[c].beat_addr & {BeatAddrBits{arb_grant[c]}};
       ar_beats |= take_beats[c] & {BurstBits{arb_grant[c]}};
       unreserved_granted |= unreserved_taken[c] & {FillBits{arb_grant[c]}};
+      unreserved_granted_back |= (unreserved_taken[c] + 1'b1) & {FillBits{arb_grant[c]}};
     end
   end
 
@@ -354,29 +357,30 @@ module abj_dma_rd
   end
 
   // BUFFER RESERVATION
-  // Both outcomes of each counter are built before the grant, which then only drives the
-  // final select.
-  fill_t unreserved_kept;
-
-  assign unreserved_kept = unreserved_q + fill_t'(pop_valid);
-
+  // Every outcome of each counter is built from registers, and the AR grant and the pop,
+  // which both come late, only drive the final selects.
   for (genvar c = 0; c < NumClients; c++) begin : g_quota
     logic  reserve;
     logic  release_beat;
-    fill_t quota_kept;
     fill_t quota_taken;
 
     assign reserve             = ar_load && arb_grant[c];
     assign release_beat        = pop_valid && pop_hit[c];
-    assign quota_kept          = quota_q[c] + fill_t'(release_beat);
-    assign quota_taken         = quota_kept - fill_t'(take_beats[c]);
-    assign unreserved_taken[c] = unreserved_kept - fill_t'(take_beats[c]);
+    assign quota_taken         = quota_q[c] - fill_t'(take_beats[c]);
+    assign unreserved_taken[c] = unreserved_q - fill_t'(take_beats[c]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         quota_q[c] <= fill_t'(ClientCap);
       end else begin
-        quota_q[c] <= reserve ? quota_taken : quota_kept;
+        case ({
+          reserve, release_beat
+        })
+          2'b10:   quota_q[c] <= quota_taken;
+          2'b11:   quota_q[c] <= quota_taken + 1'b1;
+          2'b01:   quota_q[c] <= quota_q[c] + 1'b1;
+          default: quota_q[c] <= quota_q[c];
+        endcase
       end
     end
   end
@@ -385,7 +389,14 @@ module abj_dma_rd
     if (!rst_ni) begin
       unreserved_q <= fill_t'(BufBeats);
     end else begin
-      unreserved_q <= ar_load ? unreserved_granted : unreserved_kept;
+      case ({
+        ar_load, pop_valid
+      })
+        2'b10:   unreserved_q <= unreserved_granted;
+        2'b11:   unreserved_q <= unreserved_granted_back;
+        2'b01:   unreserved_q <= unreserved_q + 1'b1;
+        default: unreserved_q <= unreserved_q;
+      endcase
     end
   end
 

@@ -64,23 +64,31 @@ module abj_dma_split
   assign req_ready_o              = run_i && !active_q;
 
   // LENGTH AFTER A WHOLE TAKE
-  // Built from the registers alone, ahead of the take.
-  logic       [ReqBeatBits-1:0] left_after;
-  logic       [   PageBits-1:0] page_offset_after;
-  logic       [     PageBits:0] page_room_after;
-  burst_len_t                   beats_after;
+  // Built from the registers alone, ahead of the take. Only the low byte of the count left
+  // is subtracted: any higher bit leaves at least 240 beats, more than a page holds.
+  localparam int unsigned LowBits = PageBits + 1;
 
-  assign left_after        = beats_left_q - ReqBeatBits'(beats_q);
+  logic       [ LowBits-1:0] left_low_after;
+  logic                      left_big;
+  logic       [PageBits-1:0] page_offset_after;
+  logic       [  PageBits:0] page_room_after;
+  burst_len_t                beats_after;
+  logic                      last_after;
+
+  assign left_low_after = beats_left_q[LowBits-1:0] - LowBits'(beats_q);
+  assign left_big = (beats_left_q >> LowBits) != '0;
   assign page_offset_after = beat_addr_q[PageBits-1:0] + PageBits'(beats_q);
-  assign page_room_after   = (PageBits + 1)'(PageBeats) - (PageBits + 1)'(page_offset_after);
+  assign page_room_after = (PageBits + 1)'(PageBeats) - (PageBits + 1)'(page_offset_after);
+  assign last_after        = !left_big && (left_low_after <= LowBits'(MaxBurstBeats)) &&
+                             (left_low_after <= page_room_after);
 
   always_comb begin
     beats_after = burst_len_t'(MaxBurstBeats);
     if (page_room_after < (PageBits + 1)'(MaxBurstBeats)) begin
       beats_after = burst_len_t'(page_room_after);
     end
-    if (left_after < ReqBeatBits'(beats_after)) begin
-      beats_after = burst_len_t'(left_after);
+    if (!left_big && (left_low_after < LowBits'(beats_after))) begin
+      beats_after = burst_len_t'(left_low_after);
     end
   end
 
@@ -202,7 +210,7 @@ module abj_dma_split
       beats_left_q <= beats_left_next;
       first_q      <= 1'b0;
       beats_q      <= beats_after;
-      last_q       <= (left_after == ReqBeatBits'(beats_after));
+      last_q       <= last_after;
     end else if (reload_q) begin
       beats_q <= beats_now;
       last_q  <= (beats_left_q == ReqBeatBits'(beats_now));
