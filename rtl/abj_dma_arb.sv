@@ -42,12 +42,23 @@ module abj_dma_arb #(
     end
   end
 
-  // The one-hot grant is the lowest set bit of the same request vector, so that wide selects
-  // need no index decode.
-  logic [Ports-1:0] pick;
+  // The one-hot grant is the lowest set bit of the masked requests followed by all requests,
+  // so that wide selects need no index decode. Each bit looks at the bits below it in
+  // parallel rather than through a carry chain.
+  logic [2*Ports-1:0] both;
+  logic [2*Ports-1:0] first;
 
-  assign pick    = (masked != '0) ? masked : request_i;
-  assign grant_o = pick & (~pick + 1'b1);
+  assign both = {request_i, masked};
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < 2 * Ports; bit_index++) begin
+      logic [2*Ports-1:0] below;
+      below = ((2 * Ports)'(1) << bit_index) - 1'b1;
+      first[bit_index] = both[bit_index] && ((both & below) == '0);
+    end
+  end
+
+  assign grant_o = first[Ports-1:0] | first[2*Ports-1:Ports];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

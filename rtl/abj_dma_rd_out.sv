@@ -218,8 +218,16 @@ module abj_dma_rd_out
     end
   end
 
-  assign pop_valid_o = sel_valid && !sel_flush && !sel_record.killed;
-  assign pop_hit_o   = sel_grant;
+  // Whether a client's next beat reads the buffer is known from its registers, so the pop
+  // follows the grant bit without the select behind it.
+  logic [NumClients-1:0] reads_buffer;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_reads
+    assign reads_buffer[c] = !flush_pending_q[c] && !record_head[c].killed;
+  end
+
+  assign pop_hit_o   = sel_grant & reads_buffer;
+  assign pop_valid_o = (pop_hit_o != '0);
 
   // SEQUENCE STATE
   for (genvar c = 0; c < NumClients; c++) begin : g_sequence
@@ -353,6 +361,10 @@ module abj_dma_rd_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sel_valid && !sel_flush |-> (sel_grant & ~record_empty) != '0)
   else $error("abj_dma_rd_out: beat selected without a burst record");
+  pop_matches_select_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_valid_o == (sel_valid && !sel_flush && !sel_record.killed))
+  else $error("abj_dma_rd_out: pop differs from the selected beat");
   bytes_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid && s1_emit |-> (out_beat.bytes != '0) && (32'(out_beat.bytes) <= BeatBytes))
