@@ -36,8 +36,10 @@ module abj_dma_rd
   localparam int unsigned MaxReads = Cfg.MaxReads;
   localparam int unsigned ReadBits = $clog2(MaxReads + 1);
   // One client never holds the last burst's worth of buffer, so a client whose
-  // consumer waits on another client cannot lock that client out.
-  localparam int unsigned ClientCap = BufBeats - MaxBurstBeats;
+  // consumer waits on another client cannot lock that client out. A buffer of under two
+  // bursts, as in the small proof configuration, gives each client half of it.
+  localparam int unsigned ClientCap = (BufBeats >= 2 * MaxBurstBeats) ? BufBeats - MaxBurstBeats :
+                                      BufBeats / 2;
   // A burst is cut short to fit the room left, but not below this length.
   localparam int unsigned MinCutBeats = 8;
   localparam logic [3:0] CacheModifiable = 4'b0011;
