@@ -1,9 +1,10 @@
 DMA
 ===
 
-``abj_dma`` is the AXI4 manager of the engine. Eight clients share it, each
+``abj_dma`` is the AXI4 manager of the engine. Ten clients share it, each
 with its own AXI ID (see the AXI ID table of the interface specification).
-Clients 0 to 3 have a read port and clients 4 to 7 a write port. A client
+Clients 0 to 3 and 8 have a read port, and clients 4 to 7 and 9 a write
+port. A client
 hands over a byte address and a length, and the DMA cuts the request into
 INCR bursts of at most 16 beats of 32 bytes that never cross a 4 KB page.
 Read data comes back realigned to byte 0 of the request, and write data is
@@ -15,8 +16,12 @@ clients interleave burst by burst. Requests of one client finish in order.
 Read path
 ---------
 
-A splitter per client holds one request and offers its next burst. The AR
-arbiter grants a burst when all of these hold:
+A splitter per client holds one request and offers its next burst. The
+length and the last flag of the offered burst are registers. The length
+after a whole burst is taken is built from the registers ahead of the take,
+and the first burst of a request takes its length from the low 10 bits of
+the request length, because a request of 1 KB or more spans over 16 beats.
+The AR arbiter grants a burst when all of these hold:
 
 * Fewer than 16 read bursts are outstanding.
 * The read buffer has room for the burst, counting every beat already
@@ -29,9 +34,21 @@ Granted bursts wait in a two-entry AR queue in grant order, and a grant never
 depends on ARREADY in the same cycle. Room is reserved at AR time, so RREADY
 stays high and the R channel never waits on the DMA. When the room left is
 short of a whole burst but at least 8 beats, the burst is cut to fit, and the
-rest of it becomes the next burst. We added the cut because a 16-beat
-reservation step left the buffer a quarter idle at 100 cycles of memory
-latency.
+rest of the request continues from the next beat. We added the cut because a
+16-beat reservation step left the buffer a quarter idle at 100 cycles of
+memory latency. After a cut the client offers nothing for one cycle while
+its next length is rebuilt from the advanced registers, so the room checks
+never wait on the late take.
+
+The arbiters give a one-hot grant beside the index, and every per-client
+value (burst, take length, reservation, list head and tail, record, beat
+index, residual) is picked by an AND-OR of that grant. No signal indexes a
+per-client array, so an index past the tenth client cannot occur. R and B
+beats are turned into a one-hot client when they are captured.
+
+The room counters (buffer and per client) have every outcome built from
+registers, and the AR grant and the pop, which both come late in the cycle,
+only select among them.
 
 The 112-beat limit keeps the last 16 beats of the buffer for other clients.
 The loader reads LLRs and HARQ values together, and one stream may stall
@@ -44,11 +61,16 @@ client owns its ID. The response of each beat is kept beside the slot.
 
 Delivery picks one client per cycle by round robin. The client needs a
 landed beat (or a killed burst, or a final partial beat to flush) and room
-in its three-entry output queue, counting the beat still in flight. The
-buffer is read in the select cycle. In the next cycle the beat is rotated by
-the request's byte offset and merged with the previous beat of the same
-client, held in a per-client residual register. Three entries cover the two
-cycles from select to push, so one client alone can take a beat every cycle.
+in its three-entry output queue, counting the beat still in flight. Each
+client's burst records wait in a queue whose head sits in a register, so
+the select starts from flops. A record pushed while queue and register are
+both empty goes straight into the register. The buffer is read in the
+select cycle. The beat's response is read in the next cycle from the slot
+number kept in a register, which is safe because the slot is freed only at
+the end of the select cycle. In that next cycle the beat is rotated by the
+request's byte offset and merged with the previous beat of the same client,
+held in a per-client residual register. Three entries cover the two cycles
+from select to push, so one client alone can take a beat every cycle.
 
 Each client beat carries ``bytes`` (32 except on the last beat), ``last``
 on the final beat of the request, ``resp`` as the worst response of the bus
@@ -59,9 +81,16 @@ Write path
 ----------
 
 A splitter per client feeds the AW arbiter, which grants a burst when fewer
-than 8 write bursts are outstanding and the W order queue and the client's
-response record queue have room. The W order queue holds the bursts in AW
-order, and the W channel works through it:
+than 8 write bursts are outstanding, the second entry of the two-entry AW
+queue is free, and the W order queue and the client's response record queue
+have room. As on the read side, a grant never depends on AWREADY in the same
+cycle. The W order queue holds the bursts in AW
+order, each with its one-hot client. The head burst is moved into a register
+in front of the queue, together with the valid bytes of the request's final
+bus beat and whether that beat needs a bus beat of its own, so the W step
+and the byte shift start from flops. The register adds no cycle in normal
+operation, because a burst can send its first W beat only in the second
+cycle after its AW is loaded. The W channel works through the bursts:
 
 * Each client has a two-entry queue for its data beats.
 * A burst sends its first W beat only after the DMA has seen its AW
@@ -97,8 +126,8 @@ bursts of a request are always its tail:
 While ``quiesce_i`` is 1, no new AR or AW is loaded. Addresses that were
 loaded before ``quiesce_i`` rose and have not yet been shown on the bus are
 held off until ``quiesce_i`` falls, so no address appears for the first time
-while ``quiesce_i`` is 1. Up to two read addresses and one write address can
-be held off. ``idle_o`` is 1 when every AR on the bus has its last R
+while ``quiesce_i`` is 1. Up to two read addresses and two write addresses
+can be held off. ``idle_o`` is 1 when every AR on the bus has its last R
 and every AW its B. Held-off addresses do not count. Write data cannot be
 pending without an outstanding AW.
 
@@ -135,23 +164,23 @@ Ports
      - Kill the unissued bursts of a job slot
    * - ``rd_req_valid_i``, ``rd_req_ready_o``, ``rd_req_i``
      - in, out, in
-     - ``dma_req_t`` [8]
+     - ``dma_req_t`` [10]
      - Read requests per client
    * - ``rd_valid_o``, ``rd_ready_i``, ``rd_o``
      - out, in, out
-     - ``dma_rd_t`` [8]
+     - ``dma_rd_t`` [10]
      - Realigned read data per client
    * - ``wr_req_valid_i``, ``wr_req_ready_o``, ``wr_req_i``
      - in, out, in
-     - ``dma_req_t`` [8]
+     - ``dma_req_t`` [10]
      - Write requests per client
    * - ``wr_valid_i``, ``wr_ready_o``, ``wr_i``
      - in, out, in
-     - ``dma_wr_t`` [8]
+     - ``dma_wr_t`` [10]
      - Write data per client, ceil(len/32) beats packed from byte 0
    * - ``wr_rsp_valid_o``, ``wr_rsp_ready_i``, ``wr_rsp_o``
      - out, in, out
-     - ``dma_wr_rsp_t`` [8]
+     - ``dma_wr_rsp_t`` [10]
      - One response per write request
    * - ``m_axi_req_o``, ``m_axi_rsp_i``
      - out, in
@@ -171,11 +200,11 @@ Ports
      - ``abj_pkg`` structs
      - Manager port types
    * - ``RdClients``, ``WrClients``
-     - ``8'h0F``, ``8'hF0``
+     - ``10'h10F``, ``10'h2F0``
      - Clients with a read or write port. The other ports are ignored and
        build no logic.
    * - ``KillClients``
-     - ``8'h7E``
+     - ``10'h37E``
      - Clients whose requests follow ``job_kill_i``
 
 A client without a port must keep its request and data valid low. The
@@ -203,7 +232,7 @@ Verilator with assertions on.
        writes. Written memory is compared byte by byte, including 48 bytes on
        each side of the request.
    * - ``dma_multi``
-     - All eight clients at once, lengths up to 20,000 bytes, random bus and
+     - Every client at once, lengths up to 20,000 bytes, random bus and
        client timing drawn per seed
    * - ``dma_errors``
      - As ``dma_multi`` with error beats. Every client beat and write
@@ -221,6 +250,71 @@ Verilator with assertions on.
    * - ``dma_perf``
      - One 64 KB read and one 64 KB write with the memory always ready, at 40
        and 100 cycles of latency
+   * - ``dma_slots``, ``dma_slots_kill``
+     - The traffic of ``dma_errors`` and ``dma_kill`` with the read-buffer
+       slot checker ``abj_dma_slots_sva`` attached to the read path. The run
+       fails if no beat leaves the buffer.
+
+Read-buffer slots
+~~~~~~~~~~~~~~~~~
+
+The slot rules are proved on ``abj_dma_rd`` by ``formal/abj_dma_slots.sby``
+and checked again, as concurrent assertions, by ``abj_dma_slots_sva`` in the
+two tests above. Each landed beat is stamped with its client and its number
+in that client's stream. The properties are:
+
+* a beat lands in a free slot and on exactly one client,
+* a popped slot is in use, belongs to the popping client and holds the
+  client's oldest beat not yet popped,
+* the slots in use equal the beats listed, and each client's list holds
+  exactly its landed beats that were not popped.
+
+Together these mean that no slot is given twice and that every landed beat
+leaves the buffer once, in order, with none lost.
+
+The proof runs at two clients (client 1 follows ``job_kill_i``), a 16-slot
+buffer and two outstanding reads. A buffer that small gives each client a
+share of 8 slots, so every longer burst is cut, and cuts, full shares and
+slot reuse all come early. Requests are aligned, 1 to 64 beats long,
+and start anywhere in the first 256 beats, so they cross 4 KB pages. Every
+other input is free on every cycle: the request valids, the client readies,
+ARREADY, quiesce, kill and the R response code. The harness answers each ID's
+bursts in AR order, with R beats of the two IDs interleaved freely. To close
+the induction, the harness also asserts that the stamps, the list heads, tails
+and links, the reservation count, the outstanding count and the splitters'
+offered lengths agree with its own records. These name registers inside
+``abj_dma_rd`` and are not part of the unit's contract.
+
+Measured with ``sby -f formal/abj_dma_slots.sby TASK``, the command that
+``make formal`` runs for each task, on a shared and heavily loaded machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Depth
+     - Result
+   * - ``cover``
+     - 16 cycles
+     - PASS, 53 s. A cut burst after 3 cycles, both clients popping after
+       10, a freed slot given again after 12, a full 8-slot share after 15
+   * - ``bmc``
+     - 12 cycles
+     - PASS, 1,142 s wall clock, 348 s of processor time
+   * - ``prove_induction``
+     - k = 1
+     - not decided, see below
+
+The bounded task checks every input sequence of 12 cycles from reset. That
+depth reaches cut bursts, pops of both clients and a freed slot given again,
+which are the cases where a slot could be given twice or a beat lost, but not
+a full share or a full buffer. We chose it because its 348 s of processor
+time fit the formal step's 600 s limit, which counts wall clock time, so on a
+loaded machine the task can still time out. The k-induction task is the
+unbounded proof. Its invariants pass the base case, but the induction step
+did not end in the time we had on the shared machine, so the task is listed
+in ``formal/known_issues.list``. The concurrent forms hold on every seed of
+``dma_slots`` and ``dma_slots_kill``.
 
 Results
 -------
@@ -244,8 +338,27 @@ The test fails below 0.99 beats per cycle. One client keeps the full rate up
 to about 100 cycles of latency. Above that, its 112-beat share of the read
 buffer and the 8 outstanding writes of 16 beats set the limit.
 
-The DMA is timed with the top level, and its figures are in the physical
-design notes.
+The DMA is timed with the top level by ``make synth`` at the slow corner and
+the 2,500 ps clock. Its endpoints with negative slack before repair, as that
+target groups them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Endpoints
+     - Worst slack (ps)
+   * - ``u_dma.u_rd``
+     - 0
+     - none negative
+   * - ``u_dma.u_wr``
+     - 6
+     - -68.8
+
+The six ``u_dma.u_wr`` endpoints are high address bits of write client 5's
+splitter. Their paths start in the loader's output packer and spend all but
+the final load multiplexer of the splitter in the client's address logic.
+The remaining top-level figures are in the physical design notes.
 
 Limits
 ------
