@@ -149,6 +149,23 @@ steps.
      - ``abj_harq_order`` ``cover``, smtbmc yices
      - 28 cycles
      - PASS, 26 s
+   * - A read-buffer slot is given only while free, every landed beat is
+       popped once, by its own client and in landing order, and the used
+       slots equal the listed beats (see the DMA notes)
+     - ``abj_dma_rd``, two clients, 16 slots, two reads outstanding
+     - ``abj_dma_slots`` ``bmc``, smtbmc yices
+     - bounded, 12 cycles
+     - PASS, 1,142 s (348 s processor time, loaded machine)
+   * - The same, unbounded
+     - same
+     - ``abj_dma_slots`` ``prove_induction``, smtbmc yices
+     - k-induction, k = 1
+     - UNKNOWN, known issue
+   * - Reachability of the slot proof
+     - same
+     - ``abj_dma_slots`` ``cover``, smtbmc yices
+     - 16 cycles
+     - PASS, 53 s
    * - Concurrent forms of the FIFO properties
      - ``abj_fifo``, Depth 4
      - test ``formal_sva_fifo``, seeds 1 to 3
@@ -180,6 +197,11 @@ steps.
      - ``abj_harq``, default size
      - test ``formal_sva_harq``, seeds 1 to 3
      - the ``harq_random`` traffic
+     - PASS
+   * - Concurrent forms of the slot properties
+     - ``abj_dma_rd``, default configuration
+     - tests ``dma_slots`` and ``dma_slots_kill``, seeds 1 to 3
+     - the traffic of ``dma_errors`` and ``dma_kill``
      - PASS
 
 Queue order at four entries
