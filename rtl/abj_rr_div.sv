@@ -14,21 +14,24 @@ module abj_rr_div #(
     output logic [NumBits-1:0] rem_o
 );
 
-  localparam int unsigned WideBits = NumBits + DenBits;
+  typedef logic [DenBits-1:0] den_t;
 
-  typedef logic [WideBits-1:0] wide_t;
+  logic               busy_q;
+  logic               done_q;
+  logic [        4:0] count_q;
+  den_t               den_q;
+  den_t               rem_q;  // partial remainder, always below the divisor
+  logic [NumBits-1:0] num_q;  // dividend bits still to bring down, next one on top
+  logic [NumBits-1:0] quot_q;
+  logic [  DenBits:0] partial;
+  logic [DenBits+1:0] trial;
+  logic               fits;
 
-  logic                busy_q;
-  logic                done_q;
-  logic  [        4:0] count_q;
-  wide_t               divisor_q;
-  wide_t               rem_q;
-  logic  [NumBits-1:0] quot_q;
-  wide_t               trial;
-  logic                fits;
-
-  assign fits  = (rem_q >= divisor_q);
-  assign trial = rem_q - divisor_q;
+  // The partial remainder is below the divisor, so one bit brought down keeps the trial
+  // subtraction at the divisor's width plus one.
+  assign partial = {rem_q, num_q[NumBits-1]};
+  assign trial   = {1'b0, partial} - {2'b00, den_q};
+  assign fits    = !trial[DenBits+1];
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -55,19 +58,20 @@ module abj_rr_div #(
   // DATAPATH
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      rem_q     <= WideBits'(num_i);
-      divisor_q <= WideBits'(den_i) << (steps_i - 5'd1);
-      quot_q    <= '0;
+      den_q  <= den_i;
+      rem_q  <= den_t'(num_i >> steps_i);
+      num_q  <= num_i << (5'(NumBits) - steps_i);
+      quot_q <= '0;
     end else if (busy_q) begin
-      if (fits) rem_q <= trial;
-      quot_q    <= {quot_q[NumBits-2:0], fits};
-      divisor_q <= divisor_q >> 1;
+      rem_q  <= fits ? trial[DenBits-1:0] : partial[DenBits-1:0];
+      num_q  <= num_q << 1;
+      quot_q <= {quot_q[NumBits-2:0], fits};
     end
   end
 
   assign done_o = done_q;
   assign quot_o = quot_q;
-  assign rem_o  = rem_q[NumBits-1:0];
+  assign rem_o  = NumBits'(rem_q);
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -79,6 +83,13 @@ module abj_rr_div #(
   no_zero_divisor_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> den_i != '0)
   else $error("abj_rr_div: division by zero");
+  quotient_fits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> (32'(num_i) >> steps_i) < 32'(den_i))
+  else $error("abj_rr_div: %0d / %0d needs more than %0d quotient bits", num_i, den_i, steps_i);
+  remainder_below_divisor_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> rem_q < den_q)
+  else $error("abj_rr_div: partial remainder %0d not below the divisor %0d", rem_q, den_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

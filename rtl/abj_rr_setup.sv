@@ -241,7 +241,13 @@ module abj_rr_setup #(
       per_stream_q <= div_quot;
     end
     if (state_q == SuDivK0) begin
-      read_len_o <= per_stream_q * EBits'(qm_i);
+      case (qm_i)
+        4'd2:    read_len_o <= per_stream_q << 1;
+        4'd4:    read_len_o <= per_stream_q << 2;
+        4'd6:    read_len_o <= (per_stream_q << 2) + (per_stream_q << 1);
+        4'd8:    read_len_o <= per_stream_q << 3;
+        default: read_len_o <= per_stream_q;
+      endcase
     end
     // k0 is registered first and turned into a cursor in the first cycle of the next divide.
     if (state_q == SuDivK0 && div_done) begin
