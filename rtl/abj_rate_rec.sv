@@ -55,7 +55,7 @@ module abj_rate_rec #(
   localparam int unsigned EBits = 24;
   localparam int unsigned MaxRows = 264;
   localparam int unsigned CountBits = $clog2(BeatBytes + 1);
-  localparam int unsigned FifoDepth = 2;
+  localparam int unsigned FifoDepth = 4;  // a power of two
   localparam logic signed [LlrBits-1:0] LlrLimit = LlrBits'(LlrMax);
 
   typedef logic [PosBits-1:0] pos_t;
@@ -103,6 +103,37 @@ module abj_rate_rec #(
     return (lane < 32) ? 6'(lane) : 6'd63;
   endfunction
 
+  // Lane layouts of a beat: Qm 1, 2 and 4, Qm 6 at byte-0 phases 0, 2 and 4, and Qm 8.
+  localparam int unsigned Modes = 7;
+
+  function automatic logic [3:0] mode_qm(input int unsigned mode);
+    if (mode == 0) return 4'd1;
+    if (mode == 1) return 4'd2;
+    if (mode == 2) return 4'd4;
+    if (mode == 6) return 4'd8;
+    return 4'd6;
+  endfunction
+
+  function automatic logic [2:0] mode_phase(input int unsigned mode);
+    if (mode == 4) return 3'd2;
+    if (mode == 5) return 3'd4;
+    return 3'd0;
+  endfunction
+
+  function automatic logic [Modes-1:0] mode_of(input logic [3:0] qm, input logic [2:0] phase);
+    logic [Modes-1:0] mode;
+    for (int unsigned m = 0; m < Modes; m++) begin
+      mode[m] = (qm == mode_qm(m)) && (qm != 4'd6 || phase == mode_phase(m));
+    end
+    return mode;
+  endfunction
+
+  // Runs of all slots side by side in a FIFO entry.
+  function automatic int unsigned run_offset(input int unsigned slot);
+    int unsigned offset = 0;
+    for (int unsigned s = 0; s < slot; s++) offset += run_lanes(s);
+    return offset;
+  endfunction
 
   // CONTROL STATES
   typedef enum logic [3:0] {
@@ -222,79 +253,111 @@ module abj_rate_rec #(
   assign llr_req_o.job   = job_q;
 
   // INPUT FIFO
+  // The beat is de-interleaved and counted before it enters the FIFO, under a registered lane
+  // layout, so the pass loop starts from registers.
+  localparam int unsigned RunTotal = run_offset(Slots);
+  localparam int unsigned FifoPtrBits = $clog2(FifoDepth);
+
+  typedef logic [RunTotal-1:0][LlrBits-1:0] runs_t;
+  typedef logic [FifoPtrBits-1:0] fifo_ptr_t;
+  typedef logic [FifoPtrBits:0] fifo_count_t;
+
   typedef struct packed {
-    beat_t                           llr;
-    logic [2:0]                      phase;  // t mod Qm of byte 0 when Qm is 6
+    runs_t                           run;
     logic [Slots-1:0][CountBits-1:0] count;  // values of each stream in the beat
     logic                            last;
   } entry_t;
 
-  entry_t       fifo_q       [FifoDepth];
-  logic   [1:0] fifo_count_q;
-  logic         fifo_rd_q;
-  logic         fifo_wr_q;
-  entry_t       entry_in;
-  entry_t       head;
-  logic         head_valid;
-  logic         pop;
-  logic   [2:0] phase_in_q;
-  logic         draining;
+  entry_t                      fifo_q       [FifoDepth];
+  fifo_count_t                 fifo_count_q;
+  fifo_ptr_t                   fifo_rd_q;
+  fifo_ptr_t                   fifo_wr_q;
+  entry_t                      entry_in;
+  logic                        head_valid;
+  logic                        pop;
+  logic        [          2:0] phase_in_q;
+  logic        [          2:0] phase_next;
+  logic        [    Modes-1:0] mode_q;
+  logic                        draining;
+  beat_t                       beat_in;
+  logic        [BeatBytes-1:0] byte_valid;
 
-  assign draining    = (state_q == StAbort);
-  assign llr_ready_o = live_q && ((fifo_count_q < 2'(FifoDepth)) || draining);
-  assign llr_take    = llr_valid_i && llr_ready_o;
+  assign draining     = (state_q == StAbort);
+  assign llr_ready_o  = live_q && ((fifo_count_q < fifo_count_t'(FifoDepth)) || draining);
+  assign llr_take     = llr_valid_i && llr_ready_o;
   assign beat_last_in = llr_take && llr_i.last;
 
   always_comb begin
-    entry_in.phase = phase_in_q;
-    entry_in.last  = llr_i.last;
     for (int unsigned b = 0; b < BeatBytes; b++) begin
       logic signed [7:0] byte_value;
       byte_value = llr_i.data[8*b+:8];
-      if (byte_value > 8'(LlrMax)) entry_in.llr[b] = LlrLimit;
-      else if (byte_value < -8'(LlrMax)) entry_in.llr[b] = -LlrLimit;
-      else entry_in.llr[b] = byte_value[LlrBits-1:0];
+      if (byte_value > 8'(LlrMax)) beat_in[b] = LlrLimit;
+      else if (byte_value < -8'(LlrMax)) beat_in[b] = -LlrLimit;
+      else beat_in[b] = byte_value[LlrBits-1:0];
+      byte_valid[b] = 6'(b) < llr_i.bytes;
     end
+  end
+
+  // A stream's lanes rise with its value index, so its valid values form a prefix and the
+  // count is the index after the last one.
+  always_comb begin
+    entry_in.last = llr_i.last;
+    entry_in.run  = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
+      logic [31:0] member;
       count_t count;
-      count = '0;
+      member = '0;
+      count  = '0;
       for (int unsigned r = 0; r < run_lanes(s); r++) begin
-        if (lane_of(
-                s, r, qm_q, phase_in_q
-            ) < 6'(BeatBytes) && lane_of(
-                s, r, qm_q, phase_in_q
-            ) < llr_i.bytes) begin
-          count = count + count_t'(1);
+        for (int unsigned m = 0; m < Modes; m++) begin
+          if (lane_of(s, r, mode_qm(m), mode_phase(m)) < 6'(BeatBytes)) begin
+            if (mode_q[m]) begin
+              entry_in.run[run_offset(s)+r] |=
+                  beat_in[5'(lane_of(s, r, mode_qm(m), mode_phase(m)))];
+            end
+            member[r] |= mode_q[m] && byte_valid[5'(lane_of(s, r, mode_qm(m), mode_phase(m)))];
+          end
         end
+      end
+      for (int unsigned r = 0; r < run_lanes(s); r++) begin
+        if (member[r] && (r + 1 == run_lanes(s) || !member[r+1])) count |= count_t'(r + 1);
       end
       entry_in.count[s] = count;
     end
   end
 
+  always_comb begin
+    phase_next = phase_in_q;
+    if (state_q == StIdle) phase_next = '0;
+    else if (llr_take) begin
+      if (llr_i.last || qm_q != 4'd6) phase_next = '0;
+      else phase_next = (phase_in_q == 3'd4) ? 3'd0 : phase_in_q + 3'd2;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_in_q <= '0;
-    end else if (state_q == StIdle) begin
-      phase_in_q <= '0;
-    end else if (llr_take) begin
-      if (llr_i.last || qm_q != 4'd6) phase_in_q <= '0;
-      else phase_in_q <= (phase_in_q == 3'd4) ? 3'd0 : phase_in_q + 3'd2;
+      mode_q     <= '0;
+    end else begin
+      phase_in_q <= phase_next;
+      mode_q     <= mode_of(qm_q, phase_next);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fifo_count_q <= '0;
-      fifo_rd_q    <= 1'b0;
-      fifo_wr_q    <= 1'b0;
+      fifo_rd_q    <= '0;
+      fifo_wr_q    <= '0;
     end else if (draining || state_q == StIdle) begin
       fifo_count_q <= '0;
-      fifo_rd_q    <= 1'b0;
-      fifo_wr_q    <= 1'b0;
+      fifo_rd_q    <= '0;
+      fifo_wr_q    <= '0;
     end else begin
-      if (llr_take) fifo_wr_q <= !fifo_wr_q;
-      if (pop) fifo_rd_q <= !fifo_rd_q;
-      fifo_count_q <= fifo_count_q + 2'(llr_take) - 2'(pop);
+      if (llr_take) fifo_wr_q <= fifo_wr_q + 1'b1;
+      if (pop) fifo_rd_q <= fifo_rd_q + 1'b1;
+      fifo_count_q <= fifo_count_q + fifo_count_t'(llr_take) - fifo_count_t'(pop);
     end
   end
 
@@ -302,44 +365,60 @@ module abj_rate_rec #(
     if (llr_take && !draining) fifo_q[fifo_wr_q] <= entry_in;
   end
 
-  assign head       = fifo_q[fifo_rd_q];
   assign head_valid = (fifo_count_q != '0);
 
-  // DE-INTERLEAVING
-  // Stream s takes the bytes t = s + j * Qm of the block, so the beat lanes of its values follow
-  // from Qm and, for Qm = 6, from the phase of byte 0.
-  logic [Slots-1:0][31:0][LlrBits-1:0] run;
+  // HEAD COUNTS
+  // The pass loop reads the head's counts and last flag from registers that follow the head, so
+  // the read pointer does not start its paths. Both candidates are ready before pop is known.
+  typedef struct packed {
+    logic [Slots-1:0][CountBits-1:0] count;
+    logic                            last;
+  } head_t;
+
+  head_t head_q;
+  head_t head_stay;
+  head_t head_popped;
 
   always_comb begin
-    run = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      for (int unsigned r = 0; r < run_lanes(s); r++) begin
-        logic [5:0] lane;
-        lane = lane_of(s, r, qm_q, head.phase);
-        if (lane < 6'(BeatBytes)) run[s][r] = head.llr[lane[4:0]];
-      end
-    end
+    fifo_ptr_t after;
+    after             = fifo_rd_q + 1'b1;
+    head_stay.count   = (fifo_count_q == '0) ? entry_in.count : head_q.count;
+    head_stay.last    = (fifo_count_q == '0) ? entry_in.last : head_q.last;
+    head_popped.count = (fifo_count_q == fifo_count_t'(1)) ? entry_in.count : fifo_q[after].count;
+    head_popped.last  = (fifo_count_q == fifo_count_t'(1)) ? entry_in.last : fifo_q[after].last;
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= pop ? head_popped : head_stay;
   end
 
   // STREAM STATE
+  localparam int unsigned Spares = 2;  // columns closed while their slot is still queued
+
   logic [6:0] col_q[Slots];
   pos_t base_q[Slots];  // position of element 0 of the column
   elem_t x_q[Slots];
   logic [ElemBits:0] left_q[Slots];  // positions left in the segment
   count_t used_q[Slots];  // values of the head beat already written
+  logic [ElemBits:0] need_q[Slots];  // used_q + left_q, the head count that reaches the segment end
   logic [Slots-1:0] dirty_q;
-  logic [Slots-1:0] stale_q;  // next segment not yet registered
+  logic [Slots-1:0] stale_q;  // first cycle of a pass, next segment not yet registered
 
   logic [Slots-1:0] active;
   count_t avail[Slots];
   logic [Slots-1:0] wants;
   logic [Slots-1:0] ends;
   logic [Slots-1:0] room;  // the run stays below the save while the last column is queued
+  logic [Slots-1:0] below_save;  // the segment ends at or below the save size
   logic [Slots-1:0] grant;
+  logic [Slots-1:0] spill;  // the column goes to the spare, because the slot is still queued
+  logic [Slots-1:0] advance;  // the stream moves to its next segment
   logic [Slots-1:0] flush_grant;
   logic [Slots-1:0] close;
   logic [Slots-1:0] slot_free;
   logic [Slots-1:0] slot_release;
+  logic [Spares-1:0] spare_free;
+  logic [Spares-1:0] spill_target;  // the lowest free spare
   count_t take[Slots];
   count_t carry[Slots];  // values that start the next column in the same cycle
   logic beat_done;
@@ -347,45 +426,95 @@ module abj_rate_rec #(
   logic [6:0] next_col[Slots];
   pos_t next_base[Slots];
   logic [ElemBits:0] next_left[Slots];
-  logic [LlrBits-1:0] column[Slots][Elements];
+  logic [LlrBits-1:0] column[Slots+2][Elements];  // the slots, then the spares
 
   assign pass_fire = (state_q == StPass) && head_valid;
 
-  always_comb begin
-    for (int unsigned s = 0; s < Slots; s++) begin
-      active[s] = repeat_q ? (4'(s) == pass_q) : (4'(s) < qm_q);
-      avail[s]  = head.count[s] - used_q[s];
-      wants[s]  = pass_fire && active[s] && (avail[s] != '0);
-      ends[s]   = wants[s] && ((ElemBits + 1)'(avail[s]) >= left_q[s]);
-      room[s]   = slot_free[s] || (32'(x_q[s]) + 32'(avail[s]) <= save_elements(s));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active <= '0;
+    end else if (state_q == StPassInit) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        active[s] <= repeat_q ? (4'(s) == pass_q) : (4'(s) < qm_q);
+      end
     end
   end
 
-  // A stream closes a column only when the row engine has let go of its previous one.
   always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      avail[s] = head_q.count[s] - used_q[s];
+      wants[s] = pass_fire && active[s] && (avail[s] != '0);
+      ends[s] = wants[s] && ((ElemBits + 1)'(head_q.count[s]) >= need_q[s]);
+      room[s] = slot_free[s] || (32'(x_q[s]) + 32'(avail[s]) <= save_elements(s));
+      below_save[s] = 32'(x_q[s]) + 32'(left_q[s]) <= save_elements(s);
+    end
+  end
+
+  // A stream closes a column into its save once the row engine has let go of the previous one.
+  // Until then one stream per cycle may close into a free spare instead, if the segment ends
+  // below the save size. The save interlock has then held the whole column below it.
+  always_comb begin
+    logic [Slots-1:0] spill_want;
+    logic [Slots-1:0] spill_before;  // a lower stream wants a spare
+    spill_target = '0;
+    for (int k = Spares - 1; k >= 0; k--) begin
+      if (spare_free[k]) spill_target = Spares'(1) << k;
+    end
     for (int unsigned s = 0; s < Slots; s++) begin
       grant[s] = ends[s] && !stale_q[s] && slot_free[s];
+      spill_want[s] = ends[s] && !stale_q[s] && !slot_free[s] && below_save[s];
       flush_grant[s] = (state_q == StFlush) && dirty_q[s] && active[s] && slot_free[s];
     end
-    close = grant | flush_grant;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      spill_before[s] = (spill_want & ((Slots'(1) << s) - Slots'(1))) != '0;
+    end
+    spill   = spill_want & ~spill_before & {Slots{spare_free != '0}};
+    advance = grant | spill;
+    close   = advance | flush_grant;
   end
 
+  // An advance adds the next segment and a finished beat takes its count away. The four sums are
+  // formed from registers and the decisions only pick one.
+  function automatic logic [ElemBits:0] need_step(
+      input logic [ElemBits:0] need, input logic [ElemBits:0] following, input count_t count,
+      input logic advanced, input logic done);
+    logic [ElemBits:0] stay_kept = need;
+    logic [ElemBits:0] stay_done = need - (ElemBits + 1)'(count);
+    logic [ElemBits:0] next_kept = need + following;
+    logic [ElemBits:0] next_done = need + following - (ElemBits + 1)'(count);
+    case ({
+      advanced, done
+    })
+      2'b01:   return stay_done;
+      2'b10:   return next_kept;
+      2'b11:   return next_done;
+      default: return stay_kept;
+    endcase
+  endfunction
+
+  // The beat is done for a stream when it takes every value left in it, which is decided from
+  // the compares above, not from the sum of take and carry.
   always_comb begin
     beat_done = 1'b1;
     for (int unsigned s = 0; s < Slots; s++) begin
       count_t beyond;
-      beyond = avail[s] - count_t'(left_q[s]);
-      if (!wants[s] || !room[s]) take[s] = '0;
+      logic   fits_next;  // the values after the segment end stay short of the next one's end
+      beyond    = count_t'((ElemBits + 1)'(head_q.count[s]) - need_q[s]);
+      fits_next = (ElemBits + 1)'(beyond) < next_left[s];
+      if (!wants[s]) take[s] = '0;
+      else if (advance[s]) take[s] = count_t'(left_q[s]);
+      else if (!room[s]) take[s] = '0;
       else if (!ends[s]) take[s] = avail[s];
-      else if (grant[s]) take[s] = count_t'(left_q[s]);
       else take[s] = count_t'(left_q[s] - 1'b1);
 
       // The carry stops short of the next column end, which needs a grant of its own.
       carry[s] = '0;
-      if (grant[s] && avail[s] > count_t'(left_q[s])) begin
-        carry[s] = ((ElemBits + 1)'(beyond) < next_left[s]) ? beyond : count_t'(next_left[s] - 1'b1);
+      if (advance[s] && avail[s] > count_t'(left_q[s])) begin
+        carry[s] = fits_next ? beyond : count_t'(next_left[s] - 1'b1);
       end
-      if (active[s] && take[s] + carry[s] != avail[s]) beat_done = 1'b0;
+      if (active[s] && avail[s] != '0 && !(room[s] && !ends[s]) && !(advance[s] && fits_next)) begin
+        beat_done = 1'b0;
+      end
     end
   end
 
@@ -393,8 +522,9 @@ module abj_rate_rec #(
 
   // NEXT SEGMENT
   // The next segment of each stream is registered to keep the segment arithmetic out of the
-  // pass loop. It is one cycle late after a column change, so a stream is not granted in the
-  // cycle after its own grant. Each stream keeps the distances from its column base, and from
+  // pass loop. At an advance the register takes the segment after it, computed from the
+  // registered next segment itself, so a stream can advance again in the following cycle, which
+  // short segments at the filler and at Ncb need. Each stream keeps the distances from its column base, and from
   // one column on, to the first filler position and to Ncb, so the next segment takes compares
   // and one add. A segment ends at the column end, at the filler (the stream goes on after it)
   // or at Ncb (the stream goes on at position 0). The last two are the same for every stream.
@@ -411,8 +541,6 @@ module abj_rate_rec #(
   dist_t dist_ncb_q[Slots];  // Ncb - base
   dist_t ahead_lo_q[Slots];  // fill_lo - base - Z
   dist_t ahead_ncb_q[Slots];  // Ncb - base - Z
-  logic full[Slots];  // the segment ends at the column end
-  logic at_fill[Slots];
   logic [6:0] next_col_q[Slots];
   pos_t next_base_q[Slots];
   left_t next_left_q[Slots];
@@ -444,40 +572,75 @@ module abj_rate_rec #(
     skip_left_q      <= seg_left(skip_lo_q, skip_ncb_q);
   end
 
-  always_comb begin
-    for (int unsigned s = 0; s < Slots; s++) begin
-      full[s]    = ((dist_lo_q[s] > 0) ? dist_lo_q[s] : dist_ncb_q[s]) > dist_t'(zpos);
-      at_fill[s] = !full[s] && dist_lo_q[s] > 0;
-    end
-  end
+  typedef struct packed {
+    logic [6:0] col;
+    pos_t       base;
+    left_t      left;
+    dist_t      lo;
+    dist_t      ncb;
+    dist_t      ahead_lo;
+    dist_t      ahead_ncb;
+  } segment_t;
 
+  // The segment after one with these distances from its base.
+  function automatic segment_t segment_after(input logic [6:0] col, input pos_t base,
+                                             input dist_t lo, input dist_t ncb,
+                                             input dist_t ahead_lo, input dist_t ahead_ncb);
+    segment_t next;
+    logic     full;  // the segment ends at the column end
+    full = ((lo > 0) ? lo : ncb) > dist_t'(zpos);
+    if (full) begin
+      next.base      = base + zpos;
+      next.left      = seg_left(ahead_lo, ahead_ncb);
+      next.col       = col + 7'd1;
+      next.lo        = ahead_lo;
+      next.ncb       = ahead_ncb;
+      next.ahead_lo  = ahead_lo - dist_t'(zpos);
+      next.ahead_ncb = ahead_ncb - dist_t'(zpos);
+    end else if (lo > 0 && skip_base_q != '0) begin
+      next.base      = skip_base_q;
+      next.left      = skip_left_q;
+      next.col       = fill_col_q;
+      next.lo        = skip_lo_q;
+      next.ncb       = skip_ncb_q;
+      next.ahead_lo  = skip_ahead_lo_q;
+      next.ahead_ncb = skip_ahead_ncb_q;
+    end else begin
+      next.base      = '0;
+      next.left      = wrap_left_q;
+      next.col       = 7'd2;
+      next.lo        = dist_t'(fill_lo_q);
+      next.ncb       = dist_t'(ncb_q);
+      next.ahead_lo  = wrap_ahead_lo_q;
+      next.ahead_ncb = wrap_ahead_ncb_q;
+    end
+    return next;
+  endfunction
+
+  // Both candidates come from registers, and the advance only picks one.
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      if (full[s]) begin
-        next_base_q[s]      <= base_q[s] + zpos;
-        next_left_q[s]      <= seg_left(ahead_lo_q[s], ahead_ncb_q[s]);
-        next_col_q[s]       <= col_q[s] + 7'd1;
-        next_lo_q[s]        <= ahead_lo_q[s];
-        next_ncb_q[s]       <= ahead_ncb_q[s];
-        next_ahead_lo_q[s]  <= ahead_lo_q[s] - dist_t'(zpos);
-        next_ahead_ncb_q[s] <= ahead_ncb_q[s] - dist_t'(zpos);
-      end else if (at_fill[s] && skip_base_q != '0) begin
-        next_base_q[s]      <= skip_base_q;
-        next_left_q[s]      <= skip_left_q;
-        next_col_q[s]       <= fill_col_q;
-        next_lo_q[s]        <= skip_lo_q;
-        next_ncb_q[s]       <= skip_ncb_q;
-        next_ahead_lo_q[s]  <= skip_ahead_lo_q;
-        next_ahead_ncb_q[s] <= skip_ahead_ncb_q;
-      end else begin
-        next_base_q[s]      <= '0;
-        next_left_q[s]      <= wrap_left_q;
-        next_col_q[s]       <= 7'd2;
-        next_lo_q[s]        <= dist_t'(fill_lo_q);
-        next_ncb_q[s]       <= dist_t'(ncb_q);
-        next_ahead_lo_q[s]  <= wrap_ahead_lo_q;
-        next_ahead_ncb_q[s] <= wrap_ahead_ncb_q;
-      end
+      segment_t from_current;
+      segment_t from_next;
+      segment_t next;
+      from_current = segment_after(col_q[s], base_q[s], dist_lo_q[s], dist_ncb_q[s], ahead_lo_q[s],
+                                   ahead_ncb_q[s]);
+      from_next = segment_after(
+        next_col_q[s],
+        next_base_q[s],
+        next_lo_q[s],
+        next_ncb_q[s],
+        next_ahead_lo_q[s],
+        next_ahead_ncb_q[s]
+      );
+      next = advance[s] ? from_next : from_current;
+      next_col_q[s]       <= next.col;
+      next_base_q[s]      <= next.base;
+      next_left_q[s]      <= next.left;
+      next_lo_q[s]        <= next.lo;
+      next_ncb_q[s]       <= next.ncb;
+      next_ahead_lo_q[s]  <= next.ahead_lo;
+      next_ahead_ncb_q[s] <= next.ahead_ncb;
     end
   end
 
@@ -486,7 +649,7 @@ module abj_rate_rec #(
       stale_q <= '1;
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        stale_q[s] <= grant[s] || (state_q == StPassInit) || (state_q == StIdle);
+        stale_q[s] <= (state_q == StPassInit) || (state_q == StIdle);
       end
     end
   end
@@ -504,17 +667,22 @@ module abj_rate_rec #(
       dirty_q <= '0;
       for (int unsigned s = 0; s < Slots; s++) begin
         used_q[s] <= '0;
+        need_q[s] <= '0;
       end
     end else if (state_q == StPassInit || state_q == StIdle) begin
       dirty_q <= '0;
       for (int unsigned s = 0; s < Slots; s++) begin
         used_q[s] <= '0;
+        need_q[s] <= start_rem_q[s];
       end
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        if (grant[s] || flush_grant[s]) dirty_q[s] <= (carry[s] != '0);
+        if (close[s]) dirty_q[s] <= (carry[s] != '0);
         else if (take[s] != '0) dirty_q[s] <= 1'b1;
-        if (pass_fire) used_q[s] <= beat_done ? '0 : used_q[s] + take[s] + carry[s];
+        if (pass_fire) begin
+          used_q[s] <= beat_done ? '0 : used_q[s] + take[s] + carry[s];
+          need_q[s] <= need_step(need_q[s], next_left[s], head_q.count[s], advance[s], beat_done);
+        end
       end
     end
   end
@@ -530,7 +698,7 @@ module abj_rate_rec #(
         dist_ncb_q[s]  <= dist_t'(ncb_q) - dist_t'(start_base_q[s]);
         ahead_lo_q[s]  <= wrap_ahead_lo_q - dist_t'(start_base_q[s]);
         ahead_ncb_q[s] <= wrap_ahead_ncb_q - dist_t'(start_base_q[s]);
-      end else if (grant[s]) begin
+      end else if (advance[s]) begin
         col_q[s]       <= next_col[s];
         base_q[s]      <= next_base[s];
         x_q[s]         <= elem_t'(carry[s]);
@@ -546,8 +714,61 @@ module abj_rate_rec #(
     end
   end
 
+  // SLOT WRITE STAGE
+  // The slots write what the pass loop decided in the previous cycle, so the loop ends in narrow
+  // registers. The row engine queues a column in the cycle of its close, as before, and reads it
+  // from the second cycle on, when the slot has taken the last write.
+  logic   [Slots-1:0] close_q;
+  logic   [Slots-1:0] spill_q;
+  count_t             write_first_q[Slots];
+  count_t             write_count_q[Slots];
+  count_t             write_carry_q[Slots];
+  elem_t              write_start_q[Slots];
+  runs_t              write_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q <= '0;
+      spill_q <= '0;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        write_count_q[s] <= '0;
+        write_carry_q[s] <= '0;
+      end
+    end else begin
+      close_q <= close;
+      spill_q <= spill;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        write_count_q[s] <= take[s];
+        write_carry_q[s] <= carry[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_run_q <= fifo_q[fifo_rd_q].run;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      write_first_q[s] <= used_q[s];
+      write_start_q[s] <= x_q[s];
+    end
+  end
+
   // COLUMN BUFFERS
-  logic clear_all;
+  // The row engine serves the slots first in its entries, then the spares.
+  localparam int unsigned Entries = Slots + Spares;
+  localparam int unsigned SpareElements = save_elements(0);
+
+  logic               clear_all;
+  logic [ Spares-1:0] spill_target_q;
+  logic [LlrBits-1:0] closing        [  Slots] [SpareElements];
+  logic [LlrBits-1:0] spare_q        [ Spares] [SpareElements];
+  logic [Entries-1:0] entry_close;
+  logic [Entries-1:0] entry_free;
+  // A spill overwrites the whole spare, so a spare's release clears nothing.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Entries-1:0] entry_release;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [        6:0] entry_col      [Entries];
+  pos_t               entry_base     [Entries];
 
   assign clear_all = (state_q == StPassInit) && (pass_q == '0);
 
@@ -563,16 +784,58 @@ module abj_rate_rec #(
     ) u_slot (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .run_i      (run[s][RunLanes-1:0]),
-        .first_i    (RunBits'(used_q[s])),
-        .count_i    (RunBits'(take[s])),
-        .start_i    (x_q[s]),
-        .carry_i    (RunBits'(carry[s])),
-        .close_i    (close[s]),
+        .run_i      (write_run_q[run_offset(s)+:RunLanes]),
+        .first_i    (RunBits'(write_first_q[s])),
+        .count_i    (RunBits'(write_count_q[s])),
+        .start_i    (write_start_q[s]),
+        .carry_i    (RunBits'(write_carry_q[s])),
+        .close_i    (close_q[s]),
+        .spill_i    (spill_q[s]),
         .release_i  (slot_release[s]),
         .clear_all_i(clear_all),
-        .column_o   (column[s])
+        .column_o   (column[s]),
+        .closing_o  (closing[s])
     );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) spill_target_q <= '0;
+    else spill_target_q <= (spill != '0) ? spill_target : '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned x = 0; x < SpareElements; x++) begin
+      logic [LlrBits-1:0] value;
+      value = '0;
+      for (int unsigned s = 0; s < Slots; s++) value |= spill_q[s] ? closing[s][x] : '0;
+      for (int unsigned k = 0; k < Spares; k++) begin
+        if (spill_target_q[k]) spare_q[k][x] <= value;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [6:0] spill_col;
+    pos_t       spill_base;
+    spill_col  = '0;
+    spill_base = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      entry_col[s]  = col_q[s];
+      entry_base[s] = base_q[s];
+      spill_col |= spill[s] ? col_q[s] : '0;
+      spill_base |= spill[s] ? base_q[s] : '0;
+    end
+    for (int unsigned k = 0; k < Spares; k++) begin
+      entry_col[Slots+k]  = spill_col;
+      entry_base[Slots+k] = spill_base;
+      for (int unsigned x = 0; x < Elements; x++) begin
+        column[Slots+k][x] = (x < SpareElements) ? spare_q[k][x] : '0;
+      end
+    end
+    entry_close  = {spill_target & {Spares{spill != '0}}, close & ~spill};
+    slot_free    = entry_free[Slots-1:0];
+    slot_release = entry_release[Slots-1:0];
+    spare_free   = entry_free[Entries-1:Slots];
   end
 
   // WRITE-OUT
@@ -582,7 +845,7 @@ module abj_rate_rec #(
   pos_t       default_base_q;
 
   abj_rr_rows #(
-      .Slots      (Slots),
+      .Slots      (Entries),
       .Lanes      (Lanes),
       .Elements   (Elements),
       .LlrBits    (LlrBits),
@@ -598,11 +861,11 @@ module abj_rate_rec #(
       .z_i            (zpos),
       .fill_lo_i      (fill_lo_q),
       .fill_hi_i      (fill_hi_q),
-      .close_i        (close),
-      .close_col_i    (col_q),
-      .close_base_i   (base_q),
-      .free_o         (slot_free),
-      .release_o      (slot_release),
+      .close_i        (entry_close),
+      .close_col_i    (entry_col),
+      .close_base_i   (entry_base),
+      .free_o         (entry_free),
+      .release_o      (entry_release),
       .columns_i      (column),
       .default_i      (state_q == StDefault),
       .default_col_i  (default_col_q),
@@ -619,7 +882,7 @@ module abj_rate_rec #(
   // MAIN SEQUENCE
   logic last_popped;
 
-  assign last_popped = pop && head.last;
+  assign last_popped = pop && head_q.last;
   assign cb_ready_o  = live_q && (state_q == StIdle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -658,7 +921,7 @@ module abj_rate_rec #(
             if (last_popped) state_q <= StFlush;
           end
           StFlush: begin
-            if (drained && close == '0 && (dirty_q & active) == '0) begin
+            if (drained && close == '0 && close_q == '0 && (dirty_q & active) == '0) begin
               if (pass_q + 4'd1 < passes_q) begin
                 pass_q  <= pass_q + 4'd1;
                 state_q <= StPassInit;
@@ -699,10 +962,10 @@ module abj_rate_rec #(
   // The checks sample the reset in their clocked disable condition, which builds no flop.
   // verilator lint_off SYNCASYNCNET
   close_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (close & ~slot_free) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((close & ~spill) & ~slot_free) == '0)
   else $error("abj_rate_rec: column closed while the previous one of its slot is queued");
   fifo_bound_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count_q <= 2'(FifoDepth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count_q <= fifo_count_t'(FifoDepth))
   else $error("abj_rate_rec: input FIFO overflow");
   row_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lb_en_o |-> 32'(lb_addr_o) < MaxRows)
@@ -794,6 +1057,12 @@ module abj_rate_rec #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q inside {StPass, StFlush} && active[s] |-> dist_ok[s])
     else $error("abj_rate_rec: distance registers of stream %0d off its column base", s);
+
+    need_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {StPass, StFlush} && active[s] |-> need_q[s] == (ElemBits + 1)'(used_q[s]) + left_q[s])
+    else
+      $error("abj_rate_rec: need of stream %0d is not its used count plus the positions left", s);
 
     next_segment_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

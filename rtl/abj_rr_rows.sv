@@ -1,13 +1,12 @@
 // Landing-row writer of rate recovery: column queue, row assembly and read-modify-write.
 module abj_rr_rows #(
-    parameter int unsigned Slots = 8,
+    parameter int unsigned Slots = 8,  // queue entries, each with its own column
     parameter int unsigned Lanes = 128,
     parameter int unsigned Elements = 384,
     parameter int unsigned LlrBits = 6,
     parameter int unsigned RowAddrBits = 9,
     parameter int unsigned PosBits = 15,
-    localparam int unsigned ElemBits = $clog2(Elements),
-    localparam int unsigned SlotBits = $clog2(Slots)
+    localparam int unsigned ElemBits = $clog2(Elements)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,7 +44,6 @@ module abj_rr_rows #(
 
   typedef logic [Lanes-1:0][LlrBits-1:0] row_t;
   typedef logic [PosBits-1:0] pos_t;
-  typedef logic [SlotBits-1:0] slot_t;
 
   typedef enum logic [1:0] {
     RmwRead,
@@ -81,16 +79,19 @@ module abj_rr_rows #(
 
   // PENDING COLUMNS
   // Columns are served oldest first. older_q[i][j] is set when the column of slot i closed
-  // before that of slot j, and simultaneous closes are taken in slot order.
-  logic  [Slots-1:0] pending_q;
-  logic  [      6:0] pend_col_q  [Slots];
-  pos_t              pend_base_q [Slots];
-  logic  [Slots-1:0] older_q     [Slots];
-  logic  [Slots-1:0] oldest;
-  slot_t             oldest_slot;
+  // before that of slot j, and simultaneous closes are taken in slot order. Slots are picked by
+  // one-hot vectors, so no index passes the end of an array.
+  logic [Slots-1:0] pending_q;
+  logic [      6:0] pend_col_q  [Slots];
+  pos_t             pend_base_q [Slots];
+  logic [Slots-1:0] older_q     [Slots];
+  logic [Slots-1:0] oldest;
+  logic [      6:0] oldest_col;
+  pos_t             oldest_base;
 
   always_comb begin
-    oldest_slot = '0;
+    oldest_col  = '0;
+    oldest_base = '0;
     for (int unsigned i = 0; i < Slots; i++) begin
       logic blocked;
       blocked = 1'b0;
@@ -98,34 +99,33 @@ module abj_rr_rows #(
         if (j != i && pending_q[j] && older_q[j][i]) blocked = 1'b1;
       end
       oldest[i] = pending_q[i] && !blocked;
-    end
-    for (int i = Slots - 1; i >= 0; i--) begin
-      if (oldest[i]) oldest_slot = slot_t'(i);
+      oldest_col |= oldest[i] ? pend_col_q[i] : '0;
+      oldest_base |= oldest[i] ? pend_base_q[i] : '0;
     end
   end
 
   // JOB
   // A job is one column of a slot, or the unwritten rows of one column in the default pass.
-  logic                    job_valid_q;
-  logic                    job_zero_q;  // default rows, no column behind them
-  slot_t                   job_slot_q;
-  logic  [RowAddrBits-1:0] job_row_q;
-  logic  [     ElemBits:0] job_fill_q;
-  logic  [            3:0] job_mask_q;  // chunks still to assemble
-  logic  [            1:0] job_chunk;
-  logic                    job_last;
-  logic  [            3:0] chunk_mask;
-  logic  [            3:0] default_mask;
-  logic  [RowAddrBits-1:0] default_row;
-  logic                    assemble;
-  logic                    job_free;
-  logic                    load_slot;
-  logic                    load_default;
-  logic                    out_accept;
-  logic  [   RowCount-1:0] written_q;  // rows of this block already written
-  logic  [RowAddrBits-1:0] row_addr;
-  row_t                    row;
-  logic  [    LlrBits-1:0] job_column                                         [Elements];
+  logic                   job_valid_q;
+  logic                   job_zero_q;  // default rows, no column behind them
+  logic [      Slots-1:0] job_pick_q;
+  logic [RowAddrBits-1:0] job_row_q;
+  logic [     ElemBits:0] job_fill_q;
+  logic [            3:0] job_mask_q;  // chunks still to assemble
+  logic [            1:0] job_chunk;
+  logic                   job_last;
+  logic [            3:0] chunk_mask;
+  logic [            3:0] default_mask;
+  logic [RowAddrBits-1:0] default_row;
+  logic                   assemble;
+  logic                   job_free;
+  logic                   load_slot;
+  logic                   load_default;
+  logic                   out_accept;
+  logic [   RowCount-1:0] written_q;  // rows of this block already written
+  logic [RowAddrBits-1:0] row_addr;
+  row_t                   row;
+  logic [    LlrBits-1:0] job_column                                         [Elements];
 
   assign chunk_mask = 4'((5'd1 << chunks_i) - 5'd1);
 
@@ -153,9 +153,8 @@ module abj_rr_rows #(
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      release_o[s] = assemble && job_last && !job_zero_q && job_slot_q == slot_t'(s);
-      free_o[s] = release_o[s] ||
-          (!pending_q[s] && !(job_valid_q && !job_zero_q && job_slot_q == slot_t'(s)));
+      release_o[s] = assemble && job_last && !job_zero_q && job_pick_q[s];
+      free_o[s] = release_o[s] || (!pending_q[s] && !(job_valid_q && !job_zero_q && job_pick_q[s]));
     end
   end
 
@@ -167,7 +166,7 @@ module abj_rr_rows #(
       pending_q   <= '0;
       job_valid_q <= 1'b0;
     end else begin
-      pending_q <= (pending_q & ~(load_slot ? Slots'(1) << oldest_slot : '0)) | close_i;
+      pending_q <= (pending_q & ~(load_slot ? oldest : '0)) | close_i;
       if (load_slot || load_default) job_valid_q <= 1'b1;
       else if (job_free) job_valid_q <= 1'b0;
     end
@@ -192,9 +191,9 @@ module abj_rr_rows #(
   always_ff @(posedge clk_i) begin
     if (load_slot) begin
       job_zero_q <= 1'b0;
-      job_slot_q <= oldest_slot;
-      job_row_q  <= row_base(pend_col_q[oldest_slot], chunks_i);
-      job_fill_q <= filler_start(pend_base_q[oldest_slot], fill_lo_i, fill_hi_i, z_i);
+      job_pick_q <= oldest;
+      job_row_q  <= row_base(oldest_col, chunks_i);
+      job_fill_q <= filler_start(oldest_base, fill_lo_i, fill_hi_i, z_i);
       job_mask_q <= chunk_mask;
     end else if (load_default) begin
       job_zero_q <= 1'b1;
@@ -209,7 +208,9 @@ module abj_rr_rows #(
   // ROW ASSEMBLY
   always_comb begin
     for (int unsigned x = 0; x < Elements; x++) begin
-      job_column[x] = columns_i[job_slot_q][x];
+      job_column[x] = '0;
+      for (int unsigned s = 0; s < Slots; s++)
+      job_column[x] |= job_pick_q[s] ? columns_i[s][x] : '0;
     end
   end
 

@@ -3,6 +3,7 @@ module abj_rr_slot #(
     parameter int unsigned RunLanes = 32,  // longest run per beat, a power of two
     parameter int unsigned SaveElements = 160,  // low part of a closed column, a multiple of RunLanes
     parameter int unsigned Elements = 384,  // largest lifting size
+    parameter int unsigned SpareElements = 160,  // low part offered to the spare, SaveElements or more
     parameter int unsigned LlrBits = 6,
     localparam int unsigned ElemBits = $clog2(Elements),
     localparam int unsigned RunBits = $clog2(RunLanes + 1)
@@ -15,15 +16,18 @@ module abj_rr_slot #(
     input logic [ElemBits-1:0] start_i,  // first element written
     input logic [RunBits-1:0] carry_i,  // run values after them, for the next column
     input logic close_i,  // the column ends in this cycle
+    input logic spill_i,  // with close_i: the column goes to the spare, and the save keeps its own
     input logic release_i,  // the row engine is done with the closed column
     input logic clear_all_i,
-    output logic [LlrBits-1:0] column_o[Elements]  // the closed column, from the cycle after close_i
+    output logic [LlrBits-1:0] column_o[Elements],  // the closed column, from the cycle after close_i
+    output logic [LlrBits-1:0] closing_o[SpareElements]  // low part of the column closing now
 );
 
   localparam int unsigned LaneBits = (RunLanes > 1) ? $clog2(RunLanes) : 1;
   localparam int unsigned Words = Elements / RunLanes;
   localparam int unsigned SaveWords = SaveElements / RunLanes;
   localparam int unsigned WordBits = $clog2(Words);
+  localparam int unsigned WordSpan = 2 ** WordBits;
 
   typedef logic [LaneBits-1:0] lane_t;
   typedef logic [WordBits-1:0] word_t;
@@ -31,6 +35,8 @@ module abj_rr_slot #(
 
   run_t                 main_q       [    Words];
   run_t                 save_q       [SaveWords];  // low words of the closed column
+  run_t                 main_view    [ WordSpan];
+  run_t                 closing      [SaveWords];
   run_t                 rotated;
   run_t                 carry_word;
   run_t                 low_merged;
@@ -67,11 +73,15 @@ module abj_rr_slot #(
   assign high_word = word_t'(stop >> LaneBits);
   assign one_word  = (low_word == high_word);
 
-  // An index past the buffer only comes with no run, and its word is then unused. Guarding the
-  // read cost about 6% of the unit's area in synthesis.
+  // The word index reaches past the buffer only when nothing is written. Those indices read 0
+  // from a view padded to a power of two, so every read is defined.
   always_comb begin
-    low_merged  = main_q[low_word];
-    high_merged = main_q[high_word];
+    for (int unsigned w = 0; w < WordSpan; w++) main_view[w] = (w < Words) ? main_q[w] : '0;
+  end
+
+  always_comb begin
+    low_merged  = main_view[low_word];
+    high_merged = main_view[high_word];
     for (int unsigned k = 0; k < RunLanes; k++) begin
       if (lane_t'(k) >= lane_t'(start_i) && (!one_word || lane_t'(k) <= lane_t'(stop))) begin
         low_merged[k] = rotated[k];
@@ -102,14 +112,20 @@ module abj_rr_slot #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (close_i) begin
-      for (int unsigned w = 0; w < SaveWords; w++) begin
-        if (writing && word_t'(w) == high_word && !one_word) save_q[w] <= high_merged;
-        else if (writing && word_t'(w) == low_word) save_q[w] <= low_merged;
-        else save_q[w] <= main_q[w];
-      end
+  always_comb begin
+    for (int unsigned w = 0; w < SaveWords; w++) begin
+      if (writing && word_t'(w) == high_word && !one_word) closing[w] = high_merged;
+      else if (writing && word_t'(w) == low_word) closing[w] = low_merged;
+      else closing[w] = main_q[w];
     end
+    for (int unsigned x = 0; x < SpareElements; x++) begin
+      if (x < SaveElements) closing_o[x] = closing[x/RunLanes][x%RunLanes];
+      else closing_o[x] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (close_i && !spill_i) save_q <= closing;
   end
 
   always_comb begin
@@ -131,6 +147,9 @@ module abj_rr_slot #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(first_i) + 32'(count_i) + 32'(carry_i) <= RunLanes)
   else $error("abj_rr_slot: run index %0d + %0d + %0d past the run", first_i, count_i, carry_i);
+  spill_on_close_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spill_i |-> close_i)
+  else $error("abj_rr_slot: spill without a column end");
   carry_on_close_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) carry_i != '0 |-> close_i)
   else $error("abj_rr_slot: carry written without a column end");
