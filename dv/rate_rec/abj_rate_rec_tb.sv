@@ -452,7 +452,11 @@ module abj_rate_rec_tb;
       7: return make_block(1, 320, 7040, 0, 1, 4, 21120, 0);
       // Every stream ends its columns in the same cycle, because E / Qm is a multiple of Z
       8: return make_block(1, 352, 7744, 0, 0, 8, 8 * 352 * 8, 0);
-      default: return make_block(2, 352, 3520, 0, 3, 6, 6 * 352 * 7, 0);
+      9: return make_block(2, 352, 3520, 0, 3, 6, 6 * 352 * 7, 0);
+      // One stream meets the first filler position and then Ncb within a beat
+      10: return make_block(1, 192, 3854, 3856, 2, 1, 2491, 0);
+      // Two streams, one of them meets the first filler position 14 values into a column
+      default: return make_block(1, 80, 254, 1800, 0, 2, 280, 0);
     endcase
   endfunction
 
@@ -509,7 +513,7 @@ module abj_rate_rec_tb;
     static int unsigned random_cases = 100;
     static bit rate = $test$plusargs("rate");
     static bit small_z = $test$plusargs("small");
-    static int unsigned directed = rate ? (small_z ? 0 : 10) : 18;
+    static int unsigned directed = rate ? (small_z ? 0 : 12) : 18;
     static int unsigned total;
     static int unsigned slow = 0;
     static real worst = 1.0;
