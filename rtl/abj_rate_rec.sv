@@ -394,6 +394,7 @@ module abj_rate_rec #(
 
   // STREAM STATE
   localparam int unsigned Spares = 2;  // columns closed while their slot is still queued
+  localparam int unsigned Entries = Slots + Spares;  // queue entries of the row engine
 
   logic [6:0] col_q[Slots];
   pos_t base_q[Slots];  // position of element 0 of the column
@@ -415,9 +416,10 @@ module abj_rate_rec #(
   logic [Slots-1:0] advance;  // the stream moves to its next segment
   logic [Slots-1:0] flush_grant;
   logic [Slots-1:0] close;
-  logic [Slots-1:0] slot_free;
+  logic [Slots-1:0] slot_free;  // registered, the slot's save and high words are free
   logic [Slots-1:0] slot_release;
-  logic [Spares-1:0] spare_free;
+  logic [Spares-1:0] spare_free;  // registered, like slot_free
+  logic [Entries-1:0] entry_free;  // from the row engine
   logic [Spares-1:0] spill_target;  // the lowest free spare
   count_t take[Slots];
   count_t carry[Slots];  // values that start the next column in the same cycle
@@ -445,7 +447,7 @@ module abj_rate_rec #(
       avail[s] = head_q.count[s] - used_q[s];
       wants[s] = pass_fire && active[s] && (avail[s] != '0);
       ends[s] = wants[s] && ((ElemBits + 1)'(head_q.count[s]) >= need_q[s]);
-      room[s] = slot_free[s] || (32'(x_q[s]) + 32'(avail[s]) <= save_elements(s));
+      room[s] = entry_free[s] || (32'(x_q[s]) + 32'(avail[s]) <= save_elements(s));
       below_save[s] = 32'(x_q[s]) + 32'(left_q[s]) <= save_elements(s);
     end
   end
@@ -521,13 +523,14 @@ module abj_rate_rec #(
   assign pop = pass_fire && beat_done;
 
   // NEXT SEGMENT
-  // The next segment of each stream is registered to keep the segment arithmetic out of the
-  // pass loop. At an advance the register takes the segment after it, computed from the
-  // registered next segment itself, so a stream can advance again in the following cycle, which
-  // short segments at the filler and at Ncb need. Each stream keeps the distances from its column base, and from
-  // one column on, to the first filler position and to Ncb, so the next segment takes compares
-  // and one add. A segment ends at the column end, at the filler (the stream goes on after it)
-  // or at Ncb (the stream goes on at position 0). The last two are the same for every stream.
+  // Each stream keeps a segment in a register, with the distances from its base, and from one
+  // column on, to the first filler position and to Ncb. The segment after it takes compares and
+  // one add, from the register alone. The register holds the next segment, or the one before it
+  // while step_q is set, and an advance only sets step_q. A stream can therefore advance again
+  // in the following cycle, as short segments at the filler and at Ncb need, and no advance
+  // drives a wide enable. A segment ends at the column end, at the filler (the stream goes on
+  // after it) or at Ncb (the stream goes on at position 0). The last two are the same for every
+  // stream.
   typedef logic signed [PosBits:0] dist_t;
   typedef logic [ElemBits:0] left_t;
 
@@ -537,20 +540,9 @@ module abj_rate_rec #(
     return (limit > dist_t'(zpos)) ? left_t'(zpos) : left_t'(limit);
   endfunction
 
-  dist_t dist_lo_q[Slots];  // fill_lo - base
-  dist_t dist_ncb_q[Slots];  // Ncb - base
-  dist_t ahead_lo_q[Slots];  // fill_lo - base - Z
-  dist_t ahead_ncb_q[Slots];  // Ncb - base - Z
-  logic [6:0] next_col_q[Slots];
-  pos_t next_base_q[Slots];
-  left_t next_left_q[Slots];
-  dist_t next_lo_q[Slots];
-  dist_t next_ncb_q[Slots];
-  dist_t next_ahead_lo_q[Slots];
-  dist_t next_ahead_ncb_q[Slots];
 
   // Block constants, settled three cycles after the setup has set the geometry.
-  pos_t skip_base_q;  // after the filler: its end, or 0 when that is Ncb
+  pos_t  skip_base_q;  // after the filler: its end, or 0 when that is Ncb
   dist_t skip_lo_q;
   dist_t skip_ncb_q;
   dist_t skip_ahead_lo_q;
@@ -559,17 +551,25 @@ module abj_rate_rec #(
   dist_t wrap_ahead_lo_q;
   dist_t wrap_ahead_ncb_q;
   left_t wrap_left_q;
+  dist_t skip_ahead2_lo_q;
+  dist_t skip_ahead2_ncb_q;
+  dist_t wrap_ahead2_lo_q;
+  dist_t wrap_ahead2_ncb_q;
 
   always_ff @(posedge clk_i) begin
-    skip_base_q      <= (fill_hi_q >= ncb_q) ? '0 : fill_hi_q;
-    wrap_ahead_lo_q  <= dist_t'(fill_lo_q) - dist_t'(zpos);
-    wrap_ahead_ncb_q <= dist_t'(ncb_q) - dist_t'(zpos);
-    wrap_left_q      <= seg_left(dist_t'(fill_lo_q), dist_t'(ncb_q));
-    skip_lo_q        <= dist_t'(fill_lo_q) - dist_t'(skip_base_q);
-    skip_ncb_q       <= dist_t'(ncb_q) - dist_t'(skip_base_q);
-    skip_ahead_lo_q  <= wrap_ahead_lo_q - dist_t'(skip_base_q);
-    skip_ahead_ncb_q <= wrap_ahead_ncb_q - dist_t'(skip_base_q);
-    skip_left_q      <= seg_left(skip_lo_q, skip_ncb_q);
+    wrap_ahead2_lo_q  <= wrap_ahead_lo_q - dist_t'(zpos);
+    wrap_ahead2_ncb_q <= wrap_ahead_ncb_q - dist_t'(zpos);
+    skip_ahead2_lo_q  <= skip_ahead_lo_q - dist_t'(zpos);
+    skip_ahead2_ncb_q <= skip_ahead_ncb_q - dist_t'(zpos);
+    skip_base_q       <= (fill_hi_q >= ncb_q) ? '0 : fill_hi_q;
+    wrap_ahead_lo_q   <= dist_t'(fill_lo_q) - dist_t'(zpos);
+    wrap_ahead_ncb_q  <= dist_t'(ncb_q) - dist_t'(zpos);
+    wrap_left_q       <= seg_left(dist_t'(fill_lo_q), dist_t'(ncb_q));
+    skip_lo_q         <= dist_t'(fill_lo_q) - dist_t'(skip_base_q);
+    skip_ncb_q        <= dist_t'(ncb_q) - dist_t'(skip_base_q);
+    skip_ahead_lo_q   <= wrap_ahead_lo_q - dist_t'(skip_base_q);
+    skip_ahead_ncb_q  <= wrap_ahead_ncb_q - dist_t'(skip_base_q);
+    skip_left_q       <= seg_left(skip_lo_q, skip_ncb_q);
   end
 
   typedef struct packed {
@@ -580,67 +580,129 @@ module abj_rate_rec #(
     dist_t      ncb;
     dist_t      ahead_lo;
     dist_t      ahead_ncb;
+    dist_t      ahead2_lo;   // two columns on
+    dist_t      ahead2_ncb;
   } segment_t;
 
-  // The segment after one with these distances from its base.
-  function automatic segment_t segment_after(input logic [6:0] col, input pos_t base,
-                                             input dist_t lo, input dist_t ncb,
-                                             input dist_t ahead_lo, input dist_t ahead_ncb);
+  function automatic logic ends_full(input dist_t lo, input dist_t ncb);
+    return ((lo > 0) ? lo : ncb) > dist_t'(zpos);
+  endfunction
+
+  // The segment functions read only the fields they need.
+  // verilator lint_off UNUSEDSIGNAL
+  // The segment after this one.
+  function automatic segment_t segment_after(input segment_t seg);
     segment_t next;
-    logic     full;  // the segment ends at the column end
-    full = ((lo > 0) ? lo : ncb) > dist_t'(zpos);
-    if (full) begin
-      next.base      = base + zpos;
-      next.left      = seg_left(ahead_lo, ahead_ncb);
-      next.col       = col + 7'd1;
-      next.lo        = ahead_lo;
-      next.ncb       = ahead_ncb;
-      next.ahead_lo  = ahead_lo - dist_t'(zpos);
-      next.ahead_ncb = ahead_ncb - dist_t'(zpos);
-    end else if (lo > 0 && skip_base_q != '0) begin
-      next.base      = skip_base_q;
-      next.left      = skip_left_q;
-      next.col       = fill_col_q;
-      next.lo        = skip_lo_q;
-      next.ncb       = skip_ncb_q;
-      next.ahead_lo  = skip_ahead_lo_q;
-      next.ahead_ncb = skip_ahead_ncb_q;
+    if (ends_full(seg.lo, seg.ncb)) begin
+      next.base       = seg.base + zpos;
+      next.left       = seg_left(seg.ahead_lo, seg.ahead_ncb);
+      next.col        = seg.col + 7'd1;
+      next.lo         = seg.ahead_lo;
+      next.ncb        = seg.ahead_ncb;
+      next.ahead_lo   = seg.ahead2_lo;
+      next.ahead_ncb  = seg.ahead2_ncb;
+      next.ahead2_lo  = seg.ahead2_lo - dist_t'(zpos);
+      next.ahead2_ncb = seg.ahead2_ncb - dist_t'(zpos);
+    end else if (seg.lo > 0 && skip_base_q != '0) begin
+      next.base       = skip_base_q;
+      next.left       = skip_left_q;
+      next.col        = fill_col_q;
+      next.lo         = skip_lo_q;
+      next.ncb        = skip_ncb_q;
+      next.ahead_lo   = skip_ahead_lo_q;
+      next.ahead_ncb  = skip_ahead_ncb_q;
+      next.ahead2_lo  = skip_ahead2_lo_q;
+      next.ahead2_ncb = skip_ahead2_ncb_q;
     end else begin
-      next.base      = '0;
-      next.left      = wrap_left_q;
-      next.col       = 7'd2;
-      next.lo        = dist_t'(fill_lo_q);
-      next.ncb       = dist_t'(ncb_q);
-      next.ahead_lo  = wrap_ahead_lo_q;
-      next.ahead_ncb = wrap_ahead_ncb_q;
+      next.base       = '0;
+      next.left       = wrap_left_q;
+      next.col        = 7'd2;
+      next.lo         = dist_t'(fill_lo_q);
+      next.ncb        = dist_t'(ncb_q);
+      next.ahead_lo   = wrap_ahead_lo_q;
+      next.ahead_ncb  = wrap_ahead_ncb_q;
+      next.ahead2_lo  = wrap_ahead2_lo_q;
+      next.ahead2_ncb = wrap_ahead2_ncb_q;
     end
     return next;
   endfunction
 
-  // Both candidates come from registers, and the advance only picks one.
+  // Lengths of the segments after the skip and the wrap segments, block constants like them.
+  left_t skip_after_left_q;
+  left_t wrap_after_left_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ends_full(skip_lo_q, skip_ncb_q))
+      skip_after_left_q <= seg_left(skip_ahead_lo_q, skip_ahead_ncb_q);
+    else skip_after_left_q <= wrap_left_q;
+    if (ends_full(dist_t'(fill_lo_q), dist_t'(ncb_q))) begin
+      wrap_after_left_q <= seg_left(wrap_ahead_lo_q, wrap_ahead_ncb_q);
+    end else if (skip_base_q != '0 && fill_lo_q > '0) begin
+      wrap_after_left_q <= skip_left_q;
+    end else begin
+      wrap_after_left_q <= wrap_left_q;
+    end
+  end
+
+  // Length of the segment after the next one, read from distances only.
+  function automatic left_t length_after_next(input segment_t seg);
+    if (!ends_full(seg.lo, seg.ncb)) begin
+      return (seg.lo > 0 && skip_base_q != '0) ? skip_after_left_q : wrap_after_left_q;
+    end
+    if (ends_full(seg.ahead_lo, seg.ahead_ncb)) return seg_left(seg.ahead2_lo, seg.ahead2_ncb);
+    return (seg.ahead_lo > 0 && skip_base_q != '0) ? skip_left_q : wrap_left_q;
+  endfunction
+
+  // Length of the segment after this one.
+  function automatic left_t length_after(input segment_t seg);
+    if (ends_full(seg.lo, seg.ncb)) return seg_left(seg.ahead_lo, seg.ahead_ncb);
+    return (seg.lo > 0 && skip_base_q != '0) ? skip_left_q : wrap_left_q;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  segment_t             seg_q                                              [Slots];
+  logic     [Slots-1:0] step_q;  // the next segment is the one after seg_q
+  segment_t             next_seg                                           [Slots];
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      next_seg[s] = step_q[s] ? segment_after(seg_q[s]) : seg_q[s];
+    end
+  end
+
+  // A pass starts from the segment of the stream start, which steps once in the first cycle.
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      segment_t from_current;
-      segment_t from_next;
-      segment_t next;
-      from_current = segment_after(col_q[s], base_q[s], dist_lo_q[s], dist_ncb_q[s], ahead_lo_q[s],
-                                   ahead_ncb_q[s]);
-      from_next = segment_after(
-        next_col_q[s],
-        next_base_q[s],
-        next_lo_q[s],
-        next_ncb_q[s],
-        next_ahead_lo_q[s],
-        next_ahead_ncb_q[s]
-      );
-      next = advance[s] ? from_next : from_current;
-      next_col_q[s]       <= next.col;
-      next_base_q[s]      <= next.base;
-      next_left_q[s]      <= next.left;
-      next_lo_q[s]        <= next.lo;
-      next_ncb_q[s]       <= next.ncb;
-      next_ahead_lo_q[s]  <= next.ahead_lo;
-      next_ahead_ncb_q[s] <= next.ahead_ncb;
+      if (state_q == StPassInit) begin
+        seg_q[s].col        <= start_col_q[s];
+        seg_q[s].base       <= start_base_q[s];
+        seg_q[s].left       <= start_rem_q[s];
+        seg_q[s].lo         <= dist_t'(fill_lo_q) - dist_t'(start_base_q[s]);
+        seg_q[s].ncb        <= dist_t'(ncb_q) - dist_t'(start_base_q[s]);
+        seg_q[s].ahead_lo   <= wrap_ahead_lo_q - dist_t'(start_base_q[s]);
+        seg_q[s].ahead_ncb  <= wrap_ahead_ncb_q - dist_t'(start_base_q[s]);
+        seg_q[s].ahead2_lo  <= wrap_ahead2_lo_q - dist_t'(start_base_q[s]);
+        seg_q[s].ahead2_ncb <= wrap_ahead2_ncb_q - dist_t'(start_base_q[s]);
+      end else begin
+        seg_q[s] <= next_seg[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) step_q <= '0;
+    else if (state_q == StPassInit) step_q <= '1;
+    else step_q <= advance;
+  end
+
+  // The pass loop reads the length of the next segment early, so the length of the segment
+  // after the one in seg_q is registered beside it, formed from seg_q's distances alone. It is
+  // off in the first cycle of a pass, which grants nothing.
+  left_t after_left_q[Slots];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      after_left_q[s] <= step_q[s] ? length_after_next(seg_q[s]) : length_after(seg_q[s]);
     end
   end
 
@@ -656,9 +718,9 @@ module abj_rate_rec #(
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      next_col[s]  = next_col_q[s];
-      next_base[s] = next_base_q[s];
-      next_left[s] = next_left_q[s];
+      next_col[s]  = next_seg[s].col;
+      next_base[s] = next_seg[s].base;
+      next_left[s] = step_q[s] ? after_left_q[s] : seg_q[s].left;
     end
   end
 
@@ -690,23 +752,15 @@ module abj_rate_rec #(
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < Slots; s++) begin
       if (state_q == StPassInit) begin
-        col_q[s]       <= start_col_q[s];
-        base_q[s]      <= start_base_q[s];
-        x_q[s]         <= start_x_q[s];
-        left_q[s]      <= start_rem_q[s];
-        dist_lo_q[s]   <= dist_t'(fill_lo_q) - dist_t'(start_base_q[s]);
-        dist_ncb_q[s]  <= dist_t'(ncb_q) - dist_t'(start_base_q[s]);
-        ahead_lo_q[s]  <= wrap_ahead_lo_q - dist_t'(start_base_q[s]);
-        ahead_ncb_q[s] <= wrap_ahead_ncb_q - dist_t'(start_base_q[s]);
+        col_q[s]  <= start_col_q[s];
+        base_q[s] <= start_base_q[s];
+        x_q[s]    <= start_x_q[s];
+        left_q[s] <= start_rem_q[s];
       end else if (advance[s]) begin
-        col_q[s]       <= next_col[s];
-        base_q[s]      <= next_base[s];
-        x_q[s]         <= elem_t'(carry[s]);
-        left_q[s]      <= next_left[s] - (ElemBits + 1)'(carry[s]);
-        dist_lo_q[s]   <= next_lo_q[s];
-        dist_ncb_q[s]  <= next_ncb_q[s];
-        ahead_lo_q[s]  <= next_ahead_lo_q[s];
-        ahead_ncb_q[s] <= next_ahead_ncb_q[s];
+        col_q[s]  <= next_col[s];
+        base_q[s] <= next_base[s];
+        x_q[s]    <= elem_t'(carry[s]);
+        left_q[s] <= next_left[s] - (ElemBits + 1)'(carry[s]);
       end else if (take[s] != '0) begin
         x_q[s]    <= x_q[s] + elem_t'(take[s]);
         left_q[s] <= left_q[s] - (ElemBits + 1)'(take[s]);
@@ -754,7 +808,6 @@ module abj_rate_rec #(
 
   // COLUMN BUFFERS
   // The row engine serves the slots first in its entries, then the spares.
-  localparam int unsigned Entries = Slots + Spares;
   localparam int unsigned SpareElements = save_elements(0);
 
   logic               clear_all;
@@ -762,7 +815,6 @@ module abj_rate_rec #(
   logic [LlrBits-1:0] closing        [  Slots] [SpareElements];
   logic [LlrBits-1:0] spare_q        [ Spares] [SpareElements];
   logic [Entries-1:0] entry_close;
-  logic [Entries-1:0] entry_free;
   // A spill overwrites the whole spare, so a spare's release clears nothing.
   // verilator lint_off UNUSEDSIGNAL
   logic [Entries-1:0] entry_release;
@@ -833,9 +885,20 @@ module abj_rate_rec #(
       end
     end
     entry_close  = {spill_target & {Spares{spill != '0}}, close & ~spill};
-    slot_free    = entry_free[Slots-1:0];
     slot_release = entry_release[Slots-1:0];
-    spare_free   = entry_free[Entries-1:Slots];
+  end
+
+  // Closes see a slot or spare free one cycle after the row engine lets it go, which keeps the
+  // row engine out of the advance path. A close in this cycle takes the entry at once. The save
+  // interlock reads the engine directly, because the save sizes leave no cycle to spare.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free  <= '0;
+      spare_free <= '0;
+    end else begin
+      slot_free  <= entry_free[Slots-1:0] & ~entry_close[Slots-1:0];
+      spare_free <= entry_free[Entries-1:Slots] & ~entry_close[Entries-1:Slots];
+    end
   end
 
   // WRITE-OUT
@@ -982,7 +1045,7 @@ module abj_rate_rec #(
   for (genvar s = 0; s < Slots; s++) begin : g_save_check
     save_room_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take[s] != '0 && !slot_free[s] |-> 32'(x_q[s]) + 32'(take[s]) <= save_elements(
+      take[s] != '0 && !entry_free[s] |-> 32'(x_q[s]) + 32'(take[s]) <= save_elements(
         s
     ))
     else $error("abj_rate_rec: stream %0d wrote past its save while its column was queued", s);
@@ -1039,12 +1102,12 @@ module abj_rate_rec #(
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      dist_ok[s] = dist_lo_q[s] == dist_t'(fill_lo_q) - dist_t'(base_q[s]) &&
-          dist_ncb_q[s] == dist_t'(ncb_q) - dist_t'(base_q[s]) &&
-          ahead_lo_q[s] == dist_lo_q[s] - dist_t'(zpos) &&
-          ahead_ncb_q[s] == dist_ncb_q[s] - dist_t'(zpos);
-      next_ok[s] = next_base_q[s] == jump_of(base_q[s]) &&
-          pos_t'(next_left_q[s]) == left_after(base_q[s]);
+      dist_ok[s] = next_seg[s].lo == dist_t'(fill_lo_q) - dist_t'(next_seg[s].base) &&
+          next_seg[s].ncb == dist_t'(ncb_q) - dist_t'(next_seg[s].base) &&
+          next_seg[s].ahead_lo == next_seg[s].lo - dist_t'(zpos) &&
+          next_seg[s].ahead_ncb == next_seg[s].ncb - dist_t'(zpos);
+      next_ok[s] = next_seg[s].base == jump_of(base_q[s]) &&
+          pos_t'(next_seg[s].left) == left_after(base_q[s]);
     end
   end
 
@@ -1055,14 +1118,19 @@ module abj_rate_rec #(
   for (genvar s = 0; s < Slots; s++) begin : g_segment_check
     distances_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q inside {StPass, StFlush} && active[s] |-> dist_ok[s])
-    else $error("abj_rate_rec: distance registers of stream %0d off its column base", s);
+      state_q inside {StPass, StFlush} && active[s] && !stale_q[s] |-> dist_ok[s])
+    else $error("abj_rate_rec: distance registers of stream %0d off its next column base", s);
 
     need_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q inside {StPass, StFlush} && active[s] |-> need_q[s] == (ElemBits + 1)'(used_q[s]) + left_q[s])
     else
       $error("abj_rate_rec: need of stream %0d is not its used count plus the positions left", s);
+
+    next_left_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {StPass, StFlush} && active[s] && !stale_q[s] |-> next_left[s] == next_seg[s].left)
+    else $error("abj_rate_rec: early next length of stream %0d differs from its next segment", s);
 
     next_segment_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

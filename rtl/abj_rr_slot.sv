@@ -114,9 +114,15 @@ module abj_rr_slot #(
 
   always_comb begin
     for (int unsigned w = 0; w < SaveWords; w++) begin
-      if (writing && word_t'(w) == high_word && !one_word) closing[w] = high_merged;
-      else if (writing && word_t'(w) == low_word) closing[w] = low_merged;
-      else closing[w] = main_q[w];
+      // Lane by lane from the word itself, without the word read of the merge.
+      for (int unsigned k = 0; k < RunLanes; k++) begin
+        logic low_hit;
+        logic high_hit;
+        low_hit = word_t'(w) == low_word && lane_t'(k) >= lane_t'(start_i) &&
+            (!one_word || lane_t'(k) <= lane_t'(stop));
+        high_hit = word_t'(w) == high_word && !one_word && lane_t'(k) <= lane_t'(stop);
+        closing[w][k] = (writing && (low_hit || high_hit)) ? rotated[k] : main_q[w][k];
+      end
     end
     for (int unsigned x = 0; x < SpareElements; x++) begin
       if (x < SaveElements) closing_o[x] = closing[x/RunLanes][x%RunLanes];
