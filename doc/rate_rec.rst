@@ -15,10 +15,19 @@ Input byte t = i + j·Qm belongs to stream i at index j, and stream i fills
 the circular buffer from its own start position onwards. All streams advance
 together, one beat at a time, so we keep one column buffer per stream:
 
-* A two-entry input FIFO saturates the bytes to 6 bits and counts each
-  stream's values in the beat. Its ready is registered.
-* The de-interleaver picks each stream's values from the beat by Qm (and,
-  for Qm = 6, by the phase of byte 0, which steps 0, 2, 4).
+* The input stage saturates the bytes to 6 bits, de-interleaves them into
+  the runs of the eight streams and counts each stream's values in the beat,
+  all under a registered lane layout (Qm, and for Qm = 6 the phase of byte 0,
+  which steps 0, 2, 4). A four-entry FIFO holds the result. Its ready is
+  registered.
+* The pass loop decides, per stream, how many values of the head beat go to
+  the open column, whether the column closes and how many values start the
+  next one. It starts from registers: the counts of the head beat, and per
+  stream the head count that reaches the segment end (values already taken
+  plus positions left), so the column end is a single compare. A write
+  stage holds the decisions and the head runs for one cycle, and the slots
+  act on them there. Closes see a slot or spare free one cycle after the row
+  engine lets it go, and the save interlock reads the engine directly.
 * Eight stream slots (``abj_rr_slot``) hold up to 384 elements each, as
   words of 32, 16, 8 or 4 elements depending on the slot. A run of values
   lands at consecutive elements through a small rotator and touches at most
@@ -30,9 +39,16 @@ together, one beat at a time, so we keep one column buffer per stream:
   the new column into the low words of its buffer. The high words stay in
   place until the row engine releases the column, and are cleared then.
   Several streams can close in the same cycle.
-* The row engine (``abj_rr_rows``) takes closed columns oldest first, through
-  an age matrix over the eight slots. It reads the column straight from the
-  slot (save below the save size, buffer above) and builds one landing row
+* A stream whose previous column is still queued closes into one of two
+  spare columns instead (a spill), one stream per cycle. Such a column lies
+  below the save size of its slot, because the save interlock below has held
+  the stream there since the column began. A spare holds 160 elements and is
+  overwritten whole at each spill.
+* The row engine (``abj_rr_rows``) queues closed columns of the slots and
+  the spares (ten entries) in the cycle of the close and takes them oldest
+  first, through an age matrix. It reads a column from the second cycle on,
+  when the write stage has finished it: straight from the slot (save below
+  the save size, buffer above) or from the spare. It builds one landing row
   per cycle through ``abj_rr_row``: chunk selection for C above 1, lane
   replication up to M for Z of 64 and below, +31 at filler elements and 0
   above M. Rows follow each other without a gap, also across columns.
@@ -44,10 +60,11 @@ together, one beat at a time, so we keep one column buffer per stream:
   every row of columns 2 to 1 + ceil(Ncb/Z) that no stream touched: filler
   elements +31, everything else 0.
 
-Two interlocks keep the saves safe. A stream closes a column only when its
-previous one has been released (or is released in the same cycle), and while
-that column is still queued the stream writes nothing at or above its save
-size. Either case holds the input for that cycle.
+Two interlocks keep the saves safe. A stream closes a column into its slot
+only when the row engine has released its previous one, and otherwise
+spills or waits. While that column is still queued the
+stream writes nothing at or above its save size. Either case holds the input
+for that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -71,14 +88,24 @@ size. Either case holds the input for that cycle.
 Positions are tracked per stream as the start of the current column, the
 element within it and the positions left in the segment. Jumps go to the
 first position after the filler (block column 22 or 10) or to position 0
-(column 2). No position is divided at run time. Each stream also keeps the
-distances from its column start, and from one column further, to the first
-filler position and to Ncb. The next segment then takes compares and one
-add, and the segments after the two jumps are constants of the block, which
-settle in three cycles after the setup has set the geometry. The setup (``abj_rr_setup``)
-uses a serial restoring divider (``abj_rr_div``) for E/Qm, k0, E/Qm modulo
-the non-filler length Ncb − F, and the column and element of every stream
-start.
+(column 2). No position is divided at run time. Each stream keeps a segment
+register with the distances from the segment's start, and from one column
+further, to the first filler position and to Ncb. The segment after it takes
+compares and one add. The register holds the next segment, or the one before
+it together with a step flag, and an advance only sets the flag. The length
+of the segment after the registered one is kept beside it, formed from
+distances two columns ahead, so the loop reads the next length from
+registers. A stream can
+therefore close columns in consecutive cycles, as it must at a short segment
+just before the filler or Ncb, and no advance drives a wide register enable.
+The segments after the two jumps are constants of the block, which settle in
+three cycles after the setup has set the geometry.
+
+The setup (``abj_rr_setup``) uses a serial restoring divider (``abj_rr_div``)
+for E/Qm, k0, E/Qm modulo the non-filler length Ncb − F, and the column and
+element of every stream start. The divider brings one dividend bit down per
+cycle into a partial remainder that stays below the divisor, so its trial
+subtraction is 17 bits wide.
 
 Repetition
 ----------
@@ -157,29 +184,33 @@ The target is one input beat per cycle for every block without repetition
   of stream i + 1, and stream i closes its last column in the flush, after
   the last beat.
 * A slot has at most one column queued or in service. A column closed in
-  cycle t therefore has at most Qm − 1 columns ahead of it at C rows each,
-  and its last chunk is read by cycle t + Qm·C + 1 (the extra cycle queues it
-  in an idle engine).
+  cycle t therefore has at most Qm − 1 slot columns ahead of it at C rows
+  each, and its last chunk is read by cycle t + Qm·C + 1 (the extra cycle
+  queues it in an idle engine).
 * Until then the stream writes at most 160, 144, 136, 134 and 132 values for
-  Qm = 1, 2, 4, 6 and 8 at C = 4, which sets the save sizes above. The save
-  interlock never fires.
-* A full column takes Z·Qm/32 cycles to fill, which is at least Qm·C + 1 for
-  every Z of 64 and up (C = 1 up to Z = 128, 2 up to 256, 3 at 288 and 384,
-  4 at 320 and 352). A stream therefore never finds its previous column still
-  queued at a column end, and the close interlock never fires either.
-
-The argument has two gaps, which the measurements below show:
-
+  Qm = 1, 2, 4, 6 and 8 at C = 4, which sets the save sizes above.
+* A full column takes Z·Qm/32 cycles to fill. A close sees the slot free one
+  cycle after the release, so the column must take at least Qm·C + 2
+  cycles, which holds for every Z of 64 and up (C = 1 up to Z = 128, 2 up to
+  256, 3 at 288 and 384, 4 at 320 and 352), except for Qm = 1 at Z = 64 to
+  88. There a stream can find its previous column still queued at a full
+  column end, and the column, which lies below the save size, spills.
 * The column that ends at the first filler position and the column that ends
-  at Ncb are short. A stream that reaches such an end soon after a full
-  column end waits until its previous column is released. Each is crossed by
-  at most one stream per block, and the loss we measured is 1 to 5 cycles
-  per block.
-* Below Z = 64 a column fills faster than the engine can queue and release
-  it, and below Z = 32 a block has more landing rows than beats. With one
-  row per cycle such a block can take at most Z/32 beats per cycle while its
-  columns end, so the target cannot be met there. The beats wait in the DMA
-  read buffer instead, and the block time is set by its rows.
+  at Ncb are short, and a stream can reach such an end while its previous
+  column is still queued. It spills the short column into a spare. Each of
+  the two ends is crossed by at most one stream per block, so two spares
+  cover a block, also when one stream crosses both in a row.
+* A stream closes at most one column per cycle, so a beat that holds two
+  segment ends of one stream takes two cycles. The FIFO has two entries more
+  than its registered ready needs, and they take up these cycles.
+
+Two cases are not covered by the argument. A spilled column adds C rows
+ahead of the columns closed after it, which the save sizes do not allow for,
+so the save interlock can hold the input for a few cycles. Below Z = 32 a
+beat holds more than one column per stream, and with one landing row per
+cycle such a block runs at about Z/32 beats per cycle once the FIFO is full.
+The beats then wait in the DMA read buffer, and the block time is set by its
+rows.
 
 The setup takes 62 + 9·Qm cycles from ``cb_valid_i`` (6 fewer at rv = 0).
 The requests leave after the k0 divide, about 35 cycles in, so most of the
@@ -225,25 +256,33 @@ hides the setup. Beats per cycle are counted from the first beat to the last.
    * - BG2, Z = 352, Qm = 6, rv 3, E = 14784 (all streams end columns together)
      - 462
      - 1.000
+   * - BG1, Z = 192, Qm = 1, rv 2, K' = 3854, Ncb = 3856, E = 2491 (filler
+       start and Ncb within one beat)
+     - 78
+     - 1.000
+   * - BG1, Z = 80, Qm = 2, rv 0, K' = 254, Ncb = 1800, E = 280 (a
+       14-value segment before the filler)
+     - 9
+     - 1.000
    * - 100 random blocks, Z of 64 and up, any Qm, rv, K' and Ncb
      - 9 to 792
-     - 89 at 1.000, the others 0.900 to 0.993
+     - all at 1.000
    * - 100 random blocks, Z below 64
      - 2 to 92
-     - 22 at 1.000, lowest 0.062 (Z = 2)
+     - 45 at 1.000, lowest 0.280 (Z = 4)
 
-The first twelve rows come from ``rate_rec_rate`` and the last from
+The first 13 rows come from ``rate_rec_rate`` and the last from
 ``rate_rec_rate_small``, both run by ``make test``, under the simulator with
-seed 1. Verilator draws other random blocks from the same seed, and there
-13 of the 100 larger blocks and 71 of the 100 smaller ones fall below 1.000
-(lowest 0.900 and 0.091). Both tests fail on any block below one beat per
-cycle and are listed as known issues. Every random block that fell short in
-``rate_rec_rate`` has filler or a limited Ncb. Repetition passes have not
-been measured for their input rate.
+seed 1. Verilator draws other random blocks from the same seed. There
+every block of ``rate_rec_rate`` takes one beat per cycle, and 48 of the 100
+blocks of ``rate_rec_rate_small`` fall below it (lowest 0.273), so that test
+stays a known issue. The two blocks with short
+segments took 0.940 and 0.900 beats per cycle before the spares and the
+back-to-back segment register. Repetition passes have not been measured for
+their input rate.
 
-The missing beats cost the decoder nothing at two iterations or more. The
-LOADER_WAIT count of the code-block control (``doc/cb_ctrl.rst``) stays at 0
-after the first block, for two jobs of three or four back-to-back blocks, two
+The LOADER_WAIT count of the code-block control (``doc/cb_ctrl.rst``) stays
+at 0 after the first block, for two jobs of three or four back-to-back blocks, two
 iterations and 100 cycles of read latency, in each of these blocks:
 
 .. list-table::
@@ -276,22 +315,20 @@ and there the decoder can wait. We have not measured that case.
 Area and timing
 ---------------
 
-Synthesized alone at the ASAP7 slow corner with the project constraints
-(``syn/abj.sdc``, 2.5 ns), the unit takes 22,321 um² in 161,682 cells, of
-which 28,564 are registers. Before the save registers replaced the two
-column snapshots it took 18,898 um² in 140,767 cells with 26,835 registers.
-The column buffers and saves hold 25,104 bits (8 × 384 + 1,112 elements of
-6 bits), against 23,568 bits for the buffers, snapshots and low words
-before. The layout estimate meets the clock with 47 ps to spare, on a path
-from the lifting size to the next-segment registers. These figures come from
-the synthesis rule of the Makefile (``make build/synth/abj_rate_rec.stat``
-with ``rtl/abj_rate_rec.f`` copied to ``build/synth/``), which is not part of
-CI.
+The unit is timed inside the full top by ``make synth`` at the ASAP7 slow
+corner with the project constraints (``syn/abj.sdc``, 2.5 ns). The pass
+loop, the input FIFO and the divider were its failing paths before repair
+(742 endpoints, worst −271.6 ps). With the restructured loop no endpoint of
+``u_ldpc.u_rate_rec`` has negative slack before repair. The make target lists
+only endpoints with negative slack, so the unit's smallest positive slack is
+not reported. Results of other units move from run to run of synthesis, so
+the figure holds for the run that measured it, not as a margin.
 
-These figures predate the distance registers of the next segment and the
-two-step stream setup, which took the next-segment and stream-start paths
-(231 and 118 ps short before repair in the full top) off the list of failing
-paths. The unit has not been synthesized alone since.
+The column buffers, saves and spares hold 27,024 bits (8 × 384 + 1,112 + 2
+× 160 elements of 6 bits). The input FIFO holds four entries of 577 bits,
+and the write stage one more run of 528 bits. The full top grew from
+125,795 um² to 127,261 um² of cells over these changes, a figure that also
+moves by a few thousand um² between runs.
 
 CRC
 ---

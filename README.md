@@ -89,10 +89,10 @@ checks completes with UNSUPPORTED.
 * At Z = 320 and 352 a code block lands only after the previous decode and
   output pass, so the decoder waits for the loader there (design review
   row 12 is not built). Every other lifting size keeps the load overlap.
-* Rate recovery misses one input beat per cycle on some blocks: filler
-  blocks reach 0.900 to 0.993 beats per cycle (`rate_rec_rate`) and lifting
-  sizes below 64 run slower, down to Z/32 (`rate_rec_rate_small`). In the
-  top-level runs the decoder never waited because of it.
+* Below Z = 32 rate recovery takes less than one input beat per cycle,
+  about Z/32 once its input FIFO is full, because such a block has more
+  landing rows than beats (`rate_rec_rate_small`). In the top-level runs the
+  decoder never waited because of it.
 * A degree-1 LLR saturated at +-31 with the wrong sign blocks the syndrome
   stop when OFFSET is 1 or more, so such a block runs to MAXIT.
 * HARQ write-back runs at about 0.6 beats per cycle at 100 cycles of latency,
