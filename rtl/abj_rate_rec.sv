@@ -403,7 +403,7 @@ module abj_rate_rec #(
   count_t used_q[Slots];  // values of the head beat already written
   logic [ElemBits:0] need_q[Slots];  // used_q + left_q, the head count that reaches the segment end
   logic [Slots-1:0] dirty_q;
-  logic [Slots-1:0] stale_q;  // first cycle of a pass, next segment not yet registered
+  logic [Slots-1:0] stale_q;  // first cycle of a pass, which closes nothing
 
   logic [Slots-1:0] active;
   count_t avail[Slots];
@@ -770,7 +770,7 @@ module abj_rate_rec #(
 
   // SLOT WRITE STAGE
   // The slots write what the pass loop decided in the previous cycle, so the loop ends in narrow
-  // registers. The row engine queues a column in the cycle of its close, as before, and reads it
+  // registers. The row engine queues a column in the cycle of its close and reads it
   // from the second cycle on, when the slot has taken the last write.
   logic   [Slots-1:0] close_q;
   logic   [Slots-1:0] spill_q;
