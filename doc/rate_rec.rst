@@ -321,14 +321,16 @@ loop, the input FIFO and the divider were its failing paths before repair
 (742 endpoints, worst −271.6 ps). With the restructured loop no endpoint of
 ``u_ldpc.u_rate_rec`` has negative slack before repair. The make target lists
 only endpoints with negative slack, so the unit's smallest positive slack is
-not reported. Results of other units move from run to run of synthesis, so
-the figure holds for the run that measured it, not as a margin.
+not reported. The failing endpoints of other units moved between our runs as
+this unit changed (those of the LDPC core from 4 to 2,722), so the result
+holds for the design it was measured on, not as a margin. A second run on
+the same sources gave the same result.
 
 The column buffers, saves and spares hold 27,024 bits (8 × 384 + 1,112 + 2
 × 160 elements of 6 bits). The input FIFO holds four entries of 577 bits,
 and the write stage one more run of 528 bits. The full top grew from
-125,795 um² to 127,261 um² of cells over these changes, a figure that also
-moves by a few thousand um² between runs.
+125,795 um² to 127,261 um² of cells over these changes. Intermediate
+versions ranged from 125,716 to 129,976 um².
 
 CRC
 ---
