@@ -324,7 +324,7 @@ only endpoints with negative slack, so the unit's smallest positive slack is
 not reported. The failing endpoints of other units moved between our runs as
 this unit changed (those of the LDPC core from 4 to 2,722), so the result
 holds for the design it was measured on, not as a margin. A second run on
-the same sources gave the same result.
+sources that differed only in comments gave the same result.
 
 The column buffers, saves and spares hold 27,024 bits (8 × 384 + 1,112 + 2
 × 160 elements of 6 bits). The input FIFO holds four entries of 577 bits,
