@@ -33,7 +33,7 @@ SYNTH_AREA = awk -v top=$(1) '/Chip area for module/ && substr($$5, length($$5) 
 PNR_EXE := /usr/local/bin/laypnr
 
 # EQUIVALENCE
-EQ_REF = gatesyn ref --top $(BLOCK) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings -f $(SYN_DIR)/$(BLOCK).f
+EQ_REF = gatesyn ref --top $(BLOCK) $(addprefix --lib ,$(EQ_BOXES)) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings -f $(SYN_DIR)/$(BLOCK).f
 
 comma := ,
 define EQ_JOB
