@@ -31,7 +31,13 @@ read_rtl -top $top {*}$sources
 read_sdc $sdc
 
 # BUILD
-synthesize
+# With SYN_STAGES set, the inner stages go to SYN_DIR/TOP.stages as hints for the equivalence check.
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  file delete -force $out_dir/$top.stages
+  synthesize -stages $out_dir/$top.stages
+} else {
+  synthesize
+}
 
 # REPORTS
 report_results > $out_dir/$top.results

@@ -23,7 +23,7 @@ ELAB_LINT = mkdir -p $(@D); \
 # SYNTHESIS
 # tools/synth.tcl writes the netlist and its reports (.stat, .results, .ends, .paths, .summary,
 # .failing) into SYN_DIR.
-SYNTH = SYN_DONT_USE='$(SYN_DONT_USE)' SYN_TIE='$(SYN_TIE)' \
+SYNTH = SYN_DONT_USE='$(SYN_DONT_USE)' SYN_TIE='$(SYN_TIE)' SYN_STAGES='$(SYN_STAGES)' \
         gatesyn tools/synth.tcl $(SYN_TOP) $(SYN_FILES) $(SYN_SDC) $(SYN_DIR) $(JOBS) $(SYN_LIBS) \
         > $(SYN_LOG) 2>&1 || { tail -n 20 $(SYN_LOG); exit 1; }
 SYNTH_AREA = awk -v top=$(1) '/Chip area for module/ && substr($$5, length($$5) - length(top) - 1) == top sprintf("%c:", 39) \
@@ -47,6 +47,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 $(if $(EQ_CLOCKS),clock: [$(subst ' ','$(comma) ',$(foreach clock,$(EQ_CLOCKS),'$(clock)'))])
+$(if $(EQ_HINTS),hints: ['$(EQ_HINTS)'])
 budget_wall_s: 1800
 endef
 
