@@ -7,7 +7,7 @@ SHIPPED ?= $(wildcard rtl/*.f)
 TOPS    := $(basename $(notdir $(SHIPPED)))
 list_of  = $(filter %/$(1).f,$(SHIPPED))
 
-.PHONY: all ci lint test elab mutants coverage formal synth area turbo-clique pnr equivalence clean FORCE
+.PHONY: all ci lint test elab mutants coverage formal synth area turbo-clique pnr pnr-all equivalence clean FORCE
 all: ci
 
 # CONTINUOUS INTEGRATION
@@ -356,13 +356,15 @@ SYN_NETLIST   = $(SYN_DIR)/$(SYN_TOP).v
 SYN_LOG       = $(SYN_DIR)/$(SYN_TOP).log
 
 # Synthesis takes the macros from their Liberty files, so their simulation models stay out of its lists.
-syn_list = test -f rtl/$(1).f || { echo "synthesis: rtl/$(1).f is missing" >&2; exit 1; }; \
-           mkdir -p $(SYN_DIR); sed '/^rtl\/macros\//d' rtl/$(1).f > $(SYN_DIR)/$(1).f
+# A unit without a shipped list in rtl/ is laid out from its list in syn/.
+syn_source = $(firstword $(wildcard rtl/$(1).f syn/$(1).f))
+syn_list = test -n "$(call syn_source,$(1))" || { echo "synthesis: neither rtl/$(1).f nor syn/$(1).f exists" >&2; exit 1; }; \
+           mkdir -p $(SYN_DIR); sed '/^rtl\/macros\//d' $(call syn_source,$(1)) > $(SYN_DIR)/$(1).f
 
 $(SYN_DIR)/%.stat: FORCE
 	@mkdir -p $(@D)
 	@test -f $(SYN_FILES) || { echo "synthesis: no file list for $*" >&2; exit 1; }
-	@rm -f $(SYN_DIR)/$*.summary $(SYN_DIR)/$*.failing
+	@rm -rf $(SYN_DIR)/$*.summary $(SYN_DIR)/$*.failing $(SYN_DIR)/$*.stages
 	$(SYNTH)
 
 # Each summary holds area, macros, macro_bits, estimate_slack (with the buffers that layout adds)
@@ -420,39 +422,53 @@ turbo-clique: FORCE
 	$(PYTHON) scripts/turbo_clique.py
 
 # PLACE AND ROUTE
-# One block at a time from the same config and SDC, for example make pnr BLOCK=abj_crc.
-BLOCK   ?= abj_top
-PNR_DIR := build/pnr/$(BLOCK)
-PNR_LOGS     = $(PNR_DIR)/logs/asap7/$(BLOCK)/base
-PNR_REPORTS  = $(PNR_DIR)/reports/asap7/$(BLOCK)/base
-PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(BLOCK)/base
-FLOW     = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
-           DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(BLOCK) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
-           OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(BLOCK).v NUM_CORES=$(JOBS)
+# The top is over 600,000 cells, so it is laid out unit by unit from the same config and SDC, for
+# example make pnr BLOCK=abj_dma. make pnr-all lays out every unit in turn.
+BLOCK      ?= abj_top
+PNR_BLOCKS := abj_regs abj_queue abj_dispatch abj_dma abj_turbo_core abj_ldpc_core abj_rate_rec abj_harq
+PNR_DIR     = build/pnr/$(BLOCK)
+PNR_LOGS    = $(PNR_DIR)/logs/asap7/$(BLOCK)/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(BLOCK)/base
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(BLOCK)/base
+PNR_CORES  ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
+FLOW        = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(BLOCK) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+              OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(BLOCK).v NUM_CORES=$(PNR_CORES)
 
+# PNR_KEEP_NETLIST=1 lays out the netlist of the last synthesis again, for a change of layout settings.
+# The equivalence check runs even after a timing or DRC miss, so that the report has every figure.
+# The report fails on a missing figure as on a miss.
 pnr: FORCE
-	@test -f rtl/$(BLOCK).f || { echo "pnr: rtl/$(BLOCK).f is missing" >&2; exit 1; }
-	@mkdir -p $(PNR_DIR); $(call syn_list,$(BLOCK))
-	$(MAKE) --no-print-directory $(SYN_DIR)/$(BLOCK).stat
+	@$(call syn_list,$(BLOCK))
+	$(if $(PNR_KEEP_NETLIST),@test -f $(SYN_DIR)/$(BLOCK).v,$(MAKE) --no-print-directory SYN_STAGES=1 $(SYN_DIR)/$(BLOCK).stat)
+	@mkdir -p $(PNR_DIR); rm -f $(PNR_REPORTS)/6_figures.rpt
 	$(FLOW) finish
-	@grep -q 'Complete detail routing' $(PNR_LOGS)/5_2_route.log || { echo "pnr: detailed routing did not complete"; exit 1; }
-	@test ! -s $(PNR_REPORTS)/5_route_drc.rpt || { echo "pnr: router DRC violations in $(PNR_REPORTS)/5_route_drc.rpt"; exit 1; }
-	@grep -qx 'setup violation count 0' $(PNR_REPORTS)/6_finish.rpt && grep -qx 'hold violation count 0' $(PNR_REPORTS)/6_finish.rpt \
-	  || { echo "pnr: setup or hold violations, see $(PNR_REPORTS)/6_finish.rpt"; exit 1; }
-	@echo "pnr: $(BLOCK) routed with no router DRC violation and no setup or hold violation at WC and BC"
-	$(MAKE) --no-print-directory equivalence
+	-@$(MAKE) --no-print-directory equivalence
+	$(PYTHON) scripts/pnr_report.py $(BLOCK)
+
+pnr-all: FORCE
+	@status=0; for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr BLOCK=$$block > build/pnr-$$block.log 2>&1 || status=1; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py $(PNR_BLOCKS) || status=1; \
+	exit $$status
 
 # EQUIVALENCE
+# Macros are black boxes on both sides, taken from their Liberty files.
 EQ_DIR     = build/eq/$(BLOCK)
 EQ_CLOCKS := $(shell grep -qw clk_i rtl/$(BLOCK).sv 2>/dev/null && echo clk_i)
+EQ_BOXES   = $(SYN_MACROS:%=$(ASAP7_DIR)/lib/NLDM/%.lib)
+EQ_HINTS   = $(if $(wildcard $(SYN_DIR)/$(BLOCK).stages),in/stages)
 
 equivalence: FORCE
-	@rm -rf $(EQ_DIR)/in $(EQ_DIR)/check.log; mkdir -p $(EQ_DIR)/in
+	@rm -rf $(EQ_DIR)/in $(EQ_DIR)/check.log $(EQ_DIR)/result; mkdir -p $(EQ_DIR)/in
 	@$(call syn_list,$(BLOCK))
 	$(EQ_REF)
 	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	@if [ -d $(SYN_DIR)/$(BLOCK).stages ]; then cp -r $(SYN_DIR)/$(BLOCK).stages $(EQ_DIR)/in/stages; fi
 	@$(shell mkdir -p $(EQ_DIR))$(file > $(EQ_DIR)/job.yaml,$(EQ_JOB))true
-	$(EQ_CHECK) || { tail -n 3 $(EQ_DIR)/check.log; exit 1; }
+	@if $(EQ_CHECK); then echo equivalent > $(EQ_DIR)/result; \
+	else echo "not proven, see $(EQ_DIR)/check.log" > $(EQ_DIR)/result; tail -n 3 $(EQ_DIR)/check.log; exit 1; fi
 	@echo "equivalence: the routed netlist of $(BLOCK) equals its RTL"
 
 clean:

@@ -17,5 +17,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
+# Blocks cut from the top carry the shared memory and job buses as ports, so pins take every
+# track on two layers each way, and a block with more pins than that gets a lower utilization.
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
+export CORE_UTILIZATION = $(or $(ABJ_UTIL_$(DESIGN_NAME)),40)
+ABJ_UTIL_abj_turbo_core = 30
 export PLACE_DENSITY    = 0.60
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_figures.tcl

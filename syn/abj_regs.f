@@ -1,0 +1,2 @@
+rtl/abj_pkg.sv
+rtl/abj_regs.sv
