@@ -7,7 +7,7 @@ SHIPPED ?= $(wildcard rtl/*.f)
 TOPS    := $(basename $(notdir $(SHIPPED)))
 list_of  = $(filter %/$(1).f,$(SHIPPED))
 
-.PHONY: all ci lint test elab mutants coverage formal synth area turbo-clique pnr pnr-all equivalence clean FORCE
+.PHONY: all ci lint test elab mutants coverage formal synth area turbo-clique gate pnr pnr-all equivalence clean FORCE
 all: ci
 
 # CONTINUOUS INTEGRATION
@@ -420,6 +420,58 @@ area: FORCE
 # Clique test of the eight parallel accesses over every LTE block size.
 turbo-clique: FORCE
 	$(PYTHON) scripts/turbo_clique.py
+
+# GATE LEVEL
+# The netlist of make synth in the simulator with the macro models of rtl/macros and the ASAP7 cell
+# models, outside CI. A gate test takes the inputs, testbench and model of a top-level test by its
+# variables, with the netlist in place of the RTL top.
+GATE_DIR     := build/gate
+GATE_CELLS   := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_TIMEOUT := 14400
+GATE_FROM    := gate_ldpc_single_cb:top_ldpc_single_cb gate_turbo_k40_k6144:top_turbo_k40_k6144
+GATE_TESTS   := $(foreach pair,$(GATE_FROM),$(firstword $(subst :, ,$(pair)))) gate_reset
+GATE_RUNS    := $(GATE_TESTS:%=$(TEST_DIR)/$(SIM_TAG)/%/1.result)
+
+define gate_test
+$(1)_FILES := $(GATE_DIR)/$(1).f
+$(1)_TOP   := $$($(2)_TOP)
+$(1)_ARGS   = $$($(2)_ARGS)
+$(1)_C     := $$($(2)_C)
+$(1)_PREP   = $$($(2)_PREP)
+$(1)_RTL   := $$($(2)_FILES)
+KEY_$(1)   := $(1)
+endef
+$(foreach pair,$(GATE_FROM),$(eval $(call gate_test,$(firstword $(subst :, ,$(pair))),$(lastword $(subst :, ,$(pair))))))
+
+gate_reset_FILES := $(GATE_DIR)/gate_reset.f
+gate_reset_TOP   := abj_gate_reset_tb
+gate_reset_RTL   := dv/gate/reset_tb.f
+KEY_gate_reset   := gate_reset
+
+$(GATE_RUNS): TEST_TIMEOUT = $(GATE_TIMEOUT)
+$(foreach t,$(GATE_TESTS),$(eval $(TEST_DIR)/$(SIM_TAG)/$(t)/1.result: $(GATE_DIR)/$(t).f))
+
+$(SYN_DIR)/abj_top.v:
+	$(MAKE) --no-print-directory synth
+
+$(GATE_DIR)/abj_top_netlist.v: $(SYN_DIR)/abj_top.v
+	@mkdir -p $(@D)
+	sed 's/^module abj_top(/module abj_top_netlist(/' $< > $@
+	@grep -q '^module abj_top_netlist(' $@ || { echo "gate: no abj_top module in $<"; rm -f $@; exit 1; }
+
+# The cell models run without their timing, and the RTL top of the test's file list is swapped
+# for the package files, the netlist and its wrapper.
+$(GATE_DIR)/%.f: $(GATE_DIR)/abj_top_netlist.v FORCE
+	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	@grep -qx -- '-f rtl/abj_top.f' $($*_RTL) || { echo "gate: $($*_RTL) does not list rtl/abj_top.f"; exit 1; }
+	@{ echo -nospecify; printf '%s\n' $(GATE_CELLS); ls rtl/macros/*.sv; grep '_pkg\.sv$$' rtl/abj_top.f; \
+	  echo $(GATE_DIR)/abj_top_netlist.v; echo dv/gate/abj_top.sv; grep -vx -- '-f rtl/abj_top.f' $($*_RTL); } > $@
+
+gate: $(GATE_RUNS)
+	@pass=0; fail=0; for r in $(GATE_RUNS); do \
+	  if grep -qx PASS $$r; then pass=$$((pass + 1)); else fail=$$((fail + 1)); echo "$$(cat $$r) $${r%.result}"; fi; \
+	done; \
+	echo "$$pass gate-level tests passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # PLACE AND ROUTE
 # The top is over 600,000 cells, so it is laid out unit by unit from the same config and SDC, for
