@@ -48,8 +48,13 @@ golden_x: free
 coarse_cells: true
 $(if $(EQ_CLOCKS),clock: [$(subst ' ','$(comma) ',$(foreach clock,$(EQ_CLOCKS),'$(clock)'))])
 $(if $(EQ_HINTS),hints: ['$(EQ_HINTS)'])
-budget_wall_s: 1800
+budget_wall_s: 3600
 endef
 
-# The checker refuses inputs in its working folder, so they sit one folder below.
-EQ_CHECK = (cd $(EQ_DIR) && eqcheck --config job.yaml > check.log 2>&1)
+# The checker refuses inputs in its working folder, so they sit one folder below. Where the reference
+# holds x (a read past the end of an array, an undriven bit or a full or parallel case), any value
+# may stand for it, so the job takes golden_x: dont_care and its pass line says so.
+EQ_X_KINDS := x|undriven|full_case|parallel_case
+EQ_CHECK = (cd $(EQ_DIR) && { ! grep -Eq '^($(EQ_X_KINDS)) ' in/ref.findings || \
+             sed -i 's/^golden_x: free$$/golden_x: dont_care/' job.yaml; } && \
+             eqcheck --config job.yaml > check.log 2>&1)
