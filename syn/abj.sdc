@@ -9,19 +9,31 @@ if {[llength $clock_port] > 0} {
 }
 set_clock_uncertainty 50 [get_clocks clk_i]
 
+# PORT CLOCK
+# Port delays are taken from a virtual copy of the clock that arrives 80 ps late. A unit's ports
+# face flops of the neighbouring units, whose clock comes through the same tree as the unit's own
+# flops (95 to 130 ps of insertion at BC in the unit layouts). Against the ideal edge, every
+# input-to-flop path would need more hold delay than that insertion, and hold repair runs out of
+# buffers. 80 ps stays below the shortest insertion, so hold keeps some margin to repair, and it
+# costs setup at WC, where the insertion is longer.
+set io_latency 80
+create_clock -name clk_io -period $period
+set_clock_latency -source $io_latency [get_clocks clk_io]
+set_clock_uncertainty 50 [get_clocks clk_io]
+
 # PORT DELAYS
 set inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_i -max [expr {0.3 * $period}] $inputs
-set_input_delay -clock clk_i -min 50 $inputs
-set_output_delay -clock clk_i -max [expr {0.3 * $period}] [all_outputs]
-set_output_delay -clock clk_i -min -20 [all_outputs]
+set_input_delay -clock clk_io -max [expr {0.3 * $period}] $inputs
+set_input_delay -clock clk_io -min 50 $inputs
+set_output_delay -clock clk_io -max [expr {0.3 * $period}] [all_outputs]
+set_output_delay -clock clk_io -min -20 [all_outputs]
 
 # RESET REMOVAL
 # Every unit takes rst_ni from the top's reset synchronizer, a flop on the same clock tree as the
-# unit's own flops. At a unit's port the removal check sees that edge against an ideal clock, and
-# hold repair then chains buffers in front of every reset pin until it reaches its limit. The
-# removal check of the synchronized reset is therefore made at the top, where both ends have a
-# propagated clock, and only recovery is checked here.
+# unit's own flops. Its removal check at a unit's port still compares two estimates of one tree,
+# and hold repair would chain buffers in front of every reset pin, so the removal check of the
+# synchronized reset is made at the top, where both ends have a propagated clock. Recovery is
+# still checked here.
 set reset_port [get_ports -quiet rst_ni]
 if {[llength $reset_port] > 0} {
   set_false_path -hold -from $reset_port

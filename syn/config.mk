@@ -26,5 +26,7 @@ export CORE_UTILIZATION = $(or $(ABJ_UTIL_$(DESIGN_NAME)),40)
 ABJ_UTIL_abj_turbo_core = 30
 export PLACE_DENSITY    = 0.60
 
-# REPORTS
+# HOOKS
+export POST_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))feedthrough.tcl
+export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))hold.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_figures.tcl
