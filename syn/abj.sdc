@@ -12,10 +12,9 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 # PORT CLOCK
 # Port delays are taken from a virtual copy of the clock that arrives 80 ps late. A unit's ports
 # face flops of the neighbouring units, whose clock comes through the same tree as the unit's own
-# flops (95 to 130 ps of insertion at BC in the unit layouts). Against the ideal edge, every
-# input-to-flop path would need more hold delay than that insertion, and hold repair runs out of
-# buffers. 80 ps stays below the shortest insertion, so hold keeps some margin to repair, and it
-# costs setup at WC, where the insertion is longer.
+# flops (about 100 ps of insertion at BC in the unit layouts), so an input against the ideal edge
+# would need that insertion in hold delay. 80 ps stays below the insertion, so hold keeps some
+# margin, and it costs setup at WC, where the insertion is longer.
 set io_latency 80
 create_clock -name clk_io -period $period
 set_clock_latency -source $io_latency [get_clocks clk_io]
