@@ -10,11 +10,11 @@ if {[llength $clock_port] > 0} {
 set_clock_uncertainty 50 [get_clocks clk_i]
 
 # PORT CLOCK
-# Port delays are taken from a virtual copy of the clock that arrives 80 ps late. A unit's ports
-# face flops of the neighbouring units, whose clock comes through the same tree as the unit's own
-# flops (about 100 ps of insertion at BC in the unit layouts), so an input against the ideal edge
-# would need that insertion in hold delay. 80 ps stays below the insertion, so hold keeps some
-# margin, and it costs setup at WC, where the insertion is longer.
+# Port delays are taken from a virtual copy of the clock that arrives late. A unit's ports face
+# flops of the neighbouring units, whose clock comes through the same tree as the unit's own
+# flops, so an input against the ideal edge would need the whole insertion delay in hold delay.
+# 80 ps is the estimate until the clock tree exists. After it, syn/post_cts.tcl sets the median
+# clock arrival at the unit's flops instead.
 set io_latency 80
 create_clock -name clk_io -period $period
 set_clock_latency -source $io_latency [get_clocks clk_io]

@@ -27,6 +27,8 @@ ABJ_UTIL_abj_turbo_core = 30
 export PLACE_DENSITY    = 0.60
 
 # HOOKS
-export POST_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))feedthrough.tcl
-export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))hold.tcl
-export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_figures.tcl
+# The repair after the clock tree runs in post_cts.tcl, once the port clock follows the tree.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_GLOBAL_PLACE_TCL  = $(dir $(DESIGN_CONFIG))feedthrough.tcl
+export POST_CTS_TCL           = $(dir $(DESIGN_CONFIG))post_cts.tcl
+export POST_FINAL_REPORT_TCL  = $(dir $(DESIGN_CONFIG))final_figures.tcl
