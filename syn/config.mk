@@ -9,6 +9,7 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(ABJ_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(ABJ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 
 # CORNERS
 export CORNER       = WC
