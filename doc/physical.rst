@@ -157,10 +157,10 @@ LDPC core alone were taken before it was connected, with the same rules and
      - equivalent
      - equivalent
      - ``make pnr BLOCK=abj_ldpc_shift``
-   * - ``abj_top`` layout
-     - 353 router DRC violations left, see below
-     - no violation
-     - ``make pnr BLOCK=abj_top``
+   * - Layout of each unit
+     - see Layout below
+     - no violation, equivalent
+     - ``make pnr BLOCK=NAME``
 
 Synthesis trades spare time for area, so the estimated slack is close to zero
 by design. The slack before repair has no buffers on wide nets, and we list
@@ -212,22 +212,6 @@ bits, built at elaboration, so synthesis sees balanced XOR trees. That left
      - 4
      - -80.1 ps
 
-The full top has not been laid out with the decoders in it. The layout notes
-below are from the front end and DMA alone.
-
-The top level does not close in layout yet. Detailed routing leaves 353
-violations (cut spacing and end-of-line keep-out on M4, M5 and V6), most of
-them in one area near the right edge of the core, so the flow stops before its
-final report and the equivalence check does not run. Hold repair already
-reaches its buffer limit at clock tree synthesis. Two netlists from earlier
-steps of the changes below routed without DRC violations. One of them had no
-setup or hold violation and the other missed hold at 64 endpoints, so the
-result moves with small netlist changes.
-An earlier run that reached the equivalence step stopped there, because the
-reference netlist is read without the register-file macros of the DMA read
-buffer. ``abj_ldpc_shift`` and ``abj_crc`` have no macros. The LDPC core has
-not been laid out.
-
 Top-level paths
 ---------------
 
@@ -268,3 +252,244 @@ Synthesis spends spare time on area, so the slack of a path before repair
 also moves when unrelated logic changes. One DMA path moved by 366 ps after a
 change in ``abj_queue_fetch`` alone. The layout estimate of the top level
 stayed positive in every run.
+
+Layout
+------
+
+``make synth`` gives ``abj_top`` 605,067 cells and 128 macros. That is far
+past the 40,000 cells up to which we lay out the top whole, so the engine is
+laid out unit by unit, each unit from the same ``syn/config.mk`` and
+``syn/abj.sdc``. ``make pnr BLOCK=NAME`` synthesizes one unit, places and
+routes it at WC and BC, proves the routed netlist equal to the unit's RTL and
+prints the unit's figures with ``scripts/pnr_report.py``. The report fails on a
+router DRC violation, a net without wires, negative setup or hold slack at
+either corner, an equivalence result other than a proof, or a missing figure.
+``make pnr-all`` lays out every unit in turn and prints all their figures.
+``PNR_KEEP_NETLIST=1`` lays out the last netlist again after a change of the
+layout settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+     - File list
+   * - ``abj_regs``
+     - AXI4-Lite register file
+     - ``syn/abj_regs.f``
+   * - ``abj_queue``
+     - fetch, checks, arbitration, job slots, code load, completion ring
+     - ``syn/abj_queue.f``
+   * - ``abj_dispatch``
+     - job dispatch to the decoders
+     - ``syn/abj_dispatch.f``
+   * - ``abj_dma``
+     - AXI4 manager, read buffer (4 macros)
+     - ``rtl/abj_dma.f``
+   * - ``abj_turbo_core``
+     - turbo decoder, without macros of its own
+     - ``rtl/abj_turbo_core.f``
+   * - ``abj_ldpc_core``
+     - LDPC core with the shared memories (124 macros)
+     - ``rtl/abj_ldpc_core.f``
+   * - ``abj_rate_rec``
+     - NR rate recovery
+     - ``rtl/abj_rate_rec.f``
+   * - ``abj_harq``
+     - HARQ combiner
+     - ``rtl/abj_harq.f``
+
+These units leave out a small part of the top: the loader, output pass, packer
+and CRC instance of ``abj_cb_ctrl`` around its core, the two instances of
+``abj_dma_rd_share`` and the reset synchronizer.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+The settings are OpenROAD-flow-scripts variables in ``syn/config.mk`` and four
+Tcl hooks beside it.
+
+* Every unit is placed at 40% core utilization and a placement density of
+  0.60, except ``abj_turbo_core`` at 30%.
+* A unit cut from the top carries the shared memory buses as ports
+  (``abj_turbo_core`` has 14,211 port bits, ``abj_dispatch`` 2,151 in a core of
+  about 18 um a side). Pins therefore take every track on M4 and M6 along the
+  horizontal edges and on M5 and M7 along the vertical edges.
+* ``syn/macros.tcl`` places the macros in rows from the lower left corner of
+  the core, sorted by size, all in orientation R0. Every macro has all its
+  signal pins on its left edge, and each gets a channel of at least 10 um on
+  that side. Each pin edge sits 3.2 um past a pair of M5 power straps (every
+  5.4 um). Rows are 10 um apart. ``MACRO_PLACE_HALO`` is 2 um each way. The fake
+  macros have no layout, so ``GDS_ALLOW_EMPTY`` names them. Their single
+  Liberty file is read at both corners.
+* ``syn/feedthrough.tcl`` puts one buffer on each net that runs from an input
+  port to an output port, after port buffering, so that hold repair has a cell
+  to grow on such a wire.
+* ``syn/post_cts.tcl`` sets the latency of the port clock from the finished
+  clock tree and runs the timing repair of that step in place of the flow's,
+  see below.
+* ``syn/final_figures.tcl`` writes the worst setup and hold slack of each
+  corner, the cell and macro counts, the nets without wires and the design
+  area into ``6_figures.rpt`` after the final extraction.
+
+Every unit sees the top's clock (2,500 ps, 50 ps of uncertainty) and port
+delays: a maximum of 30% of the period and a minimum of 50 ps on every input,
+and a maximum of 30% and a minimum of -20 ps on every output. The port delays
+are set against a virtual copy of the clock (``clk_io``), because the unit's
+ports face flops of the neighbouring units, which hang on the same clock tree
+as the unit's own flops. Against the ideal edge, a path from an input to a flop
+needs the whole insertion delay of the tree in hold delay. Before the clock
+tree exists, ``clk_io`` is 80 ps late. After it, ``syn/post_cts.tcl`` sets the
+median clock arrival at the unit's flops as the latency of ``clk_io`` and only
+then repairs setup and hold. A fixed latency did not fit every unit: about
+125 ps of insertion in ``abj_queue`` against up to 727 ps (WC) in
+``abj_ldpc_core``, whose first layout missed hold by 575 ps at its ports.
+
+Most hold repair comes from the 50 ps of clock uncertainty, which the top's
+constraints apply to hold as well as setup. Every short path between flops
+needs that much delay, and ``abj_queue`` had 7,776 such endpoints after the
+clock tree. The flow's hold repair stops at a buffer count of 20% of the
+instances, which left endpoints failing, so the repair in
+``syn/post_cts.tcl`` allows 60%.
+
+One timing exception is set. The removal check from ``rst_ni`` is not made at
+a unit's port (``set_false_path -hold -from rst_ni``). Every unit takes its
+reset from the top's reset synchronizer, and the removal check of that
+synchronized reset belongs to the top, where both of its ends have a
+propagated clock. Recovery is still checked in every unit. Because the top is
+not laid out whole, the removal check of the synchronized reset has not been
+made anywhere.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each row is one run of ``make pnr BLOCK=NAME``. Cells are standard cells after
+layout, without fill and tap cells, and the area is that of all cells but
+fill, macros included. Slack is the worst over all endpoints after the final
+extraction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area, utilization
+     - Setup WC, BC
+     - Hold WC, BC
+     - DRC
+     - Equivalence
+   * - ``abj_regs``
+     - 4,539
+     - 564 um², 53%
+     - 675.3 ps, 845.6 ps
+     - 38.1 ps, 9.9 ps
+     - 0
+     - equivalent
+   * - ``abj_queue``
+     - 56,531
+     - 7,021 um², 55%
+     - 439.8 ps, 873.6 ps
+     - 41.5 ps, 6.5 ps
+     - 0
+     - equivalent
+   * - ``abj_dispatch``
+     - 1,955
+     - 170 um², 68%
+     - 636.7 ps, 804.5 ps
+     - 0.9 ps, -9.3 ps
+     - 0
+     - equivalent
+   * - ``abj_turbo_core``
+     - 129,625
+     - 15,584 um², 43%
+     - 153.0 ps, 572.8 ps
+     - 32.4 ps, -9.3 ps
+     - 0
+     - not run
+
+The rows were not all taken with the same settings, because the settings
+changed between runs:
+
+* ``abj_regs`` was laid out before the feed-through buffers, the port clock and
+  the repair of ``syn/post_cts.tcl``, with the flow's macro placer (it has no
+  macros).
+* ``abj_queue`` had the feed-through buffers and a port clock fixed at 80 ps,
+  with the flow's repair followed by a second hold repair at 60%.
+* ``abj_dispatch`` had the feed-through buffers and the fixed 80 ps port clock,
+  without the second hold repair. It misses hold at BC by 9.3 ps on a short
+  path between flops, where the flow's hold repair had stopped at its buffer
+  limit.
+* ``abj_turbo_core`` was laid out with the port delays against the ideal
+  clock, without the reset exception, and before the pnr target ran the
+  equivalence check after a timing miss. It misses hold at BC by 9.3 ps on the
+  removal check from ``rst_ni``, where hold repair had stopped at its limit
+  after 18,852 buffers. It has not been laid out again.
+* ``abj_dma`` has the settings above. Its read buffer took four attempts at
+  macro placement. The flow's macro placer turned two of the four
+  ``fakeregfile_128x64`` by R180 and left 2.7 um before one pin edge, and the
+  router left 514 violations, nearly all on M4 at that pin edge. Pairs placed
+  back to back, with every second macro turned by MY, left 945, at the pin
+  edges of the turned macros. With every macro in R0 and a 10 um channel, 302
+  were left, shorts of M4 pin wires to VDD and VSS at the one pin edge that
+  lay 1 um past a pair of M5 power straps. With each pin edge 3.2 um past the
+  straps, detailed routing was still at work at the deadline of this run, with
+  26 to 29 violations from its tenth to its twelfth iteration, at the pin
+  edges. That count is the best figure, and the unit has no final report yet.
+* ``abj_ldpc_core`` was stopped during clock tree synthesis, with the 80 ps
+  port clock and the flow's macro placer. Its clock reached the flops after up
+  to 727 ps and the macro clock pins after 345 ps (WC), a skew of 429 ps. Hold
+  repair inserted 121,359 buffers and still missed by 93 ps at the write data
+  of the Q FIFO macros, and setup missed by 488 ps from ``b_land_q`` of the
+  scheduler to the output ``out_hard_o``. The macro placer also warned that
+  about 156 wires too many had to pass between the macros. It has not been
+  laid out again with the settings above.
+* ``abj_rate_rec`` and ``abj_harq`` have not been laid out.
+
+Every equivalence check that ran proved the routed netlist equal to the RTL.
+The reference now reads the macros as black boxes, and a check of the
+synthesized ``abj_dma`` netlist with its four ``fakeregfile_128x64`` as boxes
+passed in 2 min 47 s outside ``make pnr``. No routed netlist with macros has
+reached the equivalence step yet.
+
+
+Gate level
+----------
+
+``make gate`` runs the netlist of ``make synth`` in the simulator, outside CI,
+with the macro models of ``rtl/macros/`` and the ASAP7 cell models without
+their timing. Every flop starts at X.
+
+* ``gate_ldpc_single_cb`` and ``gate_turbo_k40_k6144`` take the inputs,
+  testbench, arguments and C model of ``top_ldpc_single_cb`` and
+  ``top_turbo_k40_k6144`` from their ``tests.mk`` variables. Only the line
+  ``-f rtl/abj_top.f`` of the test's file list is replaced, by the package
+  files, the netlist and ``dv/gate/abj_top.sv``, which gives the netlist the
+  parameter list of the RTL top.
+* ``gate_reset`` holds reset for 16 cycles with both buses idle, and fails on
+  any X on the AXI4 valid and ready outputs, ``irq_o`` and the AXI4-Lite ready
+  and response valid outputs in each of the 400 cycles after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``gate_reset``
+     - passes: every control output is known in each of the 400 cycles
+   * - ``gate_ldpc_single_cb``
+     - fails: the watchdog fires at 500,000 cycles
+   * - ``gate_turbo_k40_k6144``
+     - fails: the watchdog fires at 2,000,000 cycles
+
+Both decoder jobs finish their two CODE_LOAD jobs and no decoding job. In the
+LDPC run the AXI4 read address carries X from cycle 239, and ``ar_valid`` from
+cycle 240. A probe of every flop outside the LDPC core, rate recovery and HARQ
+found the first flop that turned X after being known: ``no_table_job_q`` of
+``abj_job_ctrl`` at cycle 140. It loads the dispatch FIFO entry at the read
+pointer on every cycle, also when the FIFO is empty and the entry was never
+written. At cycle 236, as the first LDPC job is dispatched, the read pointer
+and count of that FIFO, ``open_q`` of ``abj_dispatch`` and the addresses and
+state of the loader turn X. Whether the hang is only the pessimism of X in
+gates or a fault of the netlist is not settled. Both tests are in
+``dv/known_issues.list``.
+

@@ -74,7 +74,7 @@ checks completes with UNSUPPORTED.
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3 | `make accuracy` |
 | 400 MHz at the ASAP7 slow corner | met in the layout estimate (+28.6 ps); 802 endpoints still have negative slack before repair, worst -271.6 ps | `make synth` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | `abj_crc` and `abj_ldpc_shift` pass; the full top was not laid out with the decoders in it | `make pnr BLOCK=...` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | top laid out unit by unit; `abj_regs` and `abj_queue` pass; `abj_dispatch`, `abj_turbo_core`, `abj_dma` and `abj_ldpc_core` miss, see Known issues | `make pnr BLOCK=NAME`, `make pnr-all` |
 
 ## Known issues
 
@@ -84,8 +84,26 @@ checks completes with UNSUPPORTED.
   and write data and 4 in the LDPC core (`doc/physical.rst`). Two rounds of
   pipelining closed the core alone, the output pass, the packer and the CRC
   steps, but not these.
-* The full top has not been placed and routed since the decoders were added,
-  and the equivalence step has no model of the register-file macros.
+* The top (605,067 cells and 128 macros after synthesis) is laid out unit by
+  unit from one config and SDC (`doc/physical.rst`). `abj_regs` and
+  `abj_queue` route with no DRC violation, no setup or hold violation at WC
+  and BC, and equal to their RTL. `abj_dispatch` and `abj_turbo_core` miss hold
+  at BC by 9.3 ps. `abj_dma` still had 26 to 29 router DRC violations at the
+  pin edges of its read-buffer macros. `abj_ldpc_core` stopped in clock tree
+  synthesis with a 429 ps skew between its flops and its macros, and
+  `abj_rate_rec` and `abj_harq` have not been laid out. The units leave out
+  the loader, output pass and packer of `abj_cb_ctrl` around its core, and the
+  removal check of the synchronized reset, which belongs to the top, has not
+  been made.
+* The synthesized top does not finish an LDPC job in the simulator when every
+  flop starts at X (`gate_ldpc_single_cb`, `make gate`). The read pointer and
+  count of the dispatch FIFO in `abj_job_ctrl`, `open_q` of `abj_dispatch`
+  and the loader addresses turn X when the first job is dispatched, and the
+  AXI4 read channel carries X from then on. Before that, `no_table_job_q` of
+  `abj_job_ctrl` turns X, because it loads the FIFO entry at the read pointer
+  on every cycle, also while the FIFO is empty. Whether this is only the
+  pessimism of X in gates is not settled. The netlist leaves reset with every
+  control output known (`gate_reset`).
 * At Z = 320 and 352 a code block lands only after the previous decode and
   output pass, so the decoder waits for the loader there (design review
   row 12 is not built). Every other lifting size keeps the load overlap.
@@ -123,8 +141,9 @@ reference-model checks, every self-checking test under the simulator and
 under Verilator, the elaboration check of the synthesis tool, and the mutant
 run, all in one job pool. The test step prints a line `N passed, N failed`.
 `.ci/run` installs what the checks need and calls `make ci`. Targets outside CI: `make synth`,
-`make area`, `make pnr BLOCK=NAME`, `make coverage`, `make formal` and
-`make accuracy` and `make turbo-clique` (also run by the model checks).
+`make area`, `make gate` (the synthesized top in the simulator), `make pnr BLOCK=NAME`,
+`make pnr-all`, `make coverage`, `make formal` and `make accuracy` and `make turbo-clique`
+(also run by the model checks).
 Which tool carries out each step, with its version, is in
 `tools/README.rst`. The Python checks use py3gpp 0.6.0 and NumPy.
 
