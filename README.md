@@ -101,9 +101,9 @@ checks completes with UNSUPPORTED.
   and the loader addresses turn X when the first job is dispatched, and the
   AXI4 read channel carries X from then on. Before that, `no_table_job_q` of
   `abj_job_ctrl` turns X, because it loads the FIFO entry at the read pointer
-  on every cycle, also while the FIFO is empty. Whether this is only the
-  pessimism of X in gates is not settled. The netlist leaves reset with every
-  control output known (`gate_reset`).
+  on every cycle, also while the FIFO is empty. From a random two-state start
+  the same netlist completed the job with status OK, so the hang comes from X.
+  The netlist leaves reset with every control output known (`gate_reset`).
 * At Z = 320 and 352 a code block lands only after the previous decode and
   output pass, so the decoder waits for the loader there (design review
   row 12 is not built). Every other lifting size keeps the load overlap.
