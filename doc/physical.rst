@@ -432,9 +432,10 @@ changed between runs:
   edges of the turned macros. With every macro in R0 and a 10 um channel, 302
   were left, shorts of M4 pin wires to VDD and VSS at the one pin edge that
   lay 1 um past a pair of M5 power straps. With each pin edge 3.2 um past the
-  straps, detailed routing was still at work at the deadline of this run, with
-  26 to 29 violations from its tenth to its twelfth iteration, at the pin
-  edges. That count is the best figure, and the unit has no final report yet.
+  straps, detailed routing was still at work when we stopped it, with 26 to 30
+  violations at the pin edges from its sixth to its twenty-first iteration.
+  The best figure is 26 violations, and the unit has no timing or equivalence
+  figure after routing yet.
 * ``abj_ldpc_core`` was stopped during clock tree synthesis, with the 80 ps
   port clock and the flow's macro placer. Its clock reached the flops after up
   to 727 ps and the macro clock pins after 345 ps (WC), a skew of 429 ps. Hold

@@ -88,8 +88,8 @@ checks completes with UNSUPPORTED.
   unit from one config and SDC (`doc/physical.rst`). `abj_regs` and
   `abj_queue` route with no DRC violation, no setup or hold violation at WC
   and BC, and equal to their RTL. `abj_dispatch` and `abj_turbo_core` miss hold
-  at BC by 9.3 ps. `abj_dma` still had 26 to 29 router DRC violations at the
-  pin edges of its read-buffer macros. `abj_ldpc_core` stopped in clock tree
+  at BC by 9.3 ps. `abj_dma` still had 26 to 30 router DRC violations at the
+  pin edges of its read-buffer macros when routing was stopped. `abj_ldpc_core` stopped in clock tree
   synthesis with a 429 ps skew between its flops and its macros, and
   `abj_rate_rec` and `abj_harq` have not been laid out. The units leave out
   the loader, output pass and packer of `abj_cb_ctrl` around its core, and the
