@@ -411,8 +411,7 @@ The rows were not all taken with the same settings, because the settings
 changed between runs:
 
 * ``abj_regs`` was laid out before the feed-through buffers, the port clock and
-  the repair of ``syn/post_cts.tcl``, with the flow's macro placer (it has no
-  macros).
+  the repair of ``syn/post_cts.tcl``.
 * ``abj_queue`` had the feed-through buffers and a port clock fixed at 80 ps,
   with the flow's repair followed by a second hold repair at 60%.
 * ``abj_dispatch`` had the feed-through buffers and the fixed 80 ps port clock,
