@@ -4,8 +4,7 @@ Design review
 The architecture was reviewed before design work by reading it against the
 requirements and working concrete cases through it by hand. The table keeps
 each fault that was shown with a failing case, the fix taken into the design,
-and the test or run that covers it. A test name refers to ``make test``; a
-case marked "not built" names a fix that is not in this build.
+and the test or run that covers it. A test name refers to ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -20,10 +19,9 @@ case marked "not built" names a fix that is not in this build.
      - BG1 at Z = 320 or 352 uses four chunks per column. With every column
        present, 66 × 4 = 264 landing rows are needed against 256.
      - high
-     - Core columns are landed straight into the pool and only the degree-1
-       rows stay in the landing buffer, so 264 rows are never needed. Such a
-       block lands after the previous decode and output pass, and the landing
-       buffer is held until its own output pass ends.
+     - The landing rows from 256 up go into landing macros that a four-chunk
+       row leaves unused, and the landing copy moves every row into the pool,
+       with the degree-1 rows in unused macros of the record rows (row 12).
      - ``ldpc_core_four``, ``ldpc_core_four_mix``, ``cb_ctrl_four_bg1``,
        ``cb_ctrl_mix_bg1``, ``top_harq_wide_z`` (every column present,
        combined, between Z = 384 jobs).

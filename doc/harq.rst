@@ -160,8 +160,8 @@ the depth of the tag FIFO.
 In ``abj_cb_ctrl`` the loader hands a block to the combiner and to rate
 recovery in the same cycle, and ``land_done_i`` is the rate-recovery pulse of
 a block with HARQ on. The landing row port is shared by address, as
-``cb_ctrl.rst`` describes, so at four chunks the core rows are combined in the
-pool and the degree-1 rows in the landing buffer.
+``cb_ctrl.rst`` describes, so at four chunks the combiner reads and writes the
+landing rows of every column like at any other size.
 
 Assertions
 ----------
