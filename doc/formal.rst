@@ -153,9 +153,9 @@ steps.
        popped once, by its own client and in landing order, and the used
        slots equal the listed beats (see the DMA notes)
      - ``abj_dma_rd``, two clients, 16 slots, two reads outstanding
-     - ``abj_dma_slots`` ``bmc``, smtbmc yices
+     - ``abj_dma_slots`` ``bmc``, smtbmc bitwuzla
      - bounded, 12 cycles
-     - PASS, 1,142 s (348 s processor time, loaded machine)
+     - PASS, 71 s
    * - The same, unbounded
      - same
      - ``abj_dma_slots`` ``prove_induction``, smtbmc yices

@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 prove_induction: smtbmc yices
 cover: smtbmc yices
 
