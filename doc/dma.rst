@@ -300,7 +300,7 @@ Measured with ``sby -f formal/abj_dma_slots.sby TASK``, the command that
        10, a freed slot given again after 12, a full 8-slot share after 15
    * - ``bmc``
      - 12 cycles
-     - PASS, 1,142 s wall clock, 348 s of processor time
+     - PASS, 71 s under bitwuzla
    * - ``prove_induction``
      - k = 1
      - not decided, see below
@@ -308,9 +308,9 @@ Measured with ``sby -f formal/abj_dma_slots.sby TASK``, the command that
 The bounded task checks every input sequence of 12 cycles from reset. That
 depth reaches cut bursts, pops of both clients and a freed slot given again,
 which are the cases where a slot could be given twice or a beat lost, but not
-a full share or a full buffer. We chose it because its 348 s of processor
-time fit the formal step's 600 s limit, which counts wall clock time, so on a
-loaded machine the task can still time out. The k-induction task is the
+a full share or a full buffer. A depth of 16, which reaches a full share,
+was still at step 13 after five minutes, past the formal step's limit of
+300 s per task. The k-induction task is the
 unbounded proof. Its invariants pass the base case, but the induction step
 did not end in the time we had on the shared machine, so the task is listed
 in ``formal/known_issues.list``. The concurrent forms hold on every seed of
