@@ -124,7 +124,7 @@ LDPC core alone were taken before it was connected, with the same rules and
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 125,795 um², including 128 macros
+     - 127,430 um², including 128 macros
      -
      - ``make synth``
    * - ``abj_ldpc_core`` cell area
@@ -136,13 +136,13 @@ LDPC core alone were taken before it was connected, with the same rules and
      - under 1,048,576 bits
      - ``make synth``
    * - Setup slack at WC, layout estimate
-     - 28.6 ps (``abj_top``), 3.1 ps (``abj_ldpc_core`` alone)
+     - 57.1 ps (``abj_top``), 3.1 ps (``abj_ldpc_core`` alone)
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair
-     - -271.6 ps at 802 endpoints (``abj_top``), 20.4 ps (``abj_ldpc_core``
+     - -6.7 ps at 51 endpoints (``abj_top``), 20.4 ps (``abj_ldpc_core``
        alone)
-     -
+     - 0 ps or more
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
      - 1,285 um² and 56 um² against 935 um², ratio 1.435
@@ -212,12 +212,42 @@ bits, built at elaboration, so synthesis sees balanced XOR trees. That left
      - 4
      - -80.1 ps
 
+A third round closed these groups in the RTL, again with the clock and the
+constraints unchanged:
+
+* Rate recovery de-interleaves before its input FIFO, keeps registered head
+  counts and segment reach, writes its slot buffers one stage later and steps
+  to the next segment behind a flag (``doc/rate_rec.rst``). Its divider keeps
+  a remainder of the divisor's width and brings the dividend bits down one per
+  cycle.
+* The DMA selects clients one-hot, registers its burst lengths, keeps head
+  registers on the record and W order queues and holds two AW entries
+  (``doc/dma.rst``).
+* The write buffer of the LDPC scheduler picks one drain candidate per bank
+  from registers, compares its rows with the issue-stage row a cycle ahead,
+  and takes the prefetch's bank claim without waiting for the issue decision.
+
+``make synth`` then reports 51 endpoints with negative slack before repair,
+worst -6.7 ps, and a layout estimate of +57.1 ps. Fifty are the mark bits of
+the scoreboard, fed by the degree-1 flag of the issue stage through the
+hazard and issue decision, and one is the rate-recovery divider, fed by Ncb
+through the k0 product. The run is repeatable, and the same netlist comes out
+twice. Registering both decisions one stage earlier removed these 51
+endpoints, but synthesis then traded the spare time elsewhere and 11 other
+endpoints failed, worst -161.3 ps, from the read pointer of the output packer
+through the address adder of DMA write client 5, and inside the rate-recovery
+pass logic. That change was not kept. Several paths of 2.4 to 2.6 ns
+therefore sit close to the clock, and a full close needs one more register
+stage in the packer's write request and in the rate-recovery pass decisions.
+The 400 MHz target is missed before repair by this margin and met by the
+layout estimate.
+
 Top-level paths
 ---------------
 
-Four groups of top-level paths missed the clock before repair, by up to
-124.9 ps. They were fixed in the RTL, with the clock and the constraints
-unchanged:
+Before the decoders were connected, four groups of paths in the front end
+and the DMA missed the clock before repair, by up to 124.9 ps. They were fixed
+in the RTL, with the clock and the constraints unchanged:
 
 * The read buffer slot of an R beat is the lowest free slot of a 128-bit map.
   ``abj_dma_rd`` finds it with a tree of pairwise picks instead of a linear
@@ -240,8 +270,8 @@ The last two were not among the failing paths at first. Once the DMA paths
 were fixed, synthesis spent their spare time on area, and in that run they
 ended between -41.9 ps and 3.4 ps.
 
-After these changes ``make synth`` reports no top-level endpoint with negative
-slack before repair. Two endpoints still keep less than 10% of the period, at
+After these changes ``make synth`` reported no endpoint of that top level with
+negative slack before repair. Two endpoints still keep less than 10% of the period, at
 223.6 ps and 247.4 ps. Both are ``slot_state_q`` of ``abj_queue_fetch``, fed by
 the response fields of a returning descriptor beat, which leave the output
 queue of the DMA read path through its read pointer. The pointer fans out to
