@@ -3,9 +3,10 @@ Verification flow
 
 Every check runs from the repository root through the top-level Makefile. CI
 runs ``make ci``, which holds ``lint``, ``model-check``, ``test``, ``elab``,
-``mutants`` and ``coverage`` in one make run with one pool of ``JOBS`` jobs
-(all cores unless set). Each step runs even when another one failed, and the
-run fails if any step failed. How the steps share the cores is described under CI time below.
+``mutants``, ``coverage`` and ``formal`` in one make run with one pool of
+``JOBS`` jobs (all cores unless set). Each step runs even when another one
+failed, and the run fails if any step failed. How the steps share the cores is
+described under CI time below.
 Which tool carries out each step is listed in ``tools/README.rst``.
 
 Lint
@@ -422,5 +423,6 @@ Formal
 
 ``make formal`` runs every task of ``formal/*.sby``. The properties, engines
 and depths are listed in ``doc/formal.rst``. Each property is also written as a
-concurrent assertion and run in simulation by the ``formal_sva_*`` tests. The
-formal target is not yet part of ``make ci``.
+concurrent assertion and run in simulation by the ``formal_sva_*`` tests. Each
+task has 300 s of wall time in CI. Tasks named in ``formal/known_issues.list``
+still run, and their failures are listed apart.
