@@ -24,9 +24,11 @@ module abj_hazard_check #(
     input logic [AddrBits-1:0] wr_post_addr_i,
     input logic                wr_rec_i,
     input logic [AddrBits-1:0] wr_rec_addr_i,
+    input logic                rec_keep_i,
     input logic [   Banks-1:0] busy_i,
     input logic                awaited_valid_i,
-    input logic [AddrBits-1:0] awaited_addr_i
+    input logic                awaited_load_i,
+    input logic [AddrBits-1:0] awaited_next_i
 );
 
   // ROW STATES
@@ -45,6 +47,7 @@ module abj_hazard_check #(
   logic [          1:0][AddrBits-1:0] clr_addr;
   logic [    Banks-1:0]               wr_en;
   logic [CountBits-1:0]               count;
+  logic [ AddrBits-1:0]               awaited_addr_q;
 
   abj_ldpc_scoreboard #(
       .Rows      (Rows),
@@ -88,11 +91,15 @@ module abj_hazard_check #(
       .rec_valid_i    (wr_rec_i),
       .rec_addr_i     (wr_rec_addr_i),
       .rec_data_i     ('0),
+      .rec_keep_i     (rec_keep_i),
       .busy_i         (busy_i),
       .awaited_valid_i(awaited_valid_i),
-      .awaited_addr_i (awaited_addr_i),
+      .awaited_addr_i (awaited_addr_q),
+      .awaited_load_i (awaited_load_i),
+      .awaited_next_i (awaited_next_i),
       .wr_en_o        (wr_en),
       .wr_row_o       (),
+      .wr_keep_o      (),
       .wr_data_o      (),
       .clr_valid_o    (clr_valid),
       .clr_addr_o     (clr_addr),
@@ -134,6 +141,12 @@ module abj_hazard_check #(
         prefetch_next_q <= prefetch_after_i;
       end
     end
+  end
+
+  // The awaited row is the issue-stage row register of the scheduler. It has no reset, as
+  // there, because the write buffer compares its slots with the row it takes in every cycle.
+  always_ff @(posedge clk_i) begin
+    if (awaited_load_i) awaited_addr_q <= awaited_next_i;
   end
 
   // ROW RECORD
@@ -239,15 +252,15 @@ module abj_hazard_check #(
   logic [Rows-1:0][CountBits-1:0] chances_q;
   logic                           awaited_held;
 
-  assign awaited_held = awaited_valid_i && state_q[awaited_addr_i] == Held;
+  assign awaited_held = awaited_valid_i && state_q[awaited_addr_q] == Held;
 
   for (genvar r = 0; r < Rows; r++) begin : g_bound
     localparam logic [AddrBits-1:0] Row = AddrBits'(r);
     logic chance;
 
     assign chance = state_q[r] == Held && !busy_i[Row[BankBits-1:0]]
-                    && !(awaited_held && awaited_addr_i != Row
-                         && awaited_addr_i[BankBits-1:0] == Row[BankBits-1:0]);
+                    && !(awaited_held && awaited_addr_q != Row
+                         && awaited_addr_q[BankBits-1:0] == Row[BankBits-1:0]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) chances_q[r] <= '0;
@@ -270,6 +283,7 @@ module abj_hazard_check #(
       two_clears_k : cover (clr_valid == 2'b11);
       late_drain_k : cover (cleared[0] && 32'(chances_q[0]) == Depth - 1);
       issue_waits_k : cover (issue_loaded_q && issue_marked && state_q[issue_addr_q] == Held);
+      awaited_drain_k : cover (awaited_held && cleared[awaited_addr_q] && clr_valid == 2'b11);
     end
   end
 
@@ -322,6 +336,12 @@ module abj_hazard_check #(
       ahead = '0;
       for (int j = 0; j < Depth; j++) begin
         if (j != i && slot_valid[j] && slot_older[j][i]) ahead += 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (started_q) begin
+        awaited_match_c : assert (u_wbuf.awaited_match_q[i] == (slot_addr[i] == awaited_addr_q));
       end
     end
 

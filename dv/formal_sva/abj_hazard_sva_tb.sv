@@ -34,7 +34,10 @@ module abj_hazard_sva_tb;
   logic        [ AddrBits-1:0]               wr_rec_addr;
   logic        [    Banks-1:0]               busy;
   logic                                      awaited_valid;
+  logic                                      awaited_load;
+  logic        [ AddrBits-1:0]               awaited_next;
   logic        [ AddrBits-1:0]               awaited_addr;
+  logic                                      rec_keep;
   logic        [          1:0]               clr_valid;
   logic        [          1:0][AddrBits-1:0] clr_addr;
   logic        [    Banks-1:0]               wr_en;
@@ -82,11 +85,15 @@ module abj_hazard_sva_tb;
       .rec_valid_i    (wr_rec),
       .rec_addr_i     (wr_rec_addr),
       .rec_data_i     ({8'(wr_rec_addr + 1'b1), 8'(wr_rec_addr)}),
+      .rec_keep_i     (rec_keep),
       .busy_i         (busy),
       .awaited_valid_i(awaited_valid),
       .awaited_addr_i (awaited_addr),
+      .awaited_load_i (awaited_load),
+      .awaited_next_i (awaited_next),
       .wr_en_o        (wr_en),
       .wr_row_o       (),
+      .wr_keep_o      (),
       .wr_data_o      (),
       .clr_valid_o    (clr_valid),
       .clr_addr_o     (clr_addr),
@@ -131,6 +138,7 @@ module abj_hazard_sva_tb;
   int unsigned issue_stalls = 0;
   int unsigned prefetch_stalls = 0;
   int unsigned full_cycles = 0;
+  int unsigned awaited_waits = 0;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -156,6 +164,11 @@ module abj_hazard_sva_tb;
     end
   end
 
+  // The awaited row is the issue-stage row register, with no reset as in the scheduler.
+  always @(posedge clk) begin
+    if (awaited_load) awaited_addr <= awaited_next;
+  end
+
   // ROW RECORD OF THE STIMULUS
   typedef enum int {
     Idle,
@@ -175,6 +188,7 @@ module abj_hazard_sva_tb;
       end
       held = 0;
     end else begin
+      if (awaited_valid && state[awaited_addr] == Held) awaited_waits++;
       for (int k = 0; k < 2; k++) begin
         if (clr_valid[k]) begin
           state[clr_addr[k]] = Idle;
@@ -235,15 +249,18 @@ module abj_hazard_sva_tb;
       busy = ~(Banks'(1) << $urandom_range(Banks - 1));
       if ($urandom_range(1) == 0) busy &= ~(Banks'(1) << $urandom_range(Banks - 1));
     end
-    awaited_valid = issue_marked && $urandom_range(1) == 0;
-    awaited_addr  = issue_addr;
+    rec_keep      = $urandom_range(1) == 0;
+    awaited_valid = $urandom_range(1) == 0;
+    awaited_load  = $urandom_range(2) == 0;
+    awaited_next  = random_row();
     if (heavy) begin
-      // any held row may be the one the issue stage waits for
+      // any held row may be the one the issue stage waits for next
       row = random_row();
       if (state[row] == Held) begin
-        awaited_valid = 1'b1;
-        awaited_addr  = row;
+        awaited_load = 1'b1;
+        awaited_next = row;
       end
+      if (state[awaited_addr] == Held) awaited_valid = 1'b1;
     end
 
     // marks of idle rows, the record rows apart from the posterior row
@@ -317,6 +334,7 @@ module abj_hazard_sva_tb;
     wr_post       = 1'b0;
     wr_rec        = 1'b0;
     awaited_valid = 1'b0;
+    awaited_load  = 1'b0;
   endtask
 
   task automatic awaited_phase();
@@ -336,7 +354,8 @@ module abj_hazard_sva_tb;
     busy = '0;
     while (held != 0) @(negedge clk);
 
-    // mark the old row and the first pair, then write both with banks 1 to 3 read
+    // Mark the old row and the first pair, then write both with banks 1 to 3 read. The
+    // issue-stage row is loaded a cycle ahead of each wait.
     post_mark = 1'b1;
     post_addr = old_row;
     rec_mark  = 1'b1;
@@ -351,6 +370,8 @@ module abj_hazard_sva_tb;
     wr_rec                    = 1'b1;
     wr_rec_addr               = base + AddrBits'(4);
     rec_of[base+AddrBits'(4)] = 1'b0;
+    awaited_load              = 1'b1;
+    awaited_next              = base + AddrBits'(4);
 
     // each cycle: await the previous pair, write the next, mark the one after
     for (int j = 1; j < Pairs; j++) begin
@@ -358,7 +379,8 @@ module abj_hazard_sva_tb;
       quiet();
       busy                = 4'b1100;
       awaited_valid       = 1'b1;
-      awaited_addr        = base + AddrBits'(4 * j);
+      awaited_load        = 1'b1;
+      awaited_next        = base + AddrBits'(4 * (j + 1));
       wr_rec              = 1'b1;
       wr_rec_addr         = base + AddrBits'(4 * (j + 1));
       rec_of[wr_rec_addr] = 1'b0;
@@ -388,7 +410,10 @@ module abj_hazard_sva_tb;
     wr_rec_addr   = '0;
     busy          = '0;
     awaited_valid = 1'b0;
-    awaited_addr  = '0;
+    rec_keep      = 1'b0;
+    // The awaited row is loaded during reset to keep X out of the slot compares.
+    awaited_load  = 1'b1;
+    awaited_next  = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -404,10 +429,11 @@ module abj_hazard_sva_tb;
     rec_mark  = 1'b0;
     $display("%0d rows marked, %0d cleared, %0d issue stalls, %0d prefetch stalls, %0d cycles full",
              marks, clears, issue_stalls, prefetch_stalls, full_cycles);
-    $display("%0d awaited-row phases", phases);
+    $display("%0d awaited-row phases, %0d cycles awaiting a held row", phases, awaited_waits);
     if (clears < Cycles / 10) $error("only %0d rows cleared", clears);
     if (issue_stalls == 0 || prefetch_stalls == 0) $error("no read was held back");
     if (phases == 0) $error("no awaited-row phase ran");
+    if (awaited_waits == 0) $error("no held row was awaited");
     $display("PASS formal_sva_hazard");
     $finish;
   end
