@@ -320,7 +320,9 @@ module abj_hazard_sva_tb;
   // A row in bank 1 waits while each cycle brings a record pair into banks 0 and 1 and the
   // issue stage awaits the bank-0 row of the pair before. The first drain then takes the
   // awaited row, and the second must take the old row rather than the younger bank-1 row.
-  // Random traffic seldom builds this, so it is driven on purpose in rows outside the window.
+  // Every other phase moves the pairs to banks 3 and 0 with only bank 2 read, so the second
+  // drain must also prefer the old row to the younger bank-3 row. Random traffic seldom
+  // builds either, so they are driven on purpose in rows outside the window.
   localparam int unsigned Pairs = Depth + 2;
 
   int unsigned phases = 0;
@@ -340,12 +342,25 @@ module abj_hazard_sva_tb;
   task automatic awaited_phase();
     logic [AddrBits-1:0] base;
     logic [AddrBits-1:0] old_row;
+    logic [AddrBits-1:0] bank0;  // offset of the bank-0 row within a pair
+    logic [ Banks-1:0] read_first;
+    logic [ Banks-1:0] read_rest;
 
     // The old row is a core row, below the frame-offset table's end, in bank 1.
     base    = AddrBits'(256 + 64 * (phases % 4));
     old_row = AddrBits'(32 + 4 * (phases % 16) + 1);
+    if (phases % 2 == 0) begin
+      bank0      = '0;
+      read_first = 4'b1110;
+      read_rest  = 4'b1100;
+    end else begin
+      base       = base + AddrBits'(3);
+      bank0      = AddrBits'(1);
+      read_first = 4'b1111;
+      read_rest  = 4'b0100;
+    end
     if (state[old_row] != Idle) return;
-    for (int r = 0; r < 4 * (Pairs + 1); r++) begin
+    for (int r = 0; r < 4 * (Pairs + 2); r++) begin
       if (state[base+AddrBits'(r)] != Idle) return;
     end
 
@@ -364,23 +379,23 @@ module abj_hazard_sva_tb;
     quiet();
     wr_post                   = 1'b1;
     wr_post_addr              = old_row;
-    busy                      = 4'b1110;
+    busy                      = read_first;
     rec_mark                  = 1'b1;
     rec_addr                  = base + AddrBits'(8);
     wr_rec                    = 1'b1;
     wr_rec_addr               = base + AddrBits'(4);
     rec_of[base+AddrBits'(4)] = 1'b0;
     awaited_load              = 1'b1;
-    awaited_next              = base + AddrBits'(4);
+    awaited_next              = base + AddrBits'(4) + bank0;
 
     // each cycle: await the previous pair, write the next, mark the one after
     for (int j = 1; j < Pairs; j++) begin
       @(negedge clk);
       quiet();
-      busy                = 4'b1100;
+      busy                = read_rest;
       awaited_valid       = 1'b1;
       awaited_load        = 1'b1;
-      awaited_next        = base + AddrBits'(4 * (j + 1));
+      awaited_next        = base + AddrBits'(4 * (j + 1)) + bank0;
       wr_rec              = 1'b1;
       wr_rec_addr         = base + AddrBits'(4 * (j + 1));
       rec_of[wr_rec_addr] = 1'b0;
