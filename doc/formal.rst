@@ -37,7 +37,11 @@ Times are the wall clock of each task as printed by ``make formal``, on an
 eight-core machine shared with other work. That target runs the 16 tasks one
 after the other, which took 3 min 40 s in all. The longest task is the HARQ
 ``bmc`` at 111 s. In ``make ci`` the tasks share the job pool with the other
-steps.
+steps. The two hazard tasks were measured again on their own, by
+``make build/formal/abj_ldpc_hazard-prove.proof`` and
+``make build/formal/abj_ldpc_hazard-cover.proof``, after the write buffer
+moved its awaited-row compare a cycle ahead, so the total above predates
+them.
 
 .. list-table::
    :header-rows: 1
@@ -124,7 +128,7 @@ steps.
        four buffer slots
      - ``abj_ldpc_hazard`` ``prove``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 23 s
+     - PASS, 67 s
    * - Reachability of the hazard proof (see below)
      - same
      - ``abj_ldpc_hazard`` ``cover``, smtbmc yices
@@ -337,7 +341,17 @@ scheduler's side of the contract:
 * the rows held plus the rows arriving never exceed the buffer's slots,
   which the scheduler's write credits give.
 
-Bank reads (``busy_i``) and the awaited row are free.
+Bank reads (``busy_i``), ``rec_keep_i`` and ``awaited_valid_i`` are free.
+The awaited row is not. In ``abj_ldpc_sched`` it is the issue-stage row
+register ``i_addr_q``, and the write buffer compares its slots with the row
+that register takes one cycle ahead (``awaited_next_i`` when
+``awaited_load_i`` is high, else ``awaited_addr_i``). The harness therefore
+drives ``awaited_addr_i`` from a register of its own, without reset as in
+the scheduler, which takes the free ``awaited_next_i`` whenever the free
+``awaited_load_i`` is high. That register is kept apart from the
+scoreboard's issue row, so the harness allows more than the scheduler, where
+both are one register. ``wr_keep_o`` is left open because no property reads
+it.
 
 The read property is stated for both readers of the pool. The issue stage
 reads its row when ``issue_marked_o`` is low, so the row must then be idle,
@@ -360,10 +374,12 @@ whole path in the core tests, with a bound of 4096 cycles.
 The induction aids tie the row record to ``marked_q`` and to the three
 tracking registers of the scoreboard, match each held row to exactly one
 valid buffer slot, keep the age matrix of the buffer a strict total order
-over the valid slots, and bound each row's chances by Depth minus the number
-of older rows. The cover task reaches a full buffer, two clears in a cycle,
-a row cleared in its last chance, and an issue row held back by a buffered
-write.
+over the valid slots, bound each row's chances by Depth minus the number
+of older rows, and hold the buffer's registered awaited-row compare
+(``awaited_match_q``) equal to the compare of each slot with the awaited
+row. The cover task reaches a full buffer, two clears in a cycle, a row
+cleared in its last chance, an issue row held back by a buffered write, and
+a held awaited row cleared in a cycle with two clears.
 
 HARQ read after write
 ---------------------
@@ -465,10 +481,15 @@ below. They are not part of ``make formal``, and the RTL was not changed.
      - ``issue_track_c`` (an aid) at step 2, ``issue_read_idle_c`` in the
        induction step
    * - ``abj_ldpc_wbuf``
-     - second drain picks the youngest row instead of the oldest
-     - ``prove`` fails in the induction step, and a bounded run of 16
-       cycles
-     - ``drain_by_bound_c`` at step 8
+     - second drain takes the youngest row of its bank instead of the
+       bank's candidate
+     - ``prove``
+     - ``drain_by_bound_c`` in the induction step, and the base case passes
+   * - ``abj_ldpc_wbuf``
+     - second drain takes the youngest of the bank candidates instead of
+       the oldest
+     - ``prove``
+     - ``drain_by_bound_c`` in the induction step, and the base case passes
    * - ``abj_harq``
      - reads not held back for open writes of other jobs
      - ``prove`` fails in the induction step, and ``bmc``
@@ -479,6 +500,15 @@ The job-slot test bug that frees every done slot was also run in
 ``formal_sva_jobs``. Under the simulator ``slot_not_reused_a`` fired, and
 under Verilator, which stops at the first failure, the unit's own
 ``free_done_once_a`` fired first.
+
+The write-buffer bug was first written for an earlier buffer that drained
+any held row rather than one candidate per bank. There a bounded run of 16
+cycles failed at ``drain_by_bound_c`` at step 8. The present buffer takes it
+in the two forms of the table. A failure of the induction step alone can
+start from an unreachable state. Bounded runs of 16 cycles under smtbmc
+yices were stopped unfinished at step 5 on both copies, after about one and
+six minutes, so the reachable failures of these two bugs come from the
+simulation runs below.
 
 The new test bugs of the dispatcher, the scoreboard and the HARQ combiner were
 also run under the simulator with seed 1. The dispatcher bug fired
@@ -492,8 +522,15 @@ that way needs awaited hits on younger rows in several chances running, which
 random traffic did not produce. The testbench therefore drives that pattern
 every 2,000 cycles: an old row waits in bank 1 while each cycle brings a
 record pair into banks 0 and 1 and the issue stage awaits the bank-0 row of
-the pair before. With it, ``drain_by_bound_a`` fires on the bug at seed 1
-under both simulators, and the unchanged RTL passes seeds 1 to 3.
+the pair before. The awaited row is loaded into the issue-stage row
+register one cycle ahead of each wait, as the scheduler does. That pattern
+catches only the first form of the bug, because with banks 0 and 1 free
+both bank candidates drain in whatever order. Every other phase therefore
+places the pairs in banks 3 and 0 with only bank 2 read, so the second
+drain chooses between the old row and a younger bank-3 row. With both
+patterns, ``drain_by_bound_a`` fires on each form at seed 1 under both
+simulators, and the unchanged RTL passes seeds 1 to 3 under the simulator
+and seed 1 under Verilator.
 
 Limits
 ------
