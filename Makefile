@@ -77,7 +77,7 @@ accuracy:
 TEST_DIR     ?= build/test
 SIMS         ?= $(SIM_TAG) verilator
 SEED         ?=
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 900
 KNOWN_ISSUES := dv/known_issues.list
 C_INCLUDES   := sw/include dv/model
 

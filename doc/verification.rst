@@ -58,7 +58,7 @@ to ``build/test/SIM/NAME/SEED.log`` and is sorted into one of these results:
   with ``FAIL``).
 * FAIL when an error line is present. A check, an assertion or the testbench's
   cycle watchdog has fired.
-* BUILD, TIMEOUT (600 s of wall time), CRASH or NOPASS (a clean exit without a
+* BUILD, TIMEOUT (900 s of wall time), CRASH or NOPASS (a clean exit without a
   PASS line).
 
 Only PASS counts as passed. A missing tool ends as BUILD and is counted as a
