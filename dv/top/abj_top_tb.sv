@@ -57,6 +57,24 @@ module abj_top_tb;
       .req_o (axil_req[i]),
       .rsp_i (axil_rsp[i])
     );
+
+    // Port cover points of the first instance
+    if (i == 0) begin : g_cover
+      abj_top_cover #(
+        .axi_req_t (axi_req_t),
+        .axi_rsp_t (axi_rsp_t),
+        .axil_req_t(axil_req_t),
+        .axil_rsp_t(axil_rsp_t)
+      ) u_cover (
+        .clk_i     (clk_inst[i]),
+        .rst_ni    (rst_n[i]),
+        .axil_req_i(axil_req[i]),
+        .axil_rsp_i(axil_rsp[i]),
+        .axi_req_i (axi_req[i]),
+        .axi_rsp_i (axi_rsp[i]),
+        .irq_i     (irq[i])
+      );
+    end
   end
 
   abj_axi_mem #(
@@ -702,6 +720,7 @@ module abj_top_tb;
   endtask
 
 `include "abj_top_tests.svh"
+`include "abj_top_cover_tests.svh"
 
   // TEST SELECTION
   // Test names that start with ldpc_ or turbo_, and harq, run jobs against the job models on
@@ -785,6 +804,7 @@ module abj_top_tb;
         "cpl_counts": test_cpl_counts();
         "index_wrap": test_index_wrap();
         "drain_timeout": test_drain_timeout();
+        "cpl_decerr": test_cpl_decerr();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

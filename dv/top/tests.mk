@@ -108,3 +108,11 @@ top_drain_timeout_SEEDS := 1 2
 top_drain_timeout_ARGS = +test=drain_timeout $(TOP_ARGS)
 top_drain_timeout_C = $(TOP_C)
 top_drain_timeout_PREP = $(TOP_PREP)
+
+TESTS += top_cpl_decerr
+top_cpl_decerr_FILES := dv/top/top_tb.f
+top_cpl_decerr_TOP := abj_top_tb
+top_cpl_decerr_SEEDS := 1
+top_cpl_decerr_ARGS = +test=cpl_decerr $(TOP_ARGS)
+top_cpl_decerr_C = $(TOP_C)
+top_cpl_decerr_PREP = $(TOP_PREP)
