@@ -202,6 +202,7 @@
       "ldpc_utilization": test_ldpc_utilization();
       "ldpc_loader": test_ldpc_loader();
       "harq": test_ldpc_harq();
+      "harq_faults": test_harq_faults();
       default: test_ldpc_directed();
     endcase
   endtask

@@ -738,7 +738,7 @@ module abj_top_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ring_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("cases=%s", case_dir));
-    if (test_name.substr(0, 4) == "ldpc_" || test_name == "harq") begin
+    if (test_name.substr(0, 4) == "ldpc_" || test_name == "harq" || test_name == "harq_faults") begin
       watchdog_limit = 500_000;
       test_kind = KindLdpc;
     end else if (test_name.substr(0, 5) == "turbo_") begin
@@ -831,5 +831,6 @@ module abj_top_tb;
 `include "abj_top_jobs.svh"
 `include "abj_top_ldpc_tests.svh"
 `include "abj_top_turbo_tests.svh"
+`include "abj_top_fault_tests.svh"
 
 endmodule

@@ -198,6 +198,7 @@
       "turbo_mixed": test_turbo_mixed();
       "turbo_abort": test_turbo_abort();
       "turbo_slverr": test_turbo_slverr();
+      "turbo_faults": test_turbo_faults();
       "turbo_reset_mid": test_turbo_reset_mid();
       "turbo_random": test_turbo_random();
       "turbo_cycles": test_turbo_cycles();

@@ -22,6 +22,9 @@ def chain(tb, first_buf, **fields):
     return jobs
 
 
+SMALL = dict(bg=2, z=64, kprime=600, e=[1600], snr_db=0.0)
+
+
 # Jobs run one at a time unless a job's action is "together", which announces it with the next one.
 CASES = {
     "rv_chain": chain("bg1", 0, bg=1, z=104, kprime=2000, qm=2, e=[2400], snr_db=-2.0) +
@@ -68,6 +71,28 @@ CASES = {
         job(name="z352_rv0", tb="d", z=352, harq=1, wr_buf=2, e=[23232], snr_db=-1.0),
         job(name="z352_rv2", tb="d", z=352, rv=2, harq=2, rd_buf=2, wr_buf=3, e=[23232], snr_db=-1.0),
         job(name="z384_after", tb="e", e=[25344], snr_db=1.0),
+    ],
+    # A fault on each LDPC client of the DMA, then an abort behind the first output burst of a job
+    # of three code blocks. Clean jobs between them show that the engine goes on.
+    "faults": [
+        job(name="llr_slverr", **SMALL, action="slverr_llr"),
+        job(name="llr_decerr", **SMALL, action="decerr_llr"),
+        job(name="clean_llr", **SMALL),
+        job(name="first", tb="f", harq=1, wr_buf=0, **SMALL),
+        job(name="harq_read_slverr", tb="f", rv=2, harq=2, rd_buf=0, wr_buf=1, **SMALL,
+            action="slverr_harqrd"),
+        job(name="harq_read_decerr", tb="f", rv=2, harq=2, rd_buf=0, wr_buf=2, **SMALL,
+            action="decerr_harqrd"),
+        job(name="harq_write_decerr", tb="f", rv=2, harq=2, rd_buf=0, wr_buf=3, **SMALL,
+            action="decerr_harqwr"),
+        job(name="retransmission", tb="f", rv=2, harq=2, rd_buf=0, wr_buf=4, **SMALL),
+        job(name="output_slverr", **SMALL, action="slverr_out"),
+        job(name="output_decerr", **SMALL, action="decerr_out"),
+        job(name="result_slverr", **SMALL, action="slverr_result"),
+        job(name="result_decerr", **SMALL, action="decerr_result"),
+        job(name="clean_write", **SMALL),
+        job(name="output_abort", num_cb=3, e=[25344] * 3, snr_db=1.0, action="abort_out"),
+        job(name="clean_abort", **SMALL),
     ],
 }
 

@@ -63,3 +63,11 @@ top_harq_wide_z_SEEDS := 1
 top_harq_wide_z_ARGS = +test=harq +cases=$(TEST_DIR)/top_harq/wide_z
 top_harq_wide_z_C = $(TOP_C)
 top_harq_wide_z_PREP = $(TOP_HARQ_CASES) wide_z
+
+TESTS += top_harq_faults
+top_harq_faults_FILES := dv/top/top_tb.f
+top_harq_faults_TOP := abj_top_tb
+top_harq_faults_SEEDS := 1
+top_harq_faults_ARGS = +test=harq_faults +cases=$(TEST_DIR)/top_harq/faults
+top_harq_faults_C = $(TOP_C)
+top_harq_faults_PREP = $(TOP_HARQ_CASES) faults

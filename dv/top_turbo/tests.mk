@@ -89,3 +89,10 @@ top_turbo_random_llr_TOP := abj_top_tb
 top_turbo_random_llr_SEEDS := 1 2
 top_turbo_random_llr_ARGS = +test=turbo_random_llr
 top_turbo_random_llr_C = $(TOP_C)
+
+TESTS += top_turbo_faults
+top_turbo_faults_FILES := dv/top/top_tb.f
+top_turbo_faults_TOP := abj_top_tb
+top_turbo_faults_SEEDS := 1
+top_turbo_faults_ARGS = +test=turbo_faults
+top_turbo_faults_C = $(TOP_C)
