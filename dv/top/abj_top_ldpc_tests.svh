@@ -97,6 +97,15 @@
     return label;
   endfunction
 
+  // Groups named floor* and harq* must read 0 after the warm-up block
+  function automatic bit floor_group(string group);
+    return group.len() >= 5 && group.substr(0, 4) == "floor";
+  endfunction
+
+  function automatic bit harq_group(string group);
+    return group.len() >= 4 && group.substr(0, 3) == "harq";
+  endfunction
+
   task automatic test_ldpc_loader();
     localparam int Latency = 100;
     int n = 0;
@@ -107,6 +116,7 @@
       longint warm_lo, warm_hi;
       int blocks = 0;
       int seen;
+      int warm_z = ldpc_cases[n].z;
       longint t0;
       submit_ldpc(0, ldpc_cases[n++]);
       warm_lo = jobs[jobs.size()-1].in_addr & ~longint'(31);
@@ -128,21 +138,21 @@
       end
       wait_cycles(0, Latency + 16 + 50);
 
-      // The warm-up block of the floor group lands for longer than the decoder takes to load its
-      // edge list, so the count must have moved. A small block can land before the edge list
-      // is in, and then the decoder never waits for it.
+      // The warm-up block of a floor group at Z of 128 or more lands for longer than the decoder
+      // takes to load its edge list, so the count must have moved. A small block can land before
+      // the edge list is in, and then the decoder never waits for it.
       reg_read(RegLoaderWait, wait_cycles_seen);
       $display("loader %s: LOADER_WAIT %0d cycles for the warm-up block", group, wait_cycles_seen);
-      if (group == "floor")
+      if (floor_group(group) && warm_z >= 128)
         check(wait_cycles_seen != 0, $sformatf("loader %s: LOADER_WAIT did not count the warm-up block",
                                                group));
       reg_write(RegLoaderWaitClr, 0);
       wait_idle(watchdog_limit);
       reg_read(RegLoaderWait, wait_cycles_seen);
-      $display("loader %s: LOADER_WAIT %0d cycles over the %0d code blocks after the warm-up, memory latency %0d",
-               group, wait_cycles_seen, blocks, Latency);
-      // BG1 Z = 384 with E = Ncb at two iterations, without and with HARQ combining
-      if (group == "floor" || group == "harq")
+      $display("loader %s: LOADER_WAIT %0d cycles over the %0d code blocks after the warm-up, %.1f per block, memory latency %0d",
+               group, wait_cycles_seen, blocks, real'(wait_cycles_seen) / real'(blocks), Latency);
+      // BG1 with E = Ncb at two iterations, without and with HARQ combining
+      if (floor_group(group) || harq_group(group))
         check(wait_cycles_seen == 0, $sformatf("loader %s: LOADER_WAIT %0d, the specification allows 0",
                                                group, wait_cycles_seen));
     end

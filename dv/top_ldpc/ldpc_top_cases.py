@@ -46,6 +46,24 @@ def shuffled_order(bg, z, layers, rng):
     return [int(i) for i in order]
 
 
+# A warm-up job and three jobs behind it, BG1 with no filler and E = Ncb
+def loader_floor(group, z, blocks=(1, 3, 2, 3)):
+    return [job(name=f"{group}_{part}", z=z, num_cb=count, e=[66 * z] * count, **FIXED2)
+            for part, count in zip(("warm", "a", "b", "c"), blocks)]
+
+
+# A first transmission and two combining jobs, each reading the buffer the one before wrote
+def loader_harq(group, z, first_buf):
+    e = [66 * z] * 2
+    return [
+        job(name=f"{group}_warm", z=z, num_cb=2, e=e, harq=1, wr_buf=first_buf, **FIXED2),
+        job(name=f"{group}_a", z=z, num_cb=2, e=e, harq=2, rd_buf=first_buf, wr_buf=first_buf + 1,
+            **FIXED2),
+        job(name=f"{group}_b", z=z, num_cb=2, e=e, harq=2, rd_buf=first_buf + 1,
+            wr_buf=first_buf + 2, **FIXED2),
+    ]
+
+
 # FIXED CASES
 # Z = 384 throughout. BG1 has K = 8448 and N = 25344, BG2 has K = 3840 and N = 19200.
 CASES = {
@@ -103,6 +121,20 @@ CASES = {
         job(bg=2, e=[19200], snr_db=-9.0, stop_syn=1, maxit=6),
         job(bg=2, e=[19200], snr_db=-9.0, stop_crc=1, stop_syn=0, maxit=4, tb_crc16=1),
     ],
+    # Both graphs at each lifting-size class: below 128, multiples of 128, 320 and 352, and the
+    # other sizes from 144 to 288
+    "lifting_classes": [
+        job(bg=2, z=352, e=[17600], snr_db=-1.5),
+        job(bg=2, z=320, qm=4, rv=2, e=[16000], snr_db=-1.0),
+        job(bg=1, z=208, qm=6, e=[13728], snr_db=1.5),
+        job(bg=2, z=144, qm=8, rv=1, e=[7200], snr_db=0.0),
+        job(bg=1, z=288, rv=3, e=[19008], snr_db=1.0),
+        job(bg=2, z=240, qm=1, e=[12000], snr_db=-1.5),
+        job(bg=1, z=256, e=[16896], snr_db=1.0),
+        job(bg=2, z=128, e=[6400], snr_db=-1.5),
+        job(bg=1, z=36, e=[2376], snr_db=1.0),
+        job(bg=2, z=16, kprime=152, num_cb=2, e=[800, 800], snr_db=0.0),
+    ],
     "unscheduled": [
         job(bg=2, num_cb=3, e=[19200, 0, 19200], snr_db=-1.5),
         job(bg=1, num_cb=2, e=[0, 25344], snr_db=1.0),
@@ -158,6 +190,21 @@ CASES = {
         job(name="harq_a", num_cb=2, e=[25344] * 2, harq=2, rd_buf=0, wr_buf=1, **FIXED2),
         job(name="harq_b", num_cb=2, e=[25344] * 2, harq=2, rd_buf=1, wr_buf=2, **FIXED2),
     ],
+    # The four-chunk sizes, without and with HARQ combining. BG1 has N = 66Z, so E = Ncb is
+    # 23232 at Z = 352 and 21120 at Z = 320.
+    "loader_z352": loader_floor("floor352", 352) + loader_harq("harq352", 352, 0),
+    "loader_z320": loader_floor("floor320", 320) + loader_harq("harq320", 320, 0),
+    "loader_mixed": [
+        job(name="floormixed_warm", e=[25344], **FIXED2),
+        job(name="floormixed_a", z=352, num_cb=3, e=[23232] * 3, **FIXED2),
+        job(name="floormixed_b", num_cb=2, e=[25344] * 2, **FIXED2),
+        job(name="floormixed_c", z=352, num_cb=2, e=[23232] * 2, **FIXED2),
+        job(name="floormixed_d", num_cb=3, e=[25344] * 3, **FIXED2),
+        job(name="floormixed_e", z=352, e=[23232], **FIXED2),
+    ],
+    # At Z = 2 a code block carries 20 output bits, so every job has an even count of blocks.
+    "loader_small_z": loader_floor("floorz2", 2, (2, 2, 4, 2)) + loader_floor("floorz16", 16) +
+                      loader_floor("floorz36", 36),
 }
 
 

@@ -112,3 +112,43 @@ top_ldpc_loader_figures_SEEDS := 1
 top_ldpc_loader_figures_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader_figures +watchdog=2000000
 top_ldpc_loader_figures_C = $(TOP_C)
 top_ldpc_loader_figures_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader_figures
+
+TESTS += top_ldpc_loader_z352
+top_ldpc_loader_z352_FILES := dv/top/top_tb.f
+top_ldpc_loader_z352_TOP := abj_top_tb
+top_ldpc_loader_z352_SEEDS := 1
+top_ldpc_loader_z352_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader_z352 +watchdog=2000000
+top_ldpc_loader_z352_C = $(TOP_C)
+top_ldpc_loader_z352_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader_z352
+
+TESTS += top_ldpc_loader_z320
+top_ldpc_loader_z320_FILES := dv/top/top_tb.f
+top_ldpc_loader_z320_TOP := abj_top_tb
+top_ldpc_loader_z320_SEEDS := 1
+top_ldpc_loader_z320_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader_z320 +watchdog=2000000
+top_ldpc_loader_z320_C = $(TOP_C)
+top_ldpc_loader_z320_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader_z320
+
+TESTS += top_ldpc_loader_mixed
+top_ldpc_loader_mixed_FILES := dv/top/top_tb.f
+top_ldpc_loader_mixed_TOP := abj_top_tb
+top_ldpc_loader_mixed_SEEDS := 1
+top_ldpc_loader_mixed_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader_mixed +watchdog=2000000
+top_ldpc_loader_mixed_C = $(TOP_C)
+top_ldpc_loader_mixed_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader_mixed
+
+TESTS += top_ldpc_loader_small_z
+top_ldpc_loader_small_z_FILES := dv/top/top_tb.f
+top_ldpc_loader_small_z_TOP := abj_top_tb
+top_ldpc_loader_small_z_SEEDS := 1
+top_ldpc_loader_small_z_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader_small_z +watchdog=2000000
+top_ldpc_loader_small_z_C = $(TOP_C)
+top_ldpc_loader_small_z_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader_small_z
+
+TESTS += top_ldpc_lifting_classes
+top_ldpc_lifting_classes_FILES := dv/top/top_tb.f
+top_ldpc_lifting_classes_TOP := abj_top_tb
+top_ldpc_lifting_classes_SEEDS := 1
+top_ldpc_lifting_classes_ARGS = +test=ldpc_lifting_classes +cases=$(TEST_DIR)/top_ldpc/lifting_classes
+top_ldpc_lifting_classes_C = $(TOP_C)
+top_ldpc_lifting_classes_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc lifting_classes
