@@ -13,9 +13,10 @@ model per instance and the DPI binding to the C models, all from
   LDPC jobs from case files (``abj_top_ldpc_tests.svh``, entries in
   ``dv/top_ldpc`` and ``dv/top_harq``) and turbo jobs, alone and mixed with
   LDPC jobs (``abj_top_turbo_tests.svh``, entries in ``dv/top_turbo``).
-  Their names start with ``ldpc_`` or ``turbo_``, and ``harq`` runs a HARQ
-  case folder. An ``ldpc_`` name with no test of its own runs the jobs of its
-  case folder in order.
+  Their names start with ``ldpc_`` or ``turbo_``. ``harq`` runs a HARQ case
+  folder, and ``harq_faults`` runs the fault case folder of the HARQ tests.
+  An ``ldpc_`` name with no test of its own runs the jobs of its case folder
+  in order.
 
 We wrote the models and the tests from ``doc/interface.rst`` alone. Expected
 values come from the models, never from the design.
@@ -152,6 +153,8 @@ Front-end tests
      - 66,236 descriptors through one ring of 4,096 entries, so that Q_HEAD,
        Q_TAIL, CPL_PROD and CPL_CONS wrap past 65,535, with code loads and
        decoded jobs at the wrap
+   * - ``cpl_decerr``
+     - DECERR on a completion write, then RESTART
    * - ``drain_timeout``
      - A drain inside DRAIN_TIMEOUT leaves the engine running. An abort whose
        read is held past the limit sets ERR_STATUS.DRAIN_TIMEOUT and
@@ -196,6 +199,18 @@ set-up of the test.
      - The same for blocks with filler, Z below 64, repetition and HARQ
        combining. The HARQ group (BG1 Z = 384, E = Ncb, combining) must read
        0 after the first block; the other counts are printed, not judged
+   * - ``top_ldpc_loader_z352``, ``loader_z320``
+     - The floor group and a HARQ combining group at Z = 352 and at Z = 320,
+       BG1, E = Ncb, two iterations: LOADER_WAIT is 0 after the first block
+   * - ``top_ldpc_loader_mixed``
+     - Z = 352 and Z = 384 jobs back to back under the same rule, bit-exact
+       with the model
+   * - ``top_ldpc_loader_small_z``
+     - The floor groups at Z = 2, 16 and 36. LOADER_WAIT after the first block
+       must be 0, and the count per block is printed
+   * - ``top_ldpc_lifting_classes``
+     - Both graphs below Z = 128, at multiples of 128, at 320 and 352, and at
+       other sizes from 144 to 288
 
 Turbo tests
 -----------
@@ -228,6 +243,10 @@ the block that was sent.
    * - ``top_turbo_cycles``
      - One job at a time for K = 40 to 6144 on a fast memory, with the
        limits on words 5 to 7 above
+   * - ``top_turbo_faults``
+     - DECERR on an input read and SLVERR on an output write, then clean
+       blocks at K = 40, 256, 1024, 2048, 4096 and 6144 that stop on the CRC
+       before MAXIT
    * - ``top_turbo_random_llr``
      - Uniform random input bytes over the whole signed range instead of a
        coded block, so that every value saturates
@@ -262,15 +281,20 @@ HARQ tests
    * - ``top_harq_wide_z``
      - BG1 at Z = 320 and 352 with no filler and E = N, so that every column
        holds values, each combined over rv 0 and 2, between Z = 384 jobs
+   * - ``top_harq_faults``
+     - SLVERR and DECERR on LLR, HARQ read, output and result transfers and
+       DECERR on a HARQ write, then an abort behind the first output burst of
+       a job of three code blocks. Clean jobs follow each fault. HARQ_INCOMPLETE
+       is expected for the jobs with HARQ on, and 0 for the others
 
 Cover points
 ------------
 
-The top-level testbenches print ``cover`` lines at the end of every test. We
+The top-level testbench prints ``cover`` lines at the end of every test. We
 read them over the whole suite. The testbenches of the SISO array, the turbo
-core, the LDPC core and the HARQ combiner hold covergroups, and
-``make coverage`` fails on any of their bins that no Verilator run hits
-(``doc/verification.rst``).
+core, the LDPC core and the HARQ combiner hold covergroups, as does the port
+collector of the top-level testbench, and ``make coverage`` fails on any of
+their bins that no Verilator run hits (``doc/verification.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -322,6 +346,99 @@ core, the LDPC core and the HARQ combiner hold covergroups, and
    * - Turbo landing: input byte above +31 and below −31
      - ``turbo_core_sizes``
 
+Port cover points
+~~~~~~~~~~~~~~~~~
+
+``abj_top_cover`` (``dv/common``) is instantiated once in ``abj_top_tb``, on
+the first instance, and sees only the ports of ``abj_top``. It keeps a shadow of the ring and interrupt registers from the
+AXI4-Lite writes, assembles each descriptor from its fetch, reads E from the
+code-block table reads and the shift values from the code table reads, takes
+word 1 of each code-block result from its write data, and decodes each
+completion entry once its B response is OKAY. A completion is matched to its
+descriptor by ring, index and TAG. Data transfers are charged to the running
+job whose area for that ID starts closest below the address.
+
+Every bin is a covergroup bin or a cover property, and the collector also
+prints each one as a ``cover top.NAME COUNT`` line at the end of the run, so
+that both simulators report the same bins. The table lists the tests that hit
+each bin in a run of every top-level test and seed under the simulator, in
+which every bin was hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Sampled at
+     - Hit by
+   * - Base graph x lifting size
+     - BG1 and BG2 crossed with Z below 128, multiple of 128, 320 or 352, and
+       the other sizes
+     - OK completion of an LDPC job
+     - ``top_ldpc_lifting_classes`` (every bin), ``top_ldpc_loader_z352``,
+       ``top_harq_faults``
+   * - Qm, rv, HARQ mode, Ncb
+     - Qm 1, 2, 4, 6, 8; rv 0 to 3; HARQ off, first transmission, combine;
+       full and limited Ncb
+     - OK completion of an LDPC job
+     - ``top_ldpc_qm_rv``, ``top_ldpc_lifting_classes``,
+       ``top_ldpc_limited_ncb``, ``top_harq_rv_chain``
+   * - Stop reason
+     - Syndrome, CRC, MAXIT
+     - Each decoded code block (result word 1 against STOP_SYN, STOP_CRC and
+       MAXIT)
+     - ``top_ldpc_stop_modes``, ``top_ldpc_random``, ``top_turbo_mixed``
+   * - Rate-matching window
+     - Filler inside the window of E positions with E below K − 2Z;
+       repetition (E above Ncb − F); E = 0 with HARQ on
+     - Each code block of an OK LDPC job
+     - ``top_ldpc_rv3_filler``, ``top_ldpc_qm_rv``, ``top_ldpc_long_e``,
+       ``top_harq_cbg``
+   * - Shift
+     - V mod Z equal to 0 and to Z − 1, per base graph
+     - Each code table word read while a job of that graph and set index runs
+     - ``top_ldpc_lifting_classes``, ``top_ldpc_loader_figures``
+   * - Stalls
+     - HAZARD_STALLS above 0, BANK_STALLS above 0
+     - OK completion of an LDPC job
+     - every LDPC test
+   * - Turbo K x stop reason
+     - K = 40, the steps of 8, 16, 32 and 64, K = 6144, crossed with CRC stop
+       before MAXIT and MAXIT
+     - OK completion of a TURBO job
+     - ``top_turbo_faults`` (every CRC-stop bin), ``top_turbo_k40_k6144``,
+       ``top_turbo_stop``, ``top_turbo_random``
+   * - Abort phase
+     - Fetch, load, decode, output, HARQ write-back
+     - Abort write. Fetch when a descriptor read of the ring is open or a job
+       has no transfer of its own yet, then by the job's transfers:
+       input read open, inputs read and no write, output or result write,
+       HARQ write. Counted when the job completes ABORTED
+     - ``top_abort_timeout``, ``top_turbo_abort``, ``top_harq_faults``,
+       ``top_harq_abort``
+   * - DMA error
+     - SLVERR and DECERR on each of the ten AXI IDs
+     - Each R beat and B response with that code
+     - ``top_errors``, ``top_cpl_decerr``, ``top_harq_faults``,
+       ``top_harq_slverr``, ``top_turbo_slverr``, ``top_turbo_faults``
+   * - Queue x priority
+     - Each ring at each Q_CTRL.PRIORITY
+     - Descriptor fetch
+     - ``top_arbitration``, ``top_random``, ``top_ldpc_random``
+   * - Job type change
+     - LDPC then TURBO, TURBO then LDPC
+     - Consecutive OK completions of decoding jobs
+     - ``top_turbo_mixed``, ``top_ring_basic``, ``top_random``
+   * - Rings (cover properties)
+     - Q_HEAD written to a full ring, completion ring full, completion INDEX
+       past the ring size, INDEX past 65,535, CPL_PROD past 65,535
+     - Register writes and completions
+     - ``top_ring_wrap_full``, ``top_abort_timeout``, ``top_index_wrap``
+   * - Interrupt (cover properties)
+     - ``irq_o`` rising with the count at IRQ_THRESHOLD, and by the timer
+     - Rising edge of ``irq_o``
+     - ``top_irq``
+
 Limits
 ------
 
@@ -339,10 +456,19 @@ Limits
 * The bits of a HARQ buffer past position Ncb − 1, in its last byte and up to
   the next block's buffer, are not compared, because the specification gives
   them no value.
-* LOADER_WAIT after the first block is judged only for the floor and HARQ
-  groups. The count of the first block after an idle engine must be above 0
-  in the floor group, as a check that the counter counts. A small block can
-  land before the decoder has loaded the job's edge list, and then the
-  decoder never waits for it.
+* LOADER_WAIT after the first block is judged only for the groups named
+  ``floor*`` and ``harq*``. The count of the first block after an idle engine
+  must be above 0 in the floor groups at Z of 128 or more, as a check that the
+  counter counts. A small block can land before the decoder has loaded the
+  job's edge list, and then the decoder never waits for it.
 * A hardware set and a software clear of one ERR_STATUS bit in the same cycle
   is not aimed at.
+* The port collector counts a shift value for every running job of the same
+  graph and set index, so a table read of one job can count for another.
+* The collector's Q_TAIL is the count of descriptors fetched since reset. It
+  counts a failed fetch as none and a descriptor fetched again after a fetch
+  error twice, so the full-ring bin may be off after a fetch error.
+* An interrupt is charged to the count when the unacknowledged completions
+  reach IRQ_THRESHOLD as ``irq_o`` rises, and to the timer otherwise. The
+  collector counts CPL_PROD from the B responses, which can lead the
+  register by a cycle.
