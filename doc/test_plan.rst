@@ -363,6 +363,9 @@ prints each one as a ``cover top.NAME COUNT`` line at the end of the run, so
 that both simulators report the same bins. The table lists the tests that hit
 each bin in a run of every top-level test and seed under the simulator, in
 which every bin was hit.
+The Verilator runs of the same tests and seeds also hit all of them, as
+judged by ``scripts/coverage.py``. Ring 2 at priority 3 is drawn only by the
+random tests, and their Verilator runs at seed 1 alone miss it.
 
 .. list-table::
    :header-rows: 1
