@@ -127,8 +127,11 @@ and the test or run that covers it. A test name refers to ``make test``.
        (back-to-back BG1 blocks at Z = 352 and 320, every column landed, two
        iterations, LOADER_WAIT 0 after the first block), ``cb_ctrl_loader_mix``
        (Z = 352 and Z = 384 jobs alternating, LOADER_WAIT 0), ``ldpc_core_four``
-       and ``ldpc_core_four_mix`` (bit-exact against the model), and
-       ``top_harq_wide_z``.
+       and ``ldpc_core_four_mix`` (bit-exact against the model),
+       ``top_harq_wide_z``, and at the top level ``top_ldpc_loader_z352``,
+       ``top_ldpc_loader_z320`` (with and without HARQ combining) and
+       ``top_ldpc_loader_mixed``, each with LOADER_WAIT 0 after the first
+       block.
    * - 13
      - Two E values and one switch index cannot describe a code-block-group
        retransmission, where unscheduled blocks have E = 0 (0, E, 0, E).
