@@ -26,9 +26,9 @@ consecutive addresses fall into different banks.
    * - Pool addresses
      - Content
    * - col·C + chunk, for every block column
-     - core columns: 8-bit posteriors, rewritten in place; degree-1 columns:
-       channel LLRs sign-extended to 8 bits, never written; columns 0 and 1
-       start at 0
+     - Core columns hold 8-bit posteriors, rewritten in place. Degree-1
+       columns hold channel LLRs sign-extended to 8 bits and are never
+       written. Columns 0 and 1 start at 0.
    * - cols·C + 2n and cols·C + 2n + 1
      - record of sub-layer n (n = layer·C + chunk in decode order)
 
@@ -40,6 +40,159 @@ The landing copy at code-block start writes every column row, with zero rows
 for columns 0 and 1 and for columns the loader did not land. It owns the pool
 while it runs, and the decoder starts after it. The copy empties the landing
 buffer, so the loader can land the next block during the decode.
+
+Frame offsets
+-------------
+
+Each core row keeps a frame offset λ (7 bits, in a 128-entry table indexed by
+the pool address). The intake reduces every shift to s = V mod Z and stores it
+as sq = floor(s/C) and sr = s mod C, so that the scheduler needs no divider.
+Check chunk c of a layer reads row (c + sr) mod C of the edge's column with
+frame f = (sq + carry) mod L, where the carry is set when c + sr reaches C.
+The rotation is q = (f − λ) mod L. At issue λ becomes f. The output pass uses
+q = (L − λ) mod L. Degree-1 rows keep λ = 0.
+
+The rotator computes out[i] = in[(i + q) mod M] for lanes below M.
+
+Pipeline
+--------
+
+The scheduler issues one edge per cycle through four stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - F
+     - edge-list read at the layer's first position plus the edge index
+   * - D
+     - pool address, frame, sign-memory row and record address from the entry
+   * - I
+     - scoreboard check, λ look-up, rotation amount, pool and sign read
+   * - B
+     - pool data (sign-extended for a degree-1 row at four chunks) through
+       the rotator into the check-node array, with the prefetched record on
+       the first edge of a sub-layer
+
+F to I sit in ``abj_ldpc_fetch``. The check-node array returns the same
+edges in the same order for the write phase. The write phase of a sub-layer
+overlaps the read phase of the next ones.
+
+The RAM macros return X in a cycle without an access, so a stage that waits
+keeps its read data in a register. The D stage keeps its edge entry, and a B
+stage held by the check-node array keeps its pool row and sign row (1,152
+flops). Every other reader takes RAM data in the cycle after
+the read.
+
+Hazards and the write buffer
+----------------------------
+
+A scoreboard bit per pool row (``abj_ldpc_scoreboard``) is set when a core
+row is issued and when the last edge of a sub-layer is issued (for its two
+record rows). The bit clears when the row leaves the write buffer. An issue
+of a marked row stalls and counts as a hazard stall. A stalled issue claims
+no bank.
+
+The scoreboard also keeps in registers the marks of the rows that the I
+stage and the record prefetch will read. These are the I-stage row, loaded
+from the D stage, and both rows of the next record and of the record after
+it. Each register follows the marks and clears of its rows, so the issue and
+prefetch decisions never wait for a look-up among the 512 marks. These
+decisions drive the bank choice of the write buffer and the pool enables in
+the same cycle, and with the look-up in front the path missed the clock.
+Assertions compare every registered mark with the mark table in every cycle.
+
+The write buffer (``abj_ldpc_wbuf``) holds eight rows. It drains up to two
+rows per cycle to banks that no read uses in that cycle. The row that a
+stalled issue waits for goes first, and the oldest row otherwise. Rows stay
+marked while they wait. Each bank has one candidate row, the awaited row or
+its oldest row, chosen from registers alone. The bank claims of the reads
+arrive late in the cycle, so they only pick among the four candidates and
+never steer the row address or the write data of a macro. The buffer
+accepts a write-phase edge only with three free slots after reserving two for every sub-layer whose record is
+still to come, because the check-node array offers a record without a
+handshake.
+
+Banks
+-----
+
+Up to three reads share the four banks in a cycle: the issued edge, one row
+of the next sub-layer's record, and an output-pass read. An output-pass
+request is registered with its pool address and read one cycle later, so it
+reaches the pool from a register rather than from the input port. The core
+accepts a request every other cycle and answers each one with
+``out_valid_o`` two cycles after it was accepted, before the next request is
+taken.
+
+The record prefetch (``abj_ldpc_recfetch``) starts from the second iteration (the first one
+reads zero records), reads only unmarked rows, and avoids the banks of the
+issued edge, of a held B stage and of an output-pass read. Its bank counts
+as claimed for the write buffer whether or not an edge issues to the same
+bank, because the issued edge would claim it then, so the drain choice does
+not wait for the issue decision. An issue that waits for its record, for
+write credits or for the check-node array counts as a bank stall.
+
+Iteration control and stop
+--------------------------
+
+The core samples the code-block inputs (landed columns, offset, MAXIT and
+the stop rules) with ``cb_start_i``. ``abj_ldpc_iter`` counts finished
+sub-layers on the write side and sums the syndrome weight and the
+hard-decision changes of each iteration. Without a stop rule the iterations
+follow each other with no gap. With STOP_SYN or STOP_CRC the fetch halts at
+each iteration end and the pipeline drains, so that the decision sees every
+write of the iteration. Decoding stops at the end of an iteration on any of
+these:
+
+* Syndrome stop. The weight is 0 and no hard decision changed.
+* CRC stop. ``crc_req_o`` rises, and the code-block control runs an output
+  pass and answers with ``crc_done_i`` and ``crc_pass_i``.
+* MAXIT is reached.
+
+The syndrome rule is checked before the CRC, so an iteration that stops on
+its syndrome asks for no CRC.
+
+Jobs and edge lists
+-------------------
+
+The edge list sits in two single-port RAMs of 256 words, one for the job
+being decoded and one for the next job. A word holds two entries (row, column,
+sq, sr) in its 32-bit halves. The RAM has no write mask, so the intake writes
+each entry as a read of the word followed by a write of the merged word, and
+it takes one code-table word every other cycle.
+
+The intake fills the RAM that the decoder does not read, together with its
+own copy of the job constants (C, L, M, base graph, decoded rows and the row
+degrees). The first ``cb_start_i`` after an intake that ended without an
+error or an unsupported size makes that job current. The RAMs swap and the
+constants are copied. The next job can therefore be set up while the last
+code block of the current job decodes. The code-block control must start
+every code block of the current job before it starts the intake of the next
+job, and ``chunks_o`` and ``lanes_o`` give the values of the current job.
+
+Order table checks
+------------------
+
+The intake rejects an order table with ``job_error_o`` at ``job_done_o``,
+before any landing copy or decode. The code-block control completes such a
+job with DESC_ERROR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Detected
+   * - index at or above the edge count
+     - while the order table is read
+   * - repeated edge
+     - while the order table is read
+   * - edge of a row that is not decoded
+     - when the code table arrives (edge placed but not decoded)
+   * - missing edge of a decoded row
+     - when the code table arrives (edge decoded but not placed)
+   * - edges of one row not contiguous
+     - in the layer scan after the code table
 
 Four chunks
 -----------
@@ -94,157 +247,6 @@ three free macros of a row change with r mod 4. Row 256 + o places slices
 3j to 3j + 2 into the free macros of row 4o + 1 + j, for j = 0 to 2. Every
 row is therefore one access, and only the macros of the row are written.
 Read data comes back in slice order with slices 9 to 11 at zero.
-
-Frame offsets
--------------
-
-Each core row keeps a frame offset λ (7 bits, in a 128-entry table indexed by
-the pool address). The intake reduces every shift to s = V mod Z and stores it
-as sq = floor(s/C) and sr = s mod C, so that the scheduler needs no divider.
-Check chunk c of a layer reads row (c + sr) mod C of the edge's column with
-frame f = (sq + carry) mod L, where the carry is set when c + sr reaches C.
-The rotation is q = (f − λ) mod L. At issue λ becomes f. The output pass uses
-q = (L − λ) mod L. Degree-1 rows keep λ = 0.
-
-The rotator computes out[i] = in[(i + q) mod M] for lanes below M.
-
-Pipeline
---------
-
-The scheduler issues one edge per cycle through four stages:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - F
-     - edge-list read at the layer's first position plus the edge index
-   * - D
-     - pool address, frame, sign-memory row and record address from the entry
-   * - I
-     - scoreboard check, λ look-up and rotation amount; pool and sign read
-   * - B
-     - pool data (sign-extended for a degree-1 row at four chunks) through
-       the rotator into the check-node array, with the prefetched record on
-       the first edge of a sub-layer
-
-F to I sit in ``abj_ldpc_fetch``. The check-node array returns the same
-edges in the same order for the write phase. The write phase of a sub-layer
-overlaps the read phase of the next ones.
-
-The RAM macros return X in a cycle without an access. A stage that waits
-therefore keeps its read data in a register: the D stage keeps its edge
-entry, and a B stage held by the check-node array keeps its pool row and
-sign row (1,152 flops). Every other reader takes RAM data in the cycle after
-the read.
-
-Hazards and the write buffer
-----------------------------
-
-The scoreboard keeps the marks of the rows that the I stage and the record
-prefetch will read in registers: the I-stage row, loaded from the D stage,
-and both rows of the next record and of the record after it. Each follows the
-marks and clears of its rows, so the issue and prefetch decisions never wait
-for a look-up among the 512 marks. These decisions drive the bank choice of
-the write buffer and the pool enables in the same cycle, and with the look-up
-in front the path missed the clock. Assertions compare every registered mark
-with the mark table in every cycle.
-
-A scoreboard bit per pool row (``abj_ldpc_scoreboard``) is set when a core
-row is issued and when the last edge of a sub-layer is issued (for its two
-record rows). The bit clears when the row leaves the write buffer. An issue
-of a marked row stalls and counts as a hazard stall. A stalled issue claims
-no bank.
-
-The write buffer (``abj_ldpc_wbuf``) holds eight rows. It drains up to two
-rows per cycle to banks that no read uses in that cycle. The row that a
-stalled issue waits for goes first, and the oldest row otherwise. Rows stay
-marked while they wait. Each bank has one candidate row, the awaited row or
-its oldest row, chosen from registers alone. The bank claims of the reads
-arrive late in the cycle, so they only pick among the four candidates and
-never steer the row address or the write data of a macro. The buffer accepts a write-phase edge only with
-three free slots after reserving two for every sub-layer whose record is
-still to come, because the check-node array offers a record without a
-handshake.
-
-Banks
------
-
-Up to three reads share the four banks in a cycle: the issued edge, one row
-of the next sub-layer's record, and an output-pass read. An output-pass
-request is registered with its pool address and read one cycle later, so it
-reaches the pool from a register rather than from the input port. The core
-accepts a request every other cycle and answers each one with
-``out_valid_o`` two cycles after it was accepted, before the next request is
-taken. The record prefetch
-(``abj_ldpc_recfetch``) starts from the second iteration (the first one
-reads zero records), reads only unmarked rows, and avoids the banks of the
-issued edge, of a held B stage and of an output-pass read. Its bank counts
-as claimed for the write buffer whether or not an edge issues to the same
-bank, because the issued edge would claim it then, so the drain choice does
-not wait for the issue decision. An issue that waits for its record, for
-write credits or for the check-node array counts as a bank stall.
-
-Iteration control and stop
---------------------------
-
-The core samples the code-block inputs (landed columns, offset, MAXIT and
-the stop rules) with ``cb_start_i``. ``abj_ldpc_iter`` counts finished
-sub-layers on the write side and sums the syndrome weight and the
-hard-decision changes of each iteration. Without a stop rule the iterations
-follow each other with no gap. With STOP_SYN or STOP_CRC the fetch halts at
-each iteration end and the pipeline drains, so that the decision sees every
-write of the iteration:
-
-* syndrome stop: weight 0 and no hard decision changed;
-* CRC stop: ``crc_req_o`` rises, the code-block control runs an output pass
-  and answers with ``crc_done_i`` and ``crc_pass_i``;
-* MAXIT reached.
-
-The syndrome rule is checked before the CRC, so an iteration that stops on
-its syndrome asks for no CRC.
-
-Jobs and edge lists
--------------------
-
-The edge list sits in two single-port RAMs of 256 words, one for the job
-being decoded and one for the next job. A word holds two entries (row, column,
-sq, sr) in its 32-bit halves. The RAM has no write mask, so the intake writes
-each entry as a read of the word followed by a write of the merged word, and
-it takes one code-table word every other cycle.
-
-The intake fills the RAM that the decoder does not read, together with its
-own copy of the job constants (C, L, M, base graph, decoded rows and the row
-degrees). The first ``cb_start_i`` after an intake that ended without an
-error or an unsupported size makes that job current: the RAMs swap and the
-constants are copied. The next job can therefore be set up while the last
-code block of the current job decodes. The code-block control must start
-every code block of the current job before it starts the intake of the next
-job, and ``chunks_o`` and ``lanes_o`` give the values of the current job.
-
-Order table checks
-------------------
-
-The intake rejects an order table with ``job_error_o`` at ``job_done_o``,
-before any landing copy or decode. The code-block control completes such a
-job with DESC_ERROR.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Fault
-     - Detected
-   * - index at or above the edge count
-     - while the order table is read
-   * - repeated edge
-     - while the order table is read
-   * - edge of a row that is not decoded
-     - when the code table arrives (edge placed but not decoded)
-   * - missing edge of a decoded row
-     - when the code table arrives (edge decoded but not placed)
-   * - edges of one row not contiguous
-     - in the layer scan after the code table
 
 Measured utilization
 --------------------
@@ -343,9 +345,9 @@ they are sampled.
        once naming a valid edge in its low nine bits, and a repeated edge once
        with an edge missing and once as an extra entry)
    * - ``ldpc_core_reset``
-     - reset while the intake takes a code-table word with the landing
-       buffer full, then reset 700 cycles into a decode, then a clean decode;
-       each reset is checked to leave the core idle with the landing buffer
+     - Reset while the intake takes a code-table word with the landing
+       buffer full, then reset 700 cycles into a decode, then a clean decode.
+       Each reset is checked to leave the core idle with the landing buffer
        empty, and the next job starts in the first cycle after it
    * - ``ldpc_core_two_cb``
      - two code blocks of one job, then jobs of other Z and base graph
@@ -358,8 +360,8 @@ they are sampled.
        across four job changes of Z and base graph
    * - ``ldpc_core_override``
      - before each job the turbo side fills every shared macro and mixes
-       random reads and writes, each read checked; the requests stay active
-       with random writes while the LDPC side owns the macros; the landing
+       random reads and writes, each read checked. The requests stay active
+       with random writes while the LDPC side owns the macros. The landing
        rows are written by read-modify-write and read back (seeds 1 and 2)
    * - ``ldpc_core_four``
      - Z = 320 and 352 at BG1 and BG2, with the override run and the
@@ -373,8 +375,8 @@ they are sampled.
 Limits
 ------
 
-* An output-pass read is answered by a one-cycle ``out_valid_o`` without
-  backpressure, and the output pass reads one chunk every other cycle.
+* ``out_valid_o`` is a one-cycle answer without backpressure, and the
+  output pass is held to the request rate given under Banks.
 * At four chunks a degree-1 edge claims a pool bank and can wait for the
   record write of its slot. The blocks of ``make test TESTS=ldpc_core_four``
   take 0.1 to 0.5 % more decode cycles than with degree-1 reads from the
