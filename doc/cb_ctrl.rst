@@ -4,18 +4,18 @@ Code-block control
 ``abj_cb_ctrl`` carries one LDPC job from the channel LLRs in memory to the
 decoded bytes, the code-block results and the job result. It contains the
 rate recovery (``abj_rate_rec``), the HARQ combiner (``abj_harq``), the
-decoder core (``abj_ldpc_core``) and the glue around them. The job controller hands it a started job and gets one
-result back per job.
+decoder core (``abj_ldpc_core``) and the glue around them. The job
+controller hands it a started job and gets one result back per job.
 
 In ``abj_top`` the unit takes its jobs from ``abj_dispatch``, which sits
 between the decoder start and result ports of ``abj_queue`` and the two
 engines, in the section marked QUEUE TO ENGINES. It owns the DMA clients
-``DmaLlr``, ``DmaOut``, ``DmaResult``, ``DmaHarqRd`` and ``DmaHarqWr``. The table client ``DmaTable`` is
-shared with the CODE_LOAD header reads of the queue through a second
-``abj_dma_rd_share`` in ``abj_top`` (queue first on a tie). The job
-controller dispatches an LDPC job only while no CODE_LOAD runs, and
-completes it with NO_CODE_TABLE, without a transfer, when its base graph has
-no registered table.
+``DmaLlr``, ``DmaOut``, ``DmaResult``, ``DmaHarqRd`` and ``DmaHarqWr``. The
+table client ``DmaTable`` is shared with the CODE_LOAD header reads of the
+queue through a second ``abj_dma_rd_share`` in ``abj_top`` (queue first on a
+tie). The job controller dispatches an LDPC job only while no CODE_LOAD
+runs, and completes it with NO_CODE_TABLE, without a transfer, when its base
+graph has no registered table.
 
 Structure
 ---------
@@ -96,7 +96,6 @@ Ports
        ``abj_ldpc_core``. ``turbo_sel_i`` may be 1 only while the unit holds
        no job. In ``abj_top`` the dispatcher drives it and the turbo core
        the requests
-
    * - ``harq_rd_*``, ``harq_wr_*``
      - DMA
      - Read client ``DmaHarqRd`` and write client ``DmaHarqWr`` of the
@@ -112,6 +111,57 @@ Both clients address landing row (col − 2)·C + chunk, which the unit passes
 to the core unchanged, with ``land_four_i`` set for a block of four chunks.
 At four chunks the rows reach 263 at BG1, and the core places them in the
 unused lanes of the landing buffer (``ldpc.rst``, "Four chunks").
+
+Loader wait
+-----------
+
+The loader works on the next code block while the decoder runs the current
+one, and the landing buffer holds one block. ``abj_cb_seq`` flags each cycle
+in which it waits for a code-block record with the decoder core and the
+output pass idle. ``abj_cb_ctrl`` counts those cycles into LOADER_WAIT.
+The count saturates at 2^32 − 1 and is cleared by reset and by
+LOADER_WAIT_CLR.
+
+The count includes the wait for the first code block after the decoder side
+was idle, which has no decode to hide behind (LLR read latency, rate-recovery
+setup and the whole block). At Z = 384 its E read also queues behind the edge
+list on the shared table client. The ``cb_ctrl_loader_*`` tests below clear
+the count when the first decode starts. After the first block the count
+stayed at 0 with E = Ncb and two iterations in every case we ran. The Z = 384
+figure was taken with 100 cycles of read latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Jobs
+     - First wait (cycles)
+     - Count after the first block
+     - Measured by
+   * - Z = 384
+     - 636 to 736
+     - 0
+     - the ``cb_ctrl_loader_*`` tests
+   * - Z = 352, every column landed
+     - 603
+     - 0
+     - ``make test TESTS=cb_ctrl_loader_four_bg1``
+   * - Z = 320, every column landed
+     - 537
+     - 0
+     - ``make test TESTS=cb_ctrl_loader_four_z320``
+   * - Z = 352 jobs between Z = 384 jobs
+     - not listed
+     - 0
+     - ``make test TESTS=cb_ctrl_loader_mix``
+
+Output bytes
+------------
+
+Output bit b goes to byte ``OUT_ADDR + b/8`` at bit 7 − (b mod 8). Because the
+packer works on the transport-block bit stream, a byte shared by two code
+blocks is written once, with the bits of both. A beat covers the bytes from
+its first to its last decoded byte. The bytes of a code block with E = 0 are
+not written, and a byte shared with such a block carries 0 in its bits.
 
 HARQ results
 ------------
@@ -133,36 +183,6 @@ core moves its rows into the pool during the landing copy (``ldpc.rst``). The
 loader therefore runs one code block ahead of the decoder at every lifting
 size. The HARQ combiner follows the same row numbering, and its read-back
 returns the landed six-bit values.
-
-Loader wait
------------
-
-The loader works on the next code block while the decoder runs the current
-one, and the landing buffer holds one block. ``abj_cb_seq`` flags each cycle
-in which it waits for a code-block record with the decoder core and the
-output pass idle. ``abj_cb_ctrl`` counts those cycles into LOADER_WAIT,
-saturating at 2^32 − 1, cleared by reset and by LOADER_WAIT_CLR.
-
-The count includes the wait for the first code block after the decoder side
-was idle, which has no decode to hide behind (LLR read latency, rate-recovery
-setup and the whole block). At Z = 384 its E read also queues behind the edge
-list on the shared table client, and that first wait was 636 to 736 cycles
-with 100 cycles of read latency. After the first block the count stayed at 0
-with E = Ncb and two iterations in every case we ran (the
-``cb_ctrl_loader_*`` tests below, which clear the count when the first decode
-starts). At four chunks with every column landed the first wait was 603 cycles
-at Z = 352 and 537 at Z = 320, and the count stayed at 0 after it, also with
-Z = 352 jobs between Z = 384 jobs (``make test TESTS=cb_ctrl_loader_four_bg1``,
-``cb_ctrl_loader_four_z320``, ``cb_ctrl_loader_mix``).
-
-Output bytes
-------------
-
-Output bit b goes to byte ``OUT_ADDR + b/8`` at bit 7 − (b mod 8). Because the
-packer works on the transport-block bit stream, a byte shared by two code
-blocks is written once, with the bits of both. A beat covers the bytes from
-its first to its last decoded byte. The bytes of a code block with E = 0 are
-not written, and a byte shared with such a block carries 0 in its bits.
 
 Kill and AXI errors
 -------------------
