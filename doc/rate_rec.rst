@@ -22,9 +22,10 @@ together, one beat at a time, so we keep one column buffer per stream:
   registered.
 * The pass loop decides, per stream, how many values of the head beat go to
   the open column, whether the column closes and how many values start the
-  next one. It starts from registers: the counts of the head beat, and per
-  stream the head count that reaches the segment end (values already taken
-  plus positions left), so the column end is a single compare. A write
+  next one. It starts from registers, which hold the counts of the head beat
+  and, per stream, the head count that reaches the segment end (values
+  already taken plus positions left). The column end is therefore a single
+  compare. A write
   stage holds the decisions and the head runs for one cycle, and the slots
   act on them there. Closes see a slot or spare free one cycle after the row
   engine lets it go, and the save interlock reads the engine directly.
@@ -47,8 +48,8 @@ together, one beat at a time, so we keep one column buffer per stream:
 * The row engine (``abj_rr_rows``) queues closed columns of the slots and
   the spares (ten entries) in the cycle of the close and takes them oldest
   first, through an age matrix. It reads a column from the second cycle on,
-  when the write stage has finished it: straight from the slot (save below
-  the save size, buffer above) or from the spare. It builds one landing row
+  when the write stage has finished it. The column is read straight from the
+  slot (save below the save size, buffer above) or from the spare. It builds one landing row
   per cycle through ``abj_rr_row``: chunk selection for C above 1, lane
   replication up to M for Z of 64 and below, +31 at filler elements and 0
   above M. Rows follow each other without a gap, also across columns.
@@ -62,8 +63,8 @@ together, one beat at a time, so we keep one column buffer per stream:
 
 Two interlocks keep the saves safe. A stream closes a column into its slot
 only when the row engine has released its previous one, and otherwise
-spills or waits. While that column is still queued the
-stream writes nothing at or above its save size. Either case holds the input
+spills or waits. While that column is still queued the stream writes nothing
+at or above its save size. Either case holds the input
 for that cycle.
 
 .. list-table::
@@ -95,8 +96,7 @@ compares and one add. The register holds the next segment, or the one before
 it together with a step flag, and an advance only sets the flag. The length
 of the segment after the registered one is kept beside it, formed from
 distances two columns ahead, so the loop reads the next length from
-registers. A stream can
-therefore close columns in consecutive cycles, as it must at a short segment
+registers. A stream can therefore close columns in consecutive cycles, as it must at a short segment
 just before the filler or Ncb, and no advance drives a wide register enable.
 The segments after the two jumps are constants of the block, which settle in
 three cycles after the setup has set the geometry.
@@ -276,14 +276,14 @@ The first 13 rows come from ``rate_rec_rate`` and the last from
 seed 1. Verilator draws other random blocks from the same seed. There
 every block of ``rate_rec_rate`` takes one beat per cycle, and 48 of the 100
 blocks of ``rate_rec_rate_small`` fall below it (lowest 0.273), so that test
-stays a known issue. The two blocks with short
-segments took 0.940 and 0.900 beats per cycle before the spares and the
+stays a known issue. The two blocks with
+short segments took 0.940 and 0.900 beats per cycle before the spares and the
 back-to-back segment register. Repetition passes have not been measured for
 their input rate.
 
 The LOADER_WAIT count of the code-block control (``doc/cb_ctrl.rst``) stays
-at 0 after the first block, for two jobs of three or four back-to-back blocks, two
-iterations and 100 cycles of read latency, in each of these blocks:
+at 0 after the first block, for two jobs of three or four back-to-back
+blocks, two iterations and 100 cycles of read latency, in each of these blocks:
 
 .. list-table::
    :header-rows: 1
@@ -307,9 +307,9 @@ iterations and 100 cycles of read latency, in each of these blocks:
      - 0
      - ``cb_ctrl_loader_repeat``
 
-These run under ``make test``. Before repetition up to two laps took one
-pass, the last case waited 26,879 cycles in all, because each block was read
-eight times. A block that repeats past two laps still takes Qm passes,
+These run under ``make test``. While repetition up to two laps still took Qm
+passes, the last case waited 26,879 cycles in all, because each block was
+read eight times. A block that repeats past two laps still takes Qm passes,
 and there the decoder can wait. We have not measured that case.
 
 Area and timing
@@ -364,7 +364,7 @@ Verification
 
 ``rate_rec_all`` feeds random blocks and compares every landing row up to
 column 1 + ceil(Ncb/Z) with the reference model's rate recovery and landing
-image, over DPI. Rows past that column must stay untouched. The blocks cover
+image, over DPI. Rows past that column must stay untouched. The blocks include
 both base graphs, lifting sizes drawn from all 51, Qm 1 to 8, rv 0 to 3,
 limited Ncb, short E with filler in the window and repetition with saturating
 sums. An abort and a reset in mid-block are included, each followed by a block
