@@ -4,11 +4,10 @@ DMA
 ``abj_dma`` is the AXI4 manager of the engine. Ten clients share it, each
 with its own AXI ID (see the AXI ID table of the interface specification).
 Clients 0 to 3 and 8 have a read port, and clients 4 to 7 and 9 a write
-port. A client
-hands over a byte address and a length, and the DMA cuts the request into
-INCR bursts of at most 16 beats of 32 bytes that never cross a 4 KB page.
-Read data comes back realigned to byte 0 of the request, and write data is
-shifted to the bus address with byte strobes.
+port. A client hands over a byte address and a length, and the DMA cuts the
+request into INCR bursts of at most 16 beats of 32 bytes that never cross a
+4 KB page. Read data comes back realigned to byte 0 of the request, and
+write data is shifted to the bus address with byte strobes.
 
 Each path keeps its own round-robin arbiter, so requests of different
 clients interleave burst by burst. Requests of one client finish in order.
@@ -84,13 +83,13 @@ A splitter per client feeds the AW arbiter, which grants a burst when fewer
 than 8 write bursts are outstanding, the second entry of the two-entry AW
 queue is free, and the W order queue and the client's response record queue
 have room. As on the read side, a grant never depends on AWREADY in the same
-cycle. The W order queue holds the bursts in AW
-order, each with its one-hot client. The head burst is moved into a register
-in front of the queue, together with the valid bytes of the request's final
-bus beat and whether that beat needs a bus beat of its own, so the W step
-and the byte shift start from flops. The register adds no cycle in normal
-operation, because a burst can send its first W beat only in the second
-cycle after its AW is loaded. The W channel works through the bursts:
+cycle. The W order queue holds the bursts in AW order, each with its one-hot
+client. The head burst is moved into a register in front of the queue,
+together with the valid bytes of the request's final bus beat and whether
+that beat needs a bus beat of its own, so the W step and the byte shift
+start from flops. The register adds no cycle in normal operation, because a
+burst can send its first W beat only in the second cycle after its AW is
+loaded. The W channel works through the bursts:
 
 * Each client has a two-entry queue for its data beats.
 * A burst sends its first W beat only after the DMA has seen its AW
@@ -110,9 +109,9 @@ Kill, quiesce and reset
 -----------------------
 
 ``job_kill_i[j]`` marks every burst of a job-j request that has not won
-arbitration yet. Descriptor fetch (client 0) and completion writes (client 7)
-belong to no job and ignore it. The mark stays for the rest of that request, so the killed
-bursts of a request are always its tail:
+arbitration yet. Descriptor fetch (client 0) and completion writes (client
+7) belong to no job and ignore it. The mark stays for the rest of that
+request, so the killed bursts of a request are always its tail:
 
 * A killed read burst takes no AR and no buffer room. Its beats are
   delivered with ``killed`` set, in their place in the stream. Their data is
@@ -258,10 +257,10 @@ Verilator with assertions on.
 Read-buffer slots
 ~~~~~~~~~~~~~~~~~
 
-The slot rules are proved on ``abj_dma_rd`` by ``formal/abj_dma_slots.sby``
-and checked again, as concurrent assertions, by ``abj_dma_slots_sva`` in the
-two tests above. Each landed beat is stamped with its client and its number
-in that client's stream. The properties are:
+The slot rules are checked formally on ``abj_dma_rd`` by
+``formal/abj_dma_slots.sby``, and again, as concurrent assertions, by
+``abj_dma_slots_sva`` in the two tests above. Each landed beat is stamped
+with its client and its number in that client's stream. The properties are:
 
 * a beat lands in a free slot and on exactly one client,
 * a popped slot is in use, belongs to the popping client and holds the
@@ -269,21 +268,21 @@ in that client's stream. The properties are:
 * the slots in use equal the beats listed, and each client's list holds
   exactly its landed beats that were not popped.
 
-Together these mean that no slot is given twice and that every landed beat
-leaves the buffer once, in order, with none lost.
+Together these properties mean that no slot is given twice and that every
+landed beat leaves the buffer once, in order, with none lost.
 
 The proof runs at two clients (client 1 follows ``job_kill_i``), a 16-slot
 buffer and two outstanding reads. A buffer that small gives each client a
 share of 8 slots, so every longer burst is cut, and cuts, full shares and
-slot reuse all come early. Requests are aligned, 1 to 64 beats long,
-and start anywhere in the first 256 beats, so they cross 4 KB pages. Every
-other input is free on every cycle: the request valids, the client readies,
-ARREADY, quiesce, kill and the R response code. The harness answers each ID's
-bursts in AR order, with R beats of the two IDs interleaved freely. To close
-the induction, the harness also asserts that the stamps, the list heads, tails
-and links, the reservation count, the outstanding count and the splitters'
-offered lengths agree with its own records. These name registers inside
-``abj_dma_rd`` and are not part of the unit's contract.
+slot reuse all come early. Requests are aligned, 1 to 64 beats long, and
+start anywhere in the first 256 beats, so they cross 4 KB pages. Every other
+input is free on every cycle: the request valids, the client readies,
+ARREADY, quiesce, kill and the R response code. The harness answers each
+ID's bursts in AR order, with R beats of the two IDs interleaved freely. To
+close the induction, the harness also asserts that the stamps, the list
+heads, tails and links, the reservation count, the outstanding count and the
+splitters' offered lengths agree with its own records. These name registers
+inside ``abj_dma_rd`` and are not part of the unit's contract.
 
 Measured with ``sby -f formal/abj_dma_slots.sby TASK``, the command that
 ``make formal`` runs for each task, on a shared and heavily loaded machine:
@@ -307,13 +306,13 @@ Measured with ``sby -f formal/abj_dma_slots.sby TASK``, the command that
 
 The bounded task checks every input sequence of 12 cycles from reset. That
 depth reaches cut bursts, pops of both clients and a freed slot given again,
-which are the cases where a slot could be given twice or a beat lost, but not
-a full share or a full buffer. A depth of 16, which reaches a full share,
-was still at step 13 after five minutes, past the formal step's limit of
-300 s per task. The k-induction task is the
-unbounded proof. Its invariants pass the base case, but the induction step
-did not end in the time we had on the shared machine, so the task is listed
-in ``formal/known_issues.list``. The concurrent forms hold on every seed of
+which are the cases where a slot could be given twice or a beat lost, but
+not a full share or a full buffer. A depth of 16, which reaches a full
+share, was still at step 13 after five minutes, past the formal step's limit
+of 300 s per task. The k-induction task is the unbounded proof. Its
+invariants pass the base case, but the induction step did not end in the
+time we had on the shared machine, so the task is listed in
+``formal/known_issues.list``. The concurrent forms pass on every seed of
 ``dma_slots`` and ``dma_slots_kill``.
 
 Results
