@@ -12,7 +12,7 @@ outside the unit, behind the ports that ``abj_turbo_ctrl`` maps onto the Q
 FIFO register file and the pool macros.
 
 The arithmetic is that of the specification, section "Turbo decoding", and
-the outputs match the reference model bit for bit.
+the testbench compares the outputs with the reference model bit for bit.
 
 Structure
 ---------
@@ -47,11 +47,11 @@ of 3 the timing of a step fetched in cycle c is:
    * - c + 2
      - NII read of the window's end vector (first step of a window only)
    * - c + 3
-     - ``in_valid_i``; branch inputs registered; end vector loaded into
-       the backward metric register (first step of a window only)
+     - ``in_valid_i`` and the branch inputs registered. End vector loaded
+       into the backward metric register (first step of a window only)
    * - c + 4
-     - backward step; the step's inputs and β(k+1) written to the window
-       buffer
+     - backward step, with the step's inputs and β(k+1) written to the
+       window buffer
    * - c + 5
      - NII write of the window's start vector (last step of a window only)
 
@@ -134,17 +134,28 @@ bits (8 SISOs × 8 states × 11 bits = 704 bits per window and decoder). The
 in use, the 11-bit range of every NII write, and that the stored extrinsic
 value never wraps.
 
-These bounds leave a wide margin in practice. Over the ``turbo_siso_*``
-tests the reference model reports a largest spread of 574 (the start vector
-of segment 0 included) and a largest stored β of 313 relative to state 0.
-The top bit of the modular compare and the top bit of the NII field are
-therefore never exercised by the tests.
+These bounds leave a wide margin in practice. The table gives the largest
+spread (the start vector of segment 0 included) and the largest stored β
+relative to state 0 that the tests reach.
 
-``turbo_siso_saturated`` aims at these bits. Every input is ±31 and scaling
-is off, once with the signs of a codeword, which drives La to ±127, and once
-with random signs. The testbench measures the metric registers and the NII
-writes of the DUT itself, and they reach the same figures, a spread of 574
-and a stored β of 313. A candidate difference then stays below 574 + 189 =
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Largest spread
+     - Largest stored β
+   * - reference model, over the ``turbo_siso_*`` tests
+     - 574
+     - 313
+   * - metric registers and NII writes of the DUT, ``turbo_siso_saturated``
+     - 574
+     - 313
+
+The top bit of the modular compare and the top bit of the NII field are
+therefore never exercised by the tests. ``turbo_siso_saturated`` aims at
+these bits. Every input is ±31 and scaling is off, once with the signs of a
+codeword, which drives La to ±127, and once with random signs. A candidate
+difference then stays below 574 + 189 =
 763, short of 2^10, and an NII field below 2^9. The widths stay as they are,
 because the bounds derived above need every bit, and a cut would first need a
 proof of a tighter bound.
@@ -187,10 +198,24 @@ a-posteriori sign, the 15 × 5 multiply, and the floor with the saturation.
 
 Synthesized alone at 2.5 ns with the project's constraints (the Makefile's
 rule ``make SYN_DIR=DIR DIR/abj_turbo_siso.stat`` with a copy of
-``rtl/abj_turbo_siso.f`` in DIR), the unit has 44,721 cells, 8,743 of them
-registers, and 6,546 um² of cell area. The layout estimate leaves 131 ps of
-slack. The worst path is the extrinsic multiply, from the shared scale
-register to the product register, and the recursion loops have more slack.
+``rtl/abj_turbo_siso.f`` in DIR), the unit gives these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - Cells
+     - 44,721
+   * - Registers
+     - 8,743
+   * - Cell area
+     - 6,546 um²
+   * - Slack of the layout estimate
+     - 131 ps
+
+The worst path is the extrinsic multiply, from the shared scale register to
+the product register, and the recursion loops have more slack.
 
 Ports
 -----
@@ -221,7 +246,8 @@ Ports
      - tail step K + i of the decoder as {systematic, parity}, 6 bits each
    * - ``fetch_valid_o``, ``fetch_step_o``, ``fetch_first_o``
      - out
-     - step request, one per cycle; first marks the highest step of a window
+     - step request, one per cycle. ``fetch_first_o`` marks the highest step
+       of a window
    * - ``in_valid_i``, ``in_i[j]``
      - in
      - FetchLatency cycles after the request, {ls, lp, la} of SISO j
@@ -230,7 +256,7 @@ Ports
      - stored extrinsic value and hard decision of step t of SISO j
    * - ``done_o``
      - out
-     - with the last output of the half-iteration; a new ``start_i`` may
+     - with the last output of the half-iteration. A new ``start_i`` may
        follow in the next cycle
    * - ``wb_*``
      - out, in
@@ -267,7 +293,7 @@ over DPI, and so are the inputs the testbench feeds and the tail pairs.
      - uniform random input bytes, for the widest metric spreads
    * - ``turbo_siso_saturated``
      - every input at ±31 with scaling off, K = 40, 264, 2048, 4160 and 6144,
-       eight half-iterations each; prints the widest metric vector and the
+       eight half-iterations each. It prints the widest metric vector and the
        largest stored β field seen in the DUT
    * - ``turbo_siso_reset``
      - reset in the middle of a half-iteration, then new blocks with the
