@@ -6,7 +6,7 @@ ports only. It holds two instances on one memory model, an AXI4-Lite bus
 model per instance and the DPI binding to the C models, all from
 ``dv/common``. The tests come in two kinds:
 
-* Front-end tests (``dv/top/abj_top_tests.svh``) cover the rings, registers,
+* Front-end tests (``dv/top/abj_top_tests.svh``) test the rings, registers,
   errors and two instances. The front-end model follows every register
   access, descriptor fetch and completion.
 * Job tests run decoded jobs on instance 0 against the LDPC and turbo models:
@@ -37,36 +37,36 @@ predicted.
 
 ``make model-check`` compares the models with py3gpp:
 
-* ``ldpc_check_rr.py``: rate recovery of single transmissions.
-* ``ldpc_check_harq.py``: the write buffer after rv 0, 2, 3 and 1, byte for
+* ``ldpc_check_rr.py`` checks rate recovery of single transmissions.
+* ``ldpc_check_harq.py`` checks the write buffer after rv 0, 2, 3 and 1, byte for
   byte, against the sum of py3gpp's rate recovery (LLRs small enough that no
   sum saturates), saturation at both ends against a running-sum reference,
   filler written as 0, an E = 0 block that keeps its stored values, and
   HARQ_INCOMPLETE after SLVERR.
-* ``ldpc_check_decode.py`` and ``ldpc_check_job.py``: decoding, descriptor
-  checks and every opcode.
+* ``ldpc_check_decode.py`` and ``ldpc_check_job.py`` check decoding, the
+  descriptor checks and every opcode.
 
 Testbench
 ---------
 
 The memory model draws latency and backpressure on every channel from the
-test seed, return bursts of different IDs out of order and keep each ID in
+test seed, returns bursts of different IDs out of order and keeps each ID in
 order. Address ranges can answer SLVERR or DECERR or add latency. It checks
 that valid and payload hold until ready, that no W beat comes before its AW,
-the burst rules (AxSIZE 5, INCR, at most 16 beats, no 4 KB crossing), the fixed
-AxCACHE, AxPROT, AxLOCK and AxQOS values, the IDs of each direction and the
-outstanding limits.
+the burst rules (AxSIZE 5, INCR, at most 16 beats, no 4 KB crossing), the
+fixed AxCACHE, AxPROT, AxLOCK and AxQOS values, the IDs of each direction
+and the outstanding limits.
 
 Completion entries are checked when their B response returns. The entry is
-read back from memory, and consumed entries are refilled with a pattern, so a
-wrong strobe shows up. In the front-end tests the LDPC or turbo model runs on
-each decoded job when its entry arrives and compares every byte it would
+read back from memory, and consumed entries are refilled with a pattern, so
+a wrong strobe shows up. In the front-end tests the LDPC or turbo model runs
+on each decoded job when its entry arrives and compares every byte it would
 write with memory. In the job tests the models run at submission, every
-expected byte starts as its complement, guard bytes around each area must keep their
-value, and every data write must land in an area of a running job with the
-right ID. Jobs run at submission read memory through the writes the model
-predicted for earlier jobs, so a retransmission sees the buffer of the job
-before it.
+expected byte starts as its complement, guard bytes around each area must
+keep their value, and every data write must land in an area of a running job
+with the right ID. Jobs run at submission read memory through the writes the
+model predicted for earlier jobs, so a retransmission sees the buffer of the
+job before it.
 
 Words 5 to 7 of the entry are checked against limits only. A job with no
 decoded code block writes 0 there. For a decoded job, DECODE_CYCLES is at
@@ -189,19 +189,19 @@ set-up of the test.
    * - ``top_ldpc_reset_mid``
      - Reset inside a decode, then NO_CODE_TABLE and a clean rerun
    * - ``top_ldpc_utilization``
-     - BG1, Z = 384, all rows: edge updates fill at least 85 % of decode
+     - BG1, Z = 384, all rows. Edge updates fill at least 85 % of decode
        cycles
    * - ``top_ldpc_loader``
      - Back-to-back BG1 Z = 384 jobs of several code blocks at E = Ncb, two
-       iterations and 100 cycles of memory latency: LOADER_WAIT is 0 after
+       iterations and 100 cycles of memory latency. LOADER_WAIT is 0 after
        the first block, and above 0 for the first block of an idle engine
    * - ``top_ldpc_loader_figures``
      - The same for blocks with filler, Z below 64, repetition and HARQ
        combining. The HARQ group (BG1 Z = 384, E = Ncb, combining) must read
-       0 after the first block; the other counts are printed, not judged
+       0 after the first block. The other counts are printed, not judged
    * - ``top_ldpc_loader_z352``, ``loader_z320``
      - The floor group and a HARQ combining group at Z = 352 and at Z = 320,
-       BG1, E = Ncb, two iterations: LOADER_WAIT is 0 after the first block
+       BG1, E = Ncb, two iterations. LOADER_WAIT is 0 after the first block
    * - ``top_ldpc_loader_mixed``
      - Z = 352 and Z = 384 jobs back to back under the same rule, bit-exact
        with the model
@@ -216,8 +216,8 @@ Turbo tests
 -----------
 
 Each block is encoded from random bits, with the selected CRC attached, and
-sent over AWGN at a drawn SNR. Where the model finds the CRC good, its output must equal
-the block that was sent.
+sent over AWGN at a drawn SNR. Where the model finds the CRC good, its
+output must equal the block that was sent.
 
 .. list-table::
    :header-rows: 1
@@ -284,8 +284,8 @@ HARQ tests
    * - ``top_harq_faults``
      - SLVERR and DECERR on LLR, HARQ read, output and result transfers and
        DECERR on a HARQ write, then an abort behind the first output burst of
-       a job of three code blocks. Clean jobs follow each fault. HARQ_INCOMPLETE
-       is expected for the jobs with HARQ on, and 0 for the others
+       a job of three code blocks. Clean jobs follow each fault.
+       HARQ_INCOMPLETE is expected for the jobs with HARQ on, and 0 for the others
 
 Cover points
 ------------
@@ -350,22 +350,23 @@ Port cover points
 ~~~~~~~~~~~~~~~~~
 
 ``abj_top_cover`` (``dv/common``) is instantiated once in ``abj_top_tb``, on
-the first instance, and sees only the ports of ``abj_top``. It keeps a shadow of the ring and interrupt registers from the
-AXI4-Lite writes, assembles each descriptor from its fetch, reads E from the
-code-block table reads and the shift values from the code table reads, takes
-word 1 of each code-block result from its write data, and decodes each
-completion entry once its B response is OKAY. A completion is matched to its
-descriptor by ring, index and TAG. Data transfers are charged to the running
-job whose area for that ID starts closest below the address.
+the first instance, and sees only the ports of ``abj_top``. It keeps a
+shadow of the ring and interrupt registers from the AXI4-Lite writes,
+assembles each descriptor from its fetch, reads E from the code-block table
+reads and the shift values from the code table reads, takes word 1 of each
+code-block result from its write data, and decodes each completion entry
+once its B response is OKAY. A completion is matched to its descriptor by
+ring, index and TAG. Data transfers are charged to the running job whose
+area for that ID starts closest below the address.
 
 Every bin is a covergroup bin or a cover property, and the collector also
 prints each one as a ``cover top.NAME COUNT`` line at the end of the run, so
-that both simulators report the same bins. The table lists the tests that hit
-each bin in a run of every top-level test and seed under the simulator, in
-which every bin was hit.
-The Verilator runs of the same tests and seeds also hit all of them, as
-judged by ``scripts/coverage.py``. Ring 2 at priority 3 is drawn only by the
-random tests, and their Verilator runs at seed 1 alone miss it.
+that both simulators report the same bins. The table lists the tests that
+hit each bin in a run of every top-level test and seed under the simulator,
+in which every bin was hit. The Verilator runs of the same tests and seeds
+also hit all of them, as judged by ``scripts/coverage.py``. Ring 2 at
+priority 3 is drawn only by the random tests, and their Verilator runs at
+seed 1 alone miss it.
 
 .. list-table::
    :header-rows: 1
