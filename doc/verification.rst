@@ -5,9 +5,9 @@ Every check runs from the repository root through the top-level Makefile. CI
 runs ``make ci``, which holds ``lint``, ``model-check``, ``test``, ``elab``,
 ``mutants``, ``coverage`` and ``formal`` in one make run with one pool of
 ``JOBS`` jobs (all cores unless set). Each step runs even when another one
-failed, and the run fails if any step failed. How the steps share the cores is
-described under CI time below.
-Which tool carries out each step is listed in ``tools/README.rst``.
+failed, and the run fails if any step failed. How the steps share the cores
+is described under CI time below. Which tool carries out each step is listed
+in ``tools/README.rst``.
 
 Lint
 ----
@@ -109,233 +109,6 @@ build error, a wall-clock timeout or a crash is no kill and fails the step, as
 does a survivor, unless the row carries a waiver with its reason. At most two
 rows may be waived.
 
-CI time
--------
-
-The aim is half an hour for ``make ci`` on eight cores, all six steps
-included. The Verilator builds take most of the time, so the flow is arranged
-around them.
-
-* All steps run in one make run with one pool of jobs (``make ci`` calls
-  ``make -k -j$(JOBS) ci-steps``). The C++ build of each model is a sub-make
-  under the same job server, so a model build takes as many cores as are free
-  and never more.
-* The models and runs of the testbenches in ``SLOW_TOPS`` are listed first,
-  slowest first, so that make starts them first. The model checks (one job of
-  about 45 s), lint, elaboration, the short tests and the mutants fill the
-  cores around them.
-* Verilation and the C++ build are separate jobs. Verilation needs neither the
-  runtime nor the DPI objects, so the longest one, that of the top-level
-  testbench (about 110 s on one core), starts at once.
-* Tests with the same file list, top and C sources share one model and one
-  simulator cache. A file list that only includes another one counts as that
-  one, so the top-level HARQ tests use the model of the top-level LDPC tests.
-* The Verilator runtime (``verilated*.o``) is built once per test folder in
-  ``TEST_DIR/verilator-runtime`` from an empty testbench with the same flags,
-  and every model links it. Each DPI C source is compiled once into
-  ``TEST_DIR/dpi``.
-* Clocked code builds at -O1 and code that runs once (the ``__Slow`` files) at
-  -O0. Verilator inlines every task that a test calls into the testbench
-  process, and gives a DPI import with a large array argument a wrapper that
-  copies it element by element. The top-level testbench process is about
-  150,000 lines, and the DPI wrappers of the LDPC model are 26,000 to 52,000
-  lines. At -O1 a 26,000-line wrapper took 80 s to compile, and the model of
-  the top-level testbench took 1,304 s of CPU. At -O0 the file with that
-  process compiles in 36 s. Files with a DPI wrapper over ``VL_O0_DPI_LINES``
-  or a process over ``VL_O0_PROCESS_LINES`` lines therefore build at -O0.
-  Smaller processes stay at -O1, because ``harq_sizes`` ran 3.6 times slower
-  (14.9 s against 4.1 s) with the 31,000-line process of its testbench at
-  -O0.
-* The simulator compiles a testbench inside its first run and keeps it in the
-  test folder's cache, so later runs of that testbench skip the compile. A
-  compile takes 1 to 10 s, and runs that start together may each compile once.
-* The test inputs (``NAME_PREP``) are made once per test and used by both
-  simulators, every seed and the mutants of that test. One import of the
-  Python models (``build/model-libs.done``) builds their C libraries before
-  the model checks and the input scripts use them, so that two jobs never
-  write the same library.
-* Each mutant copies the repository (about 2.4 MB), links the test inputs of
-  the main test folder and runs its test once under the simulator, one job per
-  row. Its unchanged result is the seed-1 run of ``make test``.
-
-We measured every item on its own, one to three at a time, as the user and
-system CPU time of one make target. The machine was shared with other work
-(load average 20 to 40 on eight cores), so wall times were inflated and only
-CPU times are used. The targets were
-``TEST_DIR/verilator-models/KEY/build.done`` for each testbench,
-``TEST_DIR/SIM/NAME/SEED.result`` for each run (with ``-o`` on its inputs and
-model, so that only the run is timed),
-``TEST_DIR/prep/NAME.done`` for each test, ``build/elab/TOP``, the commands
-of ``make lint`` and ``make model-check`` one by one, and ``make mutants``
-against the former ``scripts/mutants.py run``. The tree was the same for
-both flows.
-
-.. list-table:: CPU time by work item, in seconds
-   :header-rows: 1
-
-   * - Work
-     - Items
-     - Former flow
-     - Current flow
-   * - Verilator builds
-     - 23 models (22 now)
-     - 4,558
-     - 1,378
-   * - Simulator runs, compile included
-     - 185
-     - 1,636
-     - 1,636
-   * - Verilator runs
-     - 185
-     - 733
-     - 733
-   * - Test inputs
-     - 132 tests
-     - 79
-     - 79
-   * - Lint
-     - 24
-     - 50
-     - 50
-   * - Model checks
-     - 9
-     - 85
-     - 85
-   * - Elaboration check
-     - 12
-     - 6
-     - 6
-   * - Mutants (former figure with the unchanged runs)
-     - 25 rows
-     - 503
-     - 400
-   * - Total
-     -
-     - 7,650
-     - 4,367
-
-The Verilator runs were timed on the current models. Seven of them were also
-timed on the former models (former, then current, CPU seconds, two figures
-where a run was timed twice): ``top_index_wrap`` 208 and 212 or 242,
-``top_random`` 27 and 30, ``harq_sizes`` 4.1 and 4.8, ``cb_ctrl_jobs`` 5.8 or
-5.4 and 5.8 or 5.2, ``cb_ctrl_loader_bg1`` 4.9 or 4.5 and 5.2 or 4.5,
-``model_ldpc_dpi_bg1`` 1.8 and 1.2, ``top_ldpc_single_cb`` 3.1 and 3.0 or 4.6.
-Repeated runs of one model differ by up to 15 % on the long runs and up to
-half on runs of a few seconds on this machine, so no slowdown from the -O0
-files could be told apart, and the former column repeats the current figure.
-The top-level runs may be up to a tenth slower, which would add about 30 s of
-CPU. The longest run is ``top_index_wrap`` under Verilator.
-
-We estimate the wall time on eight cores from these figures as follows.
-
-* Former flow. The steps ran one after the other, so the run took the sum
-  over the steps of the longer of the step's longest chain and its CPU time
-  over eight. The test step was bound by the top-level testbench, whose build
-  took 1,304 s of CPU, 179 s of them in verilation and most of the rest in the
-  one file with the testbench process, which no other core can share. With
-  ``top_index_wrap`` behind it, that chain is about 1,350 s. Lint (16 s), the
-  model checks (42 s), elaboration (2 s) and the mutants (63 s) add about
-  120 s, so the former flow needs about 25 minutes on today's tests. The
-  16 minutes in the README were measured on an earlier tree.
-* Current flow. One pool takes all the work, so the run takes the longer of
-  the longest chain and the total CPU time over eight. The longest chain is
-  the top-level testbench: 110 s of verilation, at most 192 s of C++ (its whole
-  build on one core) and ``top_index_wrap`` (212 s to 242 s), between 360 s
-  and 550 s. The total is 4,367 s of CPU, 546 s over eight cores, so the
-  estimate is about 9 minutes.
-
-The estimate assumed that make packs the jobs without gaps and was taken
-while the top-level LDPC, HARQ and turbo tests still completed their jobs as
-UNSUPPORTED. With every path decoding, ``.ci/run`` measured ``make ci`` at
-1,425 s (24 minutes) on eight cores, with 382 runs passing, before coverage
-joined the steps. The decoded top-level runs, not the builds, now set the time. We
-have not yet measured where in the runs it goes.
-
-Coverage instrumentation makes the models larger and slower. We timed models
-and runs with no coverage, with counters everywhere, and with counters in the
-RTL only (``dv/coverage.vlt``), which is what CI builds. The targets were the
-same as above, and the machine carried a load of 11 to 68 on eight cores, so
-repeats differed by up to a third on short runs.
-
-.. list-table:: CPU time of instrumented models and runs, in seconds
-   :header-rows: 1
-
-   * - Item
-     - No coverage
-     - Counters everywhere
-     - Counters in the RTL only
-   * - Build of ``abj_crc_tb``
-     - 7.9
-     - 8.4
-     -
-   * - Build of ``abj_turbo_siso_tb``
-     - 39.5
-     - 50.7
-     -
-   * - Build of ``abj_harq_tb``
-     -
-     - 117.6
-     - 84.3
-   * - Build of ``abj_top_turbo_tb``
-     - 175.8
-     - 270.3
-     - 223.4
-   * - Build of ``abj_top_tb``
-     -
-     - 518.9
-     - 534.8
-   * - Run of ``top_index_wrap``
-     -
-     -
-     - 286.6
-   * - Run of ``top_random`` (seed 1)
-     -
-     -
-     - 215.7
-   * - Run of ``top_turbo_cycles``
-     - 5.6
-     - 8.0
-     - 5.8
-   * - Run of ``top_turbo_sizes_0``
-     - 13.3
-     - 18.9
-     - 14.0
-   * - Run of ``harq_sizes``
-     - 2.6
-     - 3.3 and 3.1
-     - 4.0
-
-Most of the cost of counters everywhere sat in the testbench processes of
-``abj_top_turbo_tb`` and ``abj_harq_tb``, so the counters now stay in the RTL.
-With them the build of ``abj_top_turbo_tb`` takes about a quarter more CPU
-than without coverage and its runs about 5 % more. ``abj_top_tb`` gained
-nothing from keeping the counters out of its testbench. We did not build it
-without coverage on this tree, and the run figures earlier in this section
-date from before its jobs decoded, so they cannot be compared. The runs of
-``top_index_wrap`` and ``top_random`` now take 287 s and 216 s, far more
-than the per-run figures above, and they set the longest chain. At the
-ratios of ``abj_top_turbo_tb``, coverage adds about 370 s to the 1,378 s of
-the builds and 40 s to the 733 s of the Verilator runs, under a minute of
-wall time on eight cores. We have not timed a whole ``make ci`` with
-coverage. Judging the data (``scripts/coverage.py`` over 192 data files)
-took 4.4 s.
-
-A whole ``make coverage`` with ``JOBS=3`` under a load of 40 to 60 took
-3,136 s of CPU and 58 minutes, with the three top-level models built
-beforehand (745 s for ``abj_top_tb`` and ``abj_top_ldpc_tb`` with counters
-everywhere, ``abj_top_turbo_tb`` as in the table). Its top-level runs used
-models with counters everywhere, so the figure is higher than CI would see.
-
-The front-end, LDPC, HARQ and turbo tests now share one testbench, so one
-Verilator model serves every top-level test. Its build took 545 s of CPU
-(243 s of verilation and 302 s of C++, target
-``TEST_DIR/verilator-models/KEY/build.done``), against 459 s for the former
-front-end testbench alone, measured the same way without the shared runtime.
-The job tests add two processes with their tasks inlined (88,000 and 132,000
-lines of C++), which build at -O0 beside the front-end process (191,000
-lines), so the longest single file is the same as before but the total is
-about a fifth higher.
-
 Coverage
 --------
 
@@ -422,7 +195,261 @@ Formal
 ------
 
 ``make formal`` runs every task of ``formal/*.sby``. The properties, engines
-and depths are listed in ``doc/formal.rst``. Each property is also written as a
-concurrent assertion and run in simulation by the ``formal_sva_*`` tests. Each
-task has 300 s of wall time in CI. Tasks named in ``formal/known_issues.list``
-still run, and their failures are listed apart.
+and depths are listed in ``doc/formal.rst``. Each property is also written
+as a concurrent assertion and run in simulation by the ``formal_sva_*``
+tests. Each task has 300 s of wall time in CI. Tasks named in
+``formal/known_issues.list`` still run, and their failures are listed apart.
+
+CI time
+-------
+
+The aim is half an hour for ``make ci`` on eight cores, all six steps
+included. The Verilator builds take most of the time, so the flow is arranged
+around them.
+
+* All steps run in one make run with one pool of jobs (``make ci`` calls
+  ``make -k -j$(JOBS) ci-steps``). The C++ build of each model is a sub-make
+  under the same job server, so a model build takes as many cores as are free
+  and never more.
+* The models and runs of the testbenches in ``SLOW_TOPS`` are listed first,
+  slowest first, so that make starts them first. The model checks (one job of
+  about 45 s), lint, elaboration, the short tests and the mutants fill the
+  cores around them.
+* Verilation and the C++ build are separate jobs. Verilation needs neither the
+  runtime nor the DPI objects, so the longest one, that of the top-level
+  testbench (about 110 s on one core), starts at once.
+* Tests with the same file list, top and C sources share one model and one
+  simulator cache. A file list that only includes another one counts as that
+  one, so the top-level HARQ tests use the model of the top-level LDPC tests.
+* The Verilator runtime (``verilated*.o``) is built once per test folder in
+  ``TEST_DIR/verilator-runtime`` from an empty testbench with the same flags,
+  and every model links it. Each DPI C source is compiled once into
+  ``TEST_DIR/dpi``.
+* Clocked code builds at -O1 and code that runs once (the ``__Slow`` files) at
+  -O0. Verilator inlines every task that a test calls into the testbench
+  process, and gives a DPI import with a large array argument a wrapper that
+  copies it element by element. The top-level testbench process is about
+  150,000 lines, and the DPI wrappers of the LDPC model are 26,000 to 52,000
+  lines. At -O1 a 26,000-line wrapper took 80 s to compile, and the model of
+  the top-level testbench took 1,304 s of CPU. At -O0 the file with that
+  process compiles in 36 s. Files with a DPI wrapper over ``VL_O0_DPI_LINES``
+  or a process over ``VL_O0_PROCESS_LINES`` lines therefore build at -O0.
+  Smaller processes stay at -O1, because ``harq_sizes`` ran 3.6 times slower
+  (14.9 s against 4.1 s) with the 31,000-line process of its testbench at
+  -O0.
+* The simulator compiles a testbench inside its first run and keeps it in the
+  test folder's cache, so later runs of that testbench skip the compile. A
+  compile takes 1 to 10 s, and runs that start together may each compile once.
+* The test inputs (``NAME_PREP``) are made once per test and used by both
+  simulators, every seed and the mutants of that test. One import of the
+  Python models (``build/model-libs.done``) builds their C libraries before
+  the model checks and the input scripts use them, so that two jobs never
+  write the same library.
+* Each mutant copies the repository (about 2.4 MB), links the test inputs of
+  the main test folder and runs its test once under the simulator, one job per
+  row. Its unchanged result is the seed-1 run of ``make test``.
+
+We measured every item on its own, one to three at a time, as the user and
+system CPU time of one make target. The machine was shared with other work
+(load average 20 to 40 on eight cores), so wall times were inflated and only
+CPU times are used. The tree was the same for both flows. The targets were:
+
+* ``TEST_DIR/verilator-models/KEY/build.done`` for each testbench,
+* ``TEST_DIR/SIM/NAME/SEED.result`` for each run (with ``-o`` on its inputs
+  and model, so that only the run is timed),
+* ``TEST_DIR/prep/NAME.done`` for each test,
+* ``build/elab/TOP``,
+* the commands of ``make lint`` and ``make model-check`` one by one,
+* ``make mutants`` against the former ``scripts/mutants.py run``.
+
+.. list-table:: CPU time by work item, in seconds
+   :header-rows: 1
+
+   * - Work
+     - Items
+     - Former flow
+     - Current flow
+   * - Verilator builds
+     - 23 models (22 now)
+     - 4,558
+     - 1,378
+   * - Simulator runs, compile included
+     - 185
+     - 1,636
+     - 1,636
+   * - Verilator runs
+     - 185
+     - 733
+     - 733
+   * - Test inputs
+     - 132 tests
+     - 79
+     - 79
+   * - Lint
+     - 24
+     - 50
+     - 50
+   * - Model checks
+     - 9
+     - 85
+     - 85
+   * - Elaboration check
+     - 12
+     - 6
+     - 6
+   * - Mutants (former figure with the unchanged runs)
+     - 25 rows
+     - 503
+     - 400
+   * - Total
+     -
+     - 7,650
+     - 4,367
+
+The Verilator runs were timed on the current models. Seven of them were also
+timed on the former models. Two figures are given where a run was timed
+twice.
+
+.. list-table:: CPU time of Verilator runs on former and current models, in seconds
+   :header-rows: 1
+
+   * - Run
+     - Former models
+     - Current models
+   * - ``top_index_wrap``
+     - 208
+     - 212 or 242
+   * - ``top_random``
+     - 27
+     - 30
+   * - ``harq_sizes``
+     - 4.1
+     - 4.8
+   * - ``cb_ctrl_jobs``
+     - 5.8 or 5.4
+     - 5.8 or 5.2
+   * - ``cb_ctrl_loader_bg1``
+     - 4.9 or 4.5
+     - 5.2 or 4.5
+   * - ``model_ldpc_dpi_bg1``
+     - 1.8
+     - 1.2
+   * - ``top_ldpc_single_cb``
+     - 3.1
+     - 3.0 or 4.6
+
+Repeated runs of one model differ by up to 15 % on the long runs and up to
+half on runs of a few seconds on this machine, so no slowdown from the -O0
+files could be told apart, and the former column repeats the current figure.
+The top-level runs may be up to a tenth slower, which would add about 30 s of
+CPU. The longest run is ``top_index_wrap`` under Verilator.
+
+We estimate the wall time on eight cores from these figures as follows.
+
+* Former flow. The steps ran one after the other, so the run took the sum
+  over the steps of the longer of the step's longest chain and its CPU time
+  over eight. The test step was bound by the top-level testbench, whose build
+  took 1,304 s of CPU, 179 s of them in verilation and most of the rest in the
+  one file with the testbench process, which no other core can share. With
+  ``top_index_wrap`` behind it, that chain is about 1,350 s. Lint (16 s), the
+  model checks (42 s), elaboration (2 s) and the mutants (63 s) add about
+  120 s, so the former flow needs about 25 minutes on today's tests. The
+  16 minutes in the README were measured on an earlier tree.
+* Current flow. One pool takes all the work, so the run takes the longer of
+  the longest chain and the total CPU time over eight. The longest chain is
+  the top-level testbench, with 110 s of verilation, at most 192 s of C++ (its
+  whole build on one core) and ``top_index_wrap`` (212 s to 242 s). It takes
+  between 360 s and 550 s. The total is 4,367 s of CPU, 546 s over eight cores, so the
+  estimate is about 9 minutes.
+
+The estimate assumed that make packs the jobs without gaps and was taken
+while the top-level LDPC, HARQ and turbo tests still completed their jobs as
+UNSUPPORTED. With every path decoding, ``.ci/run`` measured ``make ci`` at
+1,425 s (24 minutes) on eight cores, with 382 runs passing, before coverage
+joined the steps. The decoded top-level runs, not the builds, now set the
+time. We have not yet measured where in the runs it goes.
+
+Coverage instrumentation makes the models larger and slower. We timed models
+and runs with no coverage, with counters everywhere, and with counters in the
+RTL only (``dv/coverage.vlt``), which is what CI builds. The targets were the
+same as above, and the machine carried a load of 11 to 68 on eight cores, so
+repeats differed by up to a third on short runs.
+
+.. list-table:: CPU time of instrumented models and runs, in seconds
+   :header-rows: 1
+
+   * - Item
+     - No coverage
+     - Counters everywhere
+     - Counters in the RTL only
+   * - Build of ``abj_crc_tb``
+     - 7.9
+     - 8.4
+     -
+   * - Build of ``abj_turbo_siso_tb``
+     - 39.5
+     - 50.7
+     -
+   * - Build of ``abj_harq_tb``
+     -
+     - 117.6
+     - 84.3
+   * - Build of ``abj_top_turbo_tb``
+     - 175.8
+     - 270.3
+     - 223.4
+   * - Build of ``abj_top_tb``
+     -
+     - 518.9
+     - 534.8
+   * - Run of ``top_index_wrap``
+     -
+     -
+     - 286.6
+   * - Run of ``top_random`` (seed 1)
+     -
+     -
+     - 215.7
+   * - Run of ``top_turbo_cycles``
+     - 5.6
+     - 8.0
+     - 5.8
+   * - Run of ``top_turbo_sizes_0``
+     - 13.3
+     - 18.9
+     - 14.0
+   * - Run of ``harq_sizes``
+     - 2.6
+     - 3.3 and 3.1
+     - 4.0
+
+Most of the cost of counters everywhere sat in the testbench processes of
+``abj_top_turbo_tb`` and ``abj_harq_tb``, so the counters now stay in the
+RTL. With them the build of ``abj_top_turbo_tb`` takes about a quarter more
+CPU than without coverage and its runs about 5 % more. ``abj_top_tb`` gained
+nothing from keeping the counters out of its testbench. We did not build it
+without coverage on this tree, and the run figures earlier in this section
+date from before its jobs decoded, so they cannot be compared. The runs of
+``top_index_wrap`` and ``top_random`` in the coverage table now take far
+more than the per-run figures earlier in this section, and they set the
+longest chain. At the ratios of ``abj_top_turbo_tb``, coverage adds about
+370 s to the 1,378 s of the builds and 40 s to the 733 s of the Verilator
+runs, under a minute of wall time on eight cores. We have not timed a whole
+``make ci`` with coverage. Judging the data (``scripts/coverage.py`` over
+192 data files) took 4.4 s.
+
+A whole ``make coverage`` with ``JOBS=3`` under a load of 40 to 60 took
+3,136 s of CPU and 58 minutes, with the three top-level models built
+beforehand (745 s for ``abj_top_tb`` and ``abj_top_ldpc_tb`` with counters
+everywhere, ``abj_top_turbo_tb`` as in the table). Its top-level runs used
+models with counters everywhere, so the figure is higher than CI would see.
+
+The front-end, LDPC, HARQ and turbo tests now share one testbench, so one
+Verilator model serves every top-level test. Its build took 545 s of CPU
+(243 s of verilation and 302 s of C++, target
+``TEST_DIR/verilator-models/KEY/build.done``), against 459 s for the former
+front-end testbench alone, measured the same way without the shared runtime.
+The job tests add two processes with their tasks inlined (88,000 and 132,000
+lines of C++), which build at -O0 beside the front-end process (191,000
+lines), so the longest single file is the same as before but the total is
+about a fifth higher.
