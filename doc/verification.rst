@@ -430,13 +430,13 @@ CPU than without coverage and its runs about 5 % more. ``abj_top_tb`` gained
 nothing from keeping the counters out of its testbench. We did not build it
 without coverage on this tree, and the run figures earlier in this section
 date from before its jobs decoded, so they cannot be compared. The runs of
-``top_index_wrap`` and ``top_random`` in the coverage table now take far
-more than the per-run figures earlier in this section, and they set the
-longest chain. At the ratios of ``abj_top_turbo_tb``, coverage adds about
-370 s to the 1,378 s of the builds and 40 s to the 733 s of the Verilator
-runs, under a minute of wall time on eight cores. We have not timed a whole
-``make ci`` with coverage. Judging the data (``scripts/coverage.py`` over
-192 data files) took 4.4 s.
+``top_index_wrap`` and ``top_random`` in the table of instrumented runs now
+take far more than the per-run figures earlier in this section, and they set
+the longest chain. At the ratios of ``abj_top_turbo_tb``, coverage adds
+about 370 s to the 1,378 s of the builds and 40 s to the 733 s of the
+Verilator runs, under a minute of wall time on eight cores. We have not
+timed a whole ``make ci`` with coverage. Judging the data
+(``scripts/coverage.py`` over 192 data files) took 4.4 s.
 
 A whole ``make coverage`` with ``JOBS=3`` under a load of 40 to 60 took
 3,136 s of CPU and 58 minutes, with the three top-level models built
