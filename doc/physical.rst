@@ -133,7 +133,7 @@ LDPC core alone were taken before it was connected, with the same rules and
      - ``make synth``
    * - SRAM per instance
      - 988,544 bits
-     - under 1,048,576 bits
+     - the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate
      - 57.1 ps (``abj_top``), 3.1 ps (``abj_ldpc_core`` alone)
@@ -181,7 +181,7 @@ unchanged:
   adding up the valid bits.
 
 After these changes the core has no endpoint with negative slack before
-repair. Its worst path, at 20.4 ps, runs from the record count of
+repair. Its worst path runs from the record count of
 ``abj_cn_array`` into the pool write data. The margin is thin, and it comes
 from two runs of the same netlist.
 
@@ -227,20 +227,20 @@ constraints unchanged:
   from registers, compares its rows with the issue-stage row a cycle ahead,
   and takes the prefetch's bank claim without waiting for the issue decision.
 
-``make synth`` then reports 51 endpoints with negative slack before repair,
-worst -6.7 ps, and a layout estimate of +57.1 ps. Fifty are the mark bits of
-the scoreboard, fed by the degree-1 flag of the issue stage through the
+``make synth`` then reports the 51 endpoints with negative slack before
+repair and the layout estimate given under Results. Fifty are the mark bits
+of the scoreboard, fed by the degree-1 flag of the issue stage through the
 hazard and issue decision, and one is the rate-recovery divider, fed by Ncb
-through the k0 product. The run is repeatable, and the same netlist comes out
-twice. Registering both decisions one stage earlier removed these 51
+through the k0 product. The run is repeatable, and the same netlist comes
+out twice. Registering both decisions one stage earlier removed these 51
 endpoints, but synthesis then traded the spare time elsewhere and 11 other
-endpoints failed, worst -161.3 ps, from the read pointer of the output packer
-through the address adder of DMA write client 5, and inside the rate-recovery
-pass logic. That change was not kept. Several paths of 2.4 to 2.6 ns
-therefore sit close to the clock, and a full close needs one more register
-stage in the packer's write request and in the rate-recovery pass decisions.
-The 400 MHz target is missed before repair by this margin and met by the
-layout estimate.
+endpoints failed, worst -161.3 ps, from the read pointer of the output
+packer through the address adder of DMA write client 5, and inside the
+rate-recovery pass logic. That change was not kept. Several paths of 2.4 to
+2.6 ns therefore sit close to the clock, and a full close needs one more
+register stage in the packer's write request and in the rate-recovery pass
+decisions. The 400 MHz target is missed before repair by this margin and met
+by the layout estimate.
 
 Top-level paths
 ---------------
@@ -270,13 +270,14 @@ The last two were not among the failing paths at first. Once the DMA paths
 were fixed, synthesis spent their spare time on area, and in that run they
 ended between -41.9 ps and 3.4 ps.
 
-After these changes ``make synth`` reported no endpoint of that top level with
-negative slack before repair. Two endpoints still keep less than 10% of the period, at
-223.6 ps and 247.4 ps. Both are ``slot_state_q`` of ``abj_queue_fetch``, fed by
-the response fields of a returning descriptor beat, which leave the output
-queue of the DMA read path through its read pointer. The pointer fans out to
-every bit of the queue, and that fan-out takes most of the path. The next group
-is the room counters of ``abj_dma_rd`` at 252.7 ps.
+After these changes ``make synth`` reported no endpoint of that top level
+with negative slack before repair. Two endpoints still keep less than 10% of
+the period, at 223.6 ps and 247.4 ps. Both are ``slot_state_q`` of
+``abj_queue_fetch``, fed by the response fields of a returning descriptor
+beat, which leave the output queue of the DMA read path through its read
+pointer. The pointer fans out to every bit of the queue, and that fan-out
+takes most of the path. The next group is the room counters of
+``abj_dma_rd`` at 252.7 ps.
 
 Synthesis spends spare time on area, so the slack of a path before repair
 also moves when unrelated logic changes. One DMA path moved by 366 ps after a
@@ -362,18 +363,18 @@ Tcl hooks beside it.
   corner, the cell and macro counts, the nets without wires and the design
   area into ``6_figures.rpt`` after the final extraction.
 
-Every unit sees the top's clock (2,500 ps, 50 ps of uncertainty) and port
-delays: a maximum of 30% of the period and a minimum of 50 ps on every input,
-and a maximum of 30% and a minimum of -20 ps on every output. The port delays
-are set against a virtual copy of the clock (``clk_io``), because the unit's
-ports face flops of the neighbouring units, which hang on the same clock tree
-as the unit's own flops. Against the ideal edge, a path from an input to a flop
+Every unit sees the top's clock, with 50 ps of uncertainty, and the top's
+port delays given at the start of these notes. The port delays are set
+against a virtual copy of the clock (``clk_io``), because the unit's ports
+face flops of the neighbouring units, which hang on the same clock tree as
+the unit's own flops. Against the ideal edge, a path from an input to a flop
 needs the whole insertion delay of the tree in hold delay. Before the clock
-tree exists, ``clk_io`` is 80 ps late. After it, ``syn/post_cts.tcl`` sets the
-median clock arrival at the unit's flops as the latency of ``clk_io`` and only
-then repairs setup and hold. A fixed latency did not fit every unit: about
-125 ps of insertion in ``abj_queue`` against up to 727 ps (WC) in
-``abj_ldpc_core``, whose first layout missed hold by 575 ps at its ports.
+tree exists, ``clk_io`` is 80 ps late. After it, ``syn/post_cts.tcl`` sets
+the median clock arrival at the unit's flops as the latency of ``clk_io``
+and only then repairs setup and hold. A fixed latency did not fit every
+unit. The insertion delay was about 125 ps in ``abj_queue`` and far longer
+in ``abj_ldpc_core`` (see Layout results), whose first layout missed hold by
+575 ps at its ports.
 
 Most hold repair comes from the 50 ps of clock uncertainty, which the top's
 constraints apply to hold as well as setup. Every short path between flops
@@ -481,7 +482,6 @@ synthesized ``abj_dma`` netlist with its four ``fakeregfile_128x64`` as boxes
 passed in 2 min 47 s outside ``make pnr``. No routed netlist with macros has
 reached the equivalence step yet.
 
-
 Gate level
 ----------
 
@@ -505,27 +505,29 @@ their timing. Every flop starts at X.
    * - Test
      - Result
    * - ``gate_reset``
-     - passes: every control output is known in each of the 400 cycles
+     - passes, with every control output known in each of the 400 cycles
    * - ``gate_ldpc_single_cb``
-     - fails: the watchdog fires at 500,000 cycles
+     - fails on the watchdog at 500,000 cycles
    * - ``gate_turbo_k40_k6144``
-     - fails: the watchdog fires at 2,000,000 cycles
+     - fails on the watchdog at 2,000,000 cycles
 
-Both decoder jobs finish their two CODE_LOAD jobs and no decoding job. In the
-LDPC run the AXI4 read address carries X from cycle 239, and ``ar_valid`` from
-cycle 240. A probe of every flop outside the LDPC core, rate recovery and HARQ
-found the first flop that turned X after being known: ``no_table_job_q`` of
-``abj_job_ctrl`` at cycle 140. It loads the dispatch FIFO entry at the read
-pointer on every cycle, also when the FIFO is empty and the entry was never
-written. At cycle 236, as the first LDPC job is dispatched, the read pointer
-and count of that FIFO, ``open_q`` of ``abj_dispatch`` and the addresses and
-state of the loader turn X. Both tests are in ``dv/known_issues.list``.
+Both decoder jobs finish their two CODE_LOAD jobs and no decoding job. In
+the LDPC run the AXI4 read address carries X from cycle 239, and
+``ar_valid`` from cycle 240. A probe of every flop outside the LDPC core,
+rate recovery and HARQ found the first flop that turned X after being known.
+It is ``no_table_job_q`` of ``abj_job_ctrl``, at cycle 140. It loads the
+dispatch FIFO entry at the read pointer on every cycle, also when the FIFO
+is empty and the entry was never written. At cycle 236, as the first LDPC
+job is dispatched, the read pointer and count of that FIFO, ``open_q`` of
+``abj_dispatch`` and the addresses and state of the loader turn X. Both
+tests are in ``dv/known_issues.list``.
 
-A run of the same LDPC test by hand, with every flop of the netlist started at
-a random 0 or 1 instead of X (the simulator's two-state start), completed the
-decoding job at cycle 11,106 with status OK and the expected iteration count
-and CRC results, and then reached the wall-clock limit of that run before the
-end of the test. The hang therefore comes from X that the RTL never shows,
-and not from the logic of the netlist. The dispatch FIFO read of an unwritten
-entry is the first place where it appears.
+A run of the same LDPC test outside the make target, with every flop of the
+netlist started at a random 0 or 1 instead of X (the simulator's two-state
+start), completed the decoding job at cycle 11,106 with status OK and the
+expected iteration count and CRC results, and then reached the wall-clock
+limit of that run before the end of the test. The hang therefore comes from
+X that the RTL never shows, and not from the logic of the netlist. The
+dispatch FIFO read of an unwritten entry is the first place where it
+appears.
 
