@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed before design work by reading it against the
 requirements and working concrete cases through it by hand. The table keeps
 each fault that was shown with a failing case, the fix taken into the design,
-and the test or run that covers it. A test name refers to ``make test``.
+and the test or run that checks the fix. A test name refers to ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -14,7 +14,7 @@ and the test or run that covers it. A test name refers to ``make test``.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - 1
      - BG1 at Z = 320 or 352 uses four chunks per column. With every column
        present, 66 × 4 = 264 landing rows are needed against 256.
@@ -57,7 +57,8 @@ and the test or run that covers it. A test name refers to ``make test``.
      - medium
      - The read-time posterior of a degree-1 edge is LLR + R_old. The
        specification and the reference model use the same rule.
-     - ``ldpc_core_deg1``: stop iteration and weight compared with the model.
+     - ``ldpc_core_deg1``, which compares stop iteration and weight with the
+       model.
        A degree-1 LLR saturated at ±31 with the wrong sign still blocks the
        syndrome stop (see the specification, "LDPC decoding").
    * - 6
@@ -67,15 +68,15 @@ and the test or run that covers it. A test name refers to ``make test``.
      - The rotator has no pipeline register of its own. Systematic turbo
        values reach the SISOs through an interleaved copy, so the networks
        carry only extrinsic values.
-     - ``make area``: shifter and both turbo networks against a plain rotator
-       in one synthesis run, ratio 1.435.
+     - ``make area``, with the shifter and both turbo networks against a
+       plain rotator in one synthesis run, ratio 1.435.
    * - 7
      - At one or two iterations a BG1 Z = 384 block with E = Ncb needs 1,386
        read beats per load, and a 64-beat read buffer covers only 160 ns of
        memory latency.
      - medium
-     - The DMA read buffer holds 128 beats. The loader floor is stated: the
-       decoder never waits for the loader at two or more iterations.
+     - The DMA read buffer holds 128 beats. The loader floor is stated as
+       follows. The decoder never waits for the loader at two or more iterations.
      - ``dma_perf`` (one beat per cycle at 40 and 100 cycles of latency) and
        ``top_ldpc_loader`` (back-to-back BG1 Z = 384 code blocks at two
        iterations and 100 cycles of latency, LOADER_WAIT 0).
@@ -96,8 +97,9 @@ and the test or run that covers it. A test name refers to ``make test``.
        a retransmission from the intact buffer, bit-exact contents),
        ``harq_kill``, ``harq_errors``.
    * - 10
-     - With the completion ring full, finished jobs time out; an abort racing a
-       completion gives two entries; a completion-write error has no outcome.
+     - With the completion ring full, finished jobs time out. An abort racing
+       a completion gives two entries. A completion-write error has no
+       outcome.
      - medium
      - A job commits at the OKAY response to its last write and then ignores
        abort and timeout. Ring-full waiting counts toward no limit. A
