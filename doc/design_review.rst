@@ -124,7 +124,8 @@ and the test or run that checks the fix. A test name refers to ``make test``.
        kept as six-bit values in the unused macros of a record's second row,
        and the eight landing rows above 256 go into the unused landing macros
        of rows 1 to 31, whose slices are rotated by row. These sizes use the
-       overlapped load like every other size, and row 1's fallback is gone.
+       overlapped load like every other size, and the late load that row 1 first
+       took is gone.
      - ``cb_ctrl_loader_four_bg1`` and ``cb_ctrl_loader_four_z320``
        (back-to-back BG1 blocks at Z = 352 and 320, every column landed, two
        iterations, LOADER_WAIT 0 after the first block), ``cb_ctrl_loader_mix``

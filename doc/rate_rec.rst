@@ -170,8 +170,8 @@ The unit owns the landing buffer from ``cb_valid_i`` to ``cb_done_o`` and
 never waits on the row port. In reset ``cb_ready_o`` and ``llr_ready_o`` are
 low and no request or row access is driven. Both readies rise in the second
 cycle after reset ends. Row addresses reach 263 for Z = 320 and 352,
-where the memory places rows 256 and up elsewhere (the fallback that keeps
-those blocks out of the landing overlap).
+where the memory places rows 256 and up in landing macros that a four-chunk
+row leaves unused.
 
 Throughput
 ----------
