@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import functools
+import os
 import pathlib
 import struct
 import sys
@@ -153,6 +154,14 @@ def build_job(case, rng):
     return initial, descriptors, completions, writes, cpl
 
 
+def write_file(path, text):
+    """Writes through a temporary file and a rename, because testbenches that run at the same
+    time regenerate and read the same vector files."""
+    temporary = path.with_name(f".{path.name}.{os.getpid()}")
+    temporary.write_text(text)
+    os.replace(temporary, path)
+
+
 def write_mem_image(path, data):
     """$readmemh image of a byte-wide memory: @address lines and one byte per line."""
     lines, previous = [], None
@@ -161,7 +170,7 @@ def write_mem_image(path, data):
             lines.append(f"@{addr:x}")
         lines.append(f"{data[addr]:02x}")
         previous = addr
-    path.write_text("\n".join(lines) + "\n")
+    write_file(path, "\n".join(lines) + "\n")
 
 
 def write_job(out, name, initial, descriptors, completions, writes):
@@ -171,10 +180,10 @@ def write_job(out, name, initial, descriptors, completions, writes):
         for i, byte in enumerate(payload):
             expected[addr + i] = byte
     write_mem_image(out / f"{name}.exp", expected)
-    (out / f"{name}.desc").write_text(
-        "".join(f"{b:02x}\n" for desc in descriptors for b in desc))
-    (out / f"{name}.cpl").write_text(
-        "".join(f"{b:02x}\n" for entry in completions for b in entry))
+    write_file(out / f"{name}.desc",
+               "".join(f"{b:02x}\n" for desc in descriptors for b in desc))
+    write_file(out / f"{name}.cpl",
+               "".join(f"{b:02x}\n" for entry in completions for b in entry))
 
 
 def write_code_block(out, name, case, rng):
@@ -200,15 +209,15 @@ def write_code_block(out, name, case, rng):
     fields = (bg, z, kprime, ncb, case.get("rv", 0), case.get("qm", 2), e,
               case.get("layers", 0), case.get("offset", 1), case.get("maxit", 8),
               case.get("stop_syn", 1), case.get("stop_crc", 0), len(edges))
-    (out / f"{name}.params").write_text(" ".join(str(f) for f in fields) + "\n")
-    (out / f"{name}.in").write_text("".join(f"{v:02x}\n" for v in stream.view(np.uint8)))
+    write_file(out / f"{name}.params", " ".join(str(f) for f in fields) + "\n")
+    write_file(out / f"{name}.in", "".join(f"{v:02x}\n" for v in stream.view(np.uint8)))
     landing = ldpc_model.landing_image(bg, z, llr).reshape(-1)
-    (out / f"{name}.landing").write_text("".join(f"{v:02x}\n" for v in landing.view(np.uint8)))
-    (out / f"{name}.llr").write_text("".join(f"{v:02x}\n" for v in llr.view(np.uint8)))
-    (out / f"{name}.edges").write_text("".join(f"{w:08x}\n" for w in edges))
-    (out / f"{name}.hard").write_text("".join(f"{v:x}\n" for v in hard))
-    (out / f"{name}.post").write_text("".join(f"{v:02x}\n" for v in post.view(np.uint8)))
-    (out / f"{name}.result").write_text(
+    write_file(out / f"{name}.landing", "".join(f"{v:02x}\n" for v in landing.view(np.uint8)))
+    write_file(out / f"{name}.llr", "".join(f"{v:02x}\n" for v in llr.view(np.uint8)))
+    write_file(out / f"{name}.edges", "".join(f"{w:08x}\n" for w in edges))
+    write_file(out / f"{name}.hard", "".join(f"{v:x}\n" for v in hard))
+    write_file(out / f"{name}.post", "".join(f"{v:02x}\n" for v in post.view(np.uint8)))
+    write_file(out / f"{name}.result", 
         f"iterations {iterations}\nsyndrome_weight {weight}\ncrc_ok {crc_ok}\n")
     return iterations, weight, crc_ok
 
