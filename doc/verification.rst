@@ -434,8 +434,7 @@ date from before its jobs decoded, so they cannot be compared. The runs of
 take far more than the per-run figures earlier in this section, and they set
 the longest chain. At the ratios of ``abj_top_turbo_tb``, coverage adds
 about 370 s to the 1,378 s of the builds and 40 s to the 733 s of the
-Verilator runs, under a minute of wall time on eight cores. We have not
-timed a whole ``make ci`` with coverage. Judging the data
+Verilator runs, under a minute of wall time on eight cores. Judging the data
 (``scripts/coverage.py`` over 192 data files) took 4.4 s.
 
 A whole ``make coverage`` with ``JOBS=3`` under a load of 40 to 60 took
@@ -453,3 +452,11 @@ The job tests add two processes with their tasks inlined (88,000 and 132,000
 lines of C++), which build at -O0 beside the front-end process (191,000
 lines), so the longest single file is the same as before but the total is
 about a fifth higher.
+
+With all six steps, ``.ci/run`` measured ``make ci`` at 1,405 s on eight
+cores, against the aim of half an hour. In that run 436 runs passed, and two
+code-block control runs under Verilator failed because testbenches running
+at the same time regenerated and read the same vector files. The vector
+files are now written through a rename, and the 66 runs of the ``cb_ctrl_*``
+tests passed again eight at a time. The whole ``make ci`` was not timed again
+after that change.
