@@ -77,7 +77,7 @@ every top-level test against the C reference models.
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, 814 of 848 cycles at K = 6144; no bank stall, by construction and asserted | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 | `make area` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders | `make synth` |
-| Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3 | `make accuracy` |
+| Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before its LDPC and turbo scripts became one; the quick sweeps of the merged script pass in the model checks | `make accuracy` |
 | 400 MHz at the ASAP7 slow corner | met in the layout estimate (+57.1 ps); 51 endpoints have negative slack before repair, worst -6.7 ps | `make synth` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | laid out unit by unit; `abj_regs` and `abj_queue` pass; `abj_dispatch`, `abj_turbo_core`, `abj_dma` and `abj_ldpc_core` miss, see Known issues | `make pnr BLOCK=NAME`, `make pnr-all` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.1 % of lines (4,774 of 4,817), 98.0 % of branches (1,968 of 2,008), 175 of 175 cover points hit | `make coverage` |
