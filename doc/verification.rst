@@ -453,10 +453,9 @@ lines of C++), which build at -O0 beside the front-end process (191,000
 lines), so the longest single file is the same as before but the total is
 about a fifth higher.
 
-With all six steps, ``.ci/run`` measured ``make ci`` at 1,405 s on eight
-cores, against the aim of half an hour. In that run 436 runs passed, and two
-code-block control runs under Verilator failed because testbenches running
-at the same time regenerated and read the same vector files. The vector
-files are now written through a rename, and the 66 runs of the ``cb_ctrl_*``
-tests passed again eight at a time. The whole ``make ci`` was not timed again
-after that change.
+With all six steps, ``.ci/run`` measured ``make ci`` at 1,281 s on eight
+cores, against the aim of half an hour, with 438 runs passing and the two runs
+of ``rate_rec_rate_small`` failing as a listed known issue. An earlier run of
+1,405 s lost two code-block control runs under Verilator, because
+testbenches running at the same time regenerated and read the same vector
+files. The vector files are now written through a rename.
