@@ -136,8 +136,6 @@ every top-level test against the C reference models.
 * The Verilator model of the single top-level testbench takes about a fifth
   more CPU to build than the former front-end testbench alone
   (`doc/verification.rst`).
-* `make ci` with all six steps took 1,281 s on eight cores (`.ci/run`),
-  within the aim of half an hour.
 
 The tests listed in `dv/known_issues.list` run in every CI pass and are
 reported apart, and so are the formal tasks in `formal/known_issues.list`.
@@ -154,7 +152,7 @@ under Verilator, the elaboration check of the synthesis tool, the mutant
 run, line, branch and cover-point coverage from the Verilator runs of the
 tests, and the formal proofs, all in one job pool. The test step prints a
 line `N passed, N failed`. `.ci/run` installs what the checks need and calls
-`make ci`. Targets outside CI: `make synth`, `make area`, `make gate` (the
+`make ci`, which took 1,281 s on eight cores with all six steps. Targets outside CI: `make synth`, `make area`, `make gate` (the
 synthesized top in the simulator), `make pnr BLOCK=NAME`, `make pnr-all`,
 `make accuracy` and `make turbo-clique` (also run by the model checks).
 Which tool carries out each step, with its version, is in
