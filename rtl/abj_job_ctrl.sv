@@ -173,8 +173,12 @@ module abj_job_ctrl
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start_fire && start_run) begin
+  // The entries are reset because the dispatch decode reads the entry at the read pointer
+  // while the queue is empty.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_fifo_q <= '0;
+    end else if (start_fire && start_run) begin
       disp_fifo_q[disp_wr_q] <= alloc_q;
     end
   end
@@ -189,8 +193,10 @@ module abj_job_ctrl
       no_table_q     <= 1'b0;
       no_table_job_q <= '0;
     end else begin
-      no_table_q     <= disp_no_table;
-      no_table_job_q <= disp_job;
+      no_table_q <= disp_no_table;
+      if (disp_no_table) begin
+        no_table_job_q <= disp_job;
+      end
     end
   end
 
