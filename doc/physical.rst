@@ -394,10 +394,11 @@ made anywhere.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one run of ``make pnr BLOCK=NAME``. Cells are standard cells after
-layout, without fill and tap cells, and the area is that of all cells but
-fill, macros included. Slack is the worst over all endpoints after the final
-extraction.
+Each row is one run of the make target in that row, with the settings above,
+``PNR_CORES=2`` and the RTL of the commit given. Cells are standard cells
+after layout, without fill and tap cells, and the area is that of all cells
+but fill, macros included. Slack is the worst over all endpoints after the
+final extraction.
 
 .. list-table::
    :header-rows: 1
@@ -409,51 +410,79 @@ extraction.
      - Hold WC, BC
      - DRC
      - Equivalence
+     - Make target
+     - Commit
    * - ``abj_regs``
-     - 4,539
-     - 564 um², 53%
-     - 675.3 ps, 845.6 ps
-     - 38.1 ps, 9.9 ps
+     - 4,359
+     - 547 um², 51%
+     - 655.6 ps, 832.9 ps
+     - 20.1 ps, 2.5 ps
      - 0
      - equivalent
+     - ``make pnr BLOCK=abj_regs``
+     - ``8d55d7c``
    * - ``abj_queue``
-     - 56,531
-     - 7,021 um², 55%
-     - 439.8 ps, 873.6 ps
-     - 41.5 ps, 6.5 ps
+     - 56,930
+     - 7,061 um², 55%
+     - 423.4 ps, 897.5 ps
+     - 22.7 ps, 0.8 ps
      - 0
      - equivalent
+     - ``make pnr BLOCK=abj_queue``
+     - ``8d55d7c``
    * - ``abj_dispatch``
-     - 1,955
-     - 170 um², 68%
-     - 636.7 ps, 804.5 ps
-     - 0.9 ps, -9.3 ps
+     - 1,862
+     - 164 um², 66%
+     - 638.8 ps, 805.0 ps
+     - 28.9 ps, 4.7 ps
      - 0
      - equivalent
+     - ``make pnr BLOCK=abj_dispatch``
+     - ``8d55d7c``
    * - ``abj_turbo_core``
-     - 129,625
-     - 15,584 um², 43%
-     - 153.0 ps, 572.8 ps
-     - 32.4 ps, -9.3 ps
+     - 115,867
+     - 14,025 um², 39%
+     - 427.6 ps, 695.9 ps
+     - 29.2 ps, -10.9 ps
      - 0
-     - not run
+     - equivalent
+     - ``make pnr BLOCK=abj_turbo_core``
+     - ``8d55d7c``
 
-The rows were not all taken with the same settings, because the settings
-changed between runs:
+``abj_regs``, ``abj_queue`` and ``abj_dispatch`` meet every rule. Their
+hold margin at BC is thin, and in ``abj_queue`` and ``abj_dispatch`` the
+worst hold path ends at a port: ``table_addr_o`` from ``abj_job_ctrl`` in
+``abj_queue``, and the path from ``dec_start_i`` to ``turbo_start_o`` in
+``abj_dispatch``. The port clock latency came to 48.5 ps in ``abj_regs``,
+111.4 ps in ``abj_queue`` and 36.9 ps in ``abj_dispatch``, which has four
+flops.
 
-* ``abj_regs`` was laid out before the feed-through buffers, the port clock and
-  the repair of ``syn/post_cts.tcl``.
-* ``abj_queue`` had the feed-through buffers and a port clock fixed at 80 ps,
-  with the flow's repair followed by a second hold repair at 60%.
-* ``abj_dispatch`` had the feed-through buffers and the fixed 80 ps port clock,
-  without the second hold repair. It misses hold at BC by 9.3 ps on a short
-  path between flops, where the flow's hold repair had stopped at its buffer
-  limit.
-* ``abj_turbo_core`` was laid out with the port delays against the ideal
-  clock, without the reset exception, and before the pnr target ran the
-  equivalence check after a timing miss. It misses hold at BC by 9.3 ps on the
-  removal check from ``rst_ni``, where hold repair had stopped at its limit
-  after 18,852 buffers. It has not been laid out again.
+``abj_turbo_core`` misses hold at BC by 10.9 ps, and that figure is listed as
+a miss after two attempts. The 318 failing endpoints are all output ports
+(``turbo_land_req_o``, ``turbo_qf_req_o``, ``out_o``, ``turbo_pool_req_o``,
+``result_o``, ``out_req_o``, ``in_req_o`` and ``out_valid_o``), and no
+endpoint fails at WC. The worst paths run from a flop of the controller
+(``u_ctrl.post_sum_q``, ``u_ctrl.post_cycles_q``) through an inverter and an
+AND gate to ``result_o``. The port clock latency of 158.1 ps is the median
+clock arrival at the 14,871 register clock pins of the unit, which
+``syn/post_cts.tcl`` measures after the clock tree on placement parasitics.
+The same median after the final extraction is 139.5 ps. Timed on the
+parasitics of global routing, the flop that drives ``result_o[61]`` takes its
+clock at 167.3 ps at BC and the path meets hold by 18.6 ps. After the final
+extraction that clock arrives at 139.5 ps, so the path loses 27.8 ps while the
+port clock keeps its estimate. Paths between two flops of the unit see the
+earlier clock at both ends, and none of them fails. A hold margin for the
+repair after global routing, or a port clock latency taken at each corner from
+the extracted tree, is the next step, and neither has been run. The endpoint
+count, the medians and the global-routing timing come from timing the saved
+layouts of that run again, outside the make target.
+
+The first attempt at ``abj_turbo_core`` timed its ports against the ideal
+clock, without the reset exception, and missed hold at BC by 9.3 ps on the
+removal check from ``rst_ni``. It had no equivalence result.
+
+Three units have no row yet:
+
 * ``abj_dma`` has the settings above. Its read buffer took four attempts at
   macro placement. The flow's macro placer turned two of the four
   ``fakeregfile_128x64`` by R180 and left 2.7 um before one pin edge, and the
