@@ -471,11 +471,18 @@ parasitics of global routing, the flop that drives ``result_o[61]`` takes its
 clock at 167.3 ps at BC and the path meets hold by 18.6 ps. After the final
 extraction that clock arrives at 139.5 ps, so the path loses 27.8 ps while the
 port clock keeps its estimate. Paths between two flops of the unit see the
-earlier clock at both ends, and none of them fails. A hold margin for the
-repair after global routing, or a port clock latency taken at each corner from
-the extracted tree, is the next step, and neither has been run. The endpoint
-count, the medians and the global-routing timing come from timing the saved
-layouts of that run again, outside the make target.
+earlier clock at both ends, and none of them fails.
+
+Timed again with the port clock at the extracted median, the same layout meets
+setup and hold at both corners. Its worst hold slack is then 10.6 ps at WC and
+3.1 ps at BC, between two flops, and 7.7 ps at the outputs at BC. The same
+timing of ``abj_queue`` raises its worst hold slack at BC from 0.8 ps to
+6.7 ps. These are second timings of saved layouts with a changed constraint,
+not layout results. Taking the port clock from the extracted tree before the final
+figures, or a hold margin for the repair after global routing, is the next
+step for the flow, and neither has been run through the make target. The
+endpoint count, the medians, the global-routing timing and these second
+timings come from timing the saved layouts again, outside the make target.
 
 The first attempt at ``abj_turbo_core`` timed its ports against the ideal
 clock, without the reset exception, and missed hold at BC by 9.3 ps on the
