@@ -39,9 +39,8 @@ after the other, which took 3 min 40 s in all. The longest task is the HARQ
 ``bmc`` at 111 s. In ``make ci`` the tasks share the job pool with the other
 steps. The two hazard tasks were measured again on their own, by
 ``make build/formal/abj_ldpc_hazard-prove.proof`` and
-``make build/formal/abj_ldpc_hazard-cover.proof``, after the write buffer
-moved its awaited-row compare a cycle ahead, so the total above predates
-them.
+``make build/formal/abj_ldpc_hazard-cover.proof``, after the mark table
+took its clears a cycle late, so the total above predates them.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +127,7 @@ them.
        four buffer slots
      - ``abj_ldpc_hazard`` ``prove``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 67 s
+     - PASS, 105 s
    * - Reachability of the hazard proof (see below)
      - same
      - ``abj_ldpc_hazard`` ``cover``, smtbmc yices
@@ -371,13 +370,14 @@ write's arrival in the buffer is the check-node array's, which the harness
 leaves free. The unit's simulation assertion ``mark_clears_a`` covers that
 whole path in the core tests, with a bound of 4096 cycles.
 
-The induction aids tie the row record to ``marked_q`` and to the three
-tracking registers of the scoreboard, match each held row to exactly one
-valid buffer slot, keep the age matrix of the buffer a strict total order
-over the valid slots, bound each row's chances by Depth minus the number
-of older rows, and hold the buffer's registered awaited-row compare
-(``awaited_match_q``) equal to the compare of each slot with the awaited
-row. The cover task reaches a full buffer, two clears in a cycle, a row
+The induction aids tie the row record to the mark table with its registered
+clears applied (``marked``) and to the three tracking registers of the
+scoreboard, place each registered clear on a row that has just gone idle,
+match each held row to exactly one valid buffer slot, keep the age matrix
+of the buffer a strict total order over the valid slots, bound each row's
+chances by Depth minus the number of older rows, and hold the buffer's
+registered awaited-row compare (``awaited_match_q``) equal to the compare of
+each slot with the awaited row. The cover task reaches a full buffer, two clears in a cycle, a row
 cleared in its last chance, an issue row held back by a buffered write, and
 a held awaited row cleared in a cycle with two clears.
 

@@ -103,6 +103,13 @@ decisions drive the bank choice of the write buffer and the pool enables in
 the same cycle, and with the look-up in front the path missed the clock.
 Assertions compare every registered mark with the mark table in every cycle.
 
+The mark table takes the clears of the write buffer one cycle late, from
+registers. The drain choice of the buffer waits for the bank claims of the
+issue decision, and the clear decode of all 512 rows behind it was the
+longest path of the core. The tracking registers take each clear in its own
+cycle, and a look-up of a new row compares it with the registered clears
+beside the table, so no stall ends later than with an immediate clear.
+
 The write buffer (``abj_ldpc_wbuf``) holds eight rows. It drains up to two
 rows per cycle to banks that no read uses in that cycle. The row that a
 stalled issue waits for goes first, and the oldest row otherwise. Rows stay

@@ -300,15 +300,25 @@ module abj_hazard_check #(
 
   always_comb begin
     if (rst_ni) begin
-      issue_track_c : assert (u_board.issue_marked_q == u_board.marked_q[issue_addr_q]);
+      issue_track_c : assert (u_board.issue_marked_q == u_board.marked[issue_addr_q]);
       current_track_c :
       assert (!u_board.cur_known_q
-              || u_board.cur_marked_q == {u_board.marked_q[prefetch_row[1]],
-                                          u_board.marked_q[prefetch_row[0]]});
+              || u_board.cur_marked_q == {u_board.marked[prefetch_row[1]],
+                                        u_board.marked[prefetch_row[0]]});
       next_track_c :
       assert (!u_board.next_known_q
-              || u_board.next_marked_q == {u_board.marked_q[prefetch_row[3]],
-                                           u_board.marked_q[prefetch_row[2]]});
+              || u_board.next_marked_q == {u_board.marked[prefetch_row[3]],
+                                         u_board.marked[prefetch_row[2]]});
+    end
+  end
+
+  // A clear reaches the mark table a cycle late, when its row has just gone idle.
+  for (genvar k = 0; k < 2; k++) begin : g_clear_aid
+    always_comb begin
+      if (rst_ni && u_board.clr_valid_q[k]) begin
+        late_clear_c :
+        assert (state_q[u_board.clr_addr_q[k]] == Idle && u_board.marked_q[u_board.clr_addr_q[k]]);
+      end
     end
   end
 
@@ -321,7 +331,7 @@ module abj_hazard_check #(
 
     always_comb begin
       if (rst_ni) begin
-        marked_c : assert (u_board.marked_q[r] == (state_q[r] != Idle));
+        marked_c : assert (u_board.marked[r] == (state_q[r] != Idle));
         held_once_c : assert ((state_q[r] == Held) == (holders != '0));
         one_slot_c : assert ((holders & (holders - 1'b1)) == '0);
         chances_idle_c : assert (state_q[r] == Held || chances_q[r] == '0);

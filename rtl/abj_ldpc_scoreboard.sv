@@ -40,20 +40,50 @@ module abj_ldpc_scoreboard #(
     output logic [           6:0] out_lambda_o
 );
 
-  logic [      Rows-1:0]      marked_q;
-  logic [LambdaRows-1:0][6:0] lambda_q;
+  logic [      Rows-1:0]               marked_q;
+  logic [LambdaRows-1:0][         6:0] lambda_q;
+
+  // REGISTERED CLEARS
+  // The table takes the clears of the write buffer one cycle late. Its drain choice waits for
+  // the bank claims of the issue decision, and the clear decode of 512 rows behind it missed
+  // the clock. The tracking registers below take each clear at once, so no stall is longer.
+  // A look-up compares its row with the registered clears beside the table, so that its late
+  // row address selects from the table registers alone.
+  logic [           1:0]               clr_valid_q;
+  logic [           1:0][AddrBits-1:0] clr_addr_q;
+  logic [      Rows-1:0]               clearing;  // rows of the registered clears
+  logic [      Rows-1:0]               marked;  // the table with the registered clears applied
+
+  always_comb begin
+    clearing = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (clr_valid_q[k]) clearing[clr_addr_q[k]] = 1'b1;
+    end
+  end
+
+  assign marked = marked_q & ~clearing;
+
+  always_ff @(posedge clk_i) begin
+    clr_addr_q <= clr_addr_i;
+  end
+
+  function automatic logic late_clear(input logic [AddrBits-1:0] row);
+    return (clr_valid_q[0] && clr_addr_q[0] == row) || (clr_valid_q[1] && clr_addr_q[1] == row);
+  endfunction
 
   // ISSUE-STAGE MARK
   // The mark of the issue-stage row is kept in a register and follows the marks and clears of
   // the row, so that the issue decision does not wait for a lookup in the 512 marks.
-  logic                       issue_marked_q;
-  logic                       track_marked;
-  logic [  AddrBits-1:0]      track_addr;
-  logic                       track_hit_clear;
-  logic                       track_hit_mark;
+  logic                issue_marked_q;
+  logic                track_marked;
+  logic [AddrBits-1:0] track_addr;
+  logic                track_hit_clear;
+  logic                track_hit_mark;
+  logic                next_cleared;
 
   assign track_addr = issue_load_i ? issue_next_i : issue_addr_i;
-  assign track_marked = issue_load_i ? marked_q[issue_next_i] : issue_marked_q;
+  assign next_cleared = late_clear(issue_next_i);
+  assign track_marked = issue_load_i ? marked_q[issue_next_i] && !next_cleared : issue_marked_q;
   assign track_hit_clear = (clr_valid_i[0] && clr_addr_i[0] == track_addr) ||
       (clr_valid_i[1] && clr_addr_i[1] == track_addr);
   assign track_hit_mark = (post_mark_i && post_addr_i == track_addr) ||
@@ -77,8 +107,13 @@ module abj_ldpc_scoreboard #(
   logic [3:0]               prefetch_hit_clear;
   logic [3:0]               prefetch_hit_mark;
   logic [3:0]               prefetch_seen;
+  logic [1:0]               following_cleared;
 
   assign prefetch_seen = {next_marked_q, cur_marked_q};
+
+  for (genvar k = 0; k < 2; k++) begin : gen_following
+    assign following_cleared[k] = late_clear(prefetch_row[k+2]);
+  end
 
   for (genvar k = 0; k < 4; k++) begin : gen_prefetch_row
     assign prefetch_row[k] = (k < 2) ? prefetch_addr_i + AddrBits'(k) :
@@ -103,8 +138,8 @@ module abj_ldpc_scoreboard #(
         end else begin
           cur_marked_q[k] <= (prefetch_seen[k] && !prefetch_hit_clear[k]) || prefetch_hit_mark[k];
         end
-        next_marked_q[k] <= (marked_q[prefetch_row[k+2]] && !prefetch_hit_clear[k+2]) ||
-            prefetch_hit_mark[k+2];
+        next_marked_q[k] <= (marked_q[prefetch_row[k+2]] && !following_cleared[k] &&
+            !prefetch_hit_clear[k+2]) || prefetch_hit_mark[k+2];
       end
       cur_known_q  <= !prefetch_restart_i && (prefetch_move_i ? next_known_q : cur_known_q);
       next_known_q <= !prefetch_restart_i && !prefetch_move_i;
@@ -118,15 +153,16 @@ module abj_ldpc_scoreboard #(
   assign issue_lambda_o = lambda_q[issue_addr_i[LambdaBits-1:0]];
   assign out_lambda_o = lambda_q[out_row_i];
 
-  // Marks come after clears, so a mark wins a clear of the same row in the same cycle.
+  // A row is marked only while unmarked and cleared only while marked, so a mark and a
+  // registered clear never meet on one row.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      marked_q <= '0;
-      lambda_q <= '0;
+      clr_valid_q <= '0;
+      marked_q    <= '0;
+      lambda_q    <= '0;
     end else begin
-      for (int k = 0; k < 2; k++) begin
-        if (clr_valid_i[k]) marked_q[clr_addr_i[k]] <= 1'b0;
-      end
+      clr_valid_q <= clr_valid_i;
+      marked_q    <= marked;
       if (post_mark_i) marked_q[post_addr_i] <= 1'b1;
       if (rec_mark_i) begin
         marked_q[rec_addr_i] <= 1'b1;
@@ -141,8 +177,13 @@ module abj_ldpc_scoreboard #(
 `ifndef SYNTHESIS
   // ASSERTIONS
   post_unmarked_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) post_mark_i |-> !marked_q[post_addr_i])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) post_mark_i |-> !marked[post_addr_i])
   else $error("abj_ldpc_scoreboard: read of a row whose write is in flight");
+
+  rec_unmarked_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rec_mark_i |-> !marked[rec_addr_i] && !marked[rec_addr_i+1'b1])
+  else $error("abj_ldpc_scoreboard: record row %0d marked with a write in flight", rec_addr_i);
 
   logic issue_loaded_q;
 
@@ -153,7 +194,7 @@ module abj_ldpc_scoreboard #(
 
   issue_mark_tracks_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue_loaded_q |-> issue_marked_q == marked_q[issue_addr_i])
+                   issue_loaded_q |-> issue_marked_q == marked[issue_addr_i])
   else
     $error("abj_ldpc_scoreboard: issue-stage mark differs from the mark of row %0d", issue_addr_i);
 
@@ -168,14 +209,14 @@ module abj_ldpc_scoreboard #(
   prefetch_mark_tracks_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    started_q && cur_known_q |->
-                   cur_marked_q == {marked_q[prefetch_row[1]], marked_q[prefetch_row[0]]})
+                   cur_marked_q == {marked[prefetch_row[1]], marked[prefetch_row[0]]})
   else
     $error("abj_ldpc_scoreboard: prefetch marks differ from the marks of row %0d", prefetch_addr_i);
 
   prefetch_next_tracks_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    started_q && next_known_q |->
-                   next_marked_q == {marked_q[prefetch_row[3]], marked_q[prefetch_row[2]]})
+                   next_marked_q == {marked[prefetch_row[3]], marked[prefetch_row[2]]})
   else
     $error("abj_ldpc_scoreboard: marks of the following record differ at row %0d", prefetch_next_i);
 
@@ -187,7 +228,7 @@ module abj_ldpc_scoreboard #(
   for (genvar k = 0; k < 2; k++) begin : gen_clear_check
     clear_marked_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     clr_valid_i[k] |-> marked_q[clr_addr_i[k]])
+                     clr_valid_i[k] |-> marked[clr_addr_i[k]])
     else $error("abj_ldpc_scoreboard: clear of an unmarked row");
   end
 
@@ -207,7 +248,7 @@ module abj_ldpc_scoreboard #(
 
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < Rows; r++) begin
-      if (!marked_q[r]) unmarked_at_q[r] <= now_q;
+      if (!marked[r]) unmarked_at_q[r] <= now_q;
     end
   end
 
@@ -215,7 +256,7 @@ module abj_ldpc_scoreboard #(
     overdue = 1'b0;
     overdue_row = 0;
     for (int r = 0; r < Rows; r++) begin
-      if (marked_q[r] && StampBits'(now_q - unmarked_at_q[r]) > StampBits'(ClearBound)) begin
+      if (marked[r] && StampBits'(now_q - unmarked_at_q[r]) > StampBits'(ClearBound)) begin
         overdue = 1'b1;
         overdue_row = r;
       end
