@@ -67,7 +67,8 @@ The scheduler issues one edge per cycle through four stages:
    * - F
      - edge-list read at the layer's first position plus the edge index
    * - D
-     - pool address, frame, sign-memory row and record address from the entry
+     - pool address (the entry's col·C plus the chunk row), frame, sign-memory
+       row and record address from the entry
    * - I
      - scoreboard check, λ look-up, rotation amount, pool and sign read
    * - B
@@ -164,10 +165,12 @@ Jobs and edge lists
 -------------------
 
 The edge list sits in two single-port RAMs of 256 words, one for the job
-being decoded and one for the next job. A word holds two entries (row, column,
-sq, sr) in its 32-bit halves. The RAM has no write mask, so the intake writes
-each entry as a read of the word followed by a write of the merged word, and
-it takes one code-table word every other cycle.
+being decoded and one for the next job. A word holds two entries in its
+32-bit halves. An entry holds the row, the column, sq, sr and the column's
+pool address col·C, which the intake computes so that the D stage adds only
+the chunk row. The RAM has no write mask, so the intake writes each entry as
+a read of the word followed by a write of the merged word, and it takes one
+code-table word every other cycle.
 
 The intake fills the RAM that the decoder does not read, together with its
 own copy of the job constants (C, L, M, base graph, decoded rows and the row

@@ -61,6 +61,7 @@ module abj_ldpc_fetch #(
     logic [6:0] col;
     logic [6:0] sq;
     logic [1:0] sr;
+    logic [8:0] base;  // col C, from the intake
   } edge_entry_t;
 
   // WALK
@@ -151,7 +152,7 @@ module abj_ldpc_fetch #(
     if (d_land) begin
       d_addr = AddrBits'({d_slot, d_row[0], 1'b1});
     end else begin
-      d_addr = AddrBits'(d_entry.col) * AddrBits'(chunks_i) + AddrBits'(d_row);
+      d_addr = AddrBits'(d_entry.base) + AddrBits'(d_row);
     end
   end
 

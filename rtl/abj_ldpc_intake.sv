@@ -55,6 +55,7 @@ module abj_ldpc_intake #(
     logic [6:0] col;
     logic [6:0] sq;
     logic [1:0] sr;
+    logic [8:0] base;  // pool address of chunk 0 of the column, col C
   } edge_entry_t;
 
   typedef enum logic [2:0] {
@@ -176,20 +177,24 @@ module abj_ldpc_intake #(
   always_comb begin
     unique case (chunks_q)
       3'd1: begin
-        entry_out.sq = shift_out[6:0];
-        entry_out.sr = 2'd0;
+        entry_out.sq   = shift_out[6:0];
+        entry_out.sr   = 2'd0;
+        entry_out.base = 9'(col_s[Stages]);
       end
       3'd2: begin
-        entry_out.sq = shift_out[7:1];
-        entry_out.sr = {1'b0, shift_out[0]};
+        entry_out.sq   = shift_out[7:1];
+        entry_out.sr   = {1'b0, shift_out[0]};
+        entry_out.base = {1'b0, col_s[Stages], 1'b0};
       end
       3'd3: begin
-        entry_out.sq = quot_s[Stages];
-        entry_out.sr = val_s[Stages][1:0];
+        entry_out.sq   = quot_s[Stages];
+        entry_out.sr   = val_s[Stages][1:0];
+        entry_out.base = 9'(col_s[Stages]) + {1'b0, col_s[Stages], 1'b0};
       end
       default: begin
-        entry_out.sq = 7'(shift_out[8:2]);
-        entry_out.sr = shift_out[1:0];
+        entry_out.sq   = 7'(shift_out[8:2]);
+        entry_out.sr   = shift_out[1:0];
+        entry_out.base = {col_s[Stages], 2'b00};
       end
     endcase
   end
