@@ -44,11 +44,9 @@ module abj_ldpc_scoreboard #(
   logic [LambdaRows-1:0][         6:0] lambda_q;
 
   // REGISTERED CLEARS
-  // The table takes the clears of the write buffer one cycle late. Its drain choice waits for
-  // the bank claims of the issue decision, and the clear decode of 512 rows behind it missed
-  // the clock. The tracking registers below take each clear at once, so no stall is longer.
-  // A look-up compares its row with the registered clears beside the table, so that its late
-  // row address selects from the table registers alone.
+  // The table takes the clears a cycle late, because the clear decode of 512 rows behind the
+  // drain choice of the write buffer missed the clock. The tracking registers take each clear
+  // at once, and a look-up compares its row with the registered clears beside the table.
   logic [           1:0]               clr_valid_q;
   logic [           1:0][AddrBits-1:0] clr_addr_q;
   logic [      Rows-1:0]               clearing;  // rows of the registered clears
