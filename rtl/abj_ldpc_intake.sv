@@ -1,4 +1,4 @@
-// Edge-list intake: lifting-size setup, shift reduction, order table and layer table.
+// Edge-list intake with lifting-size setup, shift reduction, order table and layer table.
 module abj_ldpc_intake #(
     parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
     localparam int unsigned MaxEdges = abj_pkg::Bg1Edges,
@@ -77,26 +77,28 @@ module abj_ldpc_intake #(
   logic         error_q;
   logic   [8:0] count_q;
   logic   [8:0] total_edges;
+  logic   [5:0] all_rows;  // rows of the base graph of the job being set up
 
   assign total_edges = bg2_q ? 9'(abj_pkg::Bg2Edges) : 9'(abj_pkg::Bg1Edges);
+  assign all_rows = bg2_i ? 6'(abj_pkg::Bg2Rows) : 6'(abj_pkg::Bg1Rows);
   assign busy_o = state_q != StIdle && state_q != StDone;
   assign error_o = error_q;
   assign bg2_o = bg2_q;
 
   // CHUNKS, LANES AND ACTIVE LANES
   logic [2:0] chunks_q;
+  // Bit 8 takes the first quotient bit of the division by three, which is never set.
+  // verilator lint_off UNUSEDSIGNAL
   logic [8:0] lanes_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [8:0] rem_q;
   logic [3:0] div_step_q;
   logic [7:0] period_q;
   logic [7:0] active_q;
 
   assign chunks_o = chunks_q;
-  assign lanes_o  = lanes_q[6:0];  // 128 wraps to 0
+  assign lanes_o = lanes_q[6:0];  // 128 wraps to 0
 
-  logic unused_lanes;
-
-  assign unused_lanes = lanes_q[8];
   assign gap_o = 3'((8'd128 - active_q) >> 3);
 
   // SHIFT REDUCTION PIPELINE
@@ -301,23 +303,22 @@ module abj_ldpc_intake #(
       unique case (state_q)
         StIdle, StDone: begin
           if (start_i) begin
-            state_q <= StDivide;
-            bg2_q <= bg2_i;
-            z_q <= z_i;
-            rows_q        <= (layers_i == '0) ? (bg2_i ? 6'(abj_pkg::Bg2Rows) : 6'(abj_pkg::Bg1Rows)) :
-                                                6'(layers_i);
-            order_q <= order_i;
-            error_q <= 1'b0;
-            count_q <= '0;
-            seen_q <= '0;
-            place_q <= '0;
-            decoded_q <= '0;
-            scan_q <= '0;
+            state_q       <= StDivide;
+            bg2_q         <= bg2_i;
+            z_q           <= z_i;
+            rows_q        <= (layers_i == '0) ? all_rows : 6'(layers_i);
+            order_q       <= order_i;
+            error_q       <= 1'b0;
+            count_q       <= '0;
+            seen_q        <= '0;
+            place_q       <= '0;
+            decoded_q     <= '0;
+            scan_q        <= '0;
             layer_count_q <= '0;
-            row_seen_q <= '0;
-            rem_q <= z_i;
-            lanes_q <= '0;
-            div_step_q <= 4'd8;
+            row_seen_q    <= '0;
+            rem_q         <= z_i;
+            lanes_q       <= '0;
+            div_step_q    <= 4'd8;
             if (z_i <= 9'd128) chunks_q <= 3'd1;
             else if (z_i <= 9'd256) chunks_q <= 3'd2;
             else if (z_i == 9'd320 || z_i == 9'd352) chunks_q <= 3'd4;
@@ -325,7 +326,7 @@ module abj_ldpc_intake #(
           end
         end
         StDivide: begin
-          // Serial division by the chunk count, one quotient bit per cycle.
+          // L = Z / 3, one quotient bit per cycle
           if (chunks_q == 3'd3) begin
             if ({3'd0, rem_q} >= (12'd3 << div_step_q)) begin
               rem_q <= 9'({3'd0, rem_q} - (12'd3 << div_step_q));
@@ -392,7 +393,7 @@ module abj_ldpc_intake #(
 
       if (state_q == StLayers && !scan_read && !scan_valid_q) done_o <= 1'b1;
 
-      // Code-table words leaving the pipeline: place them and check them against the order.
+      // place each code-table word and check it against the order table
       if (valid_s[Stages]) begin
         if (decoded_out) begin
           decoded_q <= decoded_q + 1'b1;
