@@ -1,4 +1,4 @@
-// Layered LDPC scheduler: edge issue, hazard scoreboard, record prefetch and iteration control.
+// Layered LDPC scheduler with edge issue, hazard scoreboard, record prefetch and iteration control.
 module abj_ldpc_sched #(
     parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
     parameter int unsigned WbufDepth = 8,
@@ -42,7 +42,7 @@ module abj_ldpc_sched #(
     output logic [31:0] hazard_stalls_o,
     output logic [31:0] bank_stalls_o,
 
-    // CRC stop: the requester runs the output pass and answers
+    // CRC stop, answered after an output pass
     output logic crc_req_o,
     input  logic crc_done_i,
     input  logic crc_pass_i,
@@ -74,7 +74,6 @@ module abj_ldpc_sched #(
     output logic [SignAddrBits-1:0] sign_waddr_o,
     output logic [       Lanes-1:0] sign_wdata_o,
     input  logic [       Lanes-1:0] sign_rdata_i,
-
 
     // rotator
     output logic [PoolBits-1:0] shift_data_o,
@@ -413,9 +412,9 @@ module abj_ldpc_sched #(
   assign b_pool_row = pool_rdata_i[b_bank_q];
 
   for (genvar i = 0; i < Lanes; i++) begin : gen_land_extend
-    localparam int unsigned Lw = Cfg.LlrWidth;
-    if (DegBit + (i + 1) * Lw <= PoolBits) begin : gen_lane
-      assign land_row[i] = Cfg.PostWidth'($signed(b_pool_row[DegBit+i*Lw+:Lw]));
+    localparam int unsigned LlrBits = Cfg.LlrWidth;
+    if (DegBit + (i + 1) * LlrBits <= PoolBits) begin : gen_lane
+      assign land_row[i] = Cfg.PostWidth'($signed(b_pool_row[DegBit+i*LlrBits+:LlrBits]));
     end else begin : gen_none
       assign land_row[i] = '0;
     end
