@@ -1,4 +1,4 @@
-// LDPC decoder core: scheduler, rotator, check-node array and the shared memories.
+// LDPC decoder core with its scheduler, rotator, check-node array and shared memories.
 module abj_ldpc_core #(
     parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
     localparam int unsigned Lanes = Cfg.Lanes,
@@ -61,7 +61,7 @@ module abj_ldpc_core #(
     input  logic crc_done_i,
     input  logic crc_pass_i,
 
-    // output pass: hard decisions of one chunk, lane i is element i * C + chunk
+    // output pass, hard decisions of one chunk with element i C + chunk in lane i
     output logic             out_ready_o,
     input  logic             out_valid_i,
     input  logic [      6:0] out_col_i,
@@ -487,7 +487,7 @@ module abj_ldpc_core #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) turbo_sel_i |-> !sched_busy && !copy_busy)
   else $error("abj_ldpc_core: turbo decoder took the shared memories during a decode");
 
-  first_matches_a :
+  wr_tag_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid && wr_first |-> !$isunknown(
       wr_tag
   ))

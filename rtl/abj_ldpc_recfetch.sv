@@ -52,8 +52,8 @@ module abj_ldpc_recfetch #(
   assign record_next_o = (sub_q == subs_i - 1'b1) ? base_q : next_q + AddrBits'(2);
   assign addr_o = next_q + AddrBits'(rows_q[0]);
   assign bank = addr_o[BankBits-1:0];
-  assign want_o = running_i && it_q != '0 && it_q < maxit_i && rows_q != 2'd2 && !marked_i[rows_q[0]] &&
-      !taken_banks_i[bank];
+  assign want_o = running_i && it_q != '0 && it_q < maxit_i && rows_q != 2'd2 &&
+      !marked_i[rows_q[0]] && !taken_banks_i[bank];
   assign read_o = want_o && !(issue_i && issue_bank_i == bank);
 
   always_ff @(posedge clk_i) begin
