@@ -17,7 +17,7 @@ module abj_cn_array #(
     input logic [         1:0] offset_i,
     input logic [LaneBits-1:0] lanes_i,   // L, with 0 standing for 128
 
-    // READ PHASE
+    // read phase
     input  logic                                          rd_valid_i,
     output logic                                          rd_ready_o,
     input  logic                                          rd_first_i,
@@ -29,7 +29,7 @@ module abj_cn_array #(
     input  abj_pkg::cn_rec_t [   Lanes-1:0]               rd_rec_i,
     input  logic             [ TagBits-1:0]               rd_tag_i,
 
-    // WRITE PHASE
+    // write phase
     output logic                             wr_valid_o,
     input  logic                             wr_ready_i,
     output logic                             wr_first_o,
@@ -40,7 +40,7 @@ module abj_cn_array #(
     output logic                             wr_changed_o,
     output logic [TagBits-1:0]               wr_tag_o,
 
-    // FINISHED SUB-LAYER
+    // finished sub-layer
     output logic                             rec_valid_o,
     output abj_pkg::cn_rec_t [    Lanes-1:0] rec_o,
     output logic                             syn_valid_o,
@@ -495,7 +495,7 @@ module abj_cn_array #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> active != '0)
   else $error("abj_cn_array: no NR lane count L = %0d", lanes_i);
 
-  // Write-phase order against read-phase order
+  // write-phase order against read-phase order
   typedef struct packed {
     logic [TagBits-1:0] tag;
     logic               deg1;
@@ -511,9 +511,7 @@ module abj_cn_array #(
     end else begin
       if (wr_valid_o && wr_ready_i) begin
         order_a :
-        assert (order_q.size() != 0 && order_q[0] == order_t
-'{wr_tag_o, wr_deg1_o, wr_last_o, wr_first_o}
-        )
+        assert (order_q.size() != 0 && order_q[0] == {wr_tag_o, wr_deg1_o, wr_last_o, wr_first_o})
         else $error("abj_cn_array: write phase left the read-phase order");
         if (order_q.size() != 0) void'(order_q.pop_front());
       end

@@ -10,33 +10,33 @@ module abj_cn_lane #(
     input logic                  rst_ni,   // assertions only
     input logic [OffsetBits-1:0] offset_i,
 
-    // INPUT REGISTER
+    // input register
     input logic                            in_load_i,
     input logic                            in_first_i,
     input logic             [PostBits-1:0] in_post_i,
     input logic                            in_sign_i,
     input abj_pkg::cn_rec_t                in_rec_i,
 
-    // Q STAGE
+    // Q stage
     input  logic                q_load_i,
     input  logic                q_deg1_i,
     input  logic [EdgeBits-1:0] q_edge_i,
     output logic [PostBits-1:0] q_o,
     output logic                hard_o,    // read-time hard decision
 
-    // MINIMA
+    // minima
     input  logic                            min_load_i,
     input  logic                            min_first_i,
     input  logic             [EdgeBits-1:0] min_edge_i,
     output abj_pkg::cn_rec_t                rec_o,
     output logic                            parity_o,
 
-    // RECORD QUEUE
+    // record queue
     input logic head_load_i,
     input logic head_from_tail_i,
     input logic tail_load_i,
 
-    // WRITE STAGE
+    // write stage
     input  logic                wr_load_i,
     input  logic [PostBits-1:0] wr_q_i,
     input  logic                wr_hard_i,
@@ -229,7 +229,8 @@ module abj_cn_lane #(
   else $error("abj_cn_lane: write adder wrapped");
 
   min_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) min_load_i && !min_first_i |-> rec_o.min1 <= rec_o.min2)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   min_load_i && !min_first_i |-> rec_o.min1 <= rec_o.min2)
   else $error("abj_cn_lane: min1 above min2");
 `endif
 
