@@ -1,4 +1,4 @@
-// Shared LDPC memories: pool, landing buffer, sign memory and edge list.
+// LDPC pool, landing buffer, sign memory and edge lists, which the turbo decoder shares.
 module abj_mem #(
     parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
     localparam int unsigned Lanes = Cfg.Lanes,
@@ -169,7 +169,8 @@ module abj_mem #(
   assign copy_read = copy_state_q == CopyRun && !copy_zero;
   // At four chunks the copy runs four columns past the last one, so that the record rows of the
   // four layers without a degree-1 column also start with zeros in their degree-1 macros.
-  assign copy_step_last = copy_col_q == (copy_four ? copy_columns_i + 7'd3 : copy_columns_i - 7'd1) &&
+  assign copy_step_last =
+      copy_col_q == (copy_four ? copy_columns_i + 7'd3 : copy_columns_i - 7'd1) &&
       copy_chunk_q == copy_chunks_i - 3'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -222,8 +223,8 @@ module abj_mem #(
   logic                                       land_write;
   logic                                       land_read;
   logic                                       land_ldpc_en;
-  logic      [LandRowBits-1:0]                land_acc_addr;
-  land_map_t                                  land_acc;
+  logic      [LandRowBits-1:0]                access_addr;
+  land_map_t                                  access_map;
   logic      [            1:0]                land_turn_q;  // rotation of the last read
   logic                                       land_four_q;
   logic      [ LandSlices-1:0][MacroBits-1:0] land_raw;
@@ -234,13 +235,13 @@ module abj_mem #(
   assign land_write = land_we_i;
   assign land_read = land_re_i;
   assign land_ldpc_en = land_write || land_read || copy_read;
-  assign land_acc_addr = land_we_i ? land_addr_i : land_re_i ? land_raddr_i : copy_land_q;
-  assign land_acc = land_map(land_acc_addr, (land_we_i || land_re_i) ? land_four_i : copy_four);
+  assign access_addr = land_we_i ? land_addr_i : land_re_i ? land_raddr_i : copy_land_q;
+  assign access_map = land_map(access_addr, (land_we_i || land_re_i) ? land_four_i : copy_four);
   assign land_wslices = land_wdata_i;
 
   always_ff @(posedge clk_i) begin
     if (land_ldpc_en) begin
-      land_turn_q <= land_acc.turn;
+      land_turn_q <= access_map.turn;
       land_four_q <= (land_we_i || land_re_i) ? land_four_i : copy_four;
     end
   end
@@ -256,17 +257,17 @@ module abj_mem #(
 
     always_comb begin
       slot_used  = 1'b1;
-      slot_row   = land_acc.row;
+      slot_row   = access_map.row;
       slot_wdata = land_wslices[0];
       for (int t = 0; t < 4; t++) begin
-        if (land_acc.turn == 2'(t)) begin
+        if (access_map.turn == 2'(t)) begin
           slot_used  = !land_four_i || slice_of(g, 2'(t)) < FourSlices;
           slot_wdata = land_wslices[slice_of(g, 2'(t))];
         end
       end
-      if (land_acc.over) begin
+      if (access_map.over) begin
         slot_used = g < FourSlices;
-        slot_row  = LandAddrBits'({land_acc.row[2:0], 2'(g / TurnSlices + 1)});
+        slot_row  = LandAddrBits'({access_map.row[2:0], 2'(g / TurnSlices + 1)});
       end
     end
 
@@ -322,16 +323,16 @@ module abj_mem #(
   assign land_flat = land_rdata;
 
   for (genvar i = 0; i < Lanes; i++) begin : gen_extend
-    localparam int unsigned Lw = Cfg.LlrWidth;
-    localparam int unsigned Pw = Cfg.PostWidth;
-    logic [Pw-1:0] extended;
+    localparam int unsigned LlrBits = Cfg.LlrWidth;
+    localparam int unsigned PostBits = Cfg.PostWidth;
+    logic [PostBits-1:0] extended;
 
-    assign extended = Pw'($signed(land_flat[i*Lw+:Lw]));
-    if (i * Pw < DegBit) begin : gen_low
-      assign copy_row[i*Pw+:Pw] = (copy_wr_zero_q || copy_wr_deg_q) ? '0 : extended;
+    assign extended = PostBits'($signed(land_flat[i*LlrBits+:LlrBits]));
+    if (i * PostBits < DegBit) begin : gen_low
+      assign copy_row[i*PostBits+:PostBits] = (copy_wr_zero_q || copy_wr_deg_q) ? '0 : extended;
     end else begin : gen_high
-      assign copy_row[i*Pw+:Pw] = copy_wr_zero_q ? '0 :
-          copy_wr_deg_q ? land_flat[i*Pw-DegBit+:Pw] : extended;
+      assign copy_row[i*PostBits+:PostBits] = copy_wr_zero_q ? '0 :
+          copy_wr_deg_q ? land_flat[i*PostBits-DegBit+:PostBits] : extended;
     end
   end
 
@@ -347,11 +348,11 @@ module abj_mem #(
     logic [PoolBits-1:0] wdata;
 
     assign copy_bank_en[b] = copy_wr_valid_q && (copy_wr_addr_q[BankBits-1:0] == BankBits'(b));
-    // The write data follows the decoder state, a register, instead of the client enables,
-    // so that the late drain enables do not select 1,024 data bits.
     assign en = copy_bank_en[b] || pool_en_i[b];
     assign we = copy_bank_en[b] || pool_we_i[b];
     assign row = copy_bank_en[b] ? RowBits'(copy_wr_addr_q >> BankBits) : pool_row_i[b];
+    // The write data follows the decoder state, a register, instead of the client enables,
+    // so that the late drain enables do not select 1,024 data bits.
     assign wdata = dec_busy_i ? pool_wdata_i[b] : copy_row;
 
     for (genvar g = 0; g < BankMacros; g++) begin : gen_macro
@@ -481,13 +482,13 @@ module abj_mem #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(land_re_i && land_we_i))
   else $error("abj_mem: landing read and write in the same cycle");
 
-  // Turbo ownership
+  // turbo ownership
   turbo_ldpc_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    turbo_sel_i |-> !land_ldpc_en && copy_bank_en == '0 && pool_en_i == '0)
   else $error("abj_mem: LDPC access to a shared macro while the turbo decoder owns them");
 
-  // One access per single-port macro
+  // one access per single-port macro
   for (genvar b = 0; b < Banks; b++) begin : gen_pool_checks
     for (genvar g = 0; g < BankMacros; g++) begin : gen_macro_checks
       localparam int unsigned M = b * BankMacros + g;
@@ -516,9 +517,9 @@ module abj_mem #(
 
   land_row_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   land_ldpc_en |-> !land_acc_addr[LandRowBits-1] ||
-                   (land_acc.over && land_acc_addr[LandAddrBits-1:3] == '0))
-  else $error("abj_mem: landing row %0d beyond the buffer", land_acc_addr);
+                   land_ldpc_en |-> !access_addr[LandRowBits-1] ||
+                   (access_map.over && access_addr[LandAddrBits-1:3] == '0))
+  else $error("abj_mem: landing row %0d beyond the buffer", access_addr);
 
   decoder_write_owner_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pool_we_i != '0 |-> dec_busy_i)

@@ -118,6 +118,7 @@ module abj_ram_1r1w #(
   raddr_in_range_a :
   assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < Words))
   else $error("abj_ram_1r1w: read address %0d out of range", raddr_i);
+
   waddr_in_range_a :
   assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Words))
   else $error("abj_ram_1r1w: write address %0d out of range", waddr_i);

@@ -104,7 +104,7 @@ module abj_ram_sp #(
   assert property (@(posedge clk_i) en_i |-> (32'(addr_i) < Words))
   else $error("abj_ram_sp: address %0d out of range", addr_i);
 
-  // The macro overwrites its whole array when write enable or address is unknown during an access.
+  // The macro overwrites its whole array when write enable or address is unknown in an access.
   control_known_a :
   assert property (@(posedge clk_i) en_i |-> !$isunknown({we_i, addr_i}))
   else $error("abj_ram_sp: unknown write enable or address in an access");
