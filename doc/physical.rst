@@ -124,7 +124,7 @@ LDPC core alone were taken before it was connected, with the same rules and
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 127,430 um², including 128 macros
+     - 127,630 um², including 128 macros
      -
      - ``make synth``
    * - ``abj_ldpc_core`` cell area
@@ -136,12 +136,12 @@ LDPC core alone were taken before it was connected, with the same rules and
      - the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate
-     - 57.1 ps (``abj_top``), 3.1 ps (``abj_ldpc_core`` alone)
+     - 6.0 ps (``abj_top``, ``JOBS=2``), 3.1 ps (``abj_ldpc_core`` alone)
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair
-     - -6.7 ps at 51 endpoints (``abj_top``), 20.4 ps (``abj_ldpc_core``
-       alone)
+     - -79.3 ps at 7 endpoints (``abj_top``, ``JOBS=2``), 20.4 ps
+       (``abj_ldpc_core`` alone)
      - 0 ps or more
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
@@ -227,20 +227,53 @@ constraints unchanged:
   from registers, compares its rows with the issue-stage row a cycle ahead,
   and takes the prefetch's bank claim without waiting for the issue decision.
 
-``make synth`` then reports the 51 endpoints with negative slack before
-repair and the layout estimate given under Results. Fifty are the mark bits
-of the scoreboard, fed by the degree-1 flag of the issue stage through the
-hazard and issue decision, and one is the rate-recovery divider, fed by Ncb
-through the k0 product. The run is repeatable, and the same netlist comes
-out twice. Registering both decisions one stage earlier removed these 51
-endpoints, but synthesis then traded the spare time elsewhere and 11 other
-endpoints failed, worst -161.3 ps, from the read pointer of the output
-packer through the address adder of DMA write client 5, and inside the
-rate-recovery pass logic. That change was not kept. Several paths of 2.4 to
-2.6 ns therefore sit close to the clock, and a full close needs one more
-register stage in the packer's write request and in the rate-recovery pass
-decisions. The 400 MHz target is missed before repair by this margin and met
-by the layout estimate.
+``make synth`` then reported 51 endpoints with negative slack before repair,
+worst -6.7 ps. Fifty were mark bits of the scoreboard, fed by the degree-1
+flag of the issue stage through the hazard and issue decision, the bank
+claims and drain choice of the write buffer and the clear decode of the 512
+marks. One was the rate-recovery divider, fed by Ncb through the k0 product.
+Registering both decisions one stage earlier removed these 51 endpoints, but
+synthesis then traded the spare time elsewhere and 11 other endpoints failed,
+worst -161.3 ps, from the read pointer of the output packer through the
+address adder of DMA write client 5, and inside the rate-recovery pass logic.
+That change was not kept. Run with ``JOBS=2``, the same sources gave no
+endpoint below zero and a worst slack of +41.0 ps on the same mark bits, so
+the result depends on the thread count of synthesis.
+
+Two changes in the core then took the mark bits off the clock:
+
+* The mark table takes the clears of the write buffer one cycle late, from
+  registers, while the tracking registers take each clear at once
+  (``doc/ldpc.rst``).
+* The edge list carries each column's pool address col·C, so the D stage of
+  the fetch adds the chunk row instead of multiplying.
+
+With the first change alone the look-up of the next issue row in the mark
+table became the worst core path, at -95.9 ps through the multiplier. With
+both, ``make synth`` with ``JOBS=2`` reports the figures below. The mark bits
+are no longer among the 20 worst paths, and the core's utilization figures
+are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Start point
+     - Worst slack before repair
+   * - six address bits of DMA write clients 5 and 6
+     - read pointer of the output packer, one of them the code-block address
+       of the sequencer
+     - -79.3 ps
+   * - ``issue_marked_q`` of the LDPC scoreboard
+     - hold select of the D-stage edge entry, through the pool address and
+       the mark look-up
+     - -0.3 ps
+
+The select of the D-stage entry drives 34 loads without buffers in this
+figure. The layout estimate is +6.0 ps, on the packer-to-DMA path. A full
+close still needs one more register stage in the packer's write request, and
+in the core either a duplicated entry select or a re-read of the edge list
+while the D stage waits, which would remove the hold mux.
 
 Top-level paths
 ---------------

@@ -78,19 +78,21 @@ every top-level test against the C reference models.
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 | `make area` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before its LDPC and turbo scripts became one; the quick sweeps of the merged script pass in the model checks | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner | met in the layout estimate (+57.1 ps); 51 endpoints have negative slack before repair, worst -6.7 ps | `make synth` |
+| 400 MHz at the ASAP7 slow corner | met in the layout estimate (+6.0 ps with `JOBS=2`); 7 endpoints have negative slack before repair, worst -79.3 ps in the DMA write addresses and -0.3 ps in the LDPC core | `make synth` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | laid out unit by unit; `abj_regs` and `abj_queue` pass; `abj_dispatch`, `abj_turbo_core`, `abj_dma` and `abj_ldpc_core` miss, see Known issues | `make pnr BLOCK=NAME`, `make pnr-all` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.1 % of lines (4,774 of 4,817), 98.0 % of branches (1,968 of 2,008), 175 of 175 cover points hit | `make coverage` |
 
 ## Known issues
 
-* 400 MHz is met by the layout estimate of `make synth` (+57.1 ps), but 51
-  endpoints still have negative slack before repair, worst -6.7 ps: 50 mark
-  bits of the LDPC scoreboard behind the degree-1 flag of the issue stage, and
-  one bit of the rate-recovery divider. Removing these two paths moved the
-  spare time elsewhere, and 11 other endpoints failed, down to -161.3 ps, in
-  the packer's DMA write request and the rate-recovery pass logic
-  (`doc/physical.rst`). A full close needs one more register stage there.
+* 400 MHz is met by the layout estimate of `make synth` (+6.0 ps with
+  `JOBS=2`), but 7 endpoints still have negative slack before repair: six
+  address bits of DMA write clients 5 and 6 behind the read pointer of the
+  output packer (worst -79.3 ps), and the issue-stage mark of the LDPC
+  scoreboard behind the hold select of the fetch's edge entry (-0.3 ps). The
+  50 mark bits that failed before are no longer among the 20 worst paths.
+  Synthesis trades spare time between units, so the endpoints move from run
+  to run (`doc/physical.rst`). A full close needs one more register stage in
+  the packer's write request.
 * The top (605,067 cells and 128 macros after synthesis) is laid out unit by
   unit from one config and SDC (`doc/physical.rst`). `abj_regs` and
   `abj_queue` route with no DRC violation, no setup or hold violation at WC
