@@ -127,12 +127,12 @@ took its clears a cycle late, so the total above predates them.
        four buffer slots
      - ``abj_ldpc_hazard`` ``prove``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 105 s
+     - PASS, 166 s
    * - Reachability of the hazard proof (see below)
      - same
      - ``abj_ldpc_hazard`` ``cover``, smtbmc yices
      - 16 cycles
-     - PASS, 4 s
+     - PASS, 6 s
    * - A HARQ read request is offered only while no job other than its own
        has a HARQ write without its response, and ``wr_open_o`` flags
        exactly the slots with such writes
