@@ -65,10 +65,6 @@ module abj_ldpc_scoreboard #(
     clr_addr_q <= clr_addr_i;
   end
 
-  function automatic logic late_clear(input logic [AddrBits-1:0] row);
-    return (clr_valid_q[0] && clr_addr_q[0] == row) || (clr_valid_q[1] && clr_addr_q[1] == row);
-  endfunction
-
   // ISSUE-STAGE MARK
   // The mark of the issue-stage row is kept in a register and follows the marks and clears of
   // the row, so that the issue decision does not wait for a lookup in the 512 marks.
@@ -80,7 +76,8 @@ module abj_ldpc_scoreboard #(
   logic                next_cleared;
 
   assign track_addr = issue_load_i ? issue_next_i : issue_addr_i;
-  assign next_cleared = late_clear(issue_next_i);
+  assign next_cleared = (clr_valid_q[0] && clr_addr_q[0] == issue_next_i) ||
+      (clr_valid_q[1] && clr_addr_q[1] == issue_next_i);
   assign track_marked = issue_load_i ? marked_q[issue_next_i] && !next_cleared : issue_marked_q;
   assign track_hit_clear = (clr_valid_i[0] && clr_addr_i[0] == track_addr) ||
       (clr_valid_i[1] && clr_addr_i[1] == track_addr);
@@ -110,7 +107,8 @@ module abj_ldpc_scoreboard #(
   assign prefetch_seen = {next_marked_q, cur_marked_q};
 
   for (genvar k = 0; k < 2; k++) begin : gen_following
-    assign following_cleared[k] = late_clear(prefetch_row[k+2]);
+    assign following_cleared[k] = (clr_valid_q[0] && clr_addr_q[0] == prefetch_row[k+2]) ||
+        (clr_valid_q[1] && clr_addr_q[1] == prefetch_row[k+2]);
   end
 
   for (genvar k = 0; k < 4; k++) begin : gen_prefetch_row
