@@ -46,7 +46,7 @@ module abj_ldpc_scoreboard #(
   // REGISTERED CLEARS
   // The table takes the clears a cycle late, because the clear decode of 512 rows behind the
   // drain choice of the write buffer missed the clock. The tracking registers take each clear
-  // at once, and a look-up compares its row with the registered clears beside the table.
+  // at once, and a lookup compares its row with the registered clears beside the table.
   logic [           1:0]               clr_valid_q;
   logic [           1:0][AddrBits-1:0] clr_addr_q;
   logic [      Rows-1:0]               clearing;  // rows of the registered clears
