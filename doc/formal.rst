@@ -40,7 +40,10 @@ after the other, which took 3 min 40 s in all. The longest task is the HARQ
 steps. The two hazard tasks were measured again on their own, by
 ``make build/formal/abj_ldpc_hazard-prove.proof`` and
 ``make build/formal/abj_ldpc_hazard-cover.proof``, after the mark table
-took its clears a cycle late, so the total above predates them.
+took its clears a cycle late, so the total above predates them. The machine
+then ran at a load average near 50. The prove task took 62 s of process
+time for its 247 s of wall clock, and one earlier run under the same load
+reached the 300 s limit.
 
 .. list-table::
    :header-rows: 1
@@ -127,12 +130,12 @@ took its clears a cycle late, so the total above predates them.
        four buffer slots
      - ``abj_ldpc_hazard`` ``prove``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 166 s
+     - PASS, 247 s
    * - Reachability of the hazard proof (see below)
      - same
      - ``abj_ldpc_hazard`` ``cover``, smtbmc yices
      - 16 cycles
-     - PASS, 6 s
+     - PASS, 14 s
    * - A HARQ read request is offered only while no job other than its own
        has a HARQ write without its response, and ``wr_open_o`` flags
        exactly the slots with such writes
