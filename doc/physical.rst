@@ -237,8 +237,9 @@ synthesis then traded the spare time elsewhere and 11 other endpoints failed,
 worst -161.3 ps, from the read pointer of the output packer through the
 address adder of DMA write client 5, and inside the rate-recovery pass logic.
 That change was not kept. Run with ``JOBS=2``, the same sources gave no
-endpoint below zero and a worst slack of +41.0 ps on the same mark bits, so
-the result depends on the thread count of synthesis.
+endpoint below zero and a worst slack of +41.0 ps on the same mark bits. The
+thread count of the earlier run is not recorded, and what makes the two runs
+differ was not checked.
 
 Two changes in the core then took the mark bits off the clock:
 
