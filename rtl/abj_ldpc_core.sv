@@ -212,7 +212,7 @@ module abj_ldpc_core #(
   assign cb_busy_o   = cb_state_q != CbIdle;
   assign cb_done_o   = sched_done;
 
-  // The code-block control may change these after the start, so they are held here.
+  // code-block inputs, held from the start
   logic [6:0] landed_q;
   logic [1:0] offset_q;
   logic [4:0] maxit_q;

@@ -158,7 +158,7 @@ module abj_ldpc_intake #(
     end
   end
 
-  // The reduced shift rides beside the division stages.
+  // reduced shift beside the division stages
   logic [DivStages:0][8:0] shift_d;
 
   assign shift_d[0] = val_s[ModStages][8:0];

@@ -146,7 +146,7 @@ module abj_ldpc_iter #(
           if (settled && running_q) state_q <= StDrain;
         end
         StDrain: begin
-          // Every write of the iteration has committed here.
+          // every write of the iteration has committed
           if (resume_o) state_q <= StRun;
           else if (syn_stop || !stop_crc_i) state_q <= StFinish;
           else state_q <= StCrc;
