@@ -8,6 +8,27 @@ de-interleaves it into Qm streams, gathers each stream's values column by
 column, and writes every landing row whole. ``abj_crc`` is the 64-bit CRC
 used by the code-block control and the output pass.
 
+The unit is split by stage. ``abj_rate_rec`` holds the block parameters, the
+read requests and the main sequence, and connects the stages below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stage
+   * - ``abj_rr_setup``, ``abj_rr_div``
+     - Geometry, k0, read plan and stream starts of a block
+   * - ``abj_rr_input``
+     - Saturation, de-interleave, input FIFO and head registers
+   * - ``abj_rr_pass``
+     - Pass loop, with the decisions and segment registers of every stream
+   * - ``abj_rr_write``
+     - Write stage, stream slots (``abj_rr_slot``) and spare columns
+   * - ``abj_rr_rows``, ``abj_rr_row``
+     - Column queue, row assembly and read-modify-write
+   * - ``abj_rr_pkg``
+     - Slot sizes and beat run layout shared by the stages
+
 Datapath
 --------
 

@@ -189,7 +189,10 @@ count is listed, and every other file is at or above it.
      - 53 of 56 (94.6 %)
 
 All 41 cover bins were hit. The unit cover points are listed in
-``doc/test_plan.rst``.
+``doc/test_plan.rst``. The row of ``abj_rate_rec.sv`` counts the file before
+it was split into ``abj_rr_input.sv``, ``abj_rr_pass.sv`` and
+``abj_rr_write.sv``, and ``make coverage`` has not been run on the split
+files.
 
 Formal
 ------
