@@ -46,10 +46,15 @@ together, one beat at a time, so we keep one column buffer per stream:
   next one. It starts from registers, which hold the counts of the head beat
   and, per stream, the head count that reaches the segment end (values
   already taken plus positions left). The column end is therefore a single
-  compare. A write
-  stage holds the decisions and the head runs for one cycle, and the slots
-  act on them there. Closes see a slot or spare free one cycle after the row
-  engine lets it go, and the save interlock reads the engine directly.
+  compare. A write stage holds the decisions and the head runs for one
+  cycle, and the slots act on them there. Closes see a slot or spare free one
+  cycle after the row engine lets it go, and the save interlock reads the
+  engine directly.
+* The decisions do not reach the main sequence. The end of a pass is
+  registered, and the loop takes no beat in the cycle after the last one,
+  because the next pass of a repeated block can already be in the FIFO. The
+  flush is over when no active stream has an open column, which needs no
+  close decision of that cycle.
 * Eight stream slots (``abj_rr_slot``) hold up to 384 elements each, as
   words of 32, 16, 8 or 4 elements depending on the slot. A run of values
   lands at consecutive elements through a small rotator and touches at most
@@ -337,21 +342,27 @@ Area and timing
 ---------------
 
 The unit is timed inside the full top by ``make synth`` at the ASAP7 slow
-corner with the project constraints (``syn/abj.sdc``, 2.5 ns). The pass
-loop, the input FIFO and the divider were its failing paths before repair
-(742 endpoints, worst −271.6 ps). With the restructured loop no endpoint of
-``u_ldpc.u_rate_rec`` has negative slack before repair. The make target lists
-only endpoints with negative slack, so the unit's smallest positive slack is
-not reported. The failing endpoints of other units moved between our runs as
-this unit changed (those of the LDPC core from 4 to 2,722), so the result
-holds for the design it was measured on, not as a margin. A second run on
-sources that differed only in comments gave the same result.
+corner with the project constraints (``syn/abj.sdc``, 2.5 ns). The make
+target lists only endpoints with negative slack before repair, so the unit's
+smallest positive slack is not reported.
+
+Two register stages keep the unit's deep paths apart. The setup registers
+the k0 numerator before its divide starts, and the main sequence reads the
+end of a pass and of the flush from registers (see Datapath). Neither adds a
+cycle per beat. With both, no endpoint of ``u_ldpc.u_rate_rec`` has negative
+slack before repair. The top as a whole had 79 such endpoints in that run,
+all in other units (worst −76.4 ps, in the LDPC scheduler), and +52.6 ps by
+the layout estimate. The run before the two stages had no endpoint with
+negative slack in the whole top (worst +41.0 ps). Earlier versions of the
+unit failed in the pass loop, the input FIFO and the divider (742
+endpoints, worst −271.6 ps). The failing endpoints of other units move
+between runs whenever this unit changes, so the result holds for the design
+it was measured on, not as a margin.
 
 The column buffers, saves and spares hold 27,024 bits (8 × 384 + 1,112 + 2
 × 160 elements of 6 bits). The input FIFO holds four entries of 577 bits,
-and the write stage one more run of 528 bits. The full top grew from
-125,795 um² to 127,261 um² of cells over these changes. Intermediate
-versions ranged from 125,716 to 129,976 um².
+and the write stage one more run of 528 bits. The full top has 127,250 um²
+of cells with the two stages and had 127,293 um² before them.
 
 CRC
 ---

@@ -363,8 +363,9 @@ module abj_rate_rec #(
           StPass: begin
             if (pass_end) state_q <= StFlush;
           end
+          // The flush closes open columns only, so it is done once none is left.
           StFlush: begin
-            if (drained && close == '0 && !write_busy && !open_columns) begin
+            if (drained && !write_busy && !open_columns) begin
               if (pass_q + 4'd1 < passes_q) begin
                 pass_q  <= pass_q + 4'd1;
                 state_q <= StPassInit;
@@ -416,6 +417,10 @@ module abj_rate_rec #(
       llr_req_o
   ))
   else $error("abj_rate_rec: request changed before it was accepted");
+  flush_closes_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StFlush && !open_columns |-> close == '0)
+  else $error("abj_rate_rec: column closed in the flush with no open column");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -13,7 +13,7 @@ module abj_rr_pass
     input  logic       repeat_i,  // one pass per stream
     input  logic [3:0] pass_i,
     input  logic [3:0] qm_i,
-    output logic       end_o,     // the last beat of the pass is taken
+    output logic       end_o,     // the last beat of the pass was taken in the previous cycle
     output logic       open_o,    // an active stream still has an open column
 
     // GEOMETRY
@@ -57,6 +57,7 @@ module abj_rr_pass
   logic [Slots-1:0] dirty_q;
   logic [Slots-1:0] stale_q;  // first cycle of a pass, which closes nothing
   logic [Slots-1:0] active;
+  logic end_q;
 
   // DECISIONS
   count_t avail[Slots];
@@ -78,7 +79,15 @@ module abj_rr_pass
   pos_t next_base[Slots];
   left_t next_left[Slots];
 
-  assign pass_fire = run_i && head_valid_i;
+  // The end of a pass is registered, so the decisions below do not reach the control state.
+  // No beat is taken in the cycle after the last one, because the beats of the next pass of a
+  // repeated block may already be in the FIFO.
+  assign pass_fire = run_i && head_valid_i && !end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) end_q <= 1'b0;
+    else end_q <= pop_o && head_i.last;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,7 +423,7 @@ module abj_rr_pass
   end
 
   // OUTPUTS
-  assign end_o          = pop_o && head_i.last;
+  assign end_o          = end_q;
   assign open_o         = (dirty_q & active) != '0;
   assign close_o        = close;
   assign spill_o        = spill;
@@ -433,6 +442,10 @@ module abj_rr_pass
   close_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((close & ~spill) & ~slot_free_i) == '0)
   else $error("abj_rr_pass: column closed while the previous one of its slot is queued");
+
+  end_gap_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_q |-> !pop_o)
+  else $error("abj_rr_pass: beat taken in the cycle after the last beat of a pass");
 
   for (genvar s = 0; s < Slots; s++) begin : g_save_check
     save_room_a :

@@ -104,6 +104,7 @@ module abj_rr_setup #(
   pos_t             start_pos_q;
   logic [      2:0] stream_q;
   logic [     21:0] k0_num;
+  logic [     21:0] k0_num_q;
   pos_t             k0_pos_q;
   pos_t             first_pos;
   pos_t             to_limit_q;  // from the stream start to the end of its region
@@ -152,7 +153,7 @@ module abj_rr_setup #(
       end
       SuDivK0: begin
         div_start = go_q;
-        div_num   = EBits'(k0_num);
+        div_num   = EBits'(k0_num_q);
         div_den   = 16'(full_n);
         div_steps = (rv_i == 2'd0) ? 5'd0 : 5'd6;
       end
@@ -236,7 +237,12 @@ module abj_rr_setup #(
   end
 
   // DATAPATH
+  // The k0 numerator is registered while E is divided, which takes more than one cycle after
+  // Ncb is set, so the divider start does not follow the shift-and-add.
   always_ff @(posedge clk_i) begin
+    if (state_q == SuDivE) begin
+      k0_num_q <= k0_num;
+    end
     if (state_q == SuDivE && div_done) begin
       per_stream_q <= div_quot;
     end
@@ -292,6 +298,10 @@ module abj_rr_setup #(
       state_q
   ) == SuStreamWait)
   else $error("abj_rr_setup: stream start divide ended before its region end was registered");
+  k0_settled_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == SuDivK0 && go_q |-> k0_num_q == k0_num)
+  else $error("abj_rr_setup: k0 numerator not settled when its divide starts");
   qm_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == SuDivE |-> qm_i inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8})
