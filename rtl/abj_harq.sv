@@ -549,7 +549,8 @@ module abj_harq
   end
 
   order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o && rd_req_ready_i |-> !other_open)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_req_valid_o && rd_req_ready_i |-> !other_open)
   else $error("abj_harq: read issued while an earlier job has HARQ writes open");
 
   // The rows of a block are final once its land_done_i pulse has arrived, counted at the ports.

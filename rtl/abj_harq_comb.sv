@@ -115,6 +115,7 @@ module abj_harq_comb
   logic [1:0] row_chunk_q                          [2];
   logic       head_q;  // oldest of the two entries
 
+  // The entry written this cycle is behind the head by the count before the retirement.
   always_ff @(posedge clk_i) begin
     if (issue) begin
       old_row_q        <= old_row;
@@ -126,7 +127,7 @@ module abj_harq_comb
     end
   end
 
-  // The entry written this cycle is behind the head by the count before the retirement.
+  // Chunk counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q   <= '0;
@@ -220,6 +221,7 @@ module abj_harq_comb
   adder_saturates_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q |-> wrapped == '0)
   else $error("abj_harq_comb: soft value wrapped or left +-31, lanes %h", wrapped);
+
   // Rows are followed at the landing port. A row written back must have been read before when
   // the block reads its rows, and a row read must not be read again before its write-back.
   logic [RowLimit-1:0] row_read_q;

@@ -32,7 +32,7 @@ module abj_rate_rec #(
     output abj_pkg::dma_req_t llr_req_o,
     input  logic              llr_valid_i,
     output logic              llr_ready_o,
-    // Beats of a killed or failed read are consumed like any other, the job reports the error.
+    // Beats of a killed or failed read are taken like any other, and the job reports the error.
     // verilator lint_off UNUSEDSIGNAL
     input  abj_pkg::dma_rd_t  llr_i,
     // verilator lint_on UNUSEDSIGNAL

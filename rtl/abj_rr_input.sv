@@ -15,7 +15,7 @@ module abj_rr_input
     // LLR BEATS
     input logic llr_valid_i,
     output logic llr_ready_o,
-    // Beats of a killed or failed read are consumed like any other, the job reports the error.
+    // Beats of a killed or failed read are taken like any other, and the job reports the error.
     // verilator lint_off UNUSEDSIGNAL
     input abj_pkg::dma_rd_t llr_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -91,13 +91,13 @@ module abj_rr_input
     return mode;
   endfunction
 
-  entry_t                      fifo_q       [FifoDepth];
+  entry_t                      fifo_q                                [FifoDepth];
   fifo_count_t                 fifo_count_q;
   fifo_ptr_t                   fifo_rd_q;
   fifo_ptr_t                   fifo_wr_q;
   entry_t                      entry_in;
   logic                        take;
-  logic        [          2:0] phase_q;
+  logic        [          2:0] phase_q;  // lane of byte 0 for Qm = 6
   logic        [          2:0] phase_next;
   logic        [    Modes-1:0] mode_q;
   beat_t                       beat_in;
@@ -225,7 +225,8 @@ module abj_rr_input
   else $error("abj_rr_input: pop from an empty FIFO");
   head_follows_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid_o |-> head_q.count == fifo_q[fifo_rd_q].count && head_q.last == fifo_q[fifo_rd_q].last)
+    head_valid_o |-> head_q.count == fifo_q[fifo_rd_q].count &&
+      head_q.last == fifo_q[fifo_rd_q].last)
   else $error("abj_rr_input: head registers differ from the FIFO head");
   // verilator lint_on SYNCASYNCNET
 `endif

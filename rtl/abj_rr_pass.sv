@@ -57,7 +57,7 @@ module abj_rr_pass
   logic [Slots-1:0] dirty_q;
   logic [Slots-1:0] stale_q;  // first cycle of a pass, which closes nothing
   logic [Slots-1:0] active;
-  logic end_q;
+  logic end_q;  // the last beat of the pass left in the previous cycle
 
   // DECISIONS
   count_t avail[Slots];
@@ -89,6 +89,7 @@ module abj_rr_pass
     else end_q <= pop_o && head_i.last;
   end
 
+  // Streams of the pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active <= '0;
@@ -99,6 +100,7 @@ module abj_rr_pass
     end
   end
 
+  // Column ends and save room
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
       avail[s] = head_i.count[s] - used_q[s];
@@ -134,13 +136,12 @@ module abj_rr_pass
 
   // An advance adds the next segment and a finished beat takes its count away. The four sums are
   // formed from registers and the decisions only pick one.
-  function automatic logic [ElemBits:0] need_step(
-      input logic [ElemBits:0] need, input logic [ElemBits:0] following, input count_t count,
-      input logic advanced, input logic done);
-    logic [ElemBits:0] stay_kept = need;
-    logic [ElemBits:0] stay_done = need - (ElemBits + 1)'(count);
-    logic [ElemBits:0] next_kept = need + following;
-    logic [ElemBits:0] next_done = need + following - (ElemBits + 1)'(count);
+  function automatic left_t need_step(input left_t need, input left_t following,
+                                      input count_t count, input logic advanced, input logic done);
+    left_t stay_kept = need;
+    left_t stay_done = need - (ElemBits + 1)'(count);
+    left_t next_kept = need + following;
+    left_t next_done = need + following - (ElemBits + 1)'(count);
     case ({
       advanced, done
     })
@@ -180,20 +181,18 @@ module abj_rr_pass
   assign pop_o = pass_fire && beat_done;
 
   // NEXT SEGMENT
-  // Each stream keeps a segment in a register, with the distances from its base, and from one
-  // column on, to the first filler position and to Ncb. The segment after it takes compares and
-  // one add, from the register alone. The register holds the next segment, or the one before it
-  // while step_q is set, and an advance only sets step_q. A stream can therefore advance again
-  // in the following cycle, as short segments at the filler and at Ncb need, and no advance
-  // drives a wide enable. A segment ends at the column end, at the filler (the stream goes on
-  // after it) or at Ncb (the stream goes on at position 0). The last two are the same for every
-  // stream.
-  function automatic left_t seg_left(input dist_t to_fill, input dist_t to_ncb);
+  // A segment ends at the column end, at the first filler position (the stream goes on after the
+  // filler) or at Ncb (the stream goes on at position 0). Each stream keeps a segment register
+  // with the distances from its base, and from one column on, to the filler and to Ncb, so the
+  // segment after it takes compares and one add. While step_q is set the register still holds
+  // the segment before the next one, and an advance only sets step_q. No advance drives a wide
+  // enable, and a stream can advance in consecutive cycles, as the short segments before the
+  // filler and Ncb need.
+  function automatic left_t segment_left(input dist_t to_fill, input dist_t to_ncb);
     dist_t limit;
     limit = (to_fill > 0) ? to_fill : to_ncb;
     return (limit > dist_t'(z_i)) ? left_t'(z_i) : left_t'(limit);
   endfunction
-
 
   // Block constants, settled three cycles after the setup has set the geometry.
   pos_t  skip_base_q;  // after the filler: its end, or 0 when that is Ncb
@@ -218,12 +217,12 @@ module abj_rr_pass
     skip_base_q       <= (fill_hi_i >= ncb_i) ? '0 : fill_hi_i;
     wrap_ahead_lo_q   <= dist_t'(fill_lo_i) - dist_t'(z_i);
     wrap_ahead_ncb_q  <= dist_t'(ncb_i) - dist_t'(z_i);
-    wrap_left_q       <= seg_left(dist_t'(fill_lo_i), dist_t'(ncb_i));
+    wrap_left_q       <= segment_left(dist_t'(fill_lo_i), dist_t'(ncb_i));
     skip_lo_q         <= dist_t'(fill_lo_i) - dist_t'(skip_base_q);
     skip_ncb_q        <= dist_t'(ncb_i) - dist_t'(skip_base_q);
     skip_ahead_lo_q   <= wrap_ahead_lo_q - dist_t'(skip_base_q);
     skip_ahead_ncb_q  <= wrap_ahead_ncb_q - dist_t'(skip_base_q);
-    skip_left_q       <= seg_left(skip_lo_q, skip_ncb_q);
+    skip_left_q       <= segment_left(skip_lo_q, skip_ncb_q);
   end
 
   typedef struct packed {
@@ -245,19 +244,19 @@ module abj_rr_pass
   // The segment functions read only the fields they need.
   // verilator lint_off UNUSEDSIGNAL
   // The segment after this one.
-  function automatic segment_t segment_after(input segment_t seg);
+  function automatic segment_t segment_after(input segment_t current);
     segment_t next;
-    if (ends_full(seg.lo, seg.ncb)) begin
-      next.base       = seg.base + z_i;
-      next.left       = seg_left(seg.ahead_lo, seg.ahead_ncb);
-      next.col        = seg.col + 7'd1;
-      next.lo         = seg.ahead_lo;
-      next.ncb        = seg.ahead_ncb;
-      next.ahead_lo   = seg.ahead2_lo;
-      next.ahead_ncb  = seg.ahead2_ncb;
-      next.ahead2_lo  = seg.ahead2_lo - dist_t'(z_i);
-      next.ahead2_ncb = seg.ahead2_ncb - dist_t'(z_i);
-    end else if (seg.lo > 0 && skip_base_q != '0) begin
+    if (ends_full(current.lo, current.ncb)) begin
+      next.base       = current.base + z_i;
+      next.left       = segment_left(current.ahead_lo, current.ahead_ncb);
+      next.col        = current.col + 7'd1;
+      next.lo         = current.ahead_lo;
+      next.ncb        = current.ahead_ncb;
+      next.ahead_lo   = current.ahead2_lo;
+      next.ahead_ncb  = current.ahead2_ncb;
+      next.ahead2_lo  = current.ahead2_lo - dist_t'(z_i);
+      next.ahead2_ncb = current.ahead2_ncb - dist_t'(z_i);
+    end else if (current.lo > 0 && skip_base_q != '0) begin
       next.base       = skip_base_q;
       next.left       = skip_left_q;
       next.col        = fill_col_i;
@@ -287,10 +286,10 @@ module abj_rr_pass
 
   always_ff @(posedge clk_i) begin
     if (ends_full(skip_lo_q, skip_ncb_q))
-      skip_after_left_q <= seg_left(skip_ahead_lo_q, skip_ahead_ncb_q);
+      skip_after_left_q <= segment_left(skip_ahead_lo_q, skip_ahead_ncb_q);
     else skip_after_left_q <= wrap_left_q;
     if (ends_full(dist_t'(fill_lo_i), dist_t'(ncb_i))) begin
-      wrap_after_left_q <= seg_left(wrap_ahead_lo_q, wrap_ahead_ncb_q);
+      wrap_after_left_q <= segment_left(wrap_ahead_lo_q, wrap_ahead_ncb_q);
     end else if (skip_base_q != '0 && fill_lo_i > '0) begin
       wrap_after_left_q <= skip_left_q;
     end else begin
@@ -299,28 +298,30 @@ module abj_rr_pass
   end
 
   // Length of the segment after the next one, read from distances only.
-  function automatic left_t length_after_next(input segment_t seg);
-    if (!ends_full(seg.lo, seg.ncb)) begin
-      return (seg.lo > 0 && skip_base_q != '0) ? skip_after_left_q : wrap_after_left_q;
+  function automatic left_t length_after_next(input segment_t current);
+    if (!ends_full(current.lo, current.ncb)) begin
+      return (current.lo > 0 && skip_base_q != '0) ? skip_after_left_q : wrap_after_left_q;
     end
-    if (ends_full(seg.ahead_lo, seg.ahead_ncb)) return seg_left(seg.ahead2_lo, seg.ahead2_ncb);
-    return (seg.ahead_lo > 0 && skip_base_q != '0) ? skip_left_q : wrap_left_q;
+    if (ends_full(current.ahead_lo, current.ahead_ncb))
+      return segment_left(current.ahead2_lo, current.ahead2_ncb);
+    return (current.ahead_lo > 0 && skip_base_q != '0) ? skip_left_q : wrap_left_q;
   endfunction
 
   // Length of the segment after this one.
-  function automatic left_t length_after(input segment_t seg);
-    if (ends_full(seg.lo, seg.ncb)) return seg_left(seg.ahead_lo, seg.ahead_ncb);
-    return (seg.lo > 0 && skip_base_q != '0) ? skip_left_q : wrap_left_q;
+  function automatic left_t length_after(input segment_t current);
+    if (ends_full(current.lo, current.ncb))
+      return segment_left(current.ahead_lo, current.ahead_ncb);
+    return (current.lo > 0 && skip_base_q != '0) ? skip_left_q : wrap_left_q;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  segment_t             seg_q                                              [Slots];
-  logic     [Slots-1:0] step_q;  // the next segment is the one after seg_q
-  segment_t             next_seg                                           [Slots];
+  segment_t             segment_q                                              [Slots];
+  logic     [Slots-1:0] step_q;  // the next segment is the one after segment_q
+  segment_t             next_segment                                           [Slots];
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      next_seg[s] = step_q[s] ? segment_after(seg_q[s]) : seg_q[s];
+      next_segment[s] = step_q[s] ? segment_after(segment_q[s]) : segment_q[s];
     end
   end
 
@@ -328,17 +329,17 @@ module abj_rr_pass
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < Slots; s++) begin
       if (start_i) begin
-        seg_q[s].col        <= start_col_i[s];
-        seg_q[s].base       <= start_base_i[s];
-        seg_q[s].left       <= start_left_i[s];
-        seg_q[s].lo         <= dist_t'(fill_lo_i) - dist_t'(start_base_i[s]);
-        seg_q[s].ncb        <= dist_t'(ncb_i) - dist_t'(start_base_i[s]);
-        seg_q[s].ahead_lo   <= wrap_ahead_lo_q - dist_t'(start_base_i[s]);
-        seg_q[s].ahead_ncb  <= wrap_ahead_ncb_q - dist_t'(start_base_i[s]);
-        seg_q[s].ahead2_lo  <= wrap_ahead2_lo_q - dist_t'(start_base_i[s]);
-        seg_q[s].ahead2_ncb <= wrap_ahead2_ncb_q - dist_t'(start_base_i[s]);
+        segment_q[s].col        <= start_col_i[s];
+        segment_q[s].base       <= start_base_i[s];
+        segment_q[s].left       <= start_left_i[s];
+        segment_q[s].lo         <= dist_t'(fill_lo_i) - dist_t'(start_base_i[s]);
+        segment_q[s].ncb        <= dist_t'(ncb_i) - dist_t'(start_base_i[s]);
+        segment_q[s].ahead_lo   <= wrap_ahead_lo_q - dist_t'(start_base_i[s]);
+        segment_q[s].ahead_ncb  <= wrap_ahead_ncb_q - dist_t'(start_base_i[s]);
+        segment_q[s].ahead2_lo  <= wrap_ahead2_lo_q - dist_t'(start_base_i[s]);
+        segment_q[s].ahead2_ncb <= wrap_ahead2_ncb_q - dist_t'(start_base_i[s]);
       end else begin
-        seg_q[s] <= next_seg[s];
+        segment_q[s] <= next_segment[s];
       end
     end
   end
@@ -350,13 +351,13 @@ module abj_rr_pass
   end
 
   // The pass loop reads the length of the next segment early, so the length of the segment
-  // after the one in seg_q is registered beside it, formed from seg_q's distances alone. It is
-  // off in the first cycle of a pass, which grants nothing.
+  // after the one in segment_q is registered beside it, formed from the distances of segment_q
+  // alone. It is off in the first cycle of a pass, which grants nothing.
   left_t after_left_q[Slots];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      after_left_q[s] <= step_q[s] ? length_after_next(seg_q[s]) : length_after(seg_q[s]);
+      after_left_q[s] <= step_q[s] ? length_after_next(segment_q[s]) : length_after(segment_q[s]);
     end
   end
 
@@ -372,12 +373,13 @@ module abj_rr_pass
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      next_col[s]  = next_seg[s].col;
-      next_base[s] = next_seg[s].base;
-      next_left[s] = step_q[s] ? after_left_q[s] : seg_q[s].left;
+      next_col[s]  = next_segment[s].col;
+      next_base[s] = next_segment[s].base;
+      next_left[s] = step_q[s] ? after_left_q[s] : segment_q[s].left;
     end
   end
 
+  // Beat counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dirty_q <= '0;
@@ -403,6 +405,7 @@ module abj_rr_pass
     end
   end
 
+  // Column position
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < Slots; s++) begin
       if (start_i) begin
@@ -507,12 +510,12 @@ module abj_rr_pass
 
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      dist_ok[s] = next_seg[s].lo == dist_t'(fill_lo_i) - dist_t'(next_seg[s].base) &&
-          next_seg[s].ncb == dist_t'(ncb_i) - dist_t'(next_seg[s].base) &&
-          next_seg[s].ahead_lo == next_seg[s].lo - dist_t'(z_i) &&
-          next_seg[s].ahead_ncb == next_seg[s].ncb - dist_t'(z_i);
-      next_ok[s] = next_seg[s].base == jump_of(base_q[s]) &&
-          pos_t'(next_seg[s].left) == left_after(base_q[s]);
+      dist_ok[s] = next_segment[s].lo == dist_t'(fill_lo_i) - dist_t'(next_segment[s].base) &&
+          next_segment[s].ncb == dist_t'(ncb_i) - dist_t'(next_segment[s].base) &&
+          next_segment[s].ahead_lo == next_segment[s].lo - dist_t'(z_i) &&
+          next_segment[s].ahead_ncb == next_segment[s].ncb - dist_t'(z_i);
+      next_ok[s] = next_segment[s].base == jump_of(base_q[s]) &&
+          pos_t'(next_segment[s].left) == left_after(base_q[s]);
     end
   end
 
@@ -533,7 +536,7 @@ module abj_rr_pass
 
     next_left_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (run_i || flush_i) && active[s] && !stale_q[s] |-> next_left[s] == next_seg[s].left)
+      (run_i || flush_i) && active[s] && !stale_q[s] |-> next_left[s] == next_segment[s].left)
     else $error("abj_rr_pass: early next length of stream %0d differs from its next segment", s);
 
     next_segment_a :

@@ -17,20 +17,20 @@ module abj_rr_rows #(
     input logic [PosBits-1:0] z_i,
     input logic [PosBits-1:0] fill_lo_i,  // first filler position
     input logic [PosBits-1:0] fill_hi_i,  // first position after the filler
-    // closed columns
+    // CLOSED COLUMNS
     input logic [Slots-1:0] close_i,
     input logic [6:0] close_col_i[Slots],
     input logic [PosBits-1:0] close_base_i[Slots],  // position of element 0
     output logic [Slots-1:0] free_o,  // the slot may close a column now
     output logic [Slots-1:0] release_o,  // last read of the slot's closed column
     input logic [LlrBits-1:0] columns_i[Slots][Elements],
-    // rows no column touched
+    // ROWS NO COLUMN TOUCHED
     input logic default_i,
     input logic [6:0] default_col_i,
     input logic [PosBits-1:0] default_base_i,
     output logic default_ready_o,  // the default column is taken or skipped now
     output logic drained_o,  // no column or row left
-    // landing buffer, read data one cycle after a read
+    // LANDING BUFFER, READ DATA ONE CYCLE AFTER A READ
     output logic lb_en_o,
     output logic lb_we_o,
     output logic [RowAddrBits-1:0] lb_addr_o,
@@ -82,9 +82,9 @@ module abj_rr_rows #(
   // before that of slot j, and simultaneous closes are taken in slot order. Slots are picked by
   // one-hot vectors, so no index passes the end of an array.
   logic [Slots-1:0] pending_q;
-  logic [      6:0] pend_col_q  [Slots];
-  pos_t             pend_base_q [Slots];
-  logic [Slots-1:0] older_q     [Slots];
+  logic [      6:0] pending_col_q [Slots];
+  pos_t             pending_base_q[Slots];
+  logic [Slots-1:0] older_q       [Slots];
   logic [Slots-1:0] oldest;
   logic [      6:0] oldest_col;
   pos_t             oldest_base;
@@ -99,8 +99,8 @@ module abj_rr_rows #(
         if (j != i && pending_q[j] && older_q[j][i]) blocked = 1'b1;
       end
       oldest[i] = pending_q[i] && !blocked;
-      oldest_col |= oldest[i] ? pend_col_q[i] : '0;
-      oldest_base |= oldest[i] ? pend_base_q[i] : '0;
+      oldest_col |= oldest[i] ? pending_col_q[i] : '0;
+      oldest_base |= oldest[i] ? pending_base_q[i] : '0;
     end
   end
 
@@ -175,8 +175,8 @@ module abj_rr_rows #(
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < Slots; i++) begin
       if (close_i[i]) begin
-        pend_col_q[i]  <= close_col_i[i];
-        pend_base_q[i] <= close_base_i[i];
+        pending_col_q[i]  <= close_col_i[i];
+        pending_base_q[i] <= close_base_i[i];
         for (int unsigned j = 0; j < Slots; j++) begin
           older_q[i][j] <= close_i[j] ? (i < j) : !pending_q[j];
         end

@@ -136,7 +136,7 @@ module abj_rr_setup #(
   assign cursor_next = (cursor_sum >= {1'b0, lap_q}) ? pos_t'(cursor_sum - {1'b0, lap_q})
                                                      : pos_t'(cursor_sum);
   // A position that takes two values holds sat6(a + b) in either order, because every value is
-  // already saturated. Only a third value makes the order matter, so one pass serves up to two laps.
+  // already saturated. Only a third value makes the order matter, so one pass serves two laps.
   assign repeats = (qm_i != 4'd1) && (read_len_o > EBits'({lap_q, 1'b0}));
 
   always_comb begin

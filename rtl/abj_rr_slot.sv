@@ -1,9 +1,9 @@
 // Column buffer of one de-interleaved stream, written in runs of consecutive elements.
 module abj_rr_slot #(
     parameter int unsigned RunLanes = 32,  // longest run per beat, a power of two
-    parameter int unsigned SaveElements = 160,  // low part of a closed column, a multiple of RunLanes
+    parameter int unsigned SaveElements = 160,  // low part of a closed column, RunLanes multiple
     parameter int unsigned Elements = 384,  // largest lifting size
-    parameter int unsigned SpareElements = 160,  // low part offered to the spare, SaveElements or more
+    parameter int unsigned SpareElements = 160,  // low part offered to a spare, at least the save
     parameter int unsigned LlrBits = 6,
     localparam int unsigned ElemBits = $clog2(Elements),
     localparam int unsigned RunBits = $clog2(RunLanes + 1)
@@ -19,7 +19,7 @@ module abj_rr_slot #(
     input logic spill_i,  // with close_i: the column goes to the spare, and the save keeps its own
     input logic release_i,  // the row engine is done with the closed column
     input logic clear_all_i,
-    output logic [LlrBits-1:0] column_o[Elements],  // the closed column, from the cycle after close_i
+    output logic [LlrBits-1:0] column_o[Elements],  // closed column, from the cycle after close_i
     output logic [LlrBits-1:0] closing_o[SpareElements]  // low part of the column closing now
 );
 

@@ -108,6 +108,7 @@ module abj_rr_write
     );
   end
 
+  // Spare columns
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) spill_target_q <= '0;
     else spill_target_q <= (spill_i != '0) ? spill_target_i : '0;
@@ -124,6 +125,7 @@ module abj_rr_write
     end
   end
 
+  // Row engine entries
   always_comb begin
     logic [6:0] spill_col;
     pos_t       spill_base;
@@ -167,7 +169,7 @@ module abj_rr_write
   // verilator lint_off SYNCASYNCNET
   one_spill_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(spill_i))
-  else $error("abj_rr_write: %b spill in one cycle", spill_i);
+  else $error("abj_rr_write: streams %b spill in one cycle", spill_i);
   spill_target_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spill_i != '0 |-> $onehot(spill_target_i))
   else $error("abj_rr_write: spill into spares %b", spill_target_i);
