@@ -300,8 +300,8 @@ hides the setup. Beats per cycle are counted from the first beat to the last.
 The first 13 rows come from ``rate_rec_rate`` and the last from
 ``rate_rec_rate_small``, both run by ``make test``, under the simulator with
 seed 1. Verilator draws other random blocks from the same seed. There
-every block of ``rate_rec_rate`` takes one beat per cycle, and 48 of the 100
-blocks of ``rate_rec_rate_small`` fall below it (lowest 0.273), so that test
+every block of ``rate_rec_rate`` takes one beat per cycle, and 47 of the 100
+blocks of ``rate_rec_rate_small`` fall below it (lowest 0.296), so that test
 stays a known issue. The two blocks with
 short segments took 0.940 and 0.900 beats per cycle before the spares and the
 back-to-back segment register. Repetition passes have not been measured for
