@@ -3,11 +3,19 @@ Code-block control
 
 ``abj_cb_ctrl`` carries one LDPC job from the channel LLRs in memory to the
 decoded bytes, the code-block results and the job result. It contains the
-rate recovery (``abj_rate_rec``), the HARQ combiner (``abj_harq``), the
-decoder core (``abj_ldpc_core``) and the glue around them. The job
-controller hands it a started job and gets one result back per job.
+rate recovery (``abj_rate_rec``), the HARQ combiner (``abj_harq``) and the
+glue around them, and drives the decoder core (``abj_ldpc_core``) through
+ports of its own. The job controller hands it a started job and gets one
+result back per job.
 
-In ``abj_top`` the unit takes its jobs from ``abj_dispatch``, which sits
+``abj_ldpc`` places ``abj_cb_ctrl`` (``u_ctrl``) and ``abj_ldpc_core``
+(``u_core``) side by side and is instantiated in ``abj_top`` as ``u_ldpc``.
+The two are laid out as separate units, so the wrapper holds nothing but
+their connections. Its ports are those of ``abj_cb_ctrl`` without the core
+ports, plus the turbo override of the shared macros, which goes to the core
+alone.
+
+In ``abj_top`` the path takes its jobs from ``abj_dispatch``, which sits
 between the decoder start and result ports of ``abj_queue`` and the two
 engines, in the section marked QUEUE TO ENGINES. It owns the DMA clients
 ``DmaLlr``, ``DmaOut``, ``DmaResult``, ``DmaHarqRd`` and ``DmaHarqWr``. The
@@ -90,27 +98,41 @@ Ports
    * - ``loader_wait_o``, ``loader_wait_clear_i``
      - out, in
      - LOADER_WAIT count (see below) and its clear from the register file
-   * - ``turbo_sel_i``, ``turbo_pool_*``, ``turbo_land_*``, ``turbo_qf_*``
-     - in, out
-     - Override of the shared pool, landing and Q FIFO macros, passed to
-       ``abj_ldpc_core``. ``turbo_sel_i`` may be 1 only while the unit holds
-       no job. In ``abj_top`` the dispatcher drives it and the turbo core
-       the requests
    * - ``harq_rd_*``, ``harq_wr_*``
      - DMA
      - Read client ``DmaHarqRd`` and write client ``DmaHarqWr`` of the
        combiner
+   * - ``core_job_*``, ``core_bg2_o``, ``core_z_o``, ``core_layers_o``,
+       ``core_order_o``, ``core_tbl_*``, ``core_chunks_i``
+     - core
+     - Job start and edge-list intake of ``abj_ldpc_core``
+   * - ``core_land_*``
+     - core
+     - Landing buffer of the core. ``core_land_addr_o`` drives both its
+       write and its read address
+   * - ``core_cb_*``, ``core_crc_*``
+     - core
+     - Code-block start, results and CRC stop of the core
+   * - ``core_out_*``
+     - core
+     - Output port of the core, driven by the output pass
+   * - ``turbo_sel_i``, ``turbo_pool_*``, ``turbo_land_*``, ``turbo_qf_*``
+     - in, out
+     - Ports of ``abj_ldpc`` only. Override of the shared pool, landing and
+       Q FIFO macros, passed to ``abj_ldpc_core``. ``turbo_sel_i`` may be 1
+       only while the path holds no job. In ``abj_top`` the dispatcher drives
+       it and the turbo core the requests
 
 Rate recovery and the combiner reach the landing buffer through the core's
-write port and its read port (``land_re_i``, ``land_raddr_i``,
-``land_rdata_o``, data one cycle after the read). The read serves the
+write port and its read port (``core_land_re_o``, ``core_land_rdata_i``,
+data one cycle after the read). The read serves the
 read-modify-write of rows that take values from two streams or from
 repetition, and the combining pass.
 
 Both clients address landing row (col − 2)·C + chunk, which the unit passes
-to the core unchanged, with ``land_four_i`` set for a block of four chunks.
-At four chunks the rows reach 263 at BG1, and the core places them in the
-unused lanes of the landing buffer (``ldpc.rst``, "Four chunks").
+to the core unchanged, with ``core_land_four_o`` set for a block of four
+chunks. At four chunks the rows reach 263 at BG1, and the core places them
+in the unused lanes of the landing buffer (``ldpc.rst``, "Four chunks").
 
 Loader wait
 -----------
@@ -197,8 +219,8 @@ ABORTED, which the job controller replaces by its own stop status.
 Verification
 ------------
 
-The testbench in ``dv/cb_ctrl`` connects the unit to ``abj_dma`` and an AXI
-memory of its own. ``cb_ctrl_cases.py`` writes the job vectors through
+The testbench in ``dv/cb_ctrl`` connects ``abj_ldpc``, so the unit with its
+core, to ``abj_dma`` and an AXI memory of its own. ``cb_ctrl_cases.py`` writes the job vectors through
 ``dv/scripts/ldpc_vectors.py``, whose expected writes and completion come
 from the C reference model. Every test compares the job result with the
 model's completion entry and every written byte with the model's writes, and

@@ -81,14 +81,55 @@ module abj_cb_ctrl
     input  logic        loader_wait_clear_i,
     output logic [31:0] loader_wait_o,
 
-    // SHARED MEMORIES FOR THE TURBO DECODER (turbo_sel_i only while this unit is idle)
-    input  logic                                       turbo_sel_i,
-    input  macro_req_t [PoolMacros-1:0]                turbo_pool_req_i,
-    output logic       [PoolMacros-1:0][MacroBits-1:0] turbo_pool_rdata_o,
-    input  macro_req_t [LandMacros-1:0]                turbo_land_req_i,
-    output logic       [LandMacros-1:0][MacroBits-1:0] turbo_land_rdata_o,
-    input  qfifo_req_t                                 turbo_qf_req_i,
-    output logic       [ QFifoBits-1:0]                turbo_qf_rdata_o
+    // DECODER CORE: JOB AND EDGE LIST
+    output logic        core_job_start_o,
+    output logic        core_bg2_o,
+    output logic [ 8:0] core_z_o,
+    output logic [ 7:0] core_layers_o,
+    output logic        core_order_o,
+    output logic        core_tbl_valid_o,
+    input  logic        core_tbl_ready_i,
+    output logic [31:0] core_tbl_data_o,
+    output logic        core_tbl_last_o,
+    input  logic        core_job_done_i,
+    input  logic        core_job_error_i,
+    input  logic [ 2:0] core_chunks_i,
+
+    // DECODER CORE: LANDING BUFFER
+    input  logic                               core_land_empty_i,
+    output logic                               core_land_we_o,
+    output logic                               core_land_re_o,
+    output logic [                        8:0] core_land_addr_o,
+    output logic [Lanes-1:0][Cfg.LlrWidth-1:0] core_land_wdata_o,
+    input  logic [Lanes-1:0][Cfg.LlrWidth-1:0] core_land_rdata_i,
+    output logic                               core_land_commit_o,
+    output logic                               core_land_four_o,
+
+    // DECODER CORE: CODE BLOCK
+    output logic        core_cb_start_o,
+    output logic [ 6:0] core_cb_landed_o,
+    output logic [ 1:0] core_cb_offset_o,
+    output logic [ 4:0] core_cb_maxit_o,
+    output logic        core_cb_stop_syn_o,
+    output logic        core_cb_stop_crc_o,
+    input  logic        core_cb_busy_i,
+    input  logic        core_cb_done_i,
+    input  logic [ 4:0] core_cb_iterations_i,
+    input  logic [15:0] core_cb_weight_i,
+    input  logic [31:0] core_cb_decode_cycles_i,
+    input  logic [31:0] core_cb_hazard_stalls_i,
+    input  logic [31:0] core_cb_bank_stalls_i,
+    input  logic        core_crc_req_i,
+    output logic        core_crc_done_o,
+    output logic        core_crc_pass_o,
+
+    // DECODER CORE: OUTPUT PASS
+    input  logic             core_out_ready_i,
+    output logic             core_out_req_o,
+    output logic [      6:0] core_out_col_o,
+    output logic [      1:0] core_out_chunk_o,
+    input  logic             core_out_valid_i,
+    input  logic [Lanes-1:0] core_out_hard_i
 );
 
 
@@ -224,8 +265,6 @@ module abj_cb_ctrl
   abj_harq_pkg::harq_cb_t        harq_cb;
   logic                          harq_done;
   logic                          harq_abort;
-  logic                          land_empty;
-  logic                          land_commit;
   logic                          rec_push;
   logic                          rec_full;
   logic                          rec_end;
@@ -273,8 +312,8 @@ module abj_cb_ctrl
       .harq_o         (harq_cb),
       .harq_done_i    (harq_done),
       .harq_abort_o   (harq_abort),
-      .land_empty_i   (land_empty),
-      .land_commit_o  (land_commit),
+      .land_empty_i   (core_land_empty_i),
+      .land_commit_o  (core_land_commit_o),
       .rec_valid_o    (rec_push),
       .rec_ready_i    (!rec_full),
       .rec_end_o      (rec_end),
@@ -291,7 +330,6 @@ module abj_cb_ctrl
   logic                               lb_we;
   logic [      8:0]                   lb_addr;
   logic [Lanes-1:0][Cfg.LlrWidth-1:0] lb_wdata;
-  logic [Lanes-1:0][Cfg.LlrWidth-1:0] lb_rdata;
 
   abj_rate_rec #(
       .Cfg(Cfg)
@@ -324,7 +362,7 @@ module abj_cb_ctrl
       .lb_we_o        (rr_lb_we),
       .lb_addr_o      (rr_lb_addr),
       .lb_wdata_o     (rr_lb_wdata),
-      .lb_rdata_i     (lb_rdata)
+      .lb_rdata_i     (core_land_rdata_i)
   );
 
   // HARQ COMBINER
@@ -381,7 +419,7 @@ module abj_cb_ctrl
       .lb_we_o       (harq_lb_we),
       .lb_addr_o     (harq_lb_addr),
       .lb_wdata_o    (harq_lb_wdata),
-      .lb_rdata_i    (lb_rdata)
+      .lb_rdata_i    (core_land_rdata_i)
   );
 
   assign lb_en    = rr_lb_en || harq_lb_en;
@@ -389,9 +427,11 @@ module abj_cb_ctrl
   assign lb_addr  = harq_lb_en ? harq_lb_addr : rr_lb_addr;
   assign lb_wdata = harq_lb_en ? harq_lb_wdata : rr_lb_wdata;
 
-  logic land_four;
-
-  assign land_four = rr_chunks == 3'd4;
+  assign core_land_we_o    = lb_en && lb_we;
+  assign core_land_re_o    = lb_en && !lb_we;
+  assign core_land_addr_o  = lb_addr;
+  assign core_land_wdata_o = lb_wdata;
+  assign core_land_four_o  = rr_chunks == 3'd4;
 
   // CODE-BLOCK RECORDS
   typedef struct packed {
@@ -416,105 +456,6 @@ module abj_cb_ctrl
       .data_o (rec_head),
       .empty_o(rec_empty),
       .full_o (rec_full)
-  );
-
-  // DECODER
-  logic             core_job_start;
-  logic             core_bg2;
-  logic [      8:0] core_z;
-  logic [      7:0] core_layers;
-  logic             core_order;
-  logic             core_tbl_valid;
-  logic             core_tbl_ready;
-  logic [     31:0] core_tbl_data;
-  logic             core_tbl_last;
-  logic             unused_job_busy;
-  logic             core_job_done;
-  logic             core_job_error;
-  logic [      2:0] core_chunks;
-  logic [      6:0] unused_core_lanes;
-  logic             core_cb_start;
-  logic [      6:0] core_cb_landed;
-  logic [      1:0] core_cb_offset;
-  logic [      4:0] core_cb_maxit;
-  logic             core_cb_stop_syn;
-  logic             core_cb_stop_crc;
-  logic             core_cb_busy;
-  logic             core_cb_done;
-  logic [      4:0] core_cb_iterations;
-  logic [     15:0] core_cb_weight;
-  logic [     31:0] core_cb_decode_cycles;
-  logic [     31:0] unused_edge_cycles;
-  logic [     31:0] core_cb_hazard;
-  logic [     31:0] core_cb_bank;
-  logic             core_crc_req;
-  logic             core_crc_done;
-  logic             core_crc_pass;
-  logic             core_out_ready;
-  logic             core_out_req;
-  logic [      6:0] core_out_col;
-  logic [      1:0] core_out_chunk;
-  logic             core_out_valid;
-  logic [Lanes-1:0] core_out_hard;
-
-  abj_ldpc_core #(
-      .Cfg(Cfg)
-  ) u_core (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .job_start_i       (core_job_start),
-      .bg2_i             (core_bg2),
-      .z_i               (core_z),
-      .layers_i          (core_layers),
-      .order_i           (core_order),
-      .tbl_valid_i       (core_tbl_valid),
-      .tbl_ready_o       (core_tbl_ready),
-      .tbl_data_i        (core_tbl_data),
-      .tbl_last_i        (core_tbl_last),
-      .job_busy_o        (unused_job_busy),
-      .job_done_o        (core_job_done),
-      .job_error_o       (core_job_error),
-      .chunks_o          (core_chunks),
-      .lanes_o           (unused_core_lanes),
-      .land_empty_o      (land_empty),
-      .land_we_i         (lb_en && lb_we),
-      .land_addr_i       (lb_addr),
-      .land_wdata_i      (lb_wdata),
-      .land_commit_i     (land_commit),
-      .land_re_i         (lb_en && !lb_we),
-      .land_raddr_i      (lb_addr),
-      .land_four_i       (land_four),
-      .land_rdata_o      (lb_rdata),
-      .cb_start_i        (core_cb_start),
-      .cb_landed_i       (core_cb_landed),
-      .cb_offset_i       (core_cb_offset),
-      .cb_maxit_i        (core_cb_maxit),
-      .cb_stop_syn_i     (core_cb_stop_syn),
-      .cb_stop_crc_i     (core_cb_stop_crc),
-      .cb_busy_o         (core_cb_busy),
-      .cb_done_o         (core_cb_done),
-      .cb_iterations_o   (core_cb_iterations),
-      .cb_weight_o       (core_cb_weight),
-      .cb_decode_cycles_o(core_cb_decode_cycles),
-      .cb_edge_cycles_o  (unused_edge_cycles),
-      .cb_hazard_stalls_o(core_cb_hazard),
-      .cb_bank_stalls_o  (core_cb_bank),
-      .crc_req_o         (core_crc_req),
-      .crc_done_i        (core_crc_done),
-      .crc_pass_i        (core_crc_pass),
-      .out_ready_o       (core_out_ready),
-      .out_valid_i       (core_out_req),
-      .out_col_i         (core_out_col),
-      .out_chunk_i       (core_out_chunk),
-      .out_valid_o       (core_out_valid),
-      .out_hard_o        (core_out_hard),
-      .turbo_sel_i       (turbo_sel_i),
-      .turbo_pool_req_i  (turbo_pool_req_i),
-      .turbo_pool_rdata_o(turbo_pool_rdata_o),
-      .turbo_land_req_i  (turbo_land_req_i),
-      .turbo_land_rdata_o(turbo_land_rdata_o),
-      .turbo_qf_req_i    (turbo_qf_req_i),
-      .turbo_qf_rdata_o  (turbo_qf_rdata_o)
   );
 
   // OUTPUT PASS
@@ -549,12 +490,12 @@ module abj_cb_ctrl
       .busy_o      (op_busy),
       .done_o      (op_done),
       .crc_ok_o    (op_crc_ok),
-      .core_ready_i(core_out_ready),
-      .core_valid_o(core_out_req),
-      .core_col_o  (core_out_col),
-      .core_chunk_o(core_out_chunk),
-      .core_valid_i(core_out_valid),
-      .core_hard_i (core_out_hard),
+      .core_ready_i(core_out_ready_i),
+      .core_valid_o(core_out_req_o),
+      .core_col_o  (core_out_col_o),
+      .core_chunk_o(core_out_chunk_o),
+      .core_valid_i(core_out_valid_i),
+      .core_hard_i (core_out_hard_i),
       .word_valid_o(word_valid),
       .word_ready_i(word_ready),
       .word_o      (word),
@@ -644,34 +585,34 @@ module abj_cb_ctrl
       .tbl_i                  (share_rd[0]),
       .err_valid_o            (seq_err_valid),
       .err_resp_o             (seq_err_resp),
-      .core_job_start_o       (core_job_start),
-      .core_bg2_o             (core_bg2),
-      .core_z_o               (core_z),
-      .core_layers_o          (core_layers),
-      .core_order_o           (core_order),
-      .core_tbl_valid_o       (core_tbl_valid),
-      .core_tbl_ready_i       (core_tbl_ready),
-      .core_tbl_data_o        (core_tbl_data),
-      .core_tbl_last_o        (core_tbl_last),
-      .core_job_done_i        (core_job_done),
-      .core_job_error_i       (core_job_error),
-      .core_chunks_i          (core_chunks),
-      .core_cb_start_o        (core_cb_start),
-      .core_cb_landed_o       (core_cb_landed),
-      .core_cb_offset_o       (core_cb_offset),
-      .core_cb_maxit_o        (core_cb_maxit),
-      .core_cb_stop_syn_o     (core_cb_stop_syn),
-      .core_cb_stop_crc_o     (core_cb_stop_crc),
-      .core_cb_busy_i         (core_cb_busy),
-      .core_cb_done_i         (core_cb_done),
-      .core_cb_iterations_i   (core_cb_iterations),
-      .core_cb_weight_i       (core_cb_weight),
-      .core_cb_decode_cycles_i(core_cb_decode_cycles),
-      .core_cb_hazard_stalls_i(core_cb_hazard),
-      .core_cb_bank_stalls_i  (core_cb_bank),
-      .core_crc_req_i         (core_crc_req),
-      .core_crc_done_o        (core_crc_done),
-      .core_crc_pass_o        (core_crc_pass),
+      .core_job_start_o       (core_job_start_o),
+      .core_bg2_o             (core_bg2_o),
+      .core_z_o               (core_z_o),
+      .core_layers_o          (core_layers_o),
+      .core_order_o           (core_order_o),
+      .core_tbl_valid_o       (core_tbl_valid_o),
+      .core_tbl_ready_i       (core_tbl_ready_i),
+      .core_tbl_data_o        (core_tbl_data_o),
+      .core_tbl_last_o        (core_tbl_last_o),
+      .core_job_done_i        (core_job_done_i),
+      .core_job_error_i       (core_job_error_i),
+      .core_chunks_i          (core_chunks_i),
+      .core_cb_start_o        (core_cb_start_o),
+      .core_cb_landed_o       (core_cb_landed_o),
+      .core_cb_offset_o       (core_cb_offset_o),
+      .core_cb_maxit_o        (core_cb_maxit_o),
+      .core_cb_stop_syn_o     (core_cb_stop_syn_o),
+      .core_cb_stop_crc_o     (core_cb_stop_crc_o),
+      .core_cb_busy_i         (core_cb_busy_i),
+      .core_cb_done_i         (core_cb_done_i),
+      .core_cb_iterations_i   (core_cb_iterations_i),
+      .core_cb_weight_i       (core_cb_weight_i),
+      .core_cb_decode_cycles_i(core_cb_decode_cycles_i),
+      .core_cb_hazard_stalls_i(core_cb_hazard_stalls_i),
+      .core_cb_bank_stalls_i  (core_cb_bank_stalls_i),
+      .core_crc_req_i         (core_crc_req_i),
+      .core_crc_done_o        (core_crc_done_o),
+      .core_crc_pass_o        (core_crc_pass_o),
       .rec_valid_i            (!rec_empty),
       .rec_ready_o            (rec_ready),
       .rec_wait_o             (rec_wait),

@@ -58,6 +58,7 @@ rtl/abj_cb_outpass.sv
 rtl/abj_out_pack.sv
 rtl/abj_cb_seq.sv
 rtl/abj_cb_ctrl.sv
+rtl/abj_ldpc.sv
 rtl/abj_turbo_il_pkg.sv
 rtl/abj_turbo_qpp.sv
 rtl/abj_turbo_net.sv

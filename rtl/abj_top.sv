@@ -318,7 +318,7 @@ module abj_top #(
   );
 
   // LDPC PATH
-  abj_cb_ctrl #(
+  abj_ldpc #(
       .Cfg(Cfg)
   ) u_ldpc (
       .clk_i              (clk_i),

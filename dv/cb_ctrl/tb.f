@@ -1,4 +1,4 @@
--f rtl/abj_cb_ctrl.f
+-f rtl/abj_ldpc.f
 rtl/abj_dma_pkg.sv
 rtl/abj_dma_arb.sv
 rtl/abj_dma_split.sv

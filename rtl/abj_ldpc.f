@@ -1,0 +1,44 @@
+rtl/abj_pkg.sv
+rtl/abj_harq_pkg.sv
+rtl/abj_fifo.sv
+rtl/abj_ram_sp.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram_256x64.sv
+rtl/abj_ram_1r1w.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/abj_mem.sv
+rtl/abj_ldpc_intake.sv
+rtl/abj_ldpc_wbuf.sv
+rtl/abj_ldpc_scoreboard.sv
+rtl/abj_ldpc_fetch.sv
+rtl/abj_ldpc_iter.sv
+rtl/abj_ldpc_recfetch.sv
+rtl/abj_ldpc_sched.sv
+rtl/abj_ldpc_shift.sv
+rtl/abj_cn_lane.sv
+rtl/abj_cn_array.sv
+rtl/abj_ldpc_core.sv
+rtl/abj_rr_pkg.sv
+rtl/abj_rr_div.sv
+rtl/abj_rr_setup.sv
+rtl/abj_rr_slot.sv
+rtl/abj_rr_input.sv
+rtl/abj_rr_pass.sv
+rtl/abj_rr_write.sv
+rtl/abj_rr_row.sv
+rtl/abj_rr_rows.sv
+rtl/abj_rate_rec.sv
+rtl/abj_harq_walk.sv
+rtl/abj_harq_gather.sv
+rtl/abj_harq_comb.sv
+rtl/abj_harq_pack.sv
+rtl/abj_harq.sv
+rtl/abj_crc.sv
+rtl/abj_dma_rd_share.sv
+rtl/abj_cb_load.sv
+rtl/abj_cb_outpass.sv
+rtl/abj_out_pack.sv
+rtl/abj_cb_seq.sv
+rtl/abj_cb_ctrl.sv
+rtl/abj_ldpc.sv

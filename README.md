@@ -23,12 +23,13 @@ flow.
                  +-------+---------------+------+               |
                          |               |                      |
 +------------------------v---+   +-------v--------------+       |
-| abj_cb_ctrl (LDPC)         |   | abj_turbo_core       |       |
-|  abj_rate_rec, abj_harq    |   |  abj_turbo_ctrl      |<------+
-|  output pass, abj_crc      |<--|  abj_turbo_qpp, _net |       |
-|  abj_ldpc_core             |   |  abj_turbo_siso (x8) |       |
-|   scheduler, scoreboard    |   |  abj_turbo_mem       |       |
-|   abj_ldpc_shift           |   +----------------------+       |
+| abj_ldpc (LDPC)            |   | abj_turbo_core       |       |
+|  abj_cb_ctrl               |   |  abj_turbo_ctrl      |<------+
+|   abj_rate_rec, abj_harq   |<--|  abj_turbo_qpp, _net |       |
+|   output pass, abj_crc     |   |  abj_turbo_siso (x8) |       |
+|  abj_ldpc_core             |   |  abj_turbo_mem       |       |
+|   scheduler, scoreboard    |   +----------------------+       |
+|   abj_ldpc_shift           |                                  |
 |   abj_cn_array (128 lanes) |   override ports into the        |
 |   abj_mem: pool, landing,  |   shared macros                  |
 |   sign memory, edge list   |--------------------------------->+
