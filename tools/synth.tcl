@@ -43,6 +43,7 @@ if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
 report_results > $out_dir/$top.results
 report_cell_usage > $out_dir/$top.stat
 report_checks -slack_max 0 -path_count 1000000 -format end > $out_dir/$top.ends
+report_checks -path_count 10000000 -format end > $out_dir/$top.slacks
 report_checks -path_count 20 > $out_dir/$top.paths
 report_memories > $out_dir/$top.memories
 report_estimate -path_count 4 > $out_dir/$top.estimate
