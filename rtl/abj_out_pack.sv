@@ -206,6 +206,9 @@ module abj_out_pack
 
   assign shifted = bus_order >> {first_byte, 3'd0};
 
+  logic                             req_valid_q;
+  dma_req_t                         req_q;
+  logic                             req_load;
   logic                             req_sent_q;
   logic                             data_sent_q;
   logic [                      1:0] crc_word_q;
@@ -218,13 +221,36 @@ module abj_out_pack
   logic                             crc_step;
   logic                             crc_done_beat;
 
+  // REQUEST REGISTER
+  // The DMA client splits the request in the cycle it takes it, so address and length leave
+  // from flops. The register loads as the beat reaches the head, while its CRC words run.
   assign room = 32'(open_q) < Outstanding;
-  assign req_valid_o = !fifo_empty && !req_sent_q && !stop_i && room;
-  assign req_o = '{
+  assign req_load = !fifo_empty && !req_valid_q && !req_sent_q && !stop_i && room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (pop) begin
+      req_valid_q <= 1'b0;
+    end else if (req_load) begin
+      req_valid_q <= 1'b1;
+    end else if (req_fire) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_load) begin
+      req_q <= '{
           addr: base_q + axi_addr_t'({head.index, first_byte}),
           len: DmaLenWidth'(last_byte - first_byte) + DmaLenWidth'(1),
           job: job_q
       };
+    end
+  end
+
+  assign req_valid_o = req_valid_q && !stop_i;
+  assign req_o = req_q;
   assign req_fire = req_valid_o && req_ready_i;
   assign wr_valid_o = !fifo_empty && (req_sent_q || req_fire) && !data_sent_q;
   assign wr_o = '{data: shifted, last: 1'b1};
@@ -358,6 +384,15 @@ module abj_out_pack
       {word_valid_i, skip_valid_i, finish_i, start_i}
   ))
   else $error("abj_out_pack: bits, gap, finish and start in one cycle");
+
+  request_has_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_q |-> !fifo_empty && !req_sent_q)
+  else $error("abj_out_pack: registered request without its beat");
+
+  request_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_o && !req_ready_i |=> $stable(req_o))
+  else $error("abj_out_pack: request changed while offered");
 
   no_push_when_full_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !fifo_full)
