@@ -31,6 +31,8 @@ Structure
 We split the job into a loader side and a decoder side, so that the loader
 can run one code block ahead of the decoder, also into the next job.
 
+* ``abj_cb_land`` holds the loader side, which is the loader, rate recovery
+  and the combiner, and drives the core's landing port.
 * ``abj_cb_load`` computes C, L, M and the landed column count ceil(Ncb/Z)
   at job start, reads E of each code block from word 0 of its table entry,
   and runs rate recovery into the landing buffer once the buffer is empty.
@@ -45,7 +47,8 @@ can run one code block ahead of the decoder, also into the next job.
   no code block, starts the edge-list intake, feeds it the edge array of the
   job's set (and the order table, when there is one), then works through the
   records: it starts each decode, answers CRC stop requests, runs the final
-  output pass and writes the result words.
+  output pass and writes the result words. ``abj_cb_table`` issues its edge
+  array and order table reads and cuts the beats into words for the intake.
 * ``abj_cb_outpass`` reads the hard decisions of the systematic columns
   through the core's output port, gathers the C chunks of a column, and
   streams the code block's bits 64 per cycle through a 512-bit ring. The CRC
@@ -53,7 +56,9 @@ can run one code block ahead of the decoder, also into the next job.
   runs on the same words.
 * ``abj_out_pack`` places the output bits into 32-byte beats of the
   transport-block bit stream and writes each beat that holds decoded bits
-  with one DMA request. The transport-block CRC runs on the beats.
+  with one DMA request. The request is registered, because the DMA client
+  splits it in the cycle it takes it. The transport-block CRC runs on the
+  beats.
 * ``abj_dma_rd_share`` lets the loader and the decoder side share the table
   client. It keeps the owner of every issued request and routes the beats
   back in order. In simulation it also checks that each requester receives

@@ -1,4 +1,4 @@
-// LDPC job path from channel LLRs in memory to decoded bytes and code-block results.
+// Code-block control of the LDPC path, from channel LLRs in memory to decoded bytes and results.
 module abj_cb_ctrl
   import abj_pkg::*;
 #(
@@ -81,7 +81,7 @@ module abj_cb_ctrl
     input  logic        loader_wait_clear_i,
     output logic [31:0] loader_wait_o,
 
-    // DECODER CORE: JOB AND EDGE LIST
+    // CORE JOB AND EDGE LIST
     output logic        core_job_start_o,
     output logic        core_bg2_o,
     output logic [ 8:0] core_z_o,
@@ -95,17 +95,17 @@ module abj_cb_ctrl
     input  logic        core_job_error_i,
     input  logic [ 2:0] core_chunks_i,
 
-    // DECODER CORE: LANDING BUFFER
+    // CORE LANDING BUFFER
     input  logic                               core_land_empty_i,
     output logic                               core_land_we_o,
     output logic                               core_land_re_o,
-    output logic [                        8:0] core_land_addr_o,
+    output logic [      8:0]                   core_land_addr_o,
     output logic [Lanes-1:0][Cfg.LlrWidth-1:0] core_land_wdata_o,
     input  logic [Lanes-1:0][Cfg.LlrWidth-1:0] core_land_rdata_i,
     output logic                               core_land_commit_o,
     output logic                               core_land_four_o,
 
-    // DECODER CORE: CODE BLOCK
+    // CORE CODE BLOCK
     output logic        core_cb_start_o,
     output logic [ 6:0] core_cb_landed_o,
     output logic [ 1:0] core_cb_offset_o,
@@ -123,7 +123,7 @@ module abj_cb_ctrl
     output logic        core_crc_done_o,
     output logic        core_crc_pass_o,
 
-    // DECODER CORE: OUTPUT PASS
+    // CORE OUTPUT PORT
     input  logic             core_out_ready_i,
     output logic             core_out_req_o,
     output logic [      6:0] core_out_col_o,
@@ -131,7 +131,6 @@ module abj_cb_ctrl
     input  logic             core_out_valid_i,
     input  logic [Lanes-1:0] core_out_hard_i
 );
-
 
   // JOB HAND-OFF
   // The loader takes a job as soon as it is free, and the decoder side gets the
@@ -170,6 +169,7 @@ module abj_cb_ctrl
   logic                     load_err_valid;
   logic    [      1:0]      load_err_resp;
   logic                     llr_err_valid;
+  logic    [      1:0]      llr_err_resp;
   logic                     seq_err_valid;
   logic    [      1:0]      seq_err_resp;
   logic                     pack_err_valid;
@@ -183,7 +183,6 @@ module abj_cb_ctrl
   job_id_t                  harq_wr_err_job;
   logic    [      1:0]      harq_wr_err_resp;
 
-  assign llr_err_valid = llr_valid_i && llr_ready_o && !llr_i.killed && llr_i.resp[1];
   assign load_stop = job_kill_i[load_job] || err_q[load_job] != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,7 +196,7 @@ module abj_cb_ctrl
           if (32'(load_job) == s && load_err_valid) begin
             err_q[s] <= load_err_resp;
           end else if (32'(load_job) == s && llr_err_valid) begin
-            err_q[s] <= llr_i.resp;
+            err_q[s] <= llr_err_resp;
           end else if (32'(load_job) == s && harq_rd_err_valid) begin
             err_q[s] <= harq_rd_err_resp;
           end else if (32'(harq_wr_err_job) == s && harq_wr_err_valid) begin
@@ -241,197 +240,85 @@ module abj_cb_ctrl
       .client_i          (table_i)
   );
 
-  // LOADER
-  logic                          verdict_valid;
-  job_id_t                       verdict_job;
-  logic                          verdict_ok;
-  logic                          rr_valid;
-  logic                          rr_ready;
-  logic                          rr_bg2;
-  logic                   [ 8:0] rr_z;
-  logic                   [ 2:0] rr_chunks;
-  logic                   [ 7:0] rr_lanes;
-  logic                   [ 7:0] rr_active;
-  logic                   [13:0] rr_kprime;
-  logic                   [15:0] rr_ncb;
-  logic                   [23:0] rr_e;
-  logic                   [ 3:0] rr_qm;
-  logic                   [ 1:0] rr_rv;
-  axi_addr_t                     rr_addr;
-  logic                          rr_done;
-  logic                          rr_abort;
-  logic                          harq_valid;
-  logic                          harq_ready;
-  abj_harq_pkg::harq_cb_t        harq_cb;
-  logic                          harq_done;
-  logic                          harq_abort;
-  logic                          rec_push;
-  logic                          rec_full;
-  logic                          rec_end;
-  logic                          rec_skip;
-  logic                   [ 6:0] rec_landed;
-  logic                          load_busy;
+  // LOADER SIDE
+  logic                     verdict_valid;
+  job_id_t                  verdict_job;
+  logic                     verdict_ok;
+  logic    [Slots-1:0]      harq_open;
+  logic    [Slots-1:0][7:0] harq_blocks;
+  logic                     rec_push;
+  logic                     rec_full;
+  logic                     rec_end;
+  logic                     rec_skip;
+  logic    [      6:0]      rec_landed;
+  logic                     load_busy;
 
-  abj_cb_load u_load (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .job_valid_i    (start_fire),
-      .job_ready_o    (load_job_ready),
-      .job_i          (start_i),
-      .busy_o         (load_busy),
-      .job_o          (load_job),
-      .stop_i         (load_stop),
-      .verdict_valid_i(verdict_valid),
-      .verdict_job_i  (verdict_job),
-      .verdict_ok_i   (verdict_ok),
-      .tbl_req_valid_o(share_req_valid[1]),
-      .tbl_req_ready_i(share_req_ready[1]),
-      .tbl_req_o      (share_req[1]),
-      .tbl_valid_i    (share_valid[1]),
-      .tbl_ready_o    (share_ready[1]),
-      .tbl_i          (share_rd[1]),
-      .err_valid_o    (load_err_valid),
-      .err_resp_o     (load_err_resp),
-      .rr_valid_o     (rr_valid),
-      .rr_ready_i     (rr_ready),
-      .rr_bg2_o       (rr_bg2),
-      .rr_z_o         (rr_z),
-      .rr_chunks_o    (rr_chunks),
-      .rr_lanes_o     (rr_lanes),
-      .rr_active_o    (rr_active),
-      .rr_kprime_o    (rr_kprime),
-      .rr_ncb_o       (rr_ncb),
-      .rr_e_o         (rr_e),
-      .rr_qm_o        (rr_qm),
-      .rr_rv_o        (rr_rv),
-      .rr_addr_o      (rr_addr),
-      .rr_done_i      (rr_done),
-      .rr_abort_o     (rr_abort),
-      .harq_valid_o   (harq_valid),
-      .harq_ready_i   (harq_ready),
-      .harq_o         (harq_cb),
-      .harq_done_i    (harq_done),
-      .harq_abort_o   (harq_abort),
-      .land_empty_i   (core_land_empty_i),
-      .land_commit_o  (core_land_commit_o),
-      .rec_valid_o    (rec_push),
-      .rec_ready_i    (!rec_full),
-      .rec_end_o      (rec_end),
-      .rec_skip_o     (rec_skip),
-      .rec_landed_o   (rec_landed)
-  );
-
-  // RATE RECOVERY
-  logic                               rr_lb_en;
-  logic                               rr_lb_we;
-  logic [      8:0]                   rr_lb_addr;
-  logic [Lanes-1:0][Cfg.LlrWidth-1:0] rr_lb_wdata;
-  logic                               lb_en;
-  logic                               lb_we;
-  logic [      8:0]                   lb_addr;
-  logic [Lanes-1:0][Cfg.LlrWidth-1:0] lb_wdata;
-
-  abj_rate_rec #(
+  abj_cb_land #(
       .Cfg(Cfg)
-  ) u_rate_rec (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cb_valid_i     (rr_valid),
-      .cb_ready_o     (rr_ready),
-      .cb_bg2_i       (rr_bg2),
-      .cb_z_i         (rr_z),
-      .cb_chunks_i    (rr_chunks),
-      .cb_lanes_i     (rr_lanes),
-      .cb_active_i    (rr_active),
-      .cb_kprime_i    (rr_kprime),
-      .cb_ncb_i       (rr_ncb),
-      .cb_e_i         (rr_e),
-      .cb_qm_i        (rr_qm),
-      .cb_rv_i        (rr_rv),
-      .cb_addr_i      (rr_addr),
-      .cb_job_i       (load_job),
-      .cb_done_o      (rr_done),
-      .abort_i        (rr_abort),
-      .llr_req_valid_o(llr_req_valid_o),
-      .llr_req_ready_i(llr_req_ready_i),
-      .llr_req_o      (llr_req_o),
-      .llr_valid_i    (llr_valid_i),
-      .llr_ready_o    (llr_ready_o),
-      .llr_i          (llr_i),
-      .lb_en_o        (rr_lb_en),
-      .lb_we_o        (rr_lb_we),
-      .lb_addr_o      (rr_lb_addr),
-      .lb_wdata_o     (rr_lb_wdata),
-      .lb_rdata_i     (core_land_rdata_i)
+  ) u_land (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .job_valid_i        (start_fire),
+      .job_ready_o        (load_job_ready),
+      .job_i              (start_i),
+      .busy_o             (load_busy),
+      .job_o              (load_job),
+      .stop_i             (load_stop),
+      .verdict_valid_i    (verdict_valid),
+      .verdict_job_i      (verdict_job),
+      .verdict_ok_i       (verdict_ok),
+      .tbl_req_valid_o    (share_req_valid[1]),
+      .tbl_req_ready_i    (share_req_ready[1]),
+      .tbl_req_o          (share_req[1]),
+      .tbl_valid_i        (share_valid[1]),
+      .tbl_ready_o        (share_ready[1]),
+      .tbl_i              (share_rd[1]),
+      .load_err_valid_o   (load_err_valid),
+      .load_err_resp_o    (load_err_resp),
+      .llr_err_valid_o    (llr_err_valid),
+      .llr_err_resp_o     (llr_err_resp),
+      .harq_rd_err_valid_o(harq_rd_err_valid),
+      .harq_rd_err_resp_o (harq_rd_err_resp),
+      .harq_wr_err_valid_o(harq_wr_err_valid),
+      .harq_wr_err_job_o  (harq_wr_err_job),
+      .harq_wr_err_resp_o (harq_wr_err_resp),
+      .harq_open_o        (harq_open),
+      .harq_blocks_o      (harq_blocks),
+      .llr_req_valid_o    (llr_req_valid_o),
+      .llr_req_ready_i    (llr_req_ready_i),
+      .llr_req_o          (llr_req_o),
+      .llr_valid_i        (llr_valid_i),
+      .llr_ready_o        (llr_ready_o),
+      .llr_i              (llr_i),
+      .harq_rd_req_valid_o(harq_rd_req_valid_o),
+      .harq_rd_req_ready_i(harq_rd_req_ready_i),
+      .harq_rd_req_o      (harq_rd_req_o),
+      .harq_rd_valid_i    (harq_rd_valid_i),
+      .harq_rd_ready_o    (harq_rd_ready_o),
+      .harq_rd_i          (harq_rd_i),
+      .harq_wr_req_valid_o(harq_wr_req_valid_o),
+      .harq_wr_req_ready_i(harq_wr_req_ready_i),
+      .harq_wr_req_o      (harq_wr_req_o),
+      .harq_wr_valid_o    (harq_wr_valid_o),
+      .harq_wr_ready_i    (harq_wr_ready_i),
+      .harq_wr_o          (harq_wr_o),
+      .harq_wr_rsp_valid_i(harq_wr_rsp_valid_i),
+      .harq_wr_rsp_ready_o(harq_wr_rsp_ready_o),
+      .harq_wr_rsp_i      (harq_wr_rsp_i),
+      .land_empty_i       (core_land_empty_i),
+      .land_we_o          (core_land_we_o),
+      .land_re_o          (core_land_re_o),
+      .land_addr_o        (core_land_addr_o),
+      .land_wdata_o       (core_land_wdata_o),
+      .land_rdata_i       (core_land_rdata_i),
+      .land_commit_o      (core_land_commit_o),
+      .land_four_o        (core_land_four_o),
+      .rec_valid_o        (rec_push),
+      .rec_ready_i        (!rec_full),
+      .rec_end_o          (rec_end),
+      .rec_skip_o         (rec_skip),
+      .rec_landed_o       (rec_landed)
   );
-
-  // HARQ COMBINER
-  // It reads and writes the landing rows only after rate recovery is done with the block, so
-  // the two never drive the row port in the same cycle.
-  logic                               harq_lb_en;
-  logic                               harq_lb_we;
-  logic [      8:0]                   harq_lb_addr;
-  logic [Lanes-1:0][Cfg.LlrWidth-1:0] harq_lb_wdata;
-  logic [Slots-1:0]                   harq_open;
-  logic [Slots-1:0][             7:0] harq_blocks;
-
-  // Rate recovery also finishes the blocks of jobs without HARQ, which the combiner never holds.
-  logic                               harq_land_done;
-
-  assign harq_land_done = rr_done && harq_cb.mode != HarqOff;
-
-  abj_harq #(
-      .Cfg(Cfg)
-  ) u_harq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cb_valid_i    (harq_valid),
-      .cb_ready_o    (harq_ready),
-      .cb_i          (harq_cb),
-      .land_done_i   (harq_land_done),
-      .cb_done_o     (harq_done),
-      .abort_i       (harq_abort),
-      .job_clear_i   (start_fire),
-      .job_clear_id_i(start_i.id),
-      .wr_open_o     (harq_open),
-      .blocks_ok_o   (harq_blocks),
-      .rd_err_valid_o(harq_rd_err_valid),
-      .rd_err_resp_o (harq_rd_err_resp),
-      .wr_err_valid_o(harq_wr_err_valid),
-      .wr_err_job_o  (harq_wr_err_job),
-      .wr_err_resp_o (harq_wr_err_resp),
-      .rd_req_valid_o(harq_rd_req_valid_o),
-      .rd_req_ready_i(harq_rd_req_ready_i),
-      .rd_req_o      (harq_rd_req_o),
-      .rd_valid_i    (harq_rd_valid_i),
-      .rd_ready_o    (harq_rd_ready_o),
-      .rd_i          (harq_rd_i),
-      .wr_req_valid_o(harq_wr_req_valid_o),
-      .wr_req_ready_i(harq_wr_req_ready_i),
-      .wr_req_o      (harq_wr_req_o),
-      .wr_valid_o    (harq_wr_valid_o),
-      .wr_ready_i    (harq_wr_ready_i),
-      .wr_o          (harq_wr_o),
-      .wr_rsp_valid_i(harq_wr_rsp_valid_i),
-      .wr_rsp_ready_o(harq_wr_rsp_ready_o),
-      .wr_rsp_i      (harq_wr_rsp_i),
-      .lb_en_o       (harq_lb_en),
-      .lb_we_o       (harq_lb_we),
-      .lb_addr_o     (harq_lb_addr),
-      .lb_wdata_o    (harq_lb_wdata),
-      .lb_rdata_i    (core_land_rdata_i)
-  );
-
-  assign lb_en    = rr_lb_en || harq_lb_en;
-  assign lb_we    = harq_lb_en ? harq_lb_we : rr_lb_we;
-  assign lb_addr  = harq_lb_en ? harq_lb_addr : rr_lb_addr;
-  assign lb_wdata = harq_lb_en ? harq_lb_wdata : rr_lb_wdata;
-
-  assign core_land_we_o    = lb_en && lb_we;
-  assign core_land_re_o    = lb_en && !lb_we;
-  assign core_land_addr_o  = lb_addr;
-  assign core_land_wdata_o = lb_wdata;
-  assign core_land_four_o  = rr_chunks == 3'd4;
 
   // CODE-BLOCK RECORDS
   typedef struct packed {
@@ -685,10 +572,6 @@ module abj_cb_ctrl
   wait_has_loader_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_wait |-> load_busy)
   else $error("abj_cb_ctrl: decoder waits for a code block while the loader is idle");
-
-  landing_port_single_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rr_lb_en && harq_lb_en))
-  else $error("abj_cb_ctrl: rate recovery and the combiner drive the landing rows together");
 
   loader_job_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

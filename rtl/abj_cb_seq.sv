@@ -223,55 +223,53 @@ module abj_cb_seq
     end
   end
 
-  // TABLE WORDS
-  // Beats are cut into 32-bit edge words or 16-bit order entries. After a stop
-  // the remaining words are fed as zeros without a read, so the intake still ends.
-  logic [            8:0] edges_total;
-  logic [            5:0] rows;
-  logic [  CountBits-1:0] words_total_q;
-  logic [  CountBits-1:0] words_done_q;
-  logic [  CountBits-1:0] decoded_q;
-  logic                   unit16_q;
-  logic                   req_pending_q;  // read to issue
-  logic                   req_open_q;  // read issued, last beat not taken
-  logic                   beat_valid_q;
-  logic [AxiDataBits-1:0] beat_q;
-  logic [            5:0] beat_bytes_q;
-  logic [            3:0] unit_q;
-  logic                   unit_valid;
-  logic [           31:0] unit_data;
-  logic                   unit_take;
-  logic                   unit_last;
-  logic                   beat_end;
-  logic [            5:0] unit_end;
-  logic                   reading;
+  // TABLE READS
+  // A job with an order table reads its edge array twice, first to count the entries of its
+  // rows, then for the intake, with the order table in between.
+  logic [          8:0] edges_total;
+  logic [          5:0] rows;
+  logic                 table_load;
+  logic [CountBits-1:0] table_words;
+  logic                 table_done;
+  logic                 table_open;
+  logic [CountBits-1:0] table_counted;
 
   assign edges_total = bg2_q ? 9'(Bg2Edges) : 9'(Bg1Edges);
   assign rows = (layers_q == '0) ? (bg2_q ? 6'(Bg2Rows) : 6'(Bg1Rows)) : 6'(layers_q);
-  assign reading = state_q inside {SqCount, SqOrder, SqEdges};
+  assign table_load = (state_q == SqCoreWait && !core_cb_busy_i && !op_busy_i) ||
+      (state_q inside {SqCount, SqOrder} && table_done);
+  assign table_words = (state_q == SqCount) ? table_counted : CountBits'(edges_total);
 
-  assign tbl_req_valid_o = reading && req_pending_q && !stop;
-  assign tbl_req_o = '{
-          addr: (state_q == SqOrder) ? order_addr_q : edge_addr_q,
-          len: DmaLenWidth'({words_total_q, 2'b00}) >> unit16_q,
-          job: job_q
-      };
-  assign tbl_ready_o = !beat_valid_q;
-  assign err_valid_o = tbl_valid_i && tbl_ready_o && !tbl_i.killed && tbl_i.resp[1];
-  assign err_resp_o = tbl_i.resp;
-
-  assign unit_end = unit16_q ? 6'({unit_q, 1'b0}) + 6'd2 : 6'({unit_q[2:0], 2'b00}) + 6'd4;
-  assign beat_end = unit_end >= beat_bytes_q;
-  assign unit_valid = reading && words_done_q != words_total_q &&
-      (beat_valid_q || (stop && !req_open_q));
-  assign unit_last = words_done_q == words_total_q - 1'b1;
-  assign unit_data = !beat_valid_q ? '0 :
-      unit16_q ? 32'(beat_q[{unit_q, 4'd0}+:16]) : beat_q[{unit_q[2:0], 5'd0}+:32];
-  assign unit_take = unit_valid && (state_q == SqCount || core_tbl_ready_i);
-
-  assign core_tbl_valid_o = unit_valid && state_q != SqCount;
-  assign core_tbl_data_o = unit_data;
-  assign core_tbl_last_o = unit_last;
+  abj_cb_table #(
+      .CountBits(CountBits)
+  ) u_table (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .load_i         (table_load),
+      .load_words_i   (table_words),
+      .load_unit16_i  (state_q == SqCount),
+      .run_i          (state_q inside {SqCount, SqOrder, SqEdges}),
+      .count_i        (state_q == SqCount),
+      .rows_i         (rows),
+      .addr_i         ((state_q == SqOrder) ? order_addr_q : edge_addr_q),
+      .job_i          (job_q),
+      .stop_i         (stop),
+      .done_o         (table_done),
+      .open_o         (table_open),
+      .counted_o      (table_counted),
+      .tbl_req_valid_o(tbl_req_valid_o),
+      .tbl_req_ready_i(tbl_req_ready_i),
+      .tbl_req_o      (tbl_req_o),
+      .tbl_valid_i    (tbl_valid_i),
+      .tbl_ready_o    (tbl_ready_o),
+      .tbl_i          (tbl_i),
+      .err_valid_o    (err_valid_o),
+      .err_resp_o     (err_resp_o),
+      .core_valid_o   (core_tbl_valid_o),
+      .core_ready_i   (core_tbl_ready_i),
+      .core_data_o    (core_tbl_data_o),
+      .core_last_o    (core_tbl_last_o)
+  );
 
   // DECODER SETUP
   assign core_bg2_o = bg2_q;
@@ -317,6 +315,7 @@ module abj_cb_seq
   assign core_cb_start_o = rec_decode;
   assign core_cb_landed_o = rec_landed_i;
   assign core_cb_offset_o = offset_q;
+
   logic [4:0] cb_maxit;
   logic       cb_stop_syn;
   logic       cb_stop_crc;
@@ -444,9 +443,6 @@ module abj_cb_seq
   end
 
   // CONTROL
-  logic table_done;
-
-  assign table_done  = words_done_q == words_total_q && !req_open_q && !beat_valid_q;
   assign job_ready_o = state_q == SqIdle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -454,14 +450,6 @@ module abj_cb_seq
       state_q          <= SqIdle;
       result_valid_o   <= 1'b0;
       core_job_start_o <= 1'b0;
-      words_total_q    <= '0;
-      words_done_q     <= '0;
-      decoded_q        <= '0;
-      unit16_q         <= 1'b0;
-      req_pending_q    <= 1'b0;
-      req_open_q       <= 1'b0;
-      beat_valid_q     <= 1'b0;
-      unit_q           <= '0;
       cb_q             <= '0;
       flush_q          <= 1'b0;
       crc_wait_q       <= 1'b0;
@@ -483,25 +471,6 @@ module abj_cb_seq
     end else begin
       result_valid_o   <= 1'b0;
       core_job_start_o <= 1'b0;
-
-      // table beats and words
-      if (tbl_req_valid_o && tbl_req_ready_i) begin
-        req_pending_q <= 1'b0;
-        req_open_q    <= 1'b1;
-      end
-      if (tbl_valid_i && tbl_ready_o) begin
-        beat_valid_q <= 1'b1;
-        unit_q       <= '0;
-        if (tbl_i.last) req_open_q <= 1'b0;
-      end
-      if (unit_take) begin
-        words_done_q <= words_done_q + 1'b1;
-        if (beat_valid_q) begin
-          unit_q <= unit_q + 4'd1;
-          if (beat_end || unit_last) beat_valid_q <= 1'b0;
-        end
-        if (state_q == SqCount && unit_data[29:24] < rows) decoded_q <= decoded_q + 1'b1;
-      end
 
       // result writes
       if (res_req_fire) res_sent_q <= 1'b1;
@@ -534,33 +503,16 @@ module abj_cb_seq
         SqCoreWait: begin
           if (!core_cb_busy_i && !op_busy_i) begin
             core_job_start_o <= 1'b1;
-            words_done_q     <= '0;
-            decoded_q        <= '0;
-            words_total_q    <= CountBits'(edges_total);
-            unit16_q         <= 1'b0;
-            req_pending_q    <= 1'b1;
             state_q          <= (order_addr_q != '0) ? SqCount : SqEdges;
           end
         end
 
         SqCount: begin
-          if (table_done) begin
-            words_done_q  <= '0;
-            words_total_q <= decoded_q;
-            unit16_q      <= 1'b1;
-            req_pending_q <= 1'b1;
-            state_q       <= SqOrder;
-          end
+          if (table_done) state_q <= SqOrder;
         end
 
         SqOrder: begin
-          if (table_done) begin
-            words_done_q  <= '0;
-            words_total_q <= CountBits'(edges_total);
-            unit16_q      <= 1'b0;
-            req_pending_q <= 1'b1;
-            state_q       <= SqEdges;
-          end
+          if (table_done) state_q <= SqEdges;
         end
 
         SqEdges: begin
@@ -642,7 +594,7 @@ module abj_cb_seq
         end
 
         default: begin
-          if (drained && !req_open_q) begin
+          if (drained && !table_open) begin
             result_valid_o <= 1'b1;
             state_q        <= SqIdle;
           end
@@ -662,10 +614,6 @@ module abj_cb_seq
     if (state_q == SqFinal && final_q && op_done_i) begin
       crc_ok_q <= op_crc_ok_i;
     end
-    if (tbl_valid_i && tbl_ready_o) begin
-      beat_q       <= tbl_i.data;
-      beat_bytes_q <= tbl_i.bytes;
-    end
   end
 
 `ifndef SYNTHESIS
@@ -673,10 +621,6 @@ module abj_cb_seq
   one_result_per_job_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |=> !result_valid_o)
   else $error("abj_cb_seq: two results in a row");
-
-  beat_only_when_open_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tbl_valid_i |-> req_open_q)
-  else $error("abj_cb_seq: table beat without an open read");
 
   result_response_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_rsp_valid_i |-> res_open_q != '0)

@@ -37,8 +37,10 @@ rtl/abj_harq.sv
 rtl/abj_crc.sv
 rtl/abj_dma_rd_share.sv
 rtl/abj_cb_load.sv
+rtl/abj_cb_land.sv
 rtl/abj_cb_outpass.sv
 rtl/abj_out_pack.sv
+rtl/abj_cb_table.sv
 rtl/abj_cb_seq.sv
 rtl/abj_cb_ctrl.sv
 rtl/abj_ldpc.sv

@@ -627,7 +627,8 @@ module abj_cb_ctrl_tb;
     count = abj_model_ldpc_landing_dpi(d.ctrl.bg2 ? 2 : 1, int'(d.z), llr, rows);
     // Rows past the landed columns are never written, because the decoder fills those columns
     // with zeros itself, so they are left out.
-    landed_rows = int'(u_dut.u_ctrl.u_load.landed_q) * int'(u_dut.u_ctrl.u_load.chunks_q);
+    landed_rows = int'(u_dut.u_ctrl.u_land.u_load.landed_q) *
+        int'(u_dut.u_ctrl.u_land.u_load.chunks_q);
     check(landed_rows <= count, $sformatf(
           "code block %0d: %0d landed rows, the model has %0d", cb_index, landed_rows, count));
     for (int r = 0; r < landed_rows && r < count; r++) begin
@@ -643,10 +644,8 @@ module abj_cb_ctrl_tb;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_ctrl.lb_en) begin
-      if (u_dut.u_ctrl.lb_we) landing[u_dut.u_ctrl.lb_addr] <= u_dut.u_ctrl.lb_wdata;
-      else landing_reads <= landing_reads + 1;
-    end
+    if (rst_n && u_dut.core_land_we) landing[u_dut.core_land_addr] <= u_dut.core_land_wdata;
+    if (rst_n && u_dut.core_land_re) landing_reads <= landing_reads + 1;
     if (rst_n && u_dut.core_land_commit) check_landing();
   end
 
@@ -657,8 +656,8 @@ module abj_cb_ctrl_tb;
     if (trace && rst_n) begin
       if (u_dut.u_ctrl.start_fire) $display("%0d: job in slot %0d taken", cycle, start_job.id);
 
-      if (u_dut.u_ctrl.u_load.state_q != $past(u_dut.u_ctrl.u_load.state_q))
-        $display("%0d: loader %s", cycle, u_dut.u_ctrl.u_load.state_q.name());
+      if (u_dut.u_ctrl.u_land.u_load.state_q != $past(u_dut.u_ctrl.u_land.u_load.state_q))
+        $display("%0d: loader %s", cycle, u_dut.u_ctrl.u_land.u_load.state_q.name());
       if (u_dut.u_ctrl.u_seq.state_q != $past(u_dut.u_ctrl.u_seq.state_q))
         $display("%0d: decoder side %s", cycle, u_dut.u_ctrl.u_seq.state_q.name());
     end
@@ -668,7 +667,7 @@ module abj_cb_ctrl_tb;
   always @(posedge clk) begin
     if (cycle > Watchdog) begin
       $display("loader %s, decoder side %s, output pass %s, landing empty %0d",
-               u_dut.u_ctrl.u_load.state_q.name(), u_dut.u_ctrl.u_seq.state_q.name(),
+               u_dut.u_ctrl.u_land.u_load.state_q.name(), u_dut.u_ctrl.u_seq.state_q.name(),
                u_dut.u_ctrl.u_outpass.state_q.name(), u_dut.core_land_empty);
       $fatal(1, "watchdog: no result after %0d cycles", cycle);
     end
