@@ -206,20 +206,20 @@ module abj_out_pack
 
   assign shifted = bus_order >> {first_byte, 3'd0};
 
-  logic                             req_valid_q;
-  dma_req_t                         req_q;
-  logic                             req_load;
-  logic                             req_sent_q;
-  logic                             data_sent_q;
-  logic [                      1:0] crc_word_q;
-  logic                             crc_fed_q;
-  logic [$clog2(Outstanding+1)-1:0] open_q;
-  logic                             room;
-  logic                             req_fire;
-  logic                             wr_fire;
-  logic                             rsp_fire;
-  logic                             crc_step;
-  logic                             crc_done_beat;
+  logic                                 req_valid_q;
+  dma_req_t                             req_q;
+  logic                                 req_load;
+  logic                                 req_sent_q;
+  logic                                 data_sent_q;
+  logic     [                      1:0] crc_word_q;
+  logic                                 crc_fed_q;
+  logic     [$clog2(Outstanding+1)-1:0] open_q;
+  logic                                 room;
+  logic                                 req_fire;
+  logic                                 wr_fire;
+  logic                                 rsp_fire;
+  logic                                 crc_step;
+  logic                                 crc_done_beat;
 
   // REQUEST REGISTER
   // The DMA client splits the request in the cycle it takes it, so address and length leave
@@ -390,8 +390,9 @@ module abj_out_pack
   else $error("abj_out_pack: registered request without its beat");
 
   request_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_o && !req_ready_i |=> $stable(req_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o && !req_ready_i |=> $stable(
+      req_o
+  ))
   else $error("abj_out_pack: request changed while offered");
 
   no_push_when_full_a :
