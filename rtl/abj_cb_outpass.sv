@@ -202,6 +202,7 @@ module abj_cb_outpass #(
       state_q      <= OpIdle;
       col_q        <= '0;
       issued_q     <= '0;
+      back_chunk_q <= '0;
       col_base_q   <= '0;
       more_cols_q  <= 1'b0;
       col_full_q   <= 1'b0;
@@ -218,9 +219,9 @@ module abj_cb_outpass #(
       done_o <= 1'b0;
 
       if (issue) begin
-        issued_q <= issued_q + 3'd1;
+        issued_q     <= issued_q + 3'd1;
+        back_chunk_q <= issued_q[1:0];
       end
-      if (issue) back_chunk_q <= issued_q[1:0];
       if (core_valid_i) begin
         back_count_q <= back_count_q + 3'd1;
         if (back_count_q == chunks_q - 3'd1) begin
