@@ -100,10 +100,10 @@ module abj_turbo_ctrl
   logic        dec_take;
   logic        dec_done;
   // Only the slot, the block fields and the addresses of the job are read.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
   job_t        dec_job;
   turbo_desc_t desc;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
 
   assign start_ready_o = land_job_ready && !jobs_full;
   assign start_fire    = start_valid_i && start_ready_o;
@@ -136,7 +136,7 @@ module abj_turbo_ctrl
   logic    recs_empty;
   logic    recs_full;
   logic    copy_done;
-  logic    land_release;
+  logic    land_release_q;
 
   abj_turbo_ctrl_land #(
       .Cfg(Cfg)
@@ -184,7 +184,7 @@ module abj_turbo_ctrl
       land_full_q <= 1'b0;
     end else if (rec_valid && !recs_full && rec_in.status == StOk) begin
       land_full_q <= 1'b1;
-    end else if (copy_done || land_release) begin
+    end else if (copy_done || land_release_q) begin
       land_full_q <= 1'b0;
     end
   end
@@ -211,13 +211,14 @@ module abj_turbo_ctrl
   logic       [IterBits-1:0] iter_q;
   logic       [IterBits-1:0] final_iter_q;
   logic                      crc_pending_q;  // a CRC-only pass of iteration iter_q - 1 runs
-  logic                      crc_ready_q;  // and has ended
+  logic                      crc_ready_q;  // that pass has ended
   logic                      crc_pass_q;
   logic       [        31:0] cycles_max_q;
   logic       [        31:0] cycles_sum_q;
   logic                      killed;
   logic                      stop_enabled;
   logic                      setup_sent_q;
+  logic                      copy_start;
   logic                      copy_busy;
 
   logic                      out_start;
@@ -258,21 +259,21 @@ module abj_turbo_ctrl
   // hard buffer than the one decoder 2 of iteration i + 1 would write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= SeqIdle;
-      job_q         <= '0;
-      status_q      <= StOk;
-      decoder_q     <= 1'b0;
-      iter_q        <= '0;
-      final_iter_q  <= '0;
-      crc_pending_q <= 1'b0;
-      crc_ready_q   <= 1'b0;
-      crc_pass_q    <= 1'b0;
-      cycles_max_q  <= '0;
-      cycles_sum_q  <= '0;
-      setup_sent_q  <= 1'b0;
-      land_release  <= 1'b0;
+      state_q        <= SeqIdle;
+      job_q          <= '0;
+      status_q       <= StOk;
+      decoder_q      <= 1'b0;
+      iter_q         <= '0;
+      final_iter_q   <= '0;
+      crc_pending_q  <= 1'b0;
+      crc_ready_q    <= 1'b0;
+      crc_pass_q     <= 1'b0;
+      cycles_max_q   <= '0;
+      cycles_sum_q   <= '0;
+      setup_sent_q   <= 1'b0;
+      land_release_q <= 1'b0;
     end else begin
-      land_release <= 1'b0;
+      land_release_q <= 1'b0;
       if (out_done && !out_output_q) begin
         crc_ready_q <= 1'b1;
         crc_pass_q  <= out_crc_zero;
@@ -292,9 +293,9 @@ module abj_turbo_ctrl
             if (rec.status != StOk) begin
               state_q <= SeqResult;
             end else if (job_kill_i[dec_job.id]) begin
-              status_q     <= StAborted;
-              land_release <= 1'b1;
-              state_q      <= SeqResult;
+              status_q       <= StAborted;
+              land_release_q <= 1'b1;
+              state_q        <= SeqResult;
             end else begin
               state_q <= SeqCopy;
             end
@@ -414,27 +415,29 @@ module abj_turbo_ctrl
   assign busy_o = state_q != SeqIdle || !jobs_empty || post_q;
 
   // COPY
+  assign copy_start = state_q == SeqIdle && dec_take && rec.status == StOk &&
+      !job_kill_i[dec_job.id];
+
   abj_turbo_ctrl_copy u_copy (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .start_i(state_q == SeqIdle && dec_take && rec.status == StOk && !job_kill_i[dec_job.id]),
-      .m_i(m_o),
-      .busy_o(copy_busy),
-      .done_o(copy_done),
-      .land_re_o(land_re_o),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (copy_start),
+      .m_i         (m_o),
+      .busy_o      (copy_busy),
+      .done_o      (copy_done),
+      .land_re_o   (land_re_o),
       .land_raddr_o(land_raddr_o),
       .land_rdata_i(land_rdata_i),
-      .col_we_o(col_we_o),
-      .col_wrow_o(col_wrow_o),
-      .col_wdata_o(col_wdata_o)
+      .col_we_o    (col_we_o),
+      .col_wrow_o  (col_wrow_o),
+      .col_wdata_o (col_wdata_o)
   );
 
   // BLOCK FIELDS
   // The fields follow the head of the job queue, which the decode side holds until its result.
-  logic [2:0][3:0][InBits-1:0] tail_q;
+  logic [2:0][3:0][InBits-1:0] tail;
 
-  assign tail_q      = rec.tail;
-
+  assign tail        = rec.tail;
   assign k_o         = desc.k;
   assign m_o         = desc.k[TurboKBits-1:3];
   assign f1_o        = desc.f1;
@@ -443,13 +446,13 @@ module abj_turbo_ctrl
 
   always_comb begin
     if (!decoder_q) begin
-      tail_o[0] = '{tail_q[0][0], tail_q[1][0]};
-      tail_o[1] = '{tail_q[2][0], tail_q[0][1]};
-      tail_o[2] = '{tail_q[1][1], tail_q[2][1]};
+      tail_o[0] = '{tail[0][0], tail[1][0]};
+      tail_o[1] = '{tail[2][0], tail[0][1]};
+      tail_o[2] = '{tail[1][1], tail[2][1]};
     end else begin
-      tail_o[0] = '{tail_q[0][2], tail_q[1][2]};
-      tail_o[1] = '{tail_q[2][2], tail_q[0][3]};
-      tail_o[2] = '{tail_q[1][3], tail_q[2][3]};
+      tail_o[0] = '{tail[0][2], tail[1][2]};
+      tail_o[1] = '{tail[2][2], tail[0][3]};
+      tail_o[2] = '{tail[1][3], tail[2][3]};
     end
   end
 

@@ -6,16 +6,18 @@ module abj_turbo_qpp
     localparam int unsigned StepBits = abj_pkg::TurboStepBits,
     localparam int unsigned CoefBits = 10
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
+
     // JOB SETUP
-    input  logic                      start_i,
-    input  logic       [   KBits-1:0] k_i,
-    input  logic       [StepBits-1:0] m_i,            // K/8
-    input  logic       [CoefBits-1:0] f1_i,
-    input  logic       [CoefBits-1:0] f2_i,
-    input  logic                      interleaved_i,  // decoder 2
-    output logic                      ready_o,
+    input  logic                start_i,
+    input  logic [   KBits-1:0] k_i,
+    input  logic [StepBits-1:0] m_i,            // K/8
+    input  logic [CoefBits-1:0] f1_i,
+    input  logic [CoefBits-1:0] f2_i,
+    input  logic                interleaved_i,  // decoder 2
+    output logic                ready_o,
+
     // FETCH SIDE (windows in order, each from its highest step down)
     input  logic                      fetch_valid_i,
     input  logic       [StepBits-1:0] fetch_step_i,
@@ -23,6 +25,7 @@ module abj_turbo_qpp
     output logic                      rd_valid_o,
     output logic       [StepBits-1:0] rd_row_o,
     output lane_ctrl_t                rd_ctrl_o,
+
     // WRITE SIDE (steps in forward order)
     input  logic                      wr_valid_i,
     input  logic       [StepBits-1:0] wr_step_i,
@@ -38,7 +41,7 @@ module abj_turbo_qpp
   typedef logic [StepBits-1:0] step_t;
   typedef logic [KBits-1:0] value_t;
 
-  // Mixed radix (pi = lane * M + row, row below M), so K = 8M needs no divide
+  // Positions are mixed radix (pi = lane * M + row, row below M), so K = 8M needs no divide.
   typedef struct packed {
     lane_t lane;
     step_t row;
@@ -120,7 +123,7 @@ module abj_turbo_qpp
   assign convert_limit = value_t'(m_q) << convert_bit_q;
   assign f1_pos = '{lane: f1_lane_q, row: f1_rest_q[StepBits-1:0]};
   assign f2_pos = '{lane: f2_lane_q, row: f2_rest_q[StepBits-1:0]};
-  // f2 is even, so bit 2 of M adds nothing
+  // f2 is even, so bit 2 of M adds nothing.
   assign b_sum = (m_q[0] ? f2_q[2:0] : 3'd0) + (m_q[1] ? {f2_q[1:0], 1'b0} : 3'd0);
 
   // WALKER
@@ -133,7 +136,7 @@ module abj_turbo_qpp
   step_t walk_t_q;
   step_t walk_target_q;
 
-  // Pass start values
+  // PASS START VALUES
   pos_t  init_pi_q;
   pos_t  init_gap_q;
   pos_t  init_back_q;
@@ -396,16 +399,20 @@ module abj_turbo_qpp
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> k_i == {m_i, 3'b000} && m_i >= step_t'(MinSteps))
   else $error("abj_turbo_qpp: K = %0d with M = %0d", k_i, m_i);
+
   start_coefficients_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> f1_i[0] && !f2_i[0] && KBits'(f1_i) < k_i && KBits'(f2_i) < k_i)
   else $error("abj_turbo_qpp: f1 = %0d, f2 = %0d for K = %0d", f1_i, f2_i, k_i);
+
   fetch_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_i |-> ready_o && !start_i)
   else $error("abj_turbo_qpp: fetch before setup ended");
+
   write_ready_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> ready_o && !start_i)
   else $error("abj_turbo_qpp: write before setup ended");
+
   fetch_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fetch |-> fetch_step_i == cur_t_q && fetch_first_i == (cur_t_q == cur_high_q))
@@ -416,28 +423,35 @@ module abj_turbo_qpp
         fetch_first_i,
         cur_t_q
     );
+
   write_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write && interleaved_q |-> wr_step_i == wr_t_q)
   else $error("abj_turbo_qpp: write of step %0d, expected %0d", wr_step_i, wr_t_q);
+
   write_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write |-> wr_step_i <= last_q)
   else $error("abj_turbo_qpp: write of step %0d with M = %0d", wr_step_i, m_q);
+
   walker_in_time_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     boundary && interleaved_q |-> walk_t_q == high_after)
   else $error("abj_turbo_qpp: walker at step %0d when window %0d starts", walk_t_q, high_after);
+
   walker_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     interleaved_q && state_q == Ready |-> walk_t_q <= walk_target_q && walk_target_q <= last_q)
   else $error("abj_turbo_qpp: walker at step %0d past its target %0d", walk_t_q, walk_target_q);
+
   rows_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rd_valid_o |-> rd_row_o <= last_q) and (wr_valid_o |-> wr_row_o <= last_q))
   else $error("abj_turbo_qpp: row beyond M - 1");
+
   read_lanes_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> lanes_unique(rd_ctrl_o))
   else $error("abj_turbo_qpp: two SISOs read one bank, control %h", rd_ctrl_o);
+
   write_lanes_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o |-> lanes_unique(wr_ctrl_o))
   else $error("abj_turbo_qpp: two SISOs write one bank, control %h", wr_ctrl_o);

@@ -1,4 +1,4 @@
-// Eight max-log-MAP SISO units in lockstep on 32-step sliding windows, with the half-iteration schedule.
+// Eight max-log-MAP SISO units in lockstep on sliding windows of 32 steps.
 module abj_turbo_siso
   import abj_pkg::*;
 #(
