@@ -56,9 +56,10 @@ can run one code block ahead of the decoder, also into the next job.
   runs on the same words.
 * ``abj_out_pack`` places the output bits into 32-byte beats of the
   transport-block bit stream and writes each beat that holds decoded bits
-  with one DMA request. The request is registered, because the DMA client
-  splits it in the cycle it takes it. The transport-block CRC runs on the
-  beats.
+  with one DMA request. The request leaves from registers, because the DMA
+  client splits it in the cycle it takes it. The byte range of a beat is
+  registered in one cycle and its address added in the next, both while the
+  CRC words of the beat run. The transport-block CRC runs on the beats.
 * ``abj_dma_rd_share`` lets the loader and the decoder side share the table
   client. It keeps the owner of every issued request and routes the beats
   back in order. In simulation it also checks that each requester receives

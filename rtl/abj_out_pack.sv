@@ -52,6 +52,8 @@ module abj_out_pack
   localparam int unsigned InBeatBits = $clog2(BeatBits);
   localparam int unsigned ByteBits = $clog2(BeatBytes);
   localparam int unsigned BeatIndexBits = PosBits - InBeatBits;
+  localparam int unsigned OffsetBits = BeatIndexBits + ByteBits;  // byte offset in the block
+  localparam int unsigned HighBits = AxiAddrBits - OffsetBits;
   localparam int unsigned Outstanding = 15;
 
   typedef struct packed {
@@ -61,15 +63,19 @@ module abj_out_pack
   } beat_t;
 
   // JOB STATE
-  job_id_t   job_q;
-  axi_addr_t base_q;
-  logic      crc16_q;
+  // The high address bits above the largest byte offset take their increment at the start,
+  // so a request adds only the offset bits and picks the high bits by the carry.
+  job_id_t                  job_q;
+  axi_addr_t                base_q;
+  logic      [HighBits-1:0] base_high_step_q;
+  logic                     crc16_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      job_q   <= job_i;
-      base_q  <= out_addr_i;
-      crc16_q <= crc16_i;
+      job_q            <= job_i;
+      base_q           <= out_addr_i;
+      base_high_step_q <= out_addr_i[AxiAddrBits-1:OffsetBits] + HighBits'(1);
+      crc16_q          <= crc16_i;
     end
   end
 
@@ -206,46 +212,65 @@ module abj_out_pack
 
   assign shifted = bus_order >> {first_byte, 3'd0};
 
-  logic                                 req_valid_q;
-  dma_req_t                             req_q;
-  logic                                 req_load;
-  logic                                 req_sent_q;
-  logic                                 data_sent_q;
-  logic     [                      1:0] crc_word_q;
-  logic                                 crc_fed_q;
-  logic     [$clog2(Outstanding+1)-1:0] open_q;
-  logic                                 room;
-  logic                                 req_fire;
-  logic                                 wr_fire;
-  logic                                 rsp_fire;
-  logic                                 crc_step;
-  logic                                 crc_done_beat;
+  logic                                  range_valid_q;
+  logic      [             ByteBits-1:0] range_first_q;
+  logic      [               ByteBits:0] range_bytes_q;
+  logic      [        BeatIndexBits-1:0] range_index_q;
+  logic                                  range_load;
+  logic      [             OffsetBits:0] addr_low;
+  axi_addr_t                             addr;
+  logic                                  req_valid_q;
+  dma_req_t                              req_q;
+  logic                                  req_sent_q;
+  logic                                  data_sent_q;
+  logic      [                      1:0] crc_word_q;
+  logic                                  crc_fed_q;
+  logic      [$clog2(Outstanding+1)-1:0] open_q;
+  logic                                  room;
+  logic                                  req_fire;
+  logic                                  wr_fire;
+  logic                                  rsp_fire;
+  logic                                  crc_step;
+  logic                                  crc_done_beat;
 
-  // REQUEST REGISTER
+  // REQUEST REGISTERS
   // The DMA client splits the request in the cycle it takes it, so address and length leave
-  // from flops. The register loads as the beat reaches the head, while its CRC words run.
+  // from flops. The byte range of the head beat is registered first, and the address is added
+  // from flops in the next cycle. Both steps fall within the CRC words of the beat.
+  assign addr_low = {1'b0, base_q[OffsetBits-1:0]} + {1'b0, range_index_q, range_first_q};
+  assign addr = {
+    addr_low[OffsetBits] ? base_high_step_q : base_q[AxiAddrBits-1:OffsetBits],
+    addr_low[OffsetBits-1:0]
+  };
   assign room = 32'(open_q) < Outstanding;
-  assign req_load = !fifo_empty && !req_valid_q && !req_sent_q && !stop_i && room;
+  assign range_load = !fifo_empty && !range_valid_q && !req_valid_q && !req_sent_q && !stop_i &&
+      room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
+      range_valid_q <= 1'b0;
+      req_valid_q   <= 1'b0;
     end else if (pop) begin
-      req_valid_q <= 1'b0;
-    end else if (req_load) begin
-      req_valid_q <= 1'b1;
-    end else if (req_fire) begin
-      req_valid_q <= 1'b0;
+      range_valid_q <= 1'b0;
+      req_valid_q   <= 1'b0;
+    end else begin
+      range_valid_q <= range_load;
+      if (range_valid_q) begin
+        req_valid_q <= 1'b1;
+      end else if (req_fire) begin
+        req_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (req_load) begin
-      req_q <= '{
-          addr: base_q + axi_addr_t'({head.index, first_byte}),
-          len: DmaLenWidth'(last_byte - first_byte) + DmaLenWidth'(1),
-          job: job_q
-      };
+    if (range_load) begin
+      range_first_q <= first_byte;
+      range_bytes_q <= (ByteBits + 1)'(last_byte - first_byte) + (ByteBits + 1)'(1);
+      range_index_q <= head.index;
+    end
+    if (range_valid_q) begin
+      req_q <= '{addr: addr, len: DmaLenWidth'(range_bytes_q), job: job_q};
     end
   end
 
@@ -386,8 +411,18 @@ module abj_out_pack
   else $error("abj_out_pack: bits, gap, finish and start in one cycle");
 
   request_has_beat_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_q |-> !fifo_empty && !req_sent_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   range_valid_q || req_valid_q |-> !fifo_empty && !req_sent_q)
   else $error("abj_out_pack: registered request without its beat");
+
+  request_one_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(range_valid_q && req_valid_q))
+  else $error("abj_out_pack: two requests of one beat in the request registers");
+
+  request_address_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   range_valid_q |-> addr == base_q + axi_addr_t'({range_index_q, range_first_q}))
+  else $error("abj_out_pack: request address %h from a stale high part", addr);
 
   request_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o && !req_ready_i |=> $stable(
