@@ -65,6 +65,12 @@ can run one code block ahead of the decoder, also into the next job.
   back in order. In simulation it also checks that each requester receives
   exactly the bytes of its own requests, request by request.
 
+The E reads of the loader and the result writes of the decoder side also
+take their addresses from registers. The loader steps its E address by 16
+bytes with each code block, and the decoder side registers the result
+address one cycle after the block number, which never changes on the way
+into the result write.
+
 The edge array of set i_LS is read at ``table_addr + 32 + 4·E·i_LS``. The set
 index is the odd part a of Z = a·2^j shifted right by one (a = 1 gives 0).
 

@@ -117,7 +117,7 @@ module abj_cb_load
   logic      [          1:0] harq_q;
   axi_addr_t                 harq_rd_q;
   axi_addr_t                 harq_wr_q;
-  axi_addr_t                 cb_addr_q;
+  axi_addr_t                 e_addr_q;  // E word of code block cb_q
   axi_addr_t                 llr_addr_q;
   logic                      harq_on;
 
@@ -174,11 +174,7 @@ module abj_cb_load
   assign beat_resp = tbl_i.resp;
 
   assign tbl_req_valid_o = state_q == LdEReq && !stop;
-  assign tbl_req_o = '{
-          addr: cb_addr_q + axi_addr_t'({cb_q, 4'd0}),
-          len: DmaLenWidth'(4),
-          job: job_q
-      };
+  assign tbl_req_o = '{addr: e_addr_q, len: DmaLenWidth'(4), job: job_q};
   assign tbl_ready_o = state_q == LdEWait;
   assign err_valid_o = e_taken && !tbl_i.killed && beat_resp[1];
   assign err_resp_o = beat_resp;
@@ -253,7 +249,7 @@ module abj_cb_load
       cover_q     <= '0;
       e_q         <= '0;
       e_zero_q    <= 1'b0;
-      cb_addr_q   <= '0;
+      e_addr_q    <= '0;
       llr_addr_q  <= '0;
     end else begin
       if (state_q != LdIdle && stop_i) stop_seen_q <= 1'b1;
@@ -264,7 +260,7 @@ module abj_cb_load
           if (job_valid_i) begin
             state_q    <= LdChunks;
             cb_q       <= '0;
-            cb_addr_q  <= desc.cb_addr[AxiAddrBits-1:0];
+            e_addr_q   <= desc.cb_addr[AxiAddrBits-1:0];
             llr_addr_q <= desc.in_addr[AxiAddrBits-1:0];
           end
         end
@@ -346,8 +342,9 @@ module abj_cb_load
 
         LdSkip: begin
           if (rec_ready_i) begin
-            cb_q    <= cb_q + 1'b1;
-            state_q <= last_cb ? LdEnd : LdEReq;
+            cb_q     <= cb_q + 1'b1;
+            e_addr_q <= e_addr_q + axi_addr_t'(16);
+            state_q  <= last_cb ? LdEnd : LdEReq;
           end
         end
 
@@ -380,6 +377,7 @@ module abj_cb_load
         LdPush: begin
           if (rec_ready_i) begin
             cb_q       <= cb_q + 1'b1;
+            e_addr_q   <= e_addr_q + axi_addr_t'(16);
             llr_addr_q <= next_addr_q;
             state_q    <= (last_cb || stop) ? LdEnd : LdEReq;
           end

@@ -373,27 +373,30 @@ module abj_cb_seq
   assign pk_finish_o = state_q == SqFinish && pk_ready_i && !op_busy_i;
 
   // RESULT WRITES
-  logic                res_sent_q;
-  logic [OpenBits-1:0] res_open_q;
-  logic [        31:0] word1;
-  logic [        31:0] word3;
-  logic                res_req_fire;
-  logic                res_fire;
+  logic                     res_sent_q;
+  axi_addr_t                res_addr_q;
+  logic      [OpenBits-1:0] res_open_q;
+  logic      [        31:0] word1;
+  logic      [        31:0] word3;
+  logic                     res_req_fire;
+  logic                     res_fire;
 
   function automatic logic [15:0] sat16(input logic [31:0] value);
     return (value[31:16] != '0) ? 16'hFFFF : value[15:0];
   endfunction
+
+  // The address follows the block number one cycle late, so the request leaves from flops. The
+  // block number never changes on the way into SqResult, so the address has settled there.
+  always_ff @(posedge clk_i) begin
+    res_addr_q <= cb_addr_q + axi_addr_t'({cb_q, 4'd4});
+  end
 
   assign word1 = skip_q ? '0 : {1'b1, 8'd0, weight_q[14:0], 1'b0, weight_q == '0, crc_ok_q,
                                iterations_q};
   assign word3 = skip_q ? '0 : {sat16(bank_q), sat16(hazard_q)};
   assign res_req_valid_o = state_q == SqResult && !res_sent_q && !stop &&
       32'(res_open_q) < (1 << OpenBits) - 1;
-  assign res_req_o = '{
-          addr: cb_addr_q + axi_addr_t'({cb_q, 4'd4}),
-          len: DmaLenWidth'(12),
-          job: job_q
-      };
+  assign res_req_o = '{addr: res_addr_q, len: DmaLenWidth'(12), job: job_q};
   assign res_req_fire = res_req_valid_o && res_req_ready_i;
   assign res_valid_o = state_q == SqResult && res_sent_q;
   assign res_o = '{data: AxiDataBits'({word3, skip_q ? 32'd0 : cycles_q, word1}), last: 1'b1};
@@ -625,6 +628,11 @@ module abj_cb_seq
   result_response_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_rsp_valid_i |-> res_open_q != '0)
   else $error("abj_cb_seq: result write response without an open write");
+
+  result_address_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   res_req_valid_o |-> res_addr_q == cb_addr_q + axi_addr_t'({cb_q, 4'd4}))
+  else $error("abj_cb_seq: result write address not settled");
 
   crc_pass_in_decode_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_crc_done_o |-> state_q == SqDecode)
