@@ -349,7 +349,7 @@ smallest positive slack is not reported.
 Two register stages keep the unit's deep paths apart. The setup registers
 the k0 numerator before its divide starts, and the main sequence reads the
 end of a pass and of the flush from registers (see Datapath). Neither adds a
-cycle per beat. With both, no endpoint of ``u_ldpc.u_rate_rec`` has negative
+cycle per beat. With both, no endpoint of ``u_ldpc.u_ctrl.u_land.u_rate_rec`` has negative
 slack before repair. The top as a whole had 79 such endpoints in that run,
 all in other units (worst −76.4 ps, in the LDPC scheduler), and +52.6 ps by
 the layout estimate. The run before the two stages had no endpoint with
