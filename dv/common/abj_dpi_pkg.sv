@@ -25,6 +25,7 @@ package abj_dpi_pkg;
                                                   input longint aw_cycle);
   import "DPI-C" function void abj_model_expect_status(input int inst, input int ring, input int index,
                                                        input int status);
+  import "DPI-C" function int abj_model_desc_check(input longint addr);
   import "DPI-C" function void abj_model_set_order_check(input int inst, input int on);
   import "DPI-C" function int abj_model_pending(input int inst);
   import "DPI-C" function int abj_model_pending_queue(input int inst, input int ring);

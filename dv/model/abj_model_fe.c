@@ -572,6 +572,22 @@ static int predict_status(int inst, const uint8_t *raw) {
   }
 }
 
+/* Field checks alone, for a descriptor placed in the shared memory. A CODE_LOAD header is not read. */
+int abj_model_desc_check(int64_t addr) {
+  uint8_t raw[64];
+  for (int i = 0; i < 64; i++) raw[i] = (uint8_t)abj_mem_read8(addr + i);
+  switch (raw32(raw, 0) & ABJ_D_OPCODE_MASK) {
+    case ABJ_OP_LDPC:
+      return ldpc_fields_ok(raw) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
+    case ABJ_OP_TURBO:
+      return turbo_fields_ok(raw) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
+    case ABJ_OP_CODE_LOAD:
+      return addr_ok(raw, 0x10) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
+    default:
+      return ABJ_ST_DESC_ERROR;
+  }
+}
+
 /* REGISTERS */
 static uint32_t byte_mask(int strb) {
   uint32_t bm = 0;

@@ -38,6 +38,7 @@ int abj_model_reg_read(int inst, int addr, int *value, int *mask);
 void abj_model_fetch_beat(int inst, int64_t beat_addr, int resp, int64_t cycle);
 int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle);
 void abj_model_expect_status(int inst, int queue, int index, int status);
+int abj_model_desc_check(int64_t addr);
 void abj_model_set_order_check(int inst, int on);
 int abj_model_pending(int inst);
 int abj_model_pending_queue(int inst, int queue);
