@@ -124,6 +124,16 @@ Front-end tests
        included. CODE_LOAD with a good header and with each broken field.
        Valid LDPC jobs in every HARQ mode and TURBO jobs then decode on all
        four rings
+   * - ``desc_fields``
+     - A table of 133 descriptors, each with one field at an illegal value or
+       at the legal value next to a limit, for LDPC, TURBO and CODE_LOAD, and
+       the status each must give. Illegal values complete DESC_ERROR with no
+       transfer but the fetch and the completion, legal LDPC values
+       NO_CODE_TABLE, and legal TURBO and CODE_LOAD values OK. The model's
+       field check must agree with every row, and no entry is UNSUPPORTED.
+       Order tables with a repeated edge, an edge index past the array and an
+       edge of an undecoded row then complete DESC_ERROR with no LLR read,
+       and two good ones decode
    * - ``ring_wrap_full``
      - Rings of 2 to 8 entries wrapped many times, a completion ring of two
        entries left full, ignored CPL_CONS writes, CPL_SIZE 0

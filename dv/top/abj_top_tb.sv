@@ -721,6 +721,7 @@ module abj_top_tb;
 
 `include "abj_top_tests.svh"
 `include "abj_top_cover_tests.svh"
+`include "abj_top_check_tests.svh"
 
   // TEST SELECTION
   // Test names that start with ldpc_ or turbo_, and harq, run jobs against the job models on
@@ -805,6 +806,7 @@ module abj_top_tb;
         "index_wrap": test_index_wrap();
         "drain_timeout": test_drain_timeout();
         "cpl_decerr": test_cpl_decerr();
+        "desc_fields": test_desc_fields();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

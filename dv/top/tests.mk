@@ -116,3 +116,11 @@ top_cpl_decerr_SEEDS := 1
 top_cpl_decerr_ARGS = +test=cpl_decerr $(TOP_ARGS)
 top_cpl_decerr_C = $(TOP_C)
 top_cpl_decerr_PREP = $(TOP_PREP)
+
+TESTS += top_desc_fields
+top_desc_fields_FILES := dv/top/top_tb.f
+top_desc_fields_TOP := abj_top_tb
+top_desc_fields_SEEDS := 1 2
+top_desc_fields_ARGS = +test=desc_fields $(TOP_ARGS)
+top_desc_fields_C = $(TOP_C)
+top_desc_fields_PREP = $(TOP_PREP)

@@ -1,0 +1,342 @@
+  // DESCRIPTOR FIELD CHECKS
+  // Each row names one field of a descriptor that is otherwise legal, the value written there and
+  // the completion status. Every value that the descriptor checks refuse gives DESC_ERROR, and
+  // the legal values next to each limit are in the table too. No code table is registered while
+  // the LDPC rows run, so a legal LDPC descriptor completes with NO_CODE_TABLE and makes no
+  // transfer. UNSUPPORTED is reserved and must never appear.
+  //
+  // The LDPC base is BG1, Z = 64, K' = 1000, one code block (K = 1408, N = 4224, K - 2Z = 1280),
+  // or BG2, Z = 32, K' = 200, two code blocks (K = 320, N = 1600, K - 2Z = 256). A row may set
+  // K' and NUM_CB as well, so that the other checks still pass. The TURBO base is K = 40, one
+  // iteration, CRC24A. Address rows write bits 63 to 48 of the field.
+  typedef struct {
+    int    opcode;
+    string field;
+    int    value;
+    int    status;
+    bit    bg2;
+    int    kprime;  // 0 keeps the base
+    int    num_cb;
+  } check_row_t;
+
+  localparam int CheckRows = 133;
+
+  check_row_t check_rows[CheckRows] = '{
+    // opcode
+    '{OpLdpc, "OPCODE", 0, StDescError, 0, 0, 0},
+    '{OpLdpc, "OPCODE", 4, StDescError, 0, 0, 0},
+    '{OpLdpc, "OPCODE", 'h7F, StDescError, 0, 0, 0},
+    '{OpLdpc, "OPCODE", 'h81, StDescError, 0, 0, 0},
+    '{OpLdpc, "OPCODE", 'h82, StDescError, 0, 0, 0},
+    '{OpLdpc, "OPCODE", 'h83, StDescError, 0, 0, 0},
+    '{OpLdpc, "OPCODE", 'hFF, StDescError, 0, 0, 0},
+    // LDPC lifting size
+    '{OpLdpc, "Z", 0, StDescError, 0, 8, 0},
+    '{OpLdpc, "Z", 1, StDescError, 0, 16, 0},
+    '{OpLdpc, "Z", 2, StNoCodeTable, 0, 8, 0},
+    '{OpLdpc, "Z", 15, StNoCodeTable, 0, 40, 0},
+    '{OpLdpc, "Z", 17, StDescError, 0, 40, 0},
+    '{OpLdpc, "Z", 19, StDescError, 0, 40, 0},
+    '{OpLdpc, "Z", 33, StDescError, 0, 72, 0},
+    '{OpLdpc, "Z", 100, StDescError, 0, 208, 0},
+    '{OpLdpc, "Z", 352, StNoCodeTable, 0, 1000, 0},
+    '{OpLdpc, "Z", 384, StNoCodeTable, 0, 1000, 0},
+    '{OpLdpc, "Z", 385, StDescError, 0, 1000, 0},
+    '{OpLdpc, "Z", 416, StDescError, 0, 1000, 0},
+    '{OpLdpc, "Z", 511, StDescError, 0, 1032, 0},
+    '{OpLdpc, "Z", 17, StDescError, 1, 40, 1},
+    '{OpLdpc, "Z", 385, StDescError, 1, 1000, 1},
+    // modulation order
+    '{OpLdpc, "QM", 0, StDescError, 0, 0, 0},
+    '{OpLdpc, "QM", 1, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "QM", 3, StDescError, 0, 0, 0},
+    '{OpLdpc, "QM", 4, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "QM", 5, StDescError, 0, 0, 0},
+    '{OpLdpc, "QM", 6, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "QM", 7, StDescError, 0, 0, 0},
+    '{OpLdpc, "QM", 8, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "QM", 9, StDescError, 0, 0, 0},
+    '{OpLdpc, "QM", 10, StDescError, 0, 0, 0},
+    '{OpLdpc, "QM", 12, StDescError, 0, 0, 0},
+    '{OpLdpc, "QM", 15, StDescError, 0, 0, 0},
+    // iterations, code blocks, HARQ
+    '{OpLdpc, "MAXIT", 0, StDescError, 0, 0, 0},
+    '{OpLdpc, "MAXIT", 1, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "MAXIT", 31, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "MAXIT", 0, StDescError, 1, 0, 0},
+    '{OpLdpc, "NUM_CB", 0, StDescError, 0, 0, 0},
+    '{OpLdpc, "NUM_CB", 0, StDescError, 1, 0, 0},
+    '{OpLdpc, "NUM_CB", 255, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "HARQ", 1, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "HARQ", 2, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "HARQ", 3, StDescError, 0, 0, 0},
+    '{OpLdpc, "HARQ", 3, StDescError, 1, 0, 0},
+    // K' against 2Z + 1 and K, with eight code blocks where one alone is no whole byte
+    '{OpLdpc, "KPRIME", 128, StDescError, 0, 0, 8},
+    '{OpLdpc, "KPRIME", 129, StNoCodeTable, 0, 0, 8},
+    '{OpLdpc, "KPRIME", 1408, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "KPRIME", 1409, StDescError, 0, 0, 8},
+    '{OpLdpc, "KPRIME", 16383, StDescError, 0, 0, 8},
+    '{OpLdpc, "KPRIME", 0, StDescError, 0, 0, 8},
+    '{OpLdpc, "KPRIME", 64, StDescError, 1, 0, 8},
+    '{OpLdpc, "KPRIME", 65, StNoCodeTable, 1, 0, 8},
+    '{OpLdpc, "KPRIME", 320, StNoCodeTable, 1, 0, 1},
+    '{OpLdpc, "KPRIME", 321, StDescError, 1, 0, 8},
+    // circular buffer length
+    '{OpLdpc, "NCB", 1, StDescError, 0, 0, 0},
+    '{OpLdpc, "NCB", 1279, StDescError, 0, 0, 0},
+    '{OpLdpc, "NCB", 1280, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "NCB", 4224, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "NCB", 4225, StDescError, 0, 0, 0},
+    '{OpLdpc, "NCB", 65535, StDescError, 0, 0, 0},
+    '{OpLdpc, "NCB", 255, StDescError, 1, 0, 0},
+    '{OpLdpc, "NCB", 256, StNoCodeTable, 1, 0, 0},
+    '{OpLdpc, "NCB", 1600, StNoCodeTable, 1, 0, 0},
+    '{OpLdpc, "NCB", 1601, StDescError, 1, 0, 0},
+    // decoded rows
+    '{OpLdpc, "LAYERS", 1, StDescError, 0, 0, 0},
+    '{OpLdpc, "LAYERS", 3, StDescError, 0, 0, 0},
+    '{OpLdpc, "LAYERS", 4, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "LAYERS", 46, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "LAYERS", 47, StDescError, 0, 0, 0},
+    '{OpLdpc, "LAYERS", 255, StDescError, 0, 0, 0},
+    '{OpLdpc, "LAYERS", 2, StDescError, 1, 0, 0},
+    '{OpLdpc, "LAYERS", 42, StNoCodeTable, 1, 0, 0},
+    '{OpLdpc, "LAYERS", 43, StDescError, 1, 0, 0},
+    // whole bytes of output, C (K' - L_CB) with L_CB = 24 for C > 1
+    '{OpLdpc, "KPRIME", 1001, StDescError, 0, 0, 1},
+    '{OpLdpc, "KPRIME", 1004, StDescError, 0, 0, 1},
+    '{OpLdpc, "KPRIME", 1002, StDescError, 0, 0, 2},
+    '{OpLdpc, "KPRIME", 1004, StNoCodeTable, 0, 0, 2},
+    '{OpLdpc, "KPRIME", 1001, StNoCodeTable, 0, 0, 8},
+    '{OpLdpc, "KPRIME", 204, StDescError, 1, 0, 1},
+    '{OpLdpc, "KPRIME", 204, StNoCodeTable, 1, 0, 2},
+    // address fields
+    '{OpLdpc, "IN_ADDR", 'h0001, StDescError, 0, 0, 0},
+    '{OpLdpc, "IN_ADDR", 'h8000, StDescError, 0, 0, 0},
+    '{OpLdpc, "OUT_ADDR", 'h0001, StDescError, 0, 0, 0},
+    '{OpLdpc, "OUT_ADDR", 'h8000, StDescError, 0, 0, 0},
+    '{OpLdpc, "HARQ_RD_ADDR", 'h0001, StDescError, 0, 0, 0},
+    '{OpLdpc, "HARQ_RD_ADDR", 'h8000, StDescError, 0, 0, 0},
+    '{OpLdpc, "HARQ_WR_ADDR", 'h0001, StDescError, 0, 0, 0},
+    '{OpLdpc, "HARQ_WR_ADDR", 'h8000, StDescError, 0, 0, 0},
+    '{OpLdpc, "CB_ADDR", 'h0001, StDescError, 0, 0, 0},
+    '{OpLdpc, "CB_ADDR", 'h8000, StDescError, 0, 0, 0},
+    '{OpLdpc, "ORDER_ADDR", 'h0001, StDescError, 0, 0, 0},
+    '{OpLdpc, "ORDER_ADDR", 'h8000, StDescError, 0, 0, 0},
+    '{OpLdpc, "ORDER_ADDR", 'h0100, StDescError, 1, 0, 0},
+    // reserved bits are ignored
+    '{OpLdpc, "WORD0", 'hF800_0000, StNoCodeTable, 0, 0, 0},
+    '{OpLdpc, "WORD2", 'hC000_FE00, StNoCodeTable, 0, 0, 0},
+    // TURBO block size, iterations, CRC selection
+    '{OpTurbo, "OPCODE", 'h82, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 0, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 32, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 39, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 41, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 44, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 520, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 1040, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 2080, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 6145, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 6208, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 8191, StDescError, 0, 0, 0},
+    '{OpTurbo, "MAXIT", 0, StDescError, 0, 0, 0},
+    '{OpTurbo, "CRC_SEL", 3, StDescError, 0, 0, 0},
+    '{OpTurbo, "IN_ADDR", 'h0001, StDescError, 0, 0, 0},
+    '{OpTurbo, "IN_ADDR", 'h8000, StDescError, 0, 0, 0},
+    '{OpTurbo, "OUT_ADDR", 'h0001, StDescError, 0, 0, 0},
+    '{OpTurbo, "OUT_ADDR", 'h8000, StDescError, 0, 0, 0},
+    '{OpTurbo, "K", 40, StOk, 0, 0, 0},
+    '{OpTurbo, "K", 512, StOk, 0, 0, 0},
+    '{OpTurbo, "K", 528, StOk, 0, 0, 0},
+    '{OpTurbo, "K", 1024, StOk, 0, 0, 0},
+    '{OpTurbo, "K", 1056, StOk, 0, 0, 0},
+    '{OpTurbo, "K", 2048, StOk, 0, 0, 0},
+    '{OpTurbo, "K", 2112, StOk, 0, 0, 0},
+    '{OpTurbo, "K", 6144, StOk, 0, 0, 0},
+    '{OpTurbo, "MAXIT", 31, StOk, 0, 0, 0},
+    '{OpTurbo, "CRC_SEL", 0, StOk, 0, 0, 0},
+    '{OpTurbo, "CRC_SEL", 2, StOk, 0, 0, 0},
+    '{OpTurbo, "WORD0", 'hF000_FF00, StOk, 0, 0, 0},
+    '{OpTurbo, "SPARE_ADDR", 'hFFFF, StOk, 0, 0, 0},
+    // CODE_LOAD, with good headers for both graphs
+    '{OpCodeLoad, "OPCODE", 'h83, StDescError, 0, 0, 0},
+    '{OpCodeLoad, "TABLE_ADDR", 'h0001, StDescError, 0, 0, 0},
+    '{OpCodeLoad, "TABLE_ADDR", 'h8000, StDescError, 1, 0, 0},
+    '{OpCodeLoad, "TABLE_ADDR", 'hFFFF, StDescError, 0, 0, 0},
+    '{OpCodeLoad, "WORD0", 'hFFFF_FE00, StOk, 0, 0, 0},
+    '{OpCodeLoad, "SPARE_ADDR", 'hFFFF, StOk, 1, 0, 0}
+  };
+
+  // Rows run in three groups: every row that makes no data transfer, then the TURBO rows that
+  // decode, then the CODE_LOAD rows that register a table.
+  function automatic int check_group(check_row_t row);
+    if (row.status == StOk) return row.opcode == OpTurbo ? 1 : 2;
+    return 0;
+  endfunction
+
+  function automatic desc_t check_desc(check_row_t row, int tag);
+    desc_t d;
+    int v = row.value;
+    if (row.opcode == OpTurbo) begin
+      d = d_turbo(tag, row.field == "K" ? v : 40, row.field == "MAXIT" ? v : 1, row.field == "CRC_SEL" ? v : 1);
+    end else if (row.opcode == OpCodeLoad) begin
+      d = d_code_load(row.bg2, tag, table_addr(0, int'(row.bg2)));
+    end else begin
+      int z = row.bg2 ? 32 : 64;
+      int kprime = row.kprime != 0 ? row.kprime : (row.bg2 ? 200 : 1000);
+      int num_cb = row.num_cb != 0 ? row.num_cb : (row.bg2 ? 2 : 1);
+      int qm = 2, maxit = 8, harq = 0, ncb = 0, layers = 0;
+      case (row.field)
+        "Z": z = v;
+        "QM": qm = v;
+        "MAXIT": maxit = v;
+        "NUM_CB": num_cb = v;
+        "HARQ": harq = v;
+        "KPRIME": kprime = v;
+        "NCB": ncb = v;
+        "LAYERS": layers = v;
+        default: ;
+      endcase
+      d = d_ldpc(row.bg2, tag, z, kprime, num_cb, qm, maxit, harq, ncb, layers);
+    end
+    case (row.field)
+      "OPCODE": d[7:0] = 8'(v);
+      "WORD0": d[31:0] |= 32'(v);
+      "WORD2": d[95:64] |= 32'(v);
+      "IN_ADDR", "TABLE_ADDR": d[128+48+:16] = 16'(v);
+      "OUT_ADDR": d[192+48+:16] = 16'(v);
+      "HARQ_RD_ADDR": d[256+48+:16] = 16'(v);
+      "HARQ_WR_ADDR": d[320+48+:16] = 16'(v);
+      "CB_ADDR": d[384+48+:16] = 16'(v);
+      "ORDER_ADDR": d[448+48+:16] = 16'(v);
+      // bytes 0x18 to 0x3F of a CODE_LOAD and 0x20 to 0x3F of a TURBO descriptor hold no field
+      "SPARE_ADDR": begin
+        if (row.opcode == OpCodeLoad) d[192+48+:16] = 16'(v);
+        for (int b = 'h20; b < 'h40; b += 8) d[8*b+48+:16] = 16'(v);
+      end
+      default: ;
+    endcase
+    return d;
+  endfunction
+
+  task automatic run_check_group(int group);
+    int posted = 0;
+    int expected[9] = '{default: 0};
+    int start_count[9];
+    int q = 0;
+    for (int st = 0; st < 9; st++) start_count[st] = abj_model_status_count(0, st);
+    snapshot_ids(0);
+    for (int n = 0; n < CheckRows; n++) begin
+      check_row_t row = check_rows[n];
+      longint slot_addr;
+      int model;
+      if (check_group(row) != group) continue;
+      slot_addr = ring_base[0][q] + 64 * (sw_head[0][q] % ring_entries(ring_log2[0][q]));
+      post(0, q, check_desc(row, new_tag(0)));
+      model = abj_model_desc_check(slot_addr);
+      check((model == StDescError) == (row.status == StDescError),
+            $sformatf("row %0d (opcode %0d %s = 0x%0h): the model's field check gives %s, the table %s", n, row.opcode,
+                      row.field, row.value, status_name(model), status_name(row.status)));
+      expected[row.status]++;
+      posted++;
+      q = (q + 1) % 4;
+      if (posted % 32 == 0) begin
+        for (int r = 0; r < 4; r++) doorbell(0, r);
+        wait_done(0, 200_000);
+      end
+    end
+    for (int r = 0; r < 4; r++) doorbell(0, r);
+    wait_done(0, 400_000);
+    for (int st = 0; st < 9; st++)
+      check(abj_model_status_count(0, st) - start_count[st] == expected[st],
+            $sformatf("group %0d: %0d completions with %s, the table gives %0d", group,
+                      abj_model_status_count(0, st) - start_count[st], status_name(st), expected[st]));
+    if (group == 0) begin
+      for (int id = 1; id < 16; id++)
+        if (id != IdCpl)
+          check(reads_since(0, id) == 0 && writes_since(0, id) == 0,
+                $sformatf("%0d reads and %0d writes with ID %0d for descriptors that make no transfer",
+                          reads_since(0, id), writes_since(0, id), id));
+    end
+    $display("descriptor checks: group %0d, %0d rows", group, posted);
+  endtask
+
+  // ORDER TABLES
+  // Checked after the job starts and before any LLR is read. The edge array of BG1 at Z = 64 is
+  // read from the registered table. A repeated edge leaves another one missing.
+  typedef enum int {
+    OrderReversed,
+    OrderRepeated,
+    OrderPastEnd,
+    OrderOutsideRows,
+    OrderReversedLayers
+  } order_kind_e;
+
+  task automatic write_order(longint addr, order_kind_e kind, output int layers);
+    int edge_row[316];
+    int list[$];
+    longint base = table_addr(0, 0) + 32 + 4 * 316 * longint'(abj_model_ldpc_set_index(64));
+    int rows;
+    layers = kind == OrderOutsideRows || kind == OrderReversedLayers ? 4 : 0;
+    rows = layers != 0 ? layers : 46;
+    for (int e = 0; e < 316; e++) edge_row[e] = abj_mem_read32(base + 4 * e) >>> 24 & 'h3F;
+    for (int row = rows - 1; row >= 0; row--)
+      for (int e = 0; e < 316; e++)
+        if (edge_row[e] == row) list.push_back(e);
+    case (kind)
+      OrderRepeated: list[1] = list[0];
+      OrderPastEnd: list[1] = 316;
+      OrderOutsideRows:
+        for (int e = 0; e < 316; e++)
+          if (edge_row[e] == rows) begin
+            list[list.size()-1] = e;
+            break;
+          end
+      default: ;
+    endcase
+    foreach (list[i]) begin
+      abj_mem_write8(addr + 2 * i, list[i] & 'hFF);
+      abj_mem_write8(addr + 2 * i + 1, list[i] >> 8);
+    end
+  endtask
+
+  task automatic run_order_checks();
+    order_kind_e kinds[5] = '{OrderRepeated, OrderPastEnd, OrderOutsideRows, OrderReversed, OrderReversedLayers};
+    int errors_before = abj_model_status_count(0, StDescError);
+    int ok_before = abj_model_status_count(0, StOk);
+    foreach (kinds[k]) begin
+      longint order_addr = table_base[0] + 64'h0010_0000 + 64'h1000 * k + 2;
+      int layers;
+      desc_t d;
+      write_order(order_addr, kinds[k], layers);
+      d = d_ldpc_good(1'b0, new_tag(0), 0, 8, 1, layers);
+      d[448+:64] = order_addr;
+      snapshot_ids(0);
+      post(0, k % 4, d);
+      doorbell(0, k % 4);
+      wait_done(0, 200_000);
+      if (kinds[k] != OrderReversed && kinds[k] != OrderReversedLayers)
+        for (int id = IdLlr; id <= IdResult; id++)
+          check(reads_since(0, id) == 0 && writes_since(0, id) == 0,
+                $sformatf("order table %s: %0d reads and %0d writes with ID %0d", kinds[k].name(),
+                          reads_since(0, id), writes_since(0, id), id));
+    end
+    check(abj_model_status_count(0, StDescError) - errors_before == 3, "DESC_ERROR count of the bad order tables");
+    check(abj_model_status_count(0, StOk) - ok_before == 2, "OK count of the good order tables");
+  endtask
+
+  task automatic test_desc_fields();
+    mem_traffic(0, 80, 1, 20);
+    setup_instance(0, 6, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+    for (int group = 0; group < 3; group++) run_check_group(group);
+    check(abj_model_status_count(0, StUnsupported) == 0, "UNSUPPORTED completions");
+    rd_check(0, RegStatus);
+    run_order_checks();
+    rd_check(0, RegErrStatus);
+    finish_test(2'b01);
+  endtask
