@@ -196,6 +196,15 @@ set-up of the test.
      - E = 0 blocks, which read no LLRs and write result word 0
    * - ``top_ldpc_queues``, ``random``
      - Jobs on all rings with random priorities and memory timing
+   * - ``top_ldpc_faults``
+     - Aborts while a job's input reads are in flight (every code block, the
+       second one alone, a HARQ first transmission) and while its last output
+       burst or last result entry waits for its B response, and a JOB_TIMEOUT
+       while its inputs are held back. SLVERR and DECERR on the inputs of the
+       second and third code blocks, on a first transmission's HARQ write, on
+       the last output byte and on the HARQ read of the second code block.
+       Each job ends with its status, ERR_STATUS.AXI_JOB for the errors and
+       no FATAL, and a clean job announced with it on another ring completes
    * - ``top_ldpc_reset_mid``
      - Reset inside a decode, then NO_CODE_TABLE and a clean rerun
    * - ``top_ldpc_utilization``
@@ -429,12 +438,13 @@ seed 1 alone miss it.
        input read open, inputs read and no write, output or result write,
        HARQ write. Counted when the job completes ABORTED
      - ``top_abort_timeout``, ``top_turbo_abort``, ``top_harq_faults``,
-       ``top_harq_abort``
+       ``top_harq_abort``, ``top_ldpc_faults``
    * - DMA error
      - SLVERR and DECERR on each of the ten AXI IDs
      - Each R beat and B response with that code
      - ``top_errors``, ``top_cpl_decerr``, ``top_harq_faults``,
-       ``top_harq_slverr``, ``top_turbo_slverr``, ``top_turbo_faults``
+       ``top_harq_slverr``, ``top_turbo_slverr``, ``top_turbo_faults``,
+       ``top_ldpc_faults``
    * - Queue x priority
      - Each ring at each Q_CTRL.PRIORITY
      - Descriptor fetch

@@ -131,3 +131,154 @@
     for (int q = 0; q < 4; q++) job_doorbell(q);
     wait_idle(watchdog_limit);
   endtask
+
+  // STOPS IN THE LOADER AND AT THE END OF THE WRITES
+  // The watched area is a byte range and an AXI ID. A burst with that ID that touches the range
+  // counts as a hit when its address is accepted.
+  longint watch_lo = 0;
+  longint watch_hi = 0;
+  int     watch_id = -1;
+  int     watch_hits = 0;
+
+  always @(posedge clk) begin
+    if (jobs_on && rst_n[0] && watch_id >= 0) begin
+      if (axi_req[0].ar_valid && axi_rsp[0].ar_ready && int'(axi_req[0].ar.id) == watch_id &&
+          longint'(axi_req[0].ar.addr) < watch_hi &&
+          (longint'(axi_req[0].ar.addr) & ~longint'(31)) + 32 * (longint'(axi_req[0].ar.len) + 1) > watch_lo)
+        watch_hits++;
+      if (axi_req[0].aw_valid && axi_rsp[0].aw_ready && int'(axi_req[0].aw.id) == watch_id &&
+          longint'(axi_req[0].aw.addr) < watch_hi &&
+          (longint'(axi_req[0].aw.addr) & ~longint'(31)) + 32 * (longint'(axi_req[0].aw.len) + 1) > watch_lo)
+        watch_hits++;
+    end
+  end
+
+  // Byte range and AXI ID of an area of a job, and whether it is read
+  task automatic fault_area(int number, ldpc_case_t s, string area, output longint lo, output longint hi,
+                            output int id, output bit read);
+    job_t j = jobs[number];
+    longint first = j.in_addr;
+    longint stride = j.harq_bytes / longint'(j.num_cb);
+    read = 1'b1;
+    case (area)
+      "llr": begin
+        lo = j.in_addr;
+        hi = j.in_addr + j.in_bytes;
+        id = IdLlr;
+      end
+      "llr1", "llr2": begin
+        int block = area == "llr1" ? 1 : 2;
+        for (int r = 0; r < block; r++) first += longint'(s.e[r]);
+        lo = first;
+        hi = first + longint'(s.e[block]);
+        id = IdLlr;
+      end
+      "harqrd1": begin
+        lo = j.harq_rd_addr + stride;
+        hi = j.harq_rd_addr + 2 * stride;
+        id = IdHarqRd;
+      end
+      "harqwr": begin
+        lo = j.harq_wr_addr;
+        hi = j.harq_wr_addr + j.harq_bytes;
+        id = IdHarqWr;
+        read = 1'b0;
+      end
+      "outlast": begin
+        lo = j.out_addr + j.out_bytes - 1;
+        hi = j.out_addr + j.out_bytes;
+        id = IdLdpcOut;
+        read = 1'b0;
+      end
+      "result": begin
+        lo = j.cb_addr + longint'(16 * (j.num_cb - 1));
+        hi = j.cb_addr + longint'(16 * j.num_cb);
+        id = IdResult;
+        read = 1'b0;
+      end
+      default: $fatal(1, "FAIL %s: unknown fault area %s", test_name, area);
+    endcase
+  endtask
+
+  // An abort lands at the first burst into its area, whose responses are held back 3,000 cycles,
+  // so the job has transactions in flight and has not committed. The timeout job has every input
+  // held back and a limit of 1,500 cycles. An error response hits one beat in the middle of a read
+  // area, or the whole of a write area. Each stopped job must end with its status while the next
+  // job completes normally.
+  task automatic test_ldpc_faults();
+    logic [31:0] data;
+    start(85, 1, 40, 50);
+    for (int n = 0; n < ldpc_cases.size(); n++) begin
+      ldpc_case_t s = ldpc_cases[n];
+      int number = jobs.size();
+      int region;
+      int split = 0;
+      int status;
+      bit read;
+      longint lo, hi, middle, t0;
+      string kind, area;
+      if (s.action == "none") begin
+        submit_ldpc(1, s);
+        job_doorbell(1);
+        wait_idle(watchdog_limit);
+        continue;
+      end
+      while (split < s.action.len() && s.action[split] != "_") split++;
+      kind = s.action.substr(0, split - 1);
+      area = s.action.substr(split + 1, s.action.len() - 1);
+      submit_ldpc(0, s);
+      fault_area(number, s, area, lo, hi, watch_id, read);
+      status = kind == "abort" ? StAborted : (kind == "timeout" ? StTimeout : (kind == "slverr" ? StSlvErr : StDecErr));
+      expect_stopped(number, status);
+      jobs[number].entry[58] = s.harq != 0;
+      if (kind == "slverr" || kind == "decerr") begin
+        middle = read ? (lo + hi) / 2 : lo;
+        region = abj_mem_add_region(0, middle, read ? middle + 1 : hi, read ? RegionReadResp : RegionWriteResp,
+                                    kind == "slverr" ? RespSlvErr : RespDecErr);
+      end else begin
+        region = abj_mem_add_region(0, lo, hi, read ? RegionReadDelay : RegionWriteDelay, 3000);
+      end
+      if (kind == "timeout") reg_write(RegJobTimeout, 1500);
+
+      // The next job waits on ring 1, except behind a timeout, whose limit it would share.
+      if (kind != "timeout" && n + 1 < ldpc_cases.size() && ldpc_cases[n+1].action == "none") begin
+        submit_ldpc(1, ldpc_cases[n+1]);
+        n++;
+      end
+      watch_lo = lo;
+      watch_hi = hi;
+      watch_hits = 0;
+      job_doorbell(0);
+      job_doorbell(1);
+      if (kind == "abort") begin
+        t0 = cycle;
+        while (watch_hits == 0) begin
+          if (cycle - t0 > 400_000) $fatal(1, "FAIL watchdog: %s made no transfer with ID %0d into its area", s.label,
+                                           watch_id);
+          wait_cycles(0, 1);
+        end
+        reg_write(qreg(0, QCtrl), 32'h100);
+        $display("[%0d] ring 0 aborted at the first transfer with ID %0d into the %s area of %s", cycle, watch_id,
+                 area, s.label);
+      end
+      wait_idle(watchdog_limit);
+      check(watch_hits != 0, $sformatf("%s: no transfer with ID %0d into its %s area", s.label, watch_id, area));
+      watch_id = -1;
+      abj_mem_remove_region(region);
+      reg_read(RegStatus, data);
+      check(!data[1], $sformatf("%s: STATUS 0x%08h, FATAL set", s.label, data));
+      reg_read(RegErrStatus, data);
+      check(data[8] == (kind == "slverr" || kind == "decerr") && data[1] == 1'b0,
+            $sformatf("%s: ERR_STATUS 0x%08h after %s", s.label, data, kind));
+      reg_write(RegErrStatus, data);
+      if (kind == "timeout") reg_write(RegJobTimeout, 0);
+      if (kind == "abort") begin
+        t0 = cycle;
+        do begin
+          reg_read(qreg(0, QStatus), data);
+          if (cycle - t0 > 20_000) $fatal(1, "FAIL watchdog: Q_STATUS.ABORTING did not clear");
+        end while (data[1]);
+        reg_write(qreg(0, QCtrl), ring_prio[0] << 4 | 1);
+      end
+    end
+  endtask

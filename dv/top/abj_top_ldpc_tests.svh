@@ -213,6 +213,7 @@
       "ldpc_loader": test_ldpc_loader();
       "harq": test_ldpc_harq();
       "harq_faults": test_harq_faults();
+      "ldpc_faults": test_ldpc_faults();
       default: test_ldpc_directed();
     endcase
   endtask

@@ -124,3 +124,11 @@ top_desc_fields_SEEDS := 1 2
 top_desc_fields_ARGS = +test=desc_fields $(TOP_ARGS)
 top_desc_fields_C = $(TOP_C)
 top_desc_fields_PREP = $(TOP_PREP)
+
+TESTS += top_ldpc_faults
+top_ldpc_faults_FILES := dv/top/top_tb.f
+top_ldpc_faults_TOP := abj_top_tb
+top_ldpc_faults_SEEDS := 1
+top_ldpc_faults_ARGS = +test=ldpc_faults +cases=$(TEST_DIR)/top_faults/faults
+top_ldpc_faults_C = $(TOP_C)
+top_ldpc_faults_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults faults

@@ -55,7 +55,7 @@ every top-level test against the C reference models.
 | Four submission rings, prefetch, priority then round-robin, 16-bit index wrap | `top_ring_*`, `top_arbitration`, `top_random`, `top_index_wrap` |
 | Descriptor checks, order-table checks, CODE_LOAD header check, NO_CODE_TABLE | `top_ring_basic`, `top_desc_fields` |
 | Completion ring, coalesced interrupt, performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_cpl_counts`, `top_cpl_decerr` |
-| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_turbo_faults`, `top_drain_timeout` |
+| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_turbo_faults`, `top_drain_timeout` |
 | Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
 | AXI4 manager: 16 reads and 8 writes outstanding, any byte alignment, 4 KB split, kill, quiesce | `dma_*` |
 | LDPC transport blocks end to end against the C model, every lifting-size class of both base graphs, Qm 1 to 8, rv 0 to 3, filler, limited Ncb, repetition, stop modes | `top_ldpc_*` |
