@@ -154,7 +154,9 @@ Front-end tests
        other runs
    * - ``random``
      - 240 random descriptors, decoded LDPC jobs among them, with the order
-       check on
+       check on. The time the drawn mix takes is not bounded, so the test
+       fails when 50,000 cycles pass with descriptors pending and no
+       completion
    * - ``cpl_counts``
      - Words 5 to 7 of jobs that decode nothing, of eight decoded LDPC jobs
        with fixed iteration counts and partial layers, and of five turbo jobs

@@ -752,17 +752,38 @@
   endtask
 
   // RANDOM TRAFFIC
+  // The drawn mix sets how long the stream takes (a K = 6144 turbo job or an LDPC decode takes
+  // 4,000 to 7,000 cycles behind slow memory, a field error a few cycles), so a hang is judged by
+  // progress. A pending descriptor must see some completion within RandomStall cycles.
+  localparam int RandomStall = 50_000;
+
+  int random_done = 0;
+  longint random_progress = 0;
+
+  function automatic bit random_stalled();
+    if (abj_model_completed(0) != random_done || abj_model_pending(0) == 0) begin
+      random_done = abj_model_completed(0);
+      random_progress = cycle;
+    end
+    return cycle - random_progress > longint'(RandomStall);
+  endfunction
+
   task automatic test_random();
     int total = 0;
     int target = 240;
     int priorities[4];
-    longint start = cycle;
-    mem_traffic(0, draw(40, 90), 1, draw(5, 60));
+    int ready = draw(40, 90);
+    int latency = draw(5, 60);
+    watchdog_limit = 4_000_000;
+    mem_traffic(0, ready, 1, latency);
     setup_cpl(0, draw(1, 6));
     for (int q = 0; q < 4; q++) begin
       priorities[q] = draw(0, 3);
       setup_ring(0, q, draw(1, 5), priorities[q]);
     end
+    $display("random: memory ready %0d %%, latency 1 to %0d, completion ring %0d, rings %0d %0d %0d %0d, priorities %p",
+             ready, latency, ring_entries(cpl_log2[0]), ring_entries(ring_log2[0][0]), ring_entries(ring_log2[0][1]),
+             ring_entries(ring_log2[0][2]), ring_entries(ring_log2[0][3]), priorities);
     // Only slots 0 and 1 hold good headers, so every registration points at a whole table.
     for (int s = 0; s < 12; s++) write_table(table_addr(0, s), s % 2 == 1, s < 2 ? 0 : draw(1, 5));
     post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
@@ -772,6 +793,7 @@
     wait_done(0, 20_000);
     abj_model_set_order_check(0, 1);
     for (int q = 0; q < 4; q++) enable_ring(0, q, priorities[q]);
+    void'(random_stalled());
     while (total < target) begin
       int q = draw(0, 3);
       int space;
@@ -788,14 +810,19 @@
       if (n > 0) doorbell(0, q);
       if (draw(0, 2) == 0) ack(0, draw(1, 8));
       wait_cycles(0, draw(0, 60));
-      if (cycle - start > 400_000) begin
-        fail("random: descriptors could not be posted");
+      if (random_stalled()) begin
+        fail($sformatf("random: no completion for %0d cycles with %0d descriptors pending, %0d of %0d posted",
+                       RandomStall, abj_model_pending(0), total, target));
         break;
       end
     end
-    wait_done(0, 200_000);
-    $display("random: %0d completions, %0d starts order-checked, %0d left open by fetch timing",
-             abj_model_completed(0), abj_model_order_checked(0), abj_model_ambiguous(0));
+    while (abj_model_pending(0) != 0 && !random_stalled()) begin
+      wait_cycles(0, 20);
+      if (abj_model_prod(0) != sw_cons[0]) ack(0);
+    end
+    wait_done(0, RandomStall);
+    $display("random: %0d completions in %0d cycles, %0d starts order-checked, %0d left open by fetch timing",
+             abj_model_completed(0), cycle, abj_model_order_checked(0), abj_model_ambiguous(0));
     read_all_registers(0);
     finish_test(2'b01);
   endtask

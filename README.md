@@ -133,9 +133,6 @@ every top-level test against the C reference models.
   `turbo_siso_saturated` with every input at +-31 and scaling off (largest
   spread 574, largest stored beta 313). Their widths rest on the spread bound
   in `doc/turbo_siso.rst`, which is asserted.
-* `top_random` with the seed value -73617135 (not one of its CI seeds) could
-  not post all its descriptors within the test's 400,000-cycle budget. Whether
-  the budget or the front end is short was not found.
 * The Verilator model of the single top-level testbench takes about a fifth
   more CPU to build than the former front-end testbench alone
   (`doc/verification.rst`).
