@@ -230,10 +230,10 @@
     snapshot_ids(0);
     for (int n = 0; n < CheckRows; n++) begin
       check_row_t row = check_rows[n];
-      longint slot_addr;
+      int slot = sw_head[0][q] % ring_entries(ring_log2[0][q]);
+      longint slot_addr = ring_base[0][q] + 64 * slot;
       int model;
       if (check_group(row) != group) continue;
-      slot_addr = ring_base[0][q] + 64 * (sw_head[0][q] % ring_entries(ring_log2[0][q]));
       post(0, q, check_desc(row, new_tag(0)));
       model = abj_model_desc_check(slot_addr);
       check((model == StDescError) == (row.status == StDescError),

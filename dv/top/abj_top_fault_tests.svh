@@ -191,7 +191,7 @@
         read = 1'b0;
       end
       "result": begin
-        lo = j.cb_addr + longint'(16 * (j.num_cb - 1));
+        lo = j.cb_addr + 16 * (longint'(j.num_cb) - 1);
         hi = j.cb_addr + longint'(16 * j.num_cb);
         id = IdResult;
         read = 1'b0;
