@@ -451,10 +451,46 @@ Verilator model serves every top-level test. Its build took 545 s of CPU
 (243 s of verilation and 302 s of C++, target
 ``TEST_DIR/verilator-models/KEY/build.done``), against 459 s for the former
 front-end testbench alone, measured the same way without the shared runtime.
-The job tests add two processes with their tasks inlined (88,000 and 132,000
-lines of C++), which build at -O0 beside the front-end process (191,000
-lines), so the longest single file is the same as before but the total is
-about a fifth higher.
+
+Most of that went into copies of testbench tasks. Verilator copies a task
+into every caller, so the three test processes (front end, LDPC and turbo
+jobs) were 185,144, 91,946 and 153,826 lines of C++, and the gate
+optimization spent 874 s of the 1,068 s of wall time of a verilation run
+with ``--stats``. Verilator refuses ``no_inline_task`` on a task that reads
+module variables (IMPURE), which nearly every testbench task does. The
+tasks that the tests call from many places (``wait_done``, the job
+submissions, a code load and the register accesses of the job tests) are
+therefore run by one process each, and the callers only queue their
+arguments and wait. The descriptor builders read no module state and carry
+``no_inline_task``. No check was removed. The processes are now 74,627,
+20,515 and 28,428 lines.
+
+.. list-table:: Build of the top-level model, ``make -j2`` of the target above
+   :header-rows: 1
+
+   * - Tree
+     - CPU, whole target
+     - Verilation
+     - Load average
+   * - Before (``8d55d7c``)
+     - 682.5 s (16:56 wall)
+     - 292 s, in a separate run with ``--stats``
+     - 45 to 60
+   * - After
+     - 570.1 s (17:48 wall)
+     - 98 s, from Verilator's report in the same build
+     - 37 to 58
+
+Both figures include the shared runtime and the DPI objects, which the
+target rebuilds and which took 20.8 s on their own. The C++ part grew from
+about 370 s to about 451 s. Verilator 5.052 joins the smaller source files
+into eight unity files (``Vabj_top_tb_vm_classes_N.cpp``) before the C++
+build, so the per-object -O0 rule above reaches only a process file that
+stays on its own. The two job processes are now built at -O1 inside such
+files. In an intermediate build the 54,000-line turbo process was compiled
+at -O1 inside one unity file, which alone took 160 s of CPU, although the
+rule named it for -O0. The machine was shared and loaded, so repeats of
+these figures may differ by a fifth or more.
 
 With all six steps, ``.ci/run`` measured ``make ci`` at 1,281 s on eight
 cores, against the aim of half an hour, with 438 runs passing and the two runs

@@ -11,7 +11,7 @@
     entry_offset = 32 * ((int'(prod) + 2) % 16);
     failed_entry = cpl_base[0] + longint'(entry_offset);
     region = abj_mem_add_region(0, failed_entry, failed_entry + 32, RegionWriteResp, RespDecErr);
-    for (int k = 0; k < 6; k++) post(0, k % 4, d_quick(0, k));
+    for (int k = 0; k < 6; k++) post(0, k % 4, d_quick(new_tag(0), k));
     for (int q = 0; q < 4; q++) doorbell(0, q);
     poll(0, RegStatus, 32'h4, 32'h4, 20_000, "STATUS.CPL_STOPPED");
     wait_cycles(0, 1000);

@@ -144,26 +144,56 @@
   end
 
   // REGISTER ACCESS
-  // Tasks of several processes share the bus model, so each access holds a lock.
+  // Tasks of several processes share the bus model, so each access holds a lock. The tests call
+  // these from dozens of places and Verilator copies a task into every caller, so one process
+  // makes the accesses and the callers only queue them.
+  typedef struct {
+    bit          write;
+    int          addr;
+    logic [31:0] data;
+  } job_access_t;
+
+  job_access_t job_accesses[$];
+  int          job_accesses_issued = 0;
+  int          job_accesses_served = 0;
+  logic [31:0] job_read_data[int];
+
+  task automatic job_access(bit write, int addr, inout logic [31:0] data);
+    int ticket = job_accesses_issued;
+    job_accesses.push_back('{write, addr, data});
+    job_accesses_issued++;
+    wait (job_accesses_served > ticket);
+    data = job_read_data[ticket];
+    job_read_data.delete(ticket);
+  endtask
+
   task automatic reg_write(int addr, logic [31:0] data);
-    logic [1:0] resp;
-    int expect_resp;
-    while (bus_busy) @(negedge clk);
-    bus_busy = 1'b1;
-    g_inst[0].u_bfm.write(12'(addr), data, 4'hF, resp, expect_resp);
-    bus_busy = 1'b0;
-    check(resp == 2'b00, $sformatf("register write 0x%03h answered %0d", addr, resp));
+    job_access(1'b1, addr, data);
   endtask
 
   task automatic reg_read(int addr, output logic [31:0] data);
-    logic [1:0] resp;
-    int expect_resp, expect_value, expect_mask;
-    while (bus_busy) @(negedge clk);
-    bus_busy = 1'b1;
-    g_inst[0].u_bfm.read(12'(addr), data, resp, expect_resp, expect_value, expect_mask);
-    bus_busy = 1'b0;
-    check(resp == 2'b00, $sformatf("register read 0x%03h answered %0d", addr, resp));
+    data = '0;
+    job_access(1'b0, addr, data);
   endtask
+
+  initial begin
+    job_access_t access;
+    logic [1:0]  resp;
+    int          expect_resp, expect_value, expect_mask;
+    forever begin
+      wait (job_accesses_issued > job_accesses_served);
+      access = job_accesses.pop_front();
+      while (bus_busy) @(negedge clk);
+      bus_busy = 1'b1;
+      if (access.write) g_inst[0].u_bfm.write(12'(access.addr), access.data, 4'hF, resp, expect_resp);
+      else g_inst[0].u_bfm.read(12'(access.addr), access.data, resp, expect_resp, expect_value, expect_mask);
+      bus_busy = 1'b0;
+      check(resp == 2'b00, $sformatf("register %s 0x%03h answered %0d", access.write ? "write" : "read", access.addr,
+                                     resp));
+      job_read_data[job_accesses_served] = access.data;
+      job_accesses_served++;
+    end
+  end
 
   task automatic mem_timing(int ready_pct, int lat_min, int lat_max, int reorder_pct);
     mem_traffic(0, ready_pct, lat_min, lat_max);
@@ -388,7 +418,77 @@
     place(ring, desc, j);
   endtask
 
+  // SUBMISSION
+  // The tests submit jobs from over fifty places, so one process runs the submissions, for the
+  // reason given under REGISTER ACCESS.
+  typedef enum int {
+    SubmitLdpc,
+    SubmitTurbo,
+    SubmitPlain  // a descriptor that writes no data, such as CODE_LOAD
+  } submission_e;
+
+  typedef struct {
+    submission_e  kind;
+    int           ring;
+    ldpc_case_t   ldpc;
+    turbo_spec_t  spec;
+    logic [511:0] desc;
+    string        label;
+  } submission_t;
+
+  submission_t submissions[$];
+  int          submissions_issued = 0;
+  int          submissions_served = 0;
+
+  task automatic submit_job(submission_t request);
+    int ticket = submissions_issued;
+    submissions.push_back(request);
+    submissions_issued++;
+    wait (submissions_served > ticket);
+  endtask
+
   task automatic submit_ldpc(int ring, ldpc_case_t s, string label = "");
+    submission_t request;
+    request.kind = SubmitLdpc;
+    request.ring = ring;
+    request.ldpc = s;
+    request.label = label;
+    submit_job(request);
+  endtask
+
+  task automatic submit_turbo(int ring, turbo_spec_t s, string label = "");
+    submission_t request;
+    request.kind = SubmitTurbo;
+    request.ring = ring;
+    request.spec = s;
+    request.label = label;
+    submit_job(request);
+  endtask
+
+  task automatic submit_plain(int ring, logic [511:0] desc, string label);
+    submission_t request;
+    request.kind = SubmitPlain;
+    request.ring = ring;
+    request.desc = desc;
+    request.label = label;
+    submit_job(request);
+  endtask
+
+  initial begin
+    submission_t request;
+    forever begin
+      wait (submissions_issued > submissions_served);
+      request = submissions.pop_front();
+      case (request.kind)
+        SubmitLdpc: place_ldpc(request.ring, request.ldpc, request.label);
+        SubmitTurbo: place_turbo(request.ring, request.spec, request.label);
+        default: submit(request.ring, request.desc, request.label);
+      endcase
+      submissions_served++;
+    end
+  end
+
+  task automatic place_ldpc(int ring, ldpc_case_t s, string label);
     longint in_addr, out_addr, cb_addr, order_addr = 0;
     longint harq_rd_addr = 0, harq_wr_addr = 0, ncb, stride;
     longint total_e = 0;
@@ -484,7 +584,7 @@
     return 2048 + 64 * (index - 123);
   endfunction
 
-  task automatic submit_turbo(int ring, turbo_spec_t s, string label = "");
+  task automatic place_turbo(int ring, turbo_spec_t s, string label);
     job_t j;
     byte d[64];
     byte entry[32];
@@ -905,8 +1005,8 @@
 
   task automatic code_load();
     logic [31:0] status;
-    submit(0, d_code_load(1'b0, 32'hC0DE_0001, code_table[0]), "code_load_bg1");
-    submit(0, d_code_load(1'b1, 32'hC0DE_0002, code_table[1]), "code_load_bg2");
+    submit_plain(0, d_code_load(1'b0, 32'hC0DE_0001, code_table[0]), "code_load_bg1");
+    submit_plain(0, d_code_load(1'b1, 32'hC0DE_0002, code_table[1]), "code_load_bg2");
     job_doorbell(0);
     wait_idle(50_000);
     reg_read(RegStatus, status);

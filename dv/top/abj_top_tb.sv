@@ -302,12 +302,16 @@ module abj_top_tb;
   endtask
 
   function automatic int draw(int lo, int hi);
+    /*verilator no_inline_task*/
     if (hi <= lo) return lo;
     return lo + int'(abj_rand(60) % unsigned'(hi - lo + 1));
   endfunction
 
   // DESCRIPTORS
+  // The builders touch no testbench state, so Verilator builds each once (no_inline_task) rather
+  // than copying it into every caller. It refuses that for a task that reads module variables.
   function automatic desc_t d_code_load(bit bg2, int tag, longint table_addr);
+    /*verilator no_inline_task*/
     desc_t d = '0;
     d[31:0] = 32'(OpCodeLoad) | 32'(bg2) << 8;
     d[63:32] = tag;
@@ -324,6 +328,7 @@ module abj_top_tb;
 
   function automatic desc_t d_ldpc(bit bg2, int tag, int z, int kprime, int num_cb, int qm, int maxit, int harq,
                                    int ncb, int layers, int stop = 1, int offset = 1);
+    /*verilator no_inline_task*/
     desc_t d = '0;
     longint area = ldpc_area(bg2);
     d[31:0] = 32'd1 | 32'(bg2) << 8 | 32'(2) << 9 | 32'(qm) << 11 | 32'(harq) << 15 | 32'(offset) << 17 |
@@ -342,6 +347,7 @@ module abj_top_tb;
 
   // BG2 with two code blocks of E 600 and 604, BG1 with one of E 3000
   function automatic desc_t d_ldpc_good(bit bg2, int tag, int harq, int maxit = 8, int stop = 1, int layers = 0);
+    /*verilator no_inline_task*/
     if (bg2) return d_ldpc(1'b1, tag, 32, 200, 2, 4, maxit, harq, 0, layers, stop);
     return d_ldpc(1'b0, tag, 64, 1000, 1, 2, maxit, harq, 0, layers, stop);
   endfunction
@@ -364,6 +370,7 @@ module abj_top_tb;
 
   // Fields are chosen first and the descriptor is built once, to keep the expanded code small.
   function automatic desc_t d_ldpc_bad(int kind, int tag);
+    /*verilator no_inline_task*/
     desc_t d;
     bit bg2 = 1'b0;
     int z = 64, kprime = 1000, num_cb = 1, qm = 2, maxit = 8, harq = 0, ncb = 0, layers = 0;
@@ -416,6 +423,7 @@ module abj_top_tb;
   // F2 are those of the size table. K outside the table keeps the pair of K = 40, since the
   // descriptor fails its checks anyway.
   function automatic desc_t d_turbo(int tag, int k, int maxit, int crc_sel, bit stop_crc = 1'b0);
+    /*verilator no_inline_task*/
     desc_t d = '0;
     int tag_inst = (tag >> 20) & 'hF;
     int tag_slot = tag & 'h3FF;
@@ -439,6 +447,7 @@ module abj_top_tb;
   localparam int TurboErrorKinds = 4;
 
   function automatic desc_t d_turbo_bad(int kind, int tag);
+    /*verilator no_inline_task*/
     desc_t d;
     int k = 40, maxit = 6, crc_sel = 0;
     case (kind)
@@ -453,6 +462,7 @@ module abj_top_tb;
   endfunction
 
   function automatic desc_t d_opcode(int opcode, int tag);
+    /*verilator no_inline_task*/
     desc_t d = d_turbo(tag, 40, 4, 1);
     d[7:0] = 8'(opcode);
     return d;
@@ -464,9 +474,9 @@ module abj_top_tb;
   endfunction
 
   // A short job: a field error, an unknown opcode or a turbo decode of a few thousand cycles at most
-  function automatic desc_t d_quick(int inst, int kind);
+  function automatic desc_t d_quick(int tag, int kind);
+    /*verilator no_inline_task*/
     desc_t d;
-    int tag = new_tag(inst);
     case (kind % 6)
       0: d = d_turbo(tag, 40 + 8 * draw(0, 59), draw(1, 4), draw(0, 2), bit'(draw(0, 1)));
       4: d = d_turbo(tag, 6144, 1, draw(0, 2));
@@ -480,9 +490,10 @@ module abj_top_tb;
   endfunction
 
   // A descriptor that commits at start, for checks that need it: the kinds of d_quick without a decode
-  function automatic desc_t d_instant(int inst, int kind);
+  function automatic desc_t d_instant(int tag, int kind);
+    /*verilator no_inline_task*/
     int kinds[4] = '{1, 2, 3, 5};
-    return d_quick(inst, kinds[kind%4]);
+    return d_quick(tag, kinds[kind%4]);
   endfunction
 
   // CODE TABLES
@@ -578,7 +589,43 @@ module abj_top_tb;
     wr(inst, RegCplCons, sw_cons[inst]);
   endtask
 
+  // Tests wait for completions from some forty places, and Verilator copies a task into every
+  // caller. Each instance therefore has one process that drains its completions, and wait_done
+  // only queues the request.
+  typedef struct {
+    int ticket;
+    int limit;
+    bit acknowledge;
+  } done_request_t;
+
+  done_request_t done_requests[Instances][$];
+  int            done_issued  [Instances] = '{default: 0};
+  int            done_served  [Instances] = '{default: 0};
+
   task automatic wait_done(int inst, int limit, bit acknowledge = 1'b1);
+    done_request_t request;
+    request.ticket = done_issued[inst];
+    request.limit = limit;
+    request.acknowledge = acknowledge;
+    done_requests[inst].push_back(request);
+    done_issued[inst]++;
+    wait (done_served[inst] > request.ticket);
+  endtask
+
+  for (genvar i = 0; i < Instances; i++) begin : g_done
+    done_request_t request;
+
+    initial begin
+      forever begin
+        wait (done_issued[i] > done_served[i]);
+        request = done_requests[i].pop_front();
+        drain_completions(i, request.limit, request.acknowledge);
+        done_served[i]++;
+      end
+    end
+  end
+
+  task automatic drain_completions(int inst, int limit, bit acknowledge);
     longint start = cycle;
     while (abj_model_pending(inst) != 0) begin
       if (cycle - start > longint'(limit)) begin

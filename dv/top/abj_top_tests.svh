@@ -218,7 +218,7 @@
         if (posted[q] == per_ring) continue;
         ring_space(0, q, space);
         while (space > 0 && posted[q] < per_ring) begin
-          post(0, q, hold_cycles > 0 ? d_instant(0, draw(0, 3)) : d_quick(0, draw(0, 5)));
+          post(0, q, hold_cycles > 0 ? d_instant(new_tag(0), draw(0, 3)) : d_quick(new_tag(0), draw(0, 5)));
           posted[q]++;
           total++;
           space--;
@@ -259,7 +259,7 @@
 
     // Fill the completion ring and leave it full
     for (int q = 0; q < 4; q++) begin
-      post(0, q, d_instant(0, q));
+      post(0, q, d_instant(new_tag(0), q));
       doorbell(0, q);
     end
     wait_cycles(0, 2000);
@@ -301,7 +301,7 @@
     abj_model_set_order_check(0, 1);
     wr(0, hold_slots ? RegCplCtrl : RegCtrl, hold_slots ? 0 : 1);
     for (int q = 0; q < 4; q++) begin
-      for (int k = 0; k < per_ring; k++) post(0, q, d_quick(0, draw(0, 5)));
+      for (int k = 0; k < per_ring; k++) post(0, q, d_quick(new_tag(0), draw(0, 5)));
       doorbell(0, q);
       enable_ring(0, q, priorities[q]);
     end
@@ -348,7 +348,7 @@
     longint latest = longint'(timer) + 12;
     longint limit = longint'(timer) + 200;
     int done_before = abj_model_completed(0);
-    post(0, 0, d_quick(0, 0));
+    post(0, 0, d_quick(new_tag(0), 0));
     doorbell(0, 0);
     while (abj_model_completed(0) == done_before) @(posedge clk);
     start = cycle;
@@ -368,12 +368,12 @@
     // Count threshold
     wr(0, RegIrqThreshold, 3);
     wr(0, RegIrqEnable, 1);
-    for (int k = 0; k < 2; k++) post(0, 1, d_quick(0, k));
+    for (int k = 0; k < 2; k++) post(0, 1, d_quick(new_tag(0), k));
     doorbell(0, 1);
     wait_done(0, 20_000, 1'b0);
     check_irq_line(0);
     check(!irq[0], "interrupt below the count threshold");
-    post(0, 2, d_quick(0, 2));
+    post(0, 2, d_quick(new_tag(0), 2));
     doorbell(0, 2);
     wait_done(0, 20_000, 1'b0);
     check_irq_line(0);
@@ -391,7 +391,7 @@
     ack(0);
     check_irq_line(0);
     wr(0, RegIrqThreshold, 0);
-    for (int k = 0; k < 5; k++) post(0, 3, d_quick(0, k));
+    for (int k = 0; k < 5; k++) post(0, 3, d_quick(new_tag(0), k));
     doorbell(0, 3);
     wait_done(0, 20_000, 1'b0);
     check_irq_line(0);
@@ -403,7 +403,7 @@
     check_irq_line(0);
 
     // An acknowledge that leaves entries pending restarts the timer.
-    post(0, 0, d_quick(0, 1));
+    post(0, 0, d_quick(new_tag(0), 1));
     doorbell(0, 0);
     wait_done(0, 20_000, 1'b0);
     ack(0, 1);
@@ -424,8 +424,8 @@
     wr(0, RegIrqThreshold, 2);
     wr(0, RegIrqTimer, 500);
     done_before = abj_model_completed(0);
-    post(0, 1, d_quick(0, 3));
-    post(0, 1, d_quick(0, 4));
+    post(0, 1, d_quick(new_tag(0), 3));
+    post(0, 1, d_quick(new_tag(0), 4));
     doorbell(0, 1);
     wait_done(0, 20_000, 1'b0);
     check_irq_line(0);
@@ -438,7 +438,7 @@
       int slot = sw_head[0][2] % ring_entries(ring_log2[0][2]);
       int region = abj_mem_add_region(0, ring_base[0][2] + 64 * slot, ring_base[0][2] + 64 * slot + 64,
                                       RegionReadResp, RespDecErr);
-      post(0, 2, d_quick(0, 0));
+      post(0, 2, d_quick(new_tag(0), 0));
       doorbell(0, 2);
       wait_done(0, 20_000);
       abj_mem_remove_region(region);
@@ -462,7 +462,7 @@
     int slot;
     int region;
     logic [31:0] data;
-    for (int k = 0; k < 5; k++) post(0, q, d_quick(0, k));
+    for (int k = 0; k < 5; k++) post(0, q, d_quick(new_tag(0), k));
     slot = (sw_head[0][q] - 4) % ring_entries(ring_log2[0][q]);
     region = abj_mem_add_region(0, ring_base[0][q] + 64 * slot, ring_base[0][q] + 64 * slot + 64,
                                 RegionReadResp, resp);
@@ -508,9 +508,9 @@
     region = abj_mem_add_region(0, table_addr(0, 0), table_addr(0, 0) + 32, RegionReadResp, RespSlvErr);
     void'(abj_mem_add_region(0, table_addr(0, 1) + 16, table_addr(0, 1) + 20, RegionReadResp, RespDecErr));
     post(0, 2, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
-    post(0, 2, d_quick(0, 0));
+    post(0, 2, d_quick(new_tag(0), 0));
     post(0, 3, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
-    post(0, 3, d_quick(0, 1));
+    post(0, 3, d_quick(new_tag(0), 1));
     doorbell(0, 2);
     doorbell(0, 3);
     wait_done(0, 20_000);
@@ -526,7 +526,7 @@
     failed_entry = cpl_base[0] + longint'(entry_offset);
     region = abj_mem_add_region(0, failed_entry, failed_entry + 32,
                                 RegionWriteResp, RespSlvErr);
-    for (int k = 0; k < 6; k++) post(0, k % 4, d_quick(0, k));
+    for (int k = 0; k < 6; k++) post(0, k % 4, d_quick(new_tag(0), k));
     for (int q = 0; q < 4; q++) doorbell(0, q);
     poll(0, RegStatus, 32'h4, 32'h4, 20_000, "STATUS.CPL_STOPPED");
     wait_cycles(0, 1000);
@@ -558,7 +558,7 @@
     write_table(table_addr(0, 1), 1'b1, 0);
 
     // Abort of a ring that never ran
-    for (int k = 0; k < 6; k++) post(0, 1, d_quick(0, k));
+    for (int k = 0; k < 6; k++) post(0, 1, d_quick(new_tag(0), k));
     doorbell(0, 1);
     wr(0, RegCplCtrl, 0);
     wr(0, qreg(1, QCtrl), 32'h100);
@@ -580,7 +580,7 @@
     snapshot_ids(0);
     index = sw_head[0][0];
     post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
-    for (int k = 0; k < 4; k++) post(0, 0, d_quick(0, k));
+    for (int k = 0; k < 4; k++) post(0, 0, d_quick(new_tag(0), k));
     doorbell(0, 0);
     while (reads_since(0, 1) == 0) @(posedge clk);
     wait_cycles(0, 50);
@@ -598,8 +598,8 @@
     enable_ring(0, 2, 0);
     index = sw_head[0][2];
     post(0, 2, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
-    post(0, 2, d_instant(0, 0));
-    post(0, 2, d_instant(0, 2));
+    post(0, 2, d_instant(new_tag(0), 0));
+    post(0, 2, d_instant(new_tag(0), 2));
     doorbell(0, 2);
     abj_model_expect_status(0, 2, index, StTimeout);
     wait_done(0, 20_000);
@@ -610,7 +610,7 @@
     setup_cpl(0, 1);
     wr(0, RegJobTimeout, 30);
     enable_ring(0, 3, 0);
-    for (int k = 0; k < 8; k++) post(0, 3, d_instant(0, k));
+    for (int k = 0; k < 8; k++) post(0, 3, d_instant(new_tag(0), k));
     doorbell(0, 3);
     wait_cycles(0, 3000);
     wait_done(0, 20_000);
@@ -621,7 +621,7 @@
     for (int round = 0; round < 6; round++) begin
       int q = round % 4;
       enable_ring(0, q, 0);
-      for (int k = 0; k < 6; k++) post(0, q, d_quick(0, k));
+      for (int k = 0; k < 6; k++) post(0, q, d_quick(new_tag(0), k));
       if (round % 2 == 1) post(0, q, d_code_load(round % 4 == 1, new_tag(0), table_addr(0, round % 2)));
       doorbell(0, q);
       wait_cycles(0, draw(0, 120));
@@ -639,7 +639,7 @@
     for (int q = 0; q < 4; q++) begin
       for (int k = 0; k < per_ring; k++) begin
         if (k % 3 == 1) post(inst, q, d_code_load(k % 2 == 1, new_tag(inst), table_addr(inst, k % 2)));
-        else post(inst, q, d_quick(inst, draw(0, 5)));
+        else post(inst, q, d_quick(new_tag(inst), draw(0, 5)));
       end
       doorbell(inst, q);
     end
@@ -802,7 +802,7 @@
       n = draw(0, space);
       for (int k = 0; k < n && total < target; k++) begin
         int kind = draw(0, 9);
-        if (kind < 6) post(0, q, d_quick(0, kind));
+        if (kind < 6) post(0, q, d_quick(new_tag(0), kind));
         else if (kind < 8) post(0, q, d_code_load(kind[0], new_tag(0), table_addr(0, draw(0, 11))));
         else post(0, q, d_ldpc_good(kind[0], new_tag(0), draw(0, 2)));
         total++;
@@ -843,7 +843,7 @@
     // Jobs that decode nothing
     post(0, 0, d_ldpc_good(1'b0, new_tag(0), 0));
     post(0, 1, d_ldpc_good(1'b1, new_tag(0), 1));
-    for (int k = 0; k < 6; k++) post(0, k % 4, d_instant(0, k));
+    for (int k = 0; k < 6; k++) post(0, k % 4, d_instant(new_tag(0), k));
     for (int q = 0; q < 4; q++) doorbell(0, q);
     wait_done(0, 40_000);
     write_table(table_addr(0, 0), 1'b0, 0);
@@ -949,7 +949,7 @@
     wr(0, RegDrainTimeout, 2000);
     index = sw_head[0][0];
     post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
-    post(0, 0, d_quick(0, 1));
+    post(0, 0, d_quick(new_tag(0), 1));
     doorbell(0, 0);
     abj_model_expect_status(0, 0, index, StTimeout);
     wait_done(0, 20_000);
@@ -974,7 +974,7 @@
     rd_check(0, RegErrStatus);
     ar_before = u_mem.ar_new[0];
     aw_before = u_mem.aw_new[0];
-    for (int k = 0; k < 3; k++) post(0, 2, d_quick(0, k));
+    for (int k = 0; k < 3; k++) post(0, 2, d_quick(new_tag(0), k));
     doorbell(0, 2);
     wait_cycles(0, 5000);
     check(u_mem.ar_new[0] == ar_before && u_mem.aw_new[0] == aw_before,
