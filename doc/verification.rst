@@ -468,29 +468,44 @@ arguments and wait. The descriptor builders read no module state and carry
 .. list-table:: Build of the top-level model, ``make -j2`` of the target above
    :header-rows: 1
 
-   * - Tree
+   * - Run
+     - Tree
      - CPU, whole target
      - Verilation
      - Load average
-   * - Before (``8d55d7c``)
-     - 682.5 s (16:56 wall)
+   * - 1
+     - Before (``8d55d7c``)
+     - 682.5 s
      - 292 s, in a separate run with ``--stats``
      - 45 to 60
-   * - After
-     - 570.1 s (17:48 wall)
-     - 98 s, from Verilator's report in the same build
+   * - 1
+     - After
+     - 570.1 s
+     - 98 s
      - 37 to 58
+   * - 2
+     - Before (``8d55d7c``)
+     - 731.6 s
+     - 268 s
+     - 7 to 25
+   * - 2
+     - After
+     - 525.4 s
+     - 88 s
+     - 7 to 23
 
-Both figures include the shared runtime and the DPI objects, which the
-target rebuilds and which took 20.8 s on their own. The C++ part grew from
-about 370 s to about 451 s. Verilator 5.052 joins the smaller source files
-into eight unity files (``Vabj_top_tb_vm_classes_N.cpp``) before the C++
-build, so the per-object -O0 rule above reaches only a process file that
-stays on its own. The two job processes are now built at -O1 inside such
-files. In an intermediate build the 54,000-line turbo process was compiled
-at -O1 inside one unity file, which alone took 160 s of CPU, although the
-rule named it for -O0. The machine was shared and loaded, so repeats of
-these figures may differ by a fifth or more.
+The figures include the shared runtime and the DPI objects, which the target
+rebuilds and which took 20.8 s on their own. Verilation figures other than
+the first come from Verilator's report in the same build. Verilation fell
+by two thirds, while the C++ part did not clearly shrink (about 370 s to
+451 s in the first pair, 443 s to 417 s in the second). Verilator 5.052
+joins the smaller source files into eight unity files
+(``Vabj_top_tb_vm_classes_N.cpp``) before the C++ build, so the per-object
+-O0 rule above reaches only a process file that stays on its own, and the
+two job processes are now built at -O1. In an intermediate build the
+54,000-line turbo process was compiled at -O1 inside one unity file, which
+alone took 160 s of CPU, although the rule named it for -O0. The machine was
+shared, and the two runs of one tree differ by 7 to 8 %.
 
 With all six steps, ``.ci/run`` measured ``make ci`` at 1,281 s on eight
 cores, against the aim of half an hour, with 438 runs passing and the two runs

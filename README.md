@@ -133,11 +133,11 @@ every top-level test against the C reference models.
   `turbo_siso_saturated` with every input at +-31 and scaling off (largest
   spread 574, largest stored beta 313). Their widths rest on the spread bound
   in `doc/turbo_siso.rst`, which is asserted.
-* The Verilator model of the single top-level testbench took 570 s of CPU to
-  build, down from 682 s, on a loaded machine. Verilation fell from 292 s to
-  98 s, but the C++ part grew, because Verilator's unity files bring the job
-  processes under -O1 whatever the per-object -O0 rule says
-  (`doc/verification.rst`).
+* The Verilator model of the single top-level testbench takes 525 to 570 s
+  of CPU to build, against 683 to 732 s before its test processes were cut.
+  Verilation fell by two thirds, but the C++ part did not clearly shrink,
+  because Verilator's unity files bring the job processes under -O1 whatever
+  the per-object -O0 rule says (`doc/verification.rst`).
 
 The tests listed in `dv/known_issues.list` run in every CI pass and are
 reported apart, and so are the formal tasks in `formal/known_issues.list`.
