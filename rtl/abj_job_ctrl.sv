@@ -153,7 +153,7 @@ module abj_job_ctrl
           id: disp_job,
           queue_id: 2'(queue_q[disp_job]),
           index: index_q[disp_job],
-          desc: desc_q[disp_job]
+          desc: {desc_q[disp_job][8*DescBytes-1:8], opcode_q[disp_job]}
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -333,11 +333,20 @@ module abj_job_ctrl
       if (start_fire && 32'(alloc_q) == s) begin
         index_q[s]  <= start_index_i;
         tag_q[s]    <= start_fetch_error ? '0 : start_desc_i[63:32];
-        opcode_q[s] <= start_fetch_error ? '0 : start_desc_i[7:0];
         desc_q[s]   <= start_desc_i;
         result_q[s] <= '0;
       end else if (dec_done) begin
         result_q[s] <= dec_result_i;
+      end
+    end
+
+    // The opcode is reset, because the dispatcher follows the opcode at the dispatch read
+    // pointer also while no job waits there.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        opcode_q[s] <= '0;
+      end else if (start_fire && 32'(alloc_q) == s) begin
+        opcode_q[s] <= start_fetch_error ? '0 : start_desc_i[7:0];
       end
     end
 
