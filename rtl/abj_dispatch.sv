@@ -95,6 +95,12 @@ module abj_dispatch
                    32'(open_q) <= Slots && !(start_fire && !result_valid && 32'(open_q) == Slots))
   else $error("abj_dispatch: more open jobs than slots");
 
+  // The hand-over follows the presented opcode while no start is valid, so that opcode must
+  // be known from reset on. An unknown opcode would make the owner unknown in the netlist.
+  presented_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(want_turbo))
+  else $error("abj_dispatch: presented opcode is unknown");
+
   handover_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
       turbo_sel_o
