@@ -3,10 +3,10 @@ module abj_dma #(
     parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
     parameter type axi_req_t = abj_pkg::axi_req_t,
     parameter type axi_rsp_t = abj_pkg::axi_rsp_t,
-    // clients with a read or write port, by AXI ID
+    // Clients with a read or write port, by AXI ID
     parameter logic [abj_pkg::DmaClients-1:0] RdClients = 10'b01_0000_1111,
     parameter logic [abj_pkg::DmaClients-1:0] WrClients = 10'b10_1111_0000,
-    // clients that follow job_kill_i (descriptor fetch and completion writes belong to no job)
+    // Clients that follow job_kill_i. Descriptor fetch and completion writes belong to no job.
     parameter logic [abj_pkg::DmaClients-1:0] KillClients = 10'b11_0111_1110,
     localparam int unsigned NumClients = abj_pkg::DmaClients
 ) (
@@ -15,14 +15,14 @@ module abj_dma #(
     input  logic                                  quiesce_i,
     output logic                                  idle_o,
     input  logic                 [           3:0] job_kill_i,
-    // reads
+    // READ CLIENTS
     input  logic                 [NumClients-1:0] rd_req_valid_i,
     output logic                 [NumClients-1:0] rd_req_ready_o,
     input  abj_pkg::dma_req_t    [NumClients-1:0] rd_req_i,
     output logic                 [NumClients-1:0] rd_valid_o,
     input  logic                 [NumClients-1:0] rd_ready_i,
     output abj_pkg::dma_rd_t     [NumClients-1:0] rd_o,
-    // writes
+    // WRITE CLIENTS
     input  logic                 [NumClients-1:0] wr_req_valid_i,
     output logic                 [NumClients-1:0] wr_req_ready_o,
     input  abj_pkg::dma_req_t    [NumClients-1:0] wr_req_i,
@@ -32,7 +32,7 @@ module abj_dma #(
     output logic                 [NumClients-1:0] wr_rsp_valid_o,
     input  logic                 [NumClients-1:0] wr_rsp_ready_i,
     output abj_pkg::dma_wr_rsp_t [NumClients-1:0] wr_rsp_o,
-    // manager port
+    // MANAGER PORT
     output axi_req_t                              m_axi_req_o,
     input  axi_rsp_t                              m_axi_rsp_i
 );

@@ -42,6 +42,7 @@ module abj_dma_arb #(
     end
   end
 
+  // ONE-HOT GRANT
   // The one-hot grant is the lowest set bit of the masked requests followed by all requests,
   // so that wide selects need no index decode. Each bit looks at the bits below it in
   // parallel rather than through a carry chain.
@@ -60,6 +61,7 @@ module abj_dma_arb #(
 
   assign grant_o = first[Ports-1:0] | first[2*Ports-1:Ports];
 
+  // LAST WINNER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q <= IndexBits'(Ports - 1);

@@ -1,4 +1,4 @@
-// Read path of the DMA, from request splitting and AR issue to the landing of R beats in the read buffer.
+// DMA read path, from request splitting to the landing of R beats in the read buffer.
 module abj_dma_rd
   import abj_dma_pkg::*;
 #(
@@ -14,14 +14,14 @@ module abj_dma_rd
     input  logic                               quiesce_i,
     output logic                               idle_o,
     input  logic              [           3:0] job_kill_i,
-    // clients
+    // CLIENTS
     input  logic              [NumClients-1:0] rd_req_valid_i,
     output logic              [NumClients-1:0] rd_req_ready_o,
     input  abj_pkg::dma_req_t [NumClients-1:0] rd_req_i,
     output logic              [NumClients-1:0] rd_valid_o,
     input  logic              [NumClients-1:0] rd_ready_i,
     output abj_pkg::dma_rd_t  [NumClients-1:0] rd_o,
-    // bus
+    // BUS
     output abj_pkg::axi_ax_t                   ar_o,
     output logic                               ar_valid_o,
     input  logic                               ar_ready_i,
@@ -142,7 +142,7 @@ module abj_dma_rd
 
   assign ar_load = ar_room && arb_valid;
 
-  // The granted burst is picked by the one-hot grant.
+  // Granted burst
   fill_t unreserved_granted;
   fill_t unreserved_granted_back;  // the same with a beat popped in this cycle
 
@@ -181,7 +181,6 @@ module abj_dma_rd
     ar_new.cache = CacheModifiable;
   end
 
-  // A load while the second entry is full cannot happen, because ar_room needs it empty.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_q_valid      <= 1'b0;

@@ -1,4 +1,4 @@
-// Read delivery, which realigns landed beats in burst order into each client's output queue.
+// DMA read delivery, realigning landed beats into each client's output queue.
 module abj_dma_rd_out
   import abj_dma_pkg::*;
 #(
@@ -9,17 +9,17 @@ module abj_dma_rd_out
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
-    // burst records in issue order per client
+    // BURST RECORDS IN ISSUE ORDER
     input  logic               [NumClients-1:0] record_push_i,
     input  shape_t             [NumClients-1:0] record_i,
     output logic               [NumClients-1:0] record_full_o,
-    // read buffer
+    // READ BUFFER
     input  logic               [NumClients-1:0] landed_i,
     output logic                                pop_valid_o,
     output logic               [NumClients-1:0] pop_hit_o,
     input  abj_pkg::axi_data_t                  ram_data_i,
     input  logic               [           1:0] ram_resp_i,
-    // clients
+    // CLIENTS
     output logic               [NumClients-1:0] rd_valid_o,
     input  logic               [NumClients-1:0] rd_ready_i,
     output abj_pkg::dma_rd_t   [NumClients-1:0] rd_o
@@ -180,7 +180,7 @@ module abj_dma_rd_out
       .grant_o  (sel_grant)
   );
 
-  // The selected client's state is picked by the one-hot grant.
+  // Selected client state
   always_comb begin
     sel_record      = '0;
     sel_flush       = 1'b0;
@@ -289,29 +289,29 @@ module abj_dma_rd_out
   end
 
   // Bus byte offset+j lands in client byte j. The rest comes from the next bus beat.
-  abj_pkg::axi_data_t       cur_data;
-  logic               [1:0] cur_resp;
+  abj_pkg::axi_data_t       current_data;
+  logic               [1:0] current_resp;
   abj_pkg::axi_data_t       rotated;
-  abj_pkg::axi_data_t       res_data_q  [NumClients];
-  logic               [1:0] res_resp_q  [NumClients];
-  logic                     res_killed_q[NumClients];
-  abj_pkg::axi_data_t       res_data;
-  logic               [1:0] res_resp;
-  logic                     res_killed;
+  abj_pkg::axi_data_t       residual_data_q  [NumClients];
+  logic               [1:0] residual_resp_q  [NumClients];
+  logic                     residual_killed_q[NumClients];
+  abj_pkg::axi_data_t       residual_data;
+  logic               [1:0] residual_resp;
+  logic                     residual_killed;
   abj_pkg::axi_data_t       unused_wrap;
 
-  assign cur_data = ram_data_i;
-  assign cur_resp = s1_from_ram ? ram_resp_i : abj_pkg::AxiRespOkay;
-  assign {unused_wrap, rotated} = {cur_data, cur_data} >> {s1_offset, 3'b000};
+  assign current_data = ram_data_i;
+  assign current_resp = s1_from_ram ? ram_resp_i : abj_pkg::AxiRespOkay;
+  assign {unused_wrap, rotated} = {current_data, current_data} >> {s1_offset, 3'b000};
 
   always_comb begin
-    res_data   = '0;
-    res_resp   = '0;
-    res_killed = 1'b0;
+    residual_data   = '0;
+    residual_resp   = '0;
+    residual_killed = 1'b0;
     for (int unsigned c = 0; c < NumClients; c++) begin
-      res_data |= res_data_q[c] & {abj_pkg::AxiDataBits{s1_hit[c]}};
-      res_resp |= res_resp_q[c] & {2{s1_hit[c]}};
-      res_killed |= res_killed_q[c] && s1_hit[c];
+      residual_data |= residual_data_q[c] & {abj_pkg::AxiDataBits{s1_hit[c]}};
+      residual_resp |= residual_resp_q[c] & {2{s1_hit[c]}};
+      residual_killed |= residual_killed_q[c] && s1_hit[c];
     end
   end
 
@@ -319,19 +319,20 @@ module abj_dma_rd_out
     out_beat.bytes = s1_bytes;
     out_beat.last  = s1_last;
     if (s1_flush) begin
-      out_beat.data   = res_data;
-      out_beat.resp   = res_resp;
-      out_beat.killed = res_killed;
+      out_beat.data   = residual_data;
+      out_beat.resp   = residual_resp;
+      out_beat.killed = residual_killed;
     end else if (s1_offset == '0) begin
       out_beat.data   = rotated;
-      out_beat.resp   = cur_resp;
+      out_beat.resp   = current_resp;
       out_beat.killed = s1_killed;
     end else begin
       for (int unsigned b = 0; b < BeatBytes; b++) begin
-        out_beat.data[8*b+:8] = (b + 32'(s1_offset) < BeatBytes) ? res_data[8*b+:8] : rotated[8*b+:8];
+        out_beat.data[8*b+:8] = (b + 32'(s1_offset) < BeatBytes) ? residual_data[8*b+:8] :
+                                                                      rotated[8*b+:8];
       end
-      out_beat.resp   = worst_resp(res_resp, cur_resp);
-      out_beat.killed = res_killed || s1_killed;
+      out_beat.resp   = worst_resp(residual_resp, current_resp);
+      out_beat.killed = residual_killed || s1_killed;
     end
   end
 
@@ -341,15 +342,15 @@ module abj_dma_rd_out
     if (Clients[c]) begin : g_on
       always_ff @(posedge clk_i) begin
         if (s1_valid && s1_load && s1_hit[c]) begin
-          res_data_q[c]   <= rotated;
-          res_resp_q[c]   <= cur_resp;
-          res_killed_q[c] <= s1_killed;
+          residual_data_q[c]   <= rotated;
+          residual_resp_q[c]   <= current_resp;
+          residual_killed_q[c] <= s1_killed;
         end
       end
     end else begin : g_off
-      assign res_data_q[c]   = '0;
-      assign res_resp_q[c]   = '0;
-      assign res_killed_q[c] = 1'b0;
+      assign residual_data_q[c]   = '0;
+      assign residual_resp_q[c]   = '0;
+      assign residual_killed_q[c] = 1'b0;
     end
   end
 

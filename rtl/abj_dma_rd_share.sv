@@ -25,7 +25,8 @@ module abj_dma_rd_share #(
     input  abj_pkg::dma_rd_t  client_i
 );
 
-  // Requester 0 wins a tie and the owner of every issued request is queued.
+  // REQUEST ARBITRATION
+  // Requester 0 wins a tie, and the owner of every issued request is queued.
   logic owner_full;
   logic owner_empty;
   logic owner_head;

@@ -201,7 +201,8 @@ module abj_dma_split
       offset_q <= req_offset;
       tail_bytes_q <= req_tail_bytes;
       flush_q      <= (req_offset != '0) &&
-                      ((OffsetBits + 1)'(req_offset) + req_tail_bytes <= (OffsetBits + 1)'(BeatBytes));
+                      ((OffsetBits + 1)'(req_offset) + req_tail_bytes <=
+                       (OffsetBits + 1)'(BeatBytes));
       job_q <= req_i.job;
       beats_q <= req_first_beats;
       last_q <= !req_long && (short_beats == ShortBeatBits'(req_first_beats));

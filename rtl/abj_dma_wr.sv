@@ -1,4 +1,4 @@
-// Write path of the DMA, from request splitting and AW issue to one response per request.
+// DMA write path, from request splitting to one response per request.
 module abj_dma_wr
   import abj_dma_pkg::*;
 #(
@@ -14,7 +14,7 @@ module abj_dma_wr
     input  logic                                  quiesce_i,
     output logic                                  idle_o,
     input  logic                 [           3:0] job_kill_i,
-    // clients
+    // CLIENTS
     input  logic                 [NumClients-1:0] wr_req_valid_i,
     output logic                 [NumClients-1:0] wr_req_ready_o,
     input  abj_pkg::dma_req_t    [NumClients-1:0] wr_req_i,
@@ -24,7 +24,7 @@ module abj_dma_wr
     output logic                 [NumClients-1:0] wr_rsp_valid_o,
     input  logic                 [NumClients-1:0] wr_rsp_ready_i,
     output abj_pkg::dma_wr_rsp_t [NumClients-1:0] wr_rsp_o,
-    // bus
+    // BUS
     output abj_pkg::axi_ax_t                      aw_o,
     output logic                                  aw_valid_o,
     input  logic                                  aw_ready_i,
@@ -152,7 +152,6 @@ module abj_dma_wr
     aw_new.cache = CacheModifiable;
   end
 
-  // A load while the second entry is full cannot happen, because aw_room needs it empty.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_q_valid      <= 1'b0;
@@ -251,7 +250,7 @@ module abj_dma_wr
       logic                       empty;
       logic                       step;
       logic                       has_b;
-      logic                 [1:0] acc_resp_q;
+      logic                 [1:0] worst_resp_q;
       logic                       rsp_valid_q;
       abj_pkg::dma_wr_rsp_t       rsp_q;
 
@@ -275,15 +274,15 @@ module abj_dma_wr
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          acc_resp_q  <= abj_pkg::AxiRespOkay;
-          rsp_valid_q <= 1'b0;
+          worst_resp_q <= abj_pkg::AxiRespOkay;
+          rsp_valid_q  <= 1'b0;
         end else begin
           if (step && head.last) begin
-            acc_resp_q  <= abj_pkg::AxiRespOkay;
-            rsp_valid_q <= 1'b1;
+            worst_resp_q <= abj_pkg::AxiRespOkay;
+            rsp_valid_q  <= 1'b1;
           end else begin
             if (step) begin
-              acc_resp_q <= head.killed ? acc_resp_q : worst_resp(acc_resp_q, b0_resp);
+              worst_resp_q <= head.killed ? worst_resp_q : worst_resp(worst_resp_q, b0_resp);
             end
             if (wr_rsp_ready_i[c]) begin
               rsp_valid_q <= 1'b0;
@@ -296,7 +295,7 @@ module abj_dma_wr
       // burst always ends with one.
       always_ff @(posedge clk_i) begin
         if (step && head.last) begin
-          rsp_q.resp   <= head.killed ? acc_resp_q : worst_resp(acc_resp_q, b0_resp);
+          rsp_q.resp   <= head.killed ? worst_resp_q : worst_resp(worst_resp_q, b0_resp);
           rsp_q.killed <= head.killed;
         end
       end

@@ -1,4 +1,4 @@
-// Write data of the DMA, queued per client and sent on W in AW order at the bus byte offset.
+// DMA write data, queued per client and sent on W in AW order at the bus byte offset.
 module abj_dma_wr_data
   import abj_dma_pkg::*;
 #(
@@ -9,17 +9,17 @@ module abj_dma_wr_data
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              run_i,
-    // bursts in AW order, killed ones included
+    // BURSTS IN AW ORDER
     input  logic                              order_push_i,
     input  shape_t                            order_shape_i,
     input  logic             [NumClients-1:0] order_grant_i,
     output logic                              order_full_o,
     input  logic                              aw_accept_i,
-    // clients
+    // CLIENTS
     input  logic             [NumClients-1:0] wr_valid_i,
     output logic             [NumClients-1:0] wr_ready_o,
     input  abj_pkg::dma_wr_t [NumClients-1:0] wr_i,
-    // bus
+    // BUS
     output abj_pkg::axi_w_t                   w_o,
     output logic                              w_valid_o,
     input  logic                              w_ready_i
@@ -147,7 +147,7 @@ module abj_dma_wr_data
   assign unused_head_fields = ^{head.flush, head.tail_bytes};
   assign client             = head_q.client;
 
-  // The client's queue head and residual are picked by the one-hot client.
+  // Head and residual of the client
   always_comb begin
     in_data  = '0;
     residual = '0;
