@@ -2,10 +2,10 @@
 module abj_queue
   import abj_pkg::*;
 #(
-    parameter  abj_cfg_t    Cfg          = AbjDefaultCfg,
-    localparam int unsigned Queues       = Cfg.Queues,
-    localparam int unsigned Slots        = Cfg.JobSlots,
-    localparam int unsigned RingBits     = (Queues > 1) ? $clog2(Queues) : 1
+    parameter  abj_cfg_t    Cfg      = AbjDefaultCfg,
+    localparam int unsigned Queues   = Cfg.Queues,
+    localparam int unsigned Slots    = Cfg.JobSlots,
+    localparam int unsigned RingBits = (Queues > 1) ? $clog2(Queues) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -80,7 +80,7 @@ module abj_queue
   if (Slots != 2 ** JobIdWidth) begin : gen_slots_check
     $error("abj_queue: JobSlots must be %0d to match the job ID width", 2 ** JobIdWidth);
   end
-  if (Cfg.PrefetchDepth < 2 || (Cfg.PrefetchDepth & (Cfg.PrefetchDepth - 1)) != 0) begin : gen_depth_check
+  if (Cfg.PrefetchDepth < 2 || $countones(Cfg.PrefetchDepth) != 1) begin : gen_depth_check
     $error("abj_queue: PrefetchDepth must be a power of two, at least 2");
   end
   if (Queues < 2 || Queues > 4 || (Queues & (Queues - 1)) != 0) begin : gen_queues_check

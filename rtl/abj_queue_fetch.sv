@@ -2,12 +2,12 @@
 module abj_queue_fetch
   import abj_pkg::*;
 #(
-    parameter  abj_cfg_t    Cfg          = AbjDefaultCfg,
-    localparam int unsigned Queues       = Cfg.Queues,
-    localparam int unsigned Depth        = Cfg.PrefetchDepth,
-    localparam int unsigned JobSlots     = Cfg.JobSlots,
-    localparam int unsigned RingBits     = (Queues > 1) ? $clog2(Queues) : 1,
-    localparam int unsigned SlotBits     = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  abj_cfg_t    Cfg      = AbjDefaultCfg,
+    localparam int unsigned Queues   = Cfg.Queues,
+    localparam int unsigned Depth    = Cfg.PrefetchDepth,
+    localparam int unsigned JobSlots = Cfg.JobSlots,
+    localparam int unsigned RingBits = (Queues > 1) ? $clog2(Queues) : 1,
+    localparam int unsigned SlotBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
     // Assertions are disabled on the reset, which lint counts as a synchronous use.
@@ -193,17 +193,17 @@ module abj_queue_fetch
   logic       [  FifoBits:0] fifo_count_q;
 
   assign fifo_full = 32'(fifo_count_q) >= InFlight;
-  fetch_tag_t ret;
-  logic       ret_current;
+  fetch_tag_t return_tag;
+  logic       return_current;
 
   function automatic logic [FifoBits-1:0] fifo_next(logic [FifoBits-1:0] ptr);
     return (32'(ptr) == InFlight - 1) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign ret         = fifo_q[fifo_rd_q];
-  assign ret_current = ret.gen == gen_q[ret.ring];
-  assign return_last = rd_valid_i && rd_i.last;
-  assign rd_ready_o  = 1'b1;
+  assign return_tag     = fifo_q[fifo_rd_q];
+  assign return_current = return_tag.gen == gen_q[return_tag.ring];
+  assign return_last    = rd_valid_i && rd_i.last;
+  assign rd_ready_o     = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,29 +229,29 @@ module abj_queue_fetch
 
   // RETURNED BEATS
   logic       beat_q;
-  logic [1:0] acc_resp_q;
-  logic       acc_killed_q;
-  logic [1:0] ret_resp;
-  logic       ret_killed;
+  logic [1:0] worst_resp_q;
+  logic       any_killed_q;
+  logic [1:0] return_resp;
+  logic       return_killed;
 
-  assign ret_resp   = worst_resp(acc_resp_q, rd_i.resp);
-  assign ret_killed = acc_killed_q || rd_i.killed;
+  assign return_resp   = worst_resp(worst_resp_q, rd_i.resp);
+  assign return_killed = any_killed_q || rd_i.killed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q       <= 1'b0;
-      acc_resp_q   <= AxiRespOkay;
-      acc_killed_q <= 1'b0;
+      worst_resp_q <= AxiRespOkay;
+      any_killed_q <= 1'b0;
     end else if (rd_valid_i) begin
       beat_q       <= !rd_i.last;
-      acc_resp_q   <= rd_i.last ? 2'(AxiRespOkay) : ret_resp;
-      acc_killed_q <= !rd_i.last && ret_killed;
+      worst_resp_q <= rd_i.last ? 2'(AxiRespOkay) : return_resp;
+      any_killed_q <= !rd_i.last && return_killed;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_valid_i && ret_current) begin
-      slot_desc_q[ret.ring][ret.slot][BeatBits*beat_q+:BeatBits] <= rd_i.data;
+    if (rd_valid_i && return_current) begin
+      slot_desc_q[return_tag.ring][return_tag.slot][BeatBits*beat_q+:BeatBits] <= rd_i.data;
     end
   end
 
@@ -262,26 +262,28 @@ module abj_queue_fetch
   logic                    chk_out_valid;
   logic      [TagBits-1:0] chk_out_tag;
   status_e                 chk_out_verdict;
-  logic                    ret_good;
-  logic                    ret_error;
-  logic                    ret_retry;
+  logic                    return_good;
+  logic                    return_error;
+  logic                    return_retry;
+  status_e                 return_status;
 
-  assign ret_good  = return_last && ret_current && !ret_killed && !ret_resp[1];
-  assign ret_error = return_last && ret_current && !ret_killed && ret_resp[1];
-  assign ret_retry = return_last && ret_current && ret_killed;
+  assign return_good   = return_last && return_current && !return_killed && !return_resp[1];
+  assign return_error  = return_last && return_current && !return_killed && return_resp[1];
+  assign return_retry  = return_last && return_current && return_killed;
+  assign return_status = (return_resp == 2'(AxiRespDecErr)) ? StDecErr : StSlvErr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chk_valid_q <= 1'b0;
     end else begin
-      chk_valid_q <= ret_good;
+      chk_valid_q <= return_good;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ret_good) begin
-      chk_tag_q  <= {ret.ring, ret.slot};
-      chk_desc_q <= {rd_i.data, slot_desc_q[ret.ring][ret.slot][BeatBits-1:0]};
+    if (return_good) begin
+      chk_tag_q  <= {return_tag.ring, return_tag.slot};
+      chk_desc_q <= {rd_i.data, slot_desc_q[return_tag.ring][return_tag.slot][BeatBits-1:0]};
     end
   end
 
@@ -301,12 +303,12 @@ module abj_queue_fetch
   // RING UPDATE
   for (genvar q = 0; q < Queues; q++) begin : gen_ring
     logic                returning;
-    logic [SlotBits-1:0] ret_age;
+    logic [SlotBits-1:0] return_age;
     logic                abort_done;
     logic                all_empty;
 
-    assign returning = (ret_error || ret_retry) && 32'(ret.ring) == q;
-    assign ret_age   = ret.slot - rd_ptr_q[q];
+    assign returning  = (return_error || return_retry) && 32'(return_tag.ring) == q;
+    assign return_age = return_tag.slot - rd_ptr_q[q];
 
     always_comb begin
       all_empty = 1'b1;
@@ -361,9 +363,9 @@ module abj_queue_fetch
 
         // Q_TAIL passes a descriptor only once its data has arrived, because
         // software may then rewrite that ring slot.
-        if (ret_good && 32'(ret.ring) == q) begin
-          slot_state_q[q][ret.slot] <= SlotCheck;
-          tail_q[q]                 <= slot_index_q[q][ret.slot] + 16'd1;
+        if (return_good && 32'(return_tag.ring) == q) begin
+          slot_state_q[q][return_tag.slot] <= SlotCheck;
+          tail_q[q]                        <= slot_index_q[q][return_tag.slot] + 16'd1;
         end
 
         // Descriptors fetched after an error or a killed read are dropped. Their
@@ -371,21 +373,21 @@ module abj_queue_fetch
         if (returning) begin
           gen_q[q] <= !gen_q[q];
           for (int d = 0; d < Depth; d++) begin
-            if (SlotBits'(SlotBits'(d) - rd_ptr_q[q]) > ret_age
-                || (ret_retry && SlotBits'(d) == ret.slot)) begin
+            if (SlotBits'(SlotBits'(d) - rd_ptr_q[q]) > return_age
+                || (return_retry && SlotBits'(d) == return_tag.slot)) begin
               slot_state_q[q][d] <= SlotEmpty;
             end
           end
-          if (ret_retry) begin
-            ptr_q[q]    <= slot_index_q[q][ret.slot];
-            wr_ptr_q[q] <= ret.slot;
+          if (return_retry) begin
+            ptr_q[q]    <= slot_index_q[q][return_tag.slot];
+            wr_ptr_q[q] <= return_tag.slot;
           end else begin
-            ptr_q[q]                  <= slot_index_q[q][ret.slot] + 16'd1;
-            tail_q[q]                 <= slot_index_q[q][ret.slot] + 16'd1;
-            wr_ptr_q[q]               <= ret.slot + 1'b1;
-            slot_state_q[q][ret.slot] <= SlotReady;
-            stopped_q[q]              <= 1'b1;
-            fetch_error_o[q]          <= 1'b1;
+            ptr_q[q]                         <= slot_index_q[q][return_tag.slot] + 16'd1;
+            tail_q[q]                        <= slot_index_q[q][return_tag.slot] + 16'd1;
+            wr_ptr_q[q]                      <= return_tag.slot + 1'b1;
+            slot_state_q[q][return_tag.slot] <= SlotReady;
+            stopped_q[q]                     <= 1'b1;
+            fetch_error_o[q]                 <= 1'b1;
           end
         end else if (enable_set_i[q]) begin
           stopped_q[q] <= 1'b0;
@@ -401,8 +403,8 @@ module abj_queue_fetch
       if (chk_out_valid && 32'(chk_out_tag[TagBits-1:SlotBits]) == q) begin
         slot_verdict_q[q][chk_out_tag[SlotBits-1:0]] <= chk_out_verdict;
       end
-      if (returning && !ret_retry) begin
-        slot_verdict_q[q][ret.slot] <= (ret_resp == 2'(AxiRespDecErr)) ? StDecErr : StSlvErr;
+      if (returning && !return_retry) begin
+        slot_verdict_q[q][return_tag.slot] <= return_status;
       end
     end
 
