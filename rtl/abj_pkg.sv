@@ -377,11 +377,13 @@ package abj_pkg;
     logic [31:0] bank_stalls;
   } job_result_t;
 
-  // LANDING BUFFER ROW: one chunk of one block column of channel LLRs
+  // LANDING AND POOL ROWS
+  // A landing row holds one chunk of one block column of channel LLRs.
   localparam int unsigned LandingRowBits = AbjDefaultCfg.Lanes * AbjDefaultCfg.LlrWidth;
   localparam int unsigned PoolRowBits    = AbjDefaultCfg.Lanes * AbjDefaultCfg.PostWidth;
 
-  // CHECK-NODE RECORD PER LANE: offset-free minima of |Q|, edge of min1, sign product
+  // CHECK-NODE RECORD PER LANE
+  // Offset-free minima of |Q|, the edge of min1 and the sign product.
   typedef struct packed {
     logic [4:0] min1;
     logic [4:0] min2;

@@ -240,23 +240,23 @@ module abj_top #(
   );
 
   // QUEUE TO ENGINES
-  logic                                       ldpc_start_valid;
-  logic                                       ldpc_start_ready;
-  job_t                                       ldpc_start;
-  logic                                       ldpc_result_valid;
-  job_result_t                                ldpc_result;
-  logic                                       turbo_start_valid;
-  logic                                       turbo_start_ready;
-  job_t                                       turbo_start;
-  logic                                       turbo_result_valid;
-  job_result_t                                turbo_result;
-  logic                                       turbo_sel;
-  macro_req_t [PoolMacros-1:0]                turbo_pool_req;
-  logic       [PoolMacros-1:0][MacroBits-1:0] turbo_pool_rdata;
-  macro_req_t [LandMacros-1:0]                turbo_land_req;
-  logic       [LandMacros-1:0][MacroBits-1:0] turbo_land_rdata;
-  qfifo_req_t                                 turbo_qf_req;
-  logic       [ QFifoBits-1:0]                turbo_qf_rdata;
+  logic                                        ldpc_start_valid;
+  logic                                        ldpc_start_ready;
+  job_t                                        ldpc_start;
+  logic                                        ldpc_result_valid;
+  job_result_t                                 ldpc_result;
+  logic                                        turbo_start_valid;
+  logic                                        turbo_start_ready;
+  job_t                                        turbo_start;
+  logic                                        turbo_result_valid;
+  job_result_t                                 turbo_result;
+  logic                                        turbo_sel;
+  macro_req_t  [PoolMacros-1:0]                turbo_pool_req;
+  logic        [PoolMacros-1:0][MacroBits-1:0] turbo_pool_rdata;
+  macro_req_t  [LandMacros-1:0]                turbo_land_req;
+  logic        [LandMacros-1:0][MacroBits-1:0] turbo_land_rdata;
+  qfifo_req_t                                  turbo_qf_req;
+  logic        [ QFifoBits-1:0]                turbo_qf_rdata;
 
   abj_dispatch #(
       .Cfg(Cfg)
