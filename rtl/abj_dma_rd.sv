@@ -464,6 +464,9 @@ module abj_dma_rd
   if (BufBeats != (1 << SlotBits)) begin : g_buffer_size
     $error("abj_dma_rd: the slot tree needs a power-of-two read buffer");
   end
+  if (BufBeats < MaxBurstBeats) begin : g_buffer_burst
+    $error("abj_dma_rd: the read buffer must hold one burst of %0d beats", MaxBurstBeats);
+  end
 
   // The checks sample the reset in their clocked disable condition, which builds no flop.
   // verilator lint_off SYNCASYNCNET
