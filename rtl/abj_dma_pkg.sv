@@ -23,7 +23,7 @@ package abj_dma_pkg;
     logic       last;        // last burst of its request
     offset_t    offset;      // request address within its beat
     bytes_t     tail_bytes;  // valid bytes of the final client beat
-    logic       flush;       // read: final client beat needs no further bus beat
+    logic       flush;       // final client beat of a read needs no further bus beat
     logic       killed;
   } shape_t;
 

@@ -65,7 +65,7 @@ module abj_dma_split
 
   // LENGTH AFTER A WHOLE TAKE
   // Built from the registers alone, ahead of the take. Only the low byte of the count left
-  // is subtracted: any higher bit leaves at least 240 beats, more than a page holds.
+  // is subtracted, because any higher bit leaves at least 240 beats, more than a page holds.
   localparam int unsigned LowBits = PageBits + 1;
 
   logic       [ LowBits-1:0] left_low_after;

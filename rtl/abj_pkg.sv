@@ -427,7 +427,7 @@ package abj_pkg;
   typedef struct packed {
     logic                 en;
     logic                 we;
-    logic [7:0]           addr;   // word; pool macros use bits 6:0
+    logic [7:0]           addr;   // word, of which pool macros use bits 6:0
     logic [MacroBits-1:0] wdata;
   } macro_req_t;
 
