@@ -315,6 +315,23 @@ time we had on the shared machine, so the task is listed in
 ``formal/known_issues.list``. The concurrent forms pass on every seed of
 ``dma_slots`` and ``dma_slots_kill``.
 
+We looked for the part of the induction step that does not end. With the
+memories mapped to flops, neither yices (13 minutes) nor bitwuzla (8
+minutes) finished the step, and abc pdr had not converged after 15 minutes.
+As a diagnostic, and not as a proof, we then checked one group of assertions
+at a time with every other assertion assumed in both cycles of the step. The
+two counting properties (slots in use against listed beats, and the
+reservation count), the eight slot rules themselves, and the client, burst
+and AR facts each closed in under five minutes. The per-slot facts (stamp
+window, links and distinct stamps) did not close in the 4 to 10 minutes we
+gave them, even for the window of a single slot. With the counting
+properties and the share helpers below left out of the assumptions, one
+slot's window closed in about a minute. Helper invariants that name the list
+head and tail by their stamps, and per-client shares that tie ``quota_q`` to
+the beats each client holds or has reserved, hold to a depth of 10 from
+reset but did not make the whole step end within 25 minutes under yices, so
+they are not part of the harness.
+
 Results
 -------
 
