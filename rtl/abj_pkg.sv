@@ -219,8 +219,8 @@ package abj_pkg;
   } dma_wr_rsp_t;
 
   // DESCRIPTORS
-  localparam int unsigned DescBytes = 64;
-  localparam int unsigned CplBytes  = 32;
+  localparam int unsigned DescBytes    = 64;
+  localparam int unsigned CplBytes     = 32;
   localparam int unsigned CbEntryBytes = 16;
 
   typedef enum logic [7:0] {
@@ -251,7 +251,7 @@ package abj_pkg;
   // Word 0 of every descriptor
   typedef struct packed {
     logic [4:0] reserved;
-    logic       tb_crc16;  // LDPC: CRC16 instead of CRC24A on the transport block
+    logic       tb_crc16;  // LDPC transport block CRC16 in place of CRC24A
     logic [4:0] maxit;
     logic       stop_crc;
     logic       stop_syn;
@@ -350,7 +350,6 @@ package abj_pkg;
     logic [4:0]  iterations;
     logic [31:0] e;
   } cb_entry_t;
-
 
   // JOB HAND-OFF
   typedef logic [8*DescBytes-1:0] desc_raw_t;
