@@ -13,12 +13,14 @@ cover: depth 16
 
 [engines]
 bmc: smtbmc bitwuzla
-prove_induction: smtbmc yices
+prove_induction: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 read_slang --top abj_dma_slots_check -D SYNTHESIS abj_pkg.sv abj_dma_pkg.sv abj_fifo.sv abj_ram_1r1w.sv fakeregfile_32x46.sv abj_dma_arb.sv abj_dma_split.sv abj_dma_rd_out.sv abj_dma_rd.sv abj_dma_slots_check.sv
 prep -top abj_dma_slots_check
+prove_induction: memory_map
+prove_induction: flatten
 
 [files]
 rtl/abj_pkg.sv

@@ -233,9 +233,9 @@ module abj_dma_slots_check #(
   end
 
   // INDUCTION STRENGTHENING
-  // These tie the stamps, the lists, the reservation count and the memory model together so
-  // that k-induction closes. They name internal registers of abj_dma_rd and are not part of
-  // the unit's contract.
+  // These tie the stamps, the lists, the reservation count, each client's share and the memory
+  // model together so that k-induction closes. They name internal registers of abj_dma_rd and
+  // are not part of the unit's contract.
   logic [Used-1:0][FillBits+1:0] owed;  // beats the memory still owes each ID
   logic [FillBits+4:0]           reserved;
   logic [FillBits+4:0]           accounted;
@@ -272,6 +272,16 @@ module abj_dma_slots_check #(
     assign split_left   = u_rd.g_split[c].g_on.u_split.beats_left_q;
     assign split_page   = u_rd.g_split[c].g_on.u_split.beat_addr_q[abj_dma_pkg::PageBits-1:0];
 
+    // Buffer beats the client holds or has reserved
+    logic [FillBits+4:0] share_held;
+
+    assign share_held = (FillBits + 5)'(list_count[c]) + (FillBits + 5)'(r0_valid && r0_hit[c]) +
+                        (FillBits + 5)'(owed[c]) +
+                        ((u_rd.ar_q_valid && u_rd.ar_q.id == abj_pkg::axi_id_t'(c)) ?
+                         (FillBits + 5)'(u_rd.ar_q.len) + 1'b1 : '0) +
+                        ((u_rd.ar_next_valid_q && u_rd.ar_next_q.id == abj_pkg::axi_id_t'(c)) ?
+                         (FillBits + 5)'(u_rd.ar_next_q.len) + 1'b1 : '0);
+
     always_comb begin
       if (rst_ni && started_q) begin
         burst_count_c : assert (32'(burst_count_q[c]) <= MaxReads);
@@ -284,6 +294,8 @@ module abj_dma_slots_check #(
                  split_last == (32'(split_left) == 32'(split_beats)) &&
                  32'(split_page) + 32'(split_beats) <= abj_dma_pkg::PageBeats));
         beats_left_c : assert (!split_active || split_left != '0);
+        share_c : assert (32'(u_rd.quota_q[c]) + 32'(share_held) == 32'(u_rd.ClientCap));
+        list_bound_c : assert (32'(list_count[c]) <= 32'(u_rd.ClientCap));
         head_stamp_c :
         assert (list_count[c] == '0 || (!free_map[u_rd.head_q[c]] &&
                 slot_client_q[u_rd.head_q[c]] == 1'(c) &&
@@ -319,6 +331,11 @@ module abj_dma_slots_check #(
       if (rst_ni && started_q) begin
         stamp_in_window_c :
         assert (free_map[s] || (seq_t'(place - popped_q[owner]) < seq_t'(list_count[owner])));
+        head_unique_c :
+        assert (free_map[s] || place != popped_q[owner] || slot_t'(s) == u_rd.head_q[owner]);
+        tail_unique_c :
+        assert (free_map[s] || seq_t'(place + 1'b1) != landed_q[owner] ||
+                slot_t'(s) == u_rd.tail_q[owner]);
         link_to_next_c :
         assert (free_map[s] || seq_t'(place + 1'b1) == landed_q[owner] ||
                 (!free_map[next] && slot_client_q[next] == owner &&
