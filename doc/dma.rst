@@ -281,11 +281,14 @@ ARREADY, quiesce, kill and the R response code. The harness answers each
 ID's bursts in AR order, with R beats of the two IDs interleaved freely. To
 close the induction, the harness also asserts that the stamps, the list
 heads, tails and links, the reservation count, the outstanding count and the
-splitters' offered lengths agree with its own records. These name registers
-inside ``abj_dma_rd`` and are not part of the unit's contract.
+splitters' offered lengths agree with its own records. A used slot that holds
+its client's oldest stamp must be the list head, and one that holds the
+newest stamp the list tail. Each client's ``quota_q`` plus the beats it holds,
+is owed by the memory or has on an AR entry must equal its share. These name
+registers inside ``abj_dma_rd`` and are not part of the unit's contract.
 
-Measured with ``sby -f formal/abj_dma_slots.sby TASK``, the command that
-``make formal`` runs for each task, on a shared and heavily loaded machine:
+Measured by ``make formal`` (targets ``build/formal/abj_dma_slots-TASK.proof``)
+on a shared and heavily loaded machine:
 
 .. list-table::
    :header-rows: 1
@@ -295,42 +298,30 @@ Measured with ``sby -f formal/abj_dma_slots.sby TASK``, the command that
      - Result
    * - ``cover``
      - 16 cycles
-     - PASS, 53 s. A cut burst after 3 cycles, both clients popping after
+     - PASS, 13 s. A cut burst after 3 cycles, both clients popping after
        10, a freed slot given again after 12, a full 8-slot share after 15
    * - ``bmc``
      - 12 cycles
-     - PASS, 71 s under bitwuzla
+     - PASS, 108 s under bitwuzla
    * - ``prove_induction``
      - k = 1
-     - not decided, see below
+     - PASS, 251 s under bitwuzla
 
 The bounded task checks every input sequence of 12 cycles from reset. That
 depth reaches cut bursts, pops of both clients and a freed slot given again,
-which are the cases where a slot could be given twice or a beat lost, but
-not a full share or a full buffer. A depth of 16, which reaches a full
-share, was still at step 13 after five minutes, past the formal step's limit
-of 300 s per task. The k-induction task is the unbounded proof. Its
-invariants pass the base case, but the induction step did not end in the
-time we had on the shared machine, so the task is listed in
-``formal/known_issues.list``. The concurrent forms pass on every seed of
+but not a full share or a full buffer. The k-induction task is the unbounded
+proof and covers those too. It maps the memories to flops and runs under
+bitwuzla, and its step took 251 s of the 300 s allowed per task, so a slower
+or busier machine may stop it. The concurrent forms pass on every seed of
 ``dma_slots`` and ``dma_slots_kill``.
 
-We looked for the part of the induction step that does not end. With the
-memories mapped to flops, neither yices (13 minutes) nor bitwuzla (8
-minutes) finished the step, and abc pdr had not converged after 15 minutes.
-As a diagnostic, and not as a proof, we then checked one group of assertions
-at a time with every other assertion assumed in both cycles of the step. The
-two counting properties (slots in use against listed beats, and the
-reservation count), the eight slot rules themselves, and the client, burst
-and AR facts each closed in under five minutes. The per-slot facts (stamp
-window, links and distinct stamps) did not close in the 4 to 10 minutes we
-gave them, even for the window of a single slot. With the counting
-properties and the share helpers below left out of the assumptions, one
-slot's window closed in about a minute. Helper invariants that name the list
-head and tail by their stamps, and per-client shares that tie ``quota_q`` to
-the beats each client holds or has reserved, hold to a depth of 10 from
-reset but did not make the whole step end within 25 minutes under yices, so
-they are not part of the harness.
+Before the head, tail and share invariants were added, the step did not end
+under yices (13 minutes) or bitwuzla (8 minutes), and abc pdr had not
+converged after 15 minutes. A diagnostic run, with every other assertion
+assumed in both cycles of the step, showed that the per-slot facts (stamp
+window, links and distinct stamps) were the part that did not close. With
+the new invariants, yices still had not ended the step after 20 minutes,
+while bitwuzla closes it.
 
 Results
 -------

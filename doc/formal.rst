@@ -40,10 +40,13 @@ after the other, which took 3 min 40 s in all. The longest task is the HARQ
 steps. The two hazard tasks were measured again on their own, by
 ``make build/formal/abj_ldpc_hazard-prove.proof`` and
 ``make build/formal/abj_ldpc_hazard-cover.proof``, after the mark table
-took its clears a cycle late, so the total above predates them. The machine
-then ran at a load average near 50. The prove task took 62 s of process
-time for its 247 s of wall clock, and one earlier run under the same load
-reached the 300 s limit.
+took its clears a cycle late, and so were the three tasks of the DMA slot
+proof, by ``make build/formal/abj_dma_slots-TASK.proof``, after its induction
+aids were added. The total above predates both. These runs shared the
+machine at a load average near 50. The hazard prove task took 62 s of
+process time for its 247 s of wall clock, and one earlier run under the same
+load reached the 300 s limit. The slot induction, at 251 s, is now the
+longest task.
 
 .. list-table::
    :header-rows: 1
@@ -161,17 +164,18 @@ reached the 300 s limit.
      - ``abj_dma_rd``, two clients, 16 slots, two reads outstanding
      - ``abj_dma_slots`` ``bmc``, smtbmc bitwuzla
      - bounded, 12 cycles
-     - PASS, 71 s
+     - PASS, 108 s
    * - The same, unbounded
      - same
-     - ``abj_dma_slots`` ``prove_induction``, smtbmc yices
+     - ``abj_dma_slots`` ``prove_induction``, smtbmc bitwuzla, memories
+       mapped to flops
      - k-induction, k = 1
-     - UNKNOWN, known issue
+     - PASS, 251 s
    * - Reachability of the slot proof
      - same
      - ``abj_dma_slots`` ``cover``, smtbmc yices
      - 16 cycles
-     - PASS, 53 s
+     - PASS, 13 s
    * - Concurrent forms of the FIFO properties
      - ``abj_fifo``, Depth 4
      - test ``formal_sva_fifo``, seeds 1 to 3

@@ -122,12 +122,12 @@ every top-level test against the C reference models.
 * HARQ write-back runs at about 0.6 beats per cycle at 100 cycles of latency,
   because each column is one short burst and eight write bursts may be open.
   The combiner holds about 12,700 flops of column registers.
-* The read-buffer slot proof of the DMA is bounded at 12 cycles, which does
-  not reach a full share of the buffer. Its unbounded task ends undecided and
-  is listed in `formal/known_issues.list`. Two parts of the other proofs are
-  weaker than stated in simulation: a HARQ read request held on offer is
-  checked to 32 cycles only, and the clearing bound of the LDPC scoreboard is
-  counted in drain chances, not cycles (`doc/formal.rst`).
+* The unbounded read-buffer slot proof of the DMA took 251 s of the 300 s
+  allowed per formal task on the loaded machine, so a slower one may stop it
+  (`doc/dma.rst`). Two parts of the other proofs are weaker than stated in
+  simulation: a HARQ read request held on offer is checked to 32 cycles only,
+  and the clearing bound of the LDPC scoreboard is counted in drain chances,
+  not cycles (`doc/formal.rst`).
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
   bit 10 of the stored beta) are never reached by any test, including
   `turbo_siso_saturated` with every input at +-31 and scaling off (largest
