@@ -296,7 +296,7 @@ coverage: $(MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
 # PASS counts. A counterexample, an undecided proof, an error or a timeout fails the task.
 # Tasks named in formal/known_issues.list still run, and their failures are listed apart.
 FORMAL_DIR     := build/formal
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
 FORMAL_KNOWN   := formal/known_issues.list
 formal_tasks    = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]\+$$/p}' $(1))
 FORMAL_RUNS    := $(foreach f,$(wildcard formal/*.sby),$(addprefix $(FORMAL_DIR)/$(basename $(notdir $(f)))-,$(call formal_tasks,$(f))))

@@ -22,7 +22,7 @@ Running
 ``make formal`` runs every task of every ``formal/*.sby`` file in its own
 folder under ``build/formal/``, and ``make ci`` runs it as one of its steps. A
 task passes only when SymbiYosys ends with PASS. A counterexample, an
-undecided proof, an error or the timeout (``FORMAL_TIMEOUT``, 300 s of wall
+undecided proof, an error or the timeout (``FORMAL_TIMEOUT``, 600 s of wall
 time per task) fails it. Tasks named in ``formal/known_issues.list`` still
 run, and their failures are printed as KNOWN-FAIL and are not counted. The
 list is empty in this build. The step ends with ``N formal tasks passed, N
@@ -46,7 +46,9 @@ aids were added. The total above predates both. These runs shared the
 machine at a load average near 50. The hazard prove task took 62 s of
 process time for its 247 s of wall clock, and one earlier run under the same
 load reached the 300 s limit. The slot induction, at 251 s, is now the
-longest task.
+longest task. The task limit was raised from 300 s to 600 s for that
+reason, so that a loaded machine does not end a proof that finishes on a
+quiet one.
 
 .. list-table::
    :header-rows: 1
