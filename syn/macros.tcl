@@ -3,12 +3,14 @@
 # its pins to leave on M4 and turn onto M5. Mirrored macros are avoided, because the router left
 # hundreds of M4 spacing violations at the pin edge of every macro turned by MY or R180.
 # Pin edges also keep clear of the M5 power straps, which run every 5.4 um from 0.3 um into the
-# core. With a strap pair 1 um outside a pin edge, the router shorted M4 pin wires to VDD and VSS,
-# so every pin edge sits 3.2 um past a strap, where it routed clean.
+# core. Each strap pair drops a via stack onto every rail, and its M4 landings block the pin wires
+# that run left, so every pin wire has to turn onto M5 between the pin edge and the straps. With a
+# pair 1 um outside a pin edge, the router shorted M4 pin wires to VDD and VSS, and at 3.2 um it
+# still left a few, so every pin edge sits 4.6 um past a strap and the next pair lies over the macro.
 set channel 10.0
 set strap_pitch 5.4
 set strap_offset 0.3
-set strap_clearance 3.2
+set strap_clearance 4.6
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 set block [ord::get_db_block]
