@@ -485,9 +485,12 @@ PNR_RESULTS = $(PNR_DIR)/results/asap7/$(BLOCK)/base
 PNR_CORES  ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
 FLOW        = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(BLOCK) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
-              OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(BLOCK).v NUM_CORES=$(PNR_CORES)
+              OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(BLOCK).v NUM_CORES=$(PNR_CORES) \
+              $(PNR_FLOW_VARS) $(if $(PNR_RESUME),-o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.v -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.sdc)
 
 # PNR_KEEP_NETLIST=1 lays out the netlist of the last synthesis again, for a change of layout settings.
+# PNR_RESUME=1 with it keeps the stages already made and goes on from the first one missing, for a
+# change that only touches a later stage (delete the results of the first stage to redo).
 # The equivalence check runs even after a timing or DRC miss, so that the report has every figure.
 # The report fails on a missing figure as on a miss.
 pnr: FORCE
