@@ -32,6 +32,13 @@ SYNTH_AREA = awk -v top=$(1) '/Chip area for module/ && substr($$5, length($$5) 
 # PLACE AND ROUTE
 PNR_EXE := /usr/local/bin/laypnr
 
+# Without a skew limit, laypnr's clock tree gives the macro clock pins of abj_ldpc_core skew on
+# purpose, up to 370 ps ahead of the flops, and hold repair then pads every macro read. Under
+# -max_skew 60 it builds a tree of 9 levels with 45.5 ps of skew. The flow's own two options stay,
+# because CTS_ARGS replaces them.
+PNR_CTS_ARGS_abj_ldpc_core := -sink_clustering_enable -repair_clock_nets -max_skew 60
+PNR_FLOW_VARS = $(if $(PNR_CTS_ARGS_$(BLOCK)),CTS_ARGS='$(PNR_CTS_ARGS_$(BLOCK))')
+
 # EQUIVALENCE
 EQ_REF = gatesyn ref --top $(BLOCK) $(addprefix --lib ,$(EQ_BOXES)) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings -f $(SYN_DIR)/$(BLOCK).f
 
