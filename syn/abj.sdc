@@ -13,8 +13,8 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 # Port delays are taken from a virtual copy of the clock that arrives late. A unit's ports face
 # flops of the neighbouring units, whose clock comes through the same tree as the unit's own
 # flops, so an input against the ideal edge would need the whole insertion delay in hold delay.
-# 80 ps is the estimate until the clock tree exists. After it, syn/post_cts.tcl sets the median
-# clock arrival at the unit's flops instead.
+# 80 ps is the estimate until the clock tree exists. After it, syn/post_cts.tcl counts the port
+# delays from the clock's arrival at the unit's median register clock pin instead.
 set io_latency 80
 create_clock -name clk_io -period $period
 set_clock_latency -source $io_latency [get_clocks clk_io]
