@@ -357,16 +357,20 @@ layout settings.
    * - ``abj_ldpc_core``
      - LDPC core with the shared memories (124 macros)
      - ``rtl/abj_ldpc_core.f``
-   * - ``abj_rate_rec``
-     - NR rate recovery
-     - ``rtl/abj_rate_rec.f``
-   * - ``abj_harq``
-     - HARQ combiner
-     - ``rtl/abj_harq.f``
+   * - ``abj_cb_ctrl``
+     - LDPC loader, rate recovery, HARQ, output pass, packer and CRC, with the
+       LDPC core's ports
+     - ``rtl/abj_cb_ctrl.f``
 
-These units leave out a small part of the top: the loader, output pass, packer
-and CRC instance of ``abj_cb_ctrl`` around its core, the two instances of
-``abj_dma_rd_share`` and the reset synchronizer.
+The units add up to the top. ``abj_ldpc`` holds ``abj_cb_ctrl`` and
+``abj_ldpc_core`` side by side with no logic of its own, and every other
+instance of ``abj_top`` is a unit, except two small ones:
+
+* the reset synchronizer ``u_rst_sync`` (``abj_rst_sync``), and
+* the table read share ``u_table_share`` (``abj_dma_rd_share``) between the
+  queue, the turbo decoder and the LDPC path.
+
+The top also ties off the DMA client channels that no unit uses.
 
 Layout settings
 ~~~~~~~~~~~~~~~
@@ -383,16 +387,20 @@ Tcl hooks beside it.
 * ``syn/macros.tcl`` places the macros in rows from the lower left corner of
   the core, sorted by size, all in orientation R0. Every macro has all its
   signal pins on its left edge, and each gets a channel of at least 10 um on
-  that side. Each pin edge sits 3.2 um past a pair of M5 power straps (every
-  5.4 um). Rows are 10 um apart. ``MACRO_PLACE_HALO`` is 2 um each way. The fake
-  macros have no layout, so ``GDS_ALLOW_EMPTY`` names them. Their single
-  Liberty file is read at both corners.
+  that side. Each pin edge sits 4.6 um past a pair of M5 power straps (every
+  5.4 um), so the next pair runs over the macro. The via stacks that tie each
+  strap to the rails have M4 landings, and the pin wires must turn onto M5
+  before they reach them. Rows are 10 um apart. ``MACRO_PLACE_HALO`` is 2 um
+  each way. The fake macros have no layout, so ``GDS_ALLOW_EMPTY`` names them.
+  Their single Liberty file is read at both corners.
 * ``syn/feedthrough.tcl`` puts one buffer on each net that runs from an input
   port to an output port, after port buffering, so that hold repair has a cell
   to grow on such a wire.
-* ``syn/post_cts.tcl`` sets the latency of the port clock from the finished
-  clock tree and runs the timing repair of that step in place of the flow's,
-  see below.
+* The clock tree of a unit with macros is built under a skew limit of 60 ps.
+  Without it, the tree of ``abj_ldpc_core`` clocked the macros up to 370 ps
+  ahead of the flops on purpose. ``tools/README.rst`` gives the option.
+* ``syn/post_cts.tcl`` sets the port delays against the finished clock tree
+  and runs the timing repair of that step in place of the flow's, see below.
 * ``syn/final_figures.tcl`` writes the worst setup and hold slack of each
   corner, the cell and macro counts, the nets without wires and the design
   area into ``6_figures.rpt`` after the final extraction.
@@ -403,12 +411,21 @@ against a virtual copy of the clock (``clk_io``), because the unit's ports
 face flops of the neighbouring units, which hang on the same clock tree as
 the unit's own flops. Against the ideal edge, a path from an input to a flop
 needs the whole insertion delay of the tree in hold delay. Before the clock
-tree exists, ``clk_io`` is 80 ps late. After it, ``syn/post_cts.tcl`` sets
-the median clock arrival at the unit's flops as the latency of ``clk_io``
-and only then repairs setup and hold. A fixed latency did not fit every
-unit. The insertion delay was about 125 ps in ``abj_queue`` and far longer
-in ``abj_ldpc_core`` (see Layout results), whose first layout missed hold by
-575 ps at its ports.
+tree exists, ``clk_io`` is 80 ps late. After it, ``syn/post_cts.tcl`` picks
+the register clock pin with the median clock arrival and sets every port delay
+against the clock at that pin (``set_input_delay -reference_pin``), and only
+then repairs setup and hold. The reference pin follows the tree at each corner
+and through every later step, the final extraction included.
+
+A fixed latency did not fit every unit, because the insertion delay was about
+125 ps in ``abj_queue`` and over 400 ps in ``abj_ldpc_core``. A latency taken
+from the tree fitted one corner only. In ``abj_ldpc_core`` the median
+arrival that set it was 247.9 ps, the BC figure, while the tree took 425 to
+443 ps at WC. Hold repair then started from -157.9 ps, at write data of the Q
+FIFO macros fed from the inputs. With the reference pin, the same tree on the
+same placement started hold repair from -49.2 ps, within the clock
+uncertainty, at 15,240 endpoints. Both figures are from the hold repair of
+two runs of ``make pnr BLOCK=abj_ldpc_core`` on one placement.
 
 Most hold repair comes from the 50 ps of clock uncertainty, which the top's
 constraints apply to hold as well as setup. Every short path between flops
@@ -482,6 +499,15 @@ final extraction.
      - equivalent
      - ``make pnr BLOCK=abj_turbo_core``
      - ``8d55d7c``
+   * - ``abj_dma``
+     - 89,944
+     - 12,308 um², 49%
+     - 572.1 ps, 822.1 ps
+     - 17.3 ps, 3.1 ps
+     - 0
+     - equivalent
+     - ``make pnr BLOCK=abj_dma``
+     - ``bc45814``
 
 ``abj_regs``, ``abj_queue`` and ``abj_dispatch`` meet every rule. Their
 hold margin at BC is thin, and in ``abj_queue`` and ``abj_dispatch`` the
@@ -522,35 +548,66 @@ The first attempt at ``abj_turbo_core`` timed its ports against the ideal
 clock, without the reset exception, and missed hold at BC by 9.3 ps on the
 removal check from ``rst_ni``. It had no equivalence result.
 
-Three units have no row yet:
+``abj_dma`` meets every rule on its fifth macro placement, run with
+``PNR_CORES=3``. Its read buffer took four attempts before. The flow's macro
+placer turned two of the four ``fakeregfile_128x64`` by R180 and left 2.7 um
+before one pin edge, and the router left 514 violations, nearly all on M4 at
+that pin edge. Pairs placed back to back, with every second macro turned by
+MY, left 945, at the pin edges of the turned macros. With every macro in R0
+and a 10 um channel, 302 were left, shorts of M4 pin wires to VDD and VSS at
+the one pin edge that lay 1 um past a pair of M5 power straps. With each pin
+edge 3.2 um past the straps, detailed routing was still at work when we
+stopped it, with 26 to 30 violations at the pin edges. With each pin edge
+4.6 um past the straps and the clock tree under the skew limit, the router
+finished with no violation.
 
-* ``abj_dma`` has the settings above. Its read buffer took four attempts at
-  macro placement. The flow's macro placer turned two of the four
-  ``fakeregfile_128x64`` by R180 and left 2.7 um before one pin edge, and the
-  router left 514 violations, nearly all on M4 at that pin edge. Pairs placed
-  back to back, with every second macro turned by MY, left 945, at the pin
-  edges of the turned macros. With every macro in R0 and a 10 um channel, 302
-  were left, shorts of M4 pin wires to VDD and VSS at the one pin edge that
-  lay 1 um past a pair of M5 power straps. With each pin edge 3.2 um past the
-  straps, detailed routing was still at work when we stopped it, with 26 to 30
-  violations at the pin edges from its sixth to its twenty-first iteration.
-  The best figure is 26 violations, and the unit has no timing or equivalence
-  figure after routing yet.
-* ``abj_ldpc_core`` was stopped during clock tree synthesis, with the 80 ps
-  port clock and the flow's macro placer. Its clock reached the flops after up
-  to 727 ps and the macro clock pins after 345 ps (WC), a skew of 429 ps. Hold
-  repair inserted 121,359 buffers and still missed by 93 ps at the write data
-  of the Q FIFO macros, and setup missed by 488 ps from ``b_land_q`` of the
-  scheduler to the output ``out_hard_o``. The macro placer also warned that
-  about 156 wires too many had to pass between the macros. It has not been
-  laid out again with the settings above.
-* ``abj_rate_rec`` and ``abj_harq`` have not been laid out.
+``abj_ldpc_core`` misses after two attempts, because global routing ended
+with congestion and the unit has no routed figure. The second attempt ran
+``make pnr BLOCK=abj_ldpc_core`` with ``PNR_CORES=3`` on commit ``53267da``,
+with the macros in rows and the settings above. Its figures up to global
+routing are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Cells, area after the clock tree
+     - 258,248 and 124 macros, 73,175 um² at 45% utilization
+   * - Clock tree (WC)
+     - latency 425.3 to 442.6 ps, skew 17.4 ps
+   * - Repair after the clock tree
+     - 5,861 buffers for setup, 29,573 for hold
+   * - Setup WC, BC after the clock tree
+     - 132.4 ps, 734.5 ps
+   * - Hold WC, BC after the clock tree
+     - 37.4 ps, 1.5 ps
+   * - Global routing
+     - 397,462 tracks over capacity on 327,629 gcell edges after 30
+       congestion iterations, 54% of all tracks in use
+   * - Equivalence
+     - not run
+
+The slacks after the clock tree are on placement parasitics, from timing the
+saved result of that step outside the make target. The overflow is nearly all
+horizontal. M6 carries 73% of its tracks and 198,625 of the 386,268 units of
+congestion, and M2 and M4 most of the rest. It lies in the macro field, from
+x = 80 um to 280 um and up to y = 240 um, while the strip of about 110 um
+above the macro rows is almost free. The macros block M1 to M4, so across a row of
+macros only M6 runs horizontally, and the logic between the pool, sign and Q
+FIFO macros sits in the 10 um channels and has to cross the rows there. A
+third attempt would keep the macros out of the middle of the core (columns
+along the core edges, pins facing inward), leave the logic one open region, or
+route on M8 and M9 as well. The first attempt used the flow's macro placer
+and was stopped during clock tree synthesis, with a skew of 429 ps between
+the flops and the macro clock pins, 121,359 hold buffers and a setup miss of
+488 ps at ``out_hard_o``.
 
 Every equivalence check that ran proved the routed netlist equal to the RTL.
-The reference now reads the macros as black boxes, and a check of the
-synthesized ``abj_dma`` netlist with its four ``fakeregfile_128x64`` as boxes
-passed in 2 min 47 s outside ``make pnr``. No routed netlist with macros has
-reached the equivalence step yet.
+The macros are black boxes on both sides. The routed ``abj_dma``, with its
+four ``fakeregfile_128x64`` compared at their pins, was proven equal in about
+a minute within ``make pnr``. Any value may stand for an x of its reference,
+which reads past the end of arrays (``tools/README.rst``).
 
 Gate level
 ----------
