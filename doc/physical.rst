@@ -446,10 +446,12 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Each row is one run of the make target in that row, with the settings above,
-``PNR_CORES=2`` and the RTL of the commit given. Cells are standard cells
-after layout, without fill and tap cells, and the area is that of all cells
-but fill, macros included. Slack is the worst over all endpoints after the
-final extraction.
+``PNR_CORES=2`` (3 for ``abj_dma`` and ``abj_cb_ctrl``) and the RTL of the
+commit given. Cells are standard cells after layout, without fill and tap
+cells, and the area is that of all cells but fill, macros included. Slack is
+the worst over all endpoints after the final extraction. The first four rows
+were taken before the port delays moved onto the reference pin, with the
+median clock arrival as the latency of ``clk_io``.
 
 .. list-table::
    :header-rows: 1
@@ -508,6 +510,15 @@ final extraction.
      - equivalent
      - ``make pnr BLOCK=abj_dma``
      - ``bc45814``
+   * - ``abj_cb_ctrl``
+     - 379,999
+     - 47,090 um², 48%
+     - 110.2 ps, 601.7 ps
+     - 36.4 ps, 5.6 ps
+     - 0
+     - equivalent
+     - ``make pnr BLOCK=abj_cb_ctrl``
+     - ``a340b56``
 
 ``abj_regs``, ``abj_queue`` and ``abj_dispatch`` meet every rule. Their
 hold margin at BC is thin, and in ``abj_queue`` and ``abj_dispatch`` the
@@ -560,6 +571,17 @@ edge 3.2 um past the straps, detailed routing was still at work when we
 stopped it, with 26 to 30 violations at the pin edges. With each pin edge
 4.6 um past the straps and the clock tree under the skew limit, the router
 finished with no violation.
+
+``abj_cb_ctrl`` meets every rule at its first attempt, with ``PNR_CORES=3``.
+Its RTL is that of commit ``a340b56``, where the LDPC core has left
+``abj_cb_ctrl`` for a place beside it in the wrapper ``abj_ldpc``. The
+unit has no macros, 51,759 registers and 4,792 port bits. Hold repair after
+the clock tree inserted 55,639 buffers at 36,709 endpoints. The worst setup
+path runs from the loader's ``cb_addr_q`` to the output ``table_req_o``, and
+the worst hold path at BC from the HARQ side's ``cb_q`` to its ``wr_base_q``.
+The same run on the RTL of ``4c05a46`` gave 379,200 cells, 46,881 um² at 48%,
+setup 242.6 ps and 670.9 ps, hold 35.3 ps and 1.1 ps, no DRC violation and
+an equivalent netlist.
 
 ``abj_ldpc_core`` misses after two attempts, because global routing ended
 with congestion and the unit has no routed figure. The second attempt ran
