@@ -619,8 +619,12 @@ above the macro rows is almost free. The macros block M1 to M4, so across a row 
 macros only M6 runs horizontally, and the logic between the pool, sign and Q
 FIFO macros sits in the 10 um channels and has to cross the rows there. A
 third attempt would keep the macros out of the middle of the core (columns
-along the core edges, pins facing inward), leave the logic one open region, or
-route on M8 and M9 as well. The first attempt used the flow's macro placer
+along the core edges, pins facing inward) and leave the logic one open
+region, or route on M8 and M9 as well. Global routing of the saved result of
+the clock tree step on M2 to M9, outside the make target, ended with 440
+units of congestion left instead of 386,268, and M6 at 52% of its tracks.
+The platform's RC values stop at M7, so the timing of such a layout would
+need values for M8 and M9 first. The first attempt used the flow's macro placer
 and was stopped during clock tree synthesis, with a skew of 429 ps between
 the flops and the macro clock pins, 121,359 hold buffers and a setup miss of
 488 ps at ``out_hard_o``.
