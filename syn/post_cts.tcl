@@ -19,6 +19,7 @@ if {[llength $arrivals] > 0} {
   set period [get_property [get_clocks clk_i] period]
   set inputs [all_inputs -no_clocks]
   set outputs [all_outputs]
+  # Same delays as syn/abj.sdc, only the clock edge moves.
   unset_input_delay -clock clk_io $inputs
   unset_output_delay -clock clk_io $outputs
   set_input_delay -clock clk_i -reference_pin $reference -max [expr {0.3 * $period}] $inputs
