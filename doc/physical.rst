@@ -445,13 +445,12 @@ made anywhere.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one run of the make target in that row, with the settings above,
-``PNR_CORES=2`` (3 for ``abj_dma`` and ``abj_cb_ctrl``) and the RTL of the
-commit given. Cells are standard cells after layout, without fill and tap
-cells, and the area is that of all cells but fill, macros included. Slack is
-the worst over all endpoints after the final extraction. The first four rows
-were taken before the port delays moved onto the reference pin, with the
-median clock arrival as the latency of ``clk_io``.
+Each row is one run of the make target in that row, with the settings above
+and the RTL of the commit given. ``PNR_CORES`` was 2 for ``abj_regs`` and
+``abj_dispatch`` and 3 for the others. Cells are standard cells after layout,
+without fill and tap cells, and the area is that of all cells but fill,
+macros included. Slack is the worst over all endpoints after the final
+extraction.
 
 .. list-table::
    :header-rows: 1
@@ -466,41 +465,41 @@ median clock arrival as the latency of ``clk_io``.
      - Make target
      - Commit
    * - ``abj_regs``
-     - 4,359
-     - 547 um², 51%
-     - 655.6 ps, 832.9 ps
-     - 20.1 ps, 2.5 ps
+     - 4,343
+     - 548 um², 51%
+     - 612.3 ps, 837.8 ps
+     - 17.1 ps, 2.9 ps
      - 0
      - equivalent
      - ``make pnr BLOCK=abj_regs``
-     - ``8d55d7c``
+     - ``7677725``
    * - ``abj_queue``
-     - 56,930
-     - 7,061 um², 55%
-     - 423.4 ps, 897.5 ps
-     - 22.7 ps, 0.8 ps
+     - 51,276
+     - 6,565 um², 51%
+     - 445.8 ps, 892.7 ps
+     - 20.7 ps, 7.0 ps
      - 0
      - equivalent
      - ``make pnr BLOCK=abj_queue``
-     - ``8d55d7c``
+     - ``7677725``
    * - ``abj_dispatch``
      - 1,862
-     - 164 um², 66%
-     - 638.8 ps, 805.0 ps
-     - 28.9 ps, 4.7 ps
+     - 165 um², 66%
+     - 633.6 ps, 803.1 ps
+     - 26.1 ps, 4.2 ps
      - 0
      - equivalent
      - ``make pnr BLOCK=abj_dispatch``
-     - ``8d55d7c``
+     - ``5e1e7a2``
    * - ``abj_turbo_core``
-     - 115,867
-     - 14,025 um², 39%
-     - 427.6 ps, 695.9 ps
-     - 29.2 ps, -10.9 ps
+     - 106,309
+     - 13,284 um², 37%
+     - 412.1 ps, 687.8 ps
+     - 22.8 ps, 3.1 ps
      - 0
      - equivalent
      - ``make pnr BLOCK=abj_turbo_core``
-     - ``8d55d7c``
+     - ``5e1e7a2``
    * - ``abj_dma``
      - 89,944
      - 12,308 um², 49%
@@ -520,47 +519,22 @@ median clock arrival as the latency of ``clk_io``.
      - ``make pnr BLOCK=abj_cb_ctrl``
      - ``a340b56``
 
-``abj_regs``, ``abj_queue`` and ``abj_dispatch`` meet every rule. Their
-hold margin at BC is thin, and in ``abj_queue`` and ``abj_dispatch`` the
-worst hold path ends at a port: ``table_addr_o`` from ``abj_job_ctrl`` in
-``abj_queue``, and the path from ``dec_start_i`` to ``turbo_start_o`` in
-``abj_dispatch``. The port clock latency came to 48.5 ps in ``abj_regs``,
-111.4 ps in ``abj_queue`` and 36.9 ps in ``abj_dispatch``, which has four
-flops.
+Every unit but ``abj_ldpc_core`` meets every rule. The RTL of the first five
+rows is that of ``8d55d7c``, as no RTL changed in the commits given. The hold
+margin at BC is thin in every unit. In ``abj_turbo_core`` the worst hold path
+at BC runs between two flops (``f2_step_q`` to ``f3_step_q``).
 
-``abj_turbo_core`` misses hold at BC by 10.9 ps, and that figure is listed as
-a miss after two attempts. The 318 failing endpoints are all output ports
-(``turbo_land_req_o``, ``turbo_qf_req_o``, ``out_o``, ``turbo_pool_req_o``,
-``result_o``, ``out_req_o``, ``in_req_o`` and ``out_valid_o``), and no
-endpoint fails at WC. The worst paths run from a flop of the controller
-(``u_ctrl.post_sum_q``, ``u_ctrl.post_cycles_q``) through an inverter and an
-AND gate to ``result_o``. The port clock latency of 158.1 ps is the median
-clock arrival at the 14,871 register clock pins of the unit, which
-``syn/post_cts.tcl`` measures after the clock tree on placement parasitics.
-The same median after the final extraction is 139.5 ps. Timed on the
-parasitics of global routing, the flop that drives ``result_o[61]`` takes its
-clock at 167.3 ps at BC and the path meets hold by 18.6 ps. After the final
-extraction that clock arrives at 139.5 ps, so the path loses 27.8 ps while the
-port clock keeps its estimate. Paths between two flops of the unit see the
-earlier clock at both ends, and none of them fails.
+The earlier runs of the same four units kept the port delays on ``clk_io``,
+with the median clock arrival after the clock tree as its latency.
+``abj_turbo_core`` then missed hold at BC by 10.9 ps at 318 output ports,
+such as ``result_o``, because the median was taken on placement parasitics
+(158.1 ps) and the extracted tree arrived at 139.5 ps, so the ports kept a
+port clock 18.6 ps late. The reference pin moves with the extracted tree, and
+the same unit now meets hold at every port. A still earlier attempt timed its
+ports against the ideal clock, without the reset exception, and missed hold
+at BC by 9.3 ps on the removal check from ``rst_ni``.
 
-Timed again with the port clock at the extracted median, the same layout meets
-setup and hold at both corners. Its worst hold slack is then 10.6 ps at WC and
-3.1 ps at BC, between two flops, and 7.7 ps at the outputs at BC. The same
-timing of ``abj_queue`` raises its worst hold slack at BC from 0.8 ps to
-6.7 ps. These are second timings of saved layouts with a changed constraint,
-not layout results. Taking the port clock from the extracted tree before the final
-figures, or a hold margin for the repair after global routing, is the next
-step for the flow, and neither has been run through the make target. The
-endpoint count, the medians, the global-routing timing and these second
-timings come from timing the saved layouts again, outside the make target.
-
-The first attempt at ``abj_turbo_core`` timed its ports against the ideal
-clock, without the reset exception, and missed hold at BC by 9.3 ps on the
-removal check from ``rst_ni``. It had no equivalence result.
-
-``abj_dma`` meets every rule on its fifth macro placement, run with
-``PNR_CORES=3``. Its read buffer took four attempts before. The flow's macro
+``abj_dma`` meets every rule on its fifth macro placement. Its read buffer took four attempts before. The flow's macro
 placer turned two of the four ``fakeregfile_128x64`` by R180 and left 2.7 um
 before one pin edge, and the router left 514 violations, nearly all on M4 at
 that pin edge. Pairs placed back to back, with every second macro turned by
@@ -572,8 +546,7 @@ stopped it, with 26 to 30 violations at the pin edges. With each pin edge
 4.6 um past the straps and the clock tree under the skew limit, the router
 finished with no violation.
 
-``abj_cb_ctrl`` meets every rule at its first attempt, with ``PNR_CORES=3``.
-Its RTL is that of commit ``a340b56``, where the LDPC core has left
+``abj_cb_ctrl`` meets every rule at its first attempt. Its RTL is that of commit ``a340b56``, where the LDPC core has left
 ``abj_cb_ctrl`` for a place beside it in the wrapper ``abj_ldpc``. The
 unit has no macros, 51,759 registers and 4,792 port bits. Hold repair after
 the clock tree inserted 55,639 buffers at 36,709 endpoints. The worst setup
