@@ -367,8 +367,8 @@ The units add up to the top. ``abj_ldpc`` holds ``abj_cb_ctrl`` and
 instance of ``abj_top`` is a unit, except two small ones:
 
 * the reset synchronizer ``u_rst_sync`` (``abj_rst_sync``), and
-* the table read share ``u_table_share`` (``abj_dma_rd_share``) between the
-  queue, the turbo decoder and the LDPC path.
+* the table read share ``u_table_share`` (``abj_dma_rd_share``), which gives
+  the DMA table client to the queue and to the LDPC path in turn.
 
 The top also ties off the DMA client channels that no unit uses.
 
