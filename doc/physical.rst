@@ -510,14 +510,14 @@ extraction.
      - ``make pnr BLOCK=abj_dma``
      - ``bc45814``
    * - ``abj_cb_ctrl``
-     - 379,999
-     - 47,090 um², 48%
-     - 110.2 ps, 601.7 ps
-     - 36.4 ps, 5.6 ps
+     - 381,077
+     - 47,012 um², 48%
+     - 414.9 ps, 687.4 ps
+     - 22.7 ps, 5.3 ps
      - 0
      - equivalent
      - ``make pnr BLOCK=abj_cb_ctrl``
-     - ``a340b56``
+     - ``0350fd3``
 
 Every unit but ``abj_ldpc_core`` meets every rule. The RTL of the first five
 rows is that of ``8d55d7c``, as no RTL changed in the commits given. The hold
@@ -546,15 +546,36 @@ stopped it, with 26 to 30 violations at the pin edges. With each pin edge
 4.6 um past the straps and the clock tree under the skew limit, the router
 finished with no violation.
 
-``abj_cb_ctrl`` meets every rule at its first attempt. Its RTL is that of commit ``a340b56``, where the LDPC core has left
-``abj_cb_ctrl`` for a place beside it in the wrapper ``abj_ldpc``. The
-unit has no macros, 51,759 registers and 4,792 port bits. Hold repair after
-the clock tree inserted 55,639 buffers at 36,709 endpoints. The worst setup
-path runs from the loader's ``cb_addr_q`` to the output ``table_req_o``, and
-the worst hold path at BC from the HARQ side's ``cb_q`` to its ``wr_base_q``.
-The same run on the RTL of ``4c05a46`` gave 379,200 cells, 46,881 um² at 48%,
-setup 242.6 ps and 670.9 ps, hold 35.3 ps and 1.1 ps, no DRC violation and
-an equivalent netlist.
+``abj_cb_ctrl`` meets every rule at its first attempt. Its RTL is that of
+commit ``0350fd3``, where the LDPC core has left ``abj_cb_ctrl`` for a place
+beside it in the wrapper ``abj_ldpc``. The unit has no macros, 51,861
+registers and 4,792 port bits. Hold repair after the clock tree inserted
+55,508 buffers at 36,278 endpoints. The worst setup path runs from
+``table_base_q`` to ``edge_addr_q`` of the sequencer, and the worst hold path
+at BC from ``crc_in_bits_q`` of the packer into its CRC. Two earlier runs of
+the same target on older RTL also met every rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Cells
+     - Area, utilization
+     - Setup WC, BC
+     - Hold WC, BC
+   * - ``4c05a46``
+     - 379,200
+     - 46,881 um², 48%
+     - 242.6 ps, 670.9 ps
+     - 35.3 ps, 1.1 ps
+   * - ``a340b56``
+     - 379,999
+     - 47,090 um², 48%
+     - 110.2 ps, 601.7 ps
+     - 36.4 ps, 5.6 ps
+
+The worst setup path of ``a340b56`` ran from the loader's ``cb_addr_q`` to the
+output ``table_req_o``.
 
 ``abj_ldpc_core`` misses after two attempts, because global routing ended
 with congestion and the unit has no routed figure. The second attempt ran
