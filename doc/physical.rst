@@ -331,7 +331,8 @@ router DRC violation, a net without wires, negative setup or hold slack at
 either corner, an equivalence result other than a proof, or a missing figure.
 ``make pnr-all`` lays out every unit in turn and prints all their figures.
 ``PNR_KEEP_NETLIST=1`` lays out the last netlist again after a change of the
-layout settings.
+layout settings, and ``PNR_RESUME=1`` with it keeps the stages already made
+and goes on from the first one missing.
 
 .. list-table::
    :header-rows: 1
