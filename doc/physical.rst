@@ -124,7 +124,7 @@ LDPC core alone were taken before it was connected, with the same rules and
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 127,630 um², including 128 macros
+     - 127,640 um², including 128 macros
      -
      - ``make synth``
    * - ``abj_ldpc_core`` cell area
@@ -136,12 +136,12 @@ LDPC core alone were taken before it was connected, with the same rules and
      - the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate
-     - 6.0 ps (``abj_top``, ``JOBS=2``), 3.1 ps (``abj_ldpc_core`` alone)
+     - 47.2 ps (``abj_top``), 3.1 ps (``abj_ldpc_core`` alone)
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair
-     - -79.3 ps at 7 endpoints (``abj_top``, ``JOBS=2``), 20.4 ps
-       (``abj_ldpc_core`` alone)
+     - -79.4 ps at 59 endpoints (``abj_top``), 20.4 ps (``abj_ldpc_core``
+       alone)
      - 0 ps or more
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
@@ -271,10 +271,37 @@ are unchanged.
      - -0.3 ps
 
 The select of the D-stage entry drives 34 loads without buffers in this
-figure. The layout estimate is +6.0 ps, on the packer-to-DMA path. A full
-close still needs one more register stage in the packer's write request, and
-in the core either a duplicated entry select or a re-read of the edge list
-while the D stage waits, which would remove the hold mux.
+figure, and the layout estimate is +6.0 ps, on the packer-to-DMA path.
+
+The packer's write request, the loader's E read address and the result write
+address of the sequencer were then registered (``doc/cb_ctrl.rst``), and rate
+recovery registered its k0 numerator and the end of each pass
+(``doc/rate_rec.rst``). On the final RTL, ``make synth`` (``JOBS=4``) gives a
+layout estimate of +47.2 ps and 59 endpoints with negative slack before
+repair, worst -79.4 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Start point
+     - Worst slack before repair
+   * - 11 job fill and mask bits of ``u_rows`` in rate recovery
+     - chunk count ``chunks_q`` of rate recovery
+     - -79.4 ps
+   * - 47 bits of the landing write data of the turbo controller
+     - landing offset ``offset_q`` of the turbo controller
+     - -59.1 ps
+   * - ``issue_marked_q`` of the LDPC scoreboard
+     - ``d_fresh_q`` of the fetch D stage
+     - -36.6 ps
+
+Each of these changes moved the spare time of synthesis to other paths, and
+two runs of the same sources with two and with four threads gave different
+netlists. The 400 MHz target is therefore missed before repair, by 79.4 ps
+at most, and met by the layout estimate. Every unit that has been routed
+meets setup at WC after repair, with at least 412 ps to spare (see Layout
+results).
 
 Top-level paths
 ---------------
@@ -321,7 +348,7 @@ stayed positive in every run.
 Layout
 ------
 
-``make synth`` gives ``abj_top`` 605,067 cells and 128 macros. That is far
+``make synth`` gives ``abj_top`` 624,933 cells, 128 of them macros. That is far
 past the 40,000 cells up to which we lay out the top whole, so the engine is
 laid out unit by unit, each unit from the same ``syn/config.mk`` and
 ``syn/abj.sdc``. ``make pnr BLOCK=NAME`` synthesizes one unit, places and
