@@ -421,7 +421,9 @@ module abj_ldpc_sched #(
   end
 
   assign shift_data_o = !b_fresh_q ? b_hold_q : b_land_q ? land_row : b_pool_row;
-  assign rd_sign_o = b_fresh_q ? sign_rdata_i : b_sign_hold_q;
+  // The sign memory is unwritten before the first code block, and its signs only scale the
+  // zero record of the first iteration, so they are forced to zero there as the record is.
+  assign rd_sign_o = b_it0_q ? '0 : b_fresh_q ? sign_rdata_i : b_sign_hold_q;
 
   always_ff @(posedge clk_i) begin
     if (b_fresh_q && !b_advance) begin
