@@ -124,7 +124,7 @@ LDPC core alone were taken before it was connected, with the same rules and
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 127,640 um², including 128 macros
+     - 127,637 um², including 128 macros
      -
      - ``make synth``
    * - ``abj_ldpc_core`` cell area
@@ -136,11 +136,11 @@ LDPC core alone were taken before it was connected, with the same rules and
      - the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate
-     - 47.2 ps (``abj_top``), 3.1 ps (``abj_ldpc_core`` alone)
+     - 32.8 ps (``abj_top``), 3.1 ps (``abj_ldpc_core`` alone)
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair
-     - -79.4 ps at 59 endpoints (``abj_top``), 20.4 ps (``abj_ldpc_core``
+     - -289.4 ps at 81 endpoints (``abj_top``), 20.4 ps (``abj_ldpc_core``
        alone)
      - 0 ps or more
      - ``make synth``
@@ -276,9 +276,16 @@ figure, and the layout estimate is +6.0 ps, on the packer-to-DMA path.
 The packer's write request, the loader's E read address and the result write
 address of the sequencer were then registered (``doc/cb_ctrl.rst``), and rate
 recovery registered its k0 numerator and the end of each pass
-(``doc/rate_rec.rst``). On the final RTL, ``make synth`` (``JOBS=4``) gives a
-layout estimate of +47.2 ps and 59 endpoints with negative slack before
-repair, worst -79.4 ps:
+(``doc/rate_rec.rst``). With these, ``make synth`` (``JOBS=4``) gave a layout
+estimate of +47.2 ps and 59 endpoints with negative slack before repair,
+worst -79.4 ps: 11 job fill and mask bits of rate recovery behind its chunk
+count, 47 bits of the turbo controller's landing write data behind its
+landing offset, and ``issue_marked_q`` of the LDPC scoreboard behind
+``d_fresh_q`` (-36.6 ps).
+
+The last change of the RTL forces the signs of the first iteration to zero in
+the scheduler, for the gate-level runs (see Gate level). On that final RTL,
+``make synth`` (``JOBS=4``) gives these figures:
 
 .. list-table::
    :header-rows: 1
@@ -286,22 +293,23 @@ repair, worst -79.4 ps:
    * - Endpoints
      - Start point
      - Worst slack before repair
-   * - 11 job fill and mask bits of ``u_rows`` in rate recovery
-     - chunk count ``chunks_q`` of rate recovery
-     - -79.4 ps
-   * - 47 bits of the landing write data of the turbo controller
-     - landing offset ``offset_q`` of the turbo controller
-     - -59.1 ps
+   * - 64 bits of the assembly register ``asm_q`` and 16 of ``mask_q`` in the
+       output packer
+     - byte position ``pos_q`` of the packer, through its 256-bit shift
+     - -289.4 ps
    * - ``issue_marked_q`` of the LDPC scoreboard
      - ``d_fresh_q`` of the fetch D stage
-     - -36.6 ps
+     - -97.0 ps
 
-Each of these changes moved the spare time of synthesis to other paths, and
-two runs of the same sources with two and with four threads gave different
-netlists. The 400 MHz target is therefore missed before repair, by 79.4 ps
-at most, and met by the layout estimate. Every unit that has been routed
-meets setup at WC after repair, with at least 412 ps to spare (see Layout
-results).
+The layout estimate is +32.8 ps, and the cell area 127,637 um². The byte
+position fans out to every bit of the shift, and before repair that net has
+no buffers. Each change of these last rounds moved the spare time of
+synthesis to other paths, and a three-line change in the scheduler moved the
+worst endpoint from rate recovery to the packer. The 400 MHz target is
+therefore missed before repair, by 289.4 ps at most, and met by the layout
+estimate. Every unit that has been routed meets setup at WC after repair,
+with at least 412 ps to spare (see Layout results), the code-block control
+unit with its packer among them.
 
 Top-level paths
 ---------------
@@ -348,7 +356,7 @@ stayed positive in every run.
 Layout
 ------
 
-``make synth`` gives ``abj_top`` 624,933 cells, 128 of them macros. That is far
+``make synth`` gives ``abj_top`` 624,159 cells, 128 of them macros. That is far
 past the 40,000 cells up to which we lay out the top whole, so the engine is
 laid out unit by unit, each unit from the same ``syn/config.mk`` and
 ``syn/abj.sdc``. ``make pnr BLOCK=NAME`` synthesizes one unit, places and
