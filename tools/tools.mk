@@ -7,6 +7,12 @@ SIM_RAN     := ^ran
 SIM_REFUSED := ^refused
 SIM_ERROR   := ^(ERROR|FATAL):
 
+# GATE-LEVEL SIMULATION
+# The cell models run without their specify blocks. SIM_GATE_TWO_STATE starts every flop and macro
+# word of the netlist at a random 0 or 1 drawn from the seed given, instead of X.
+SIM_GATE_OPTIONS  := -nospecify
+SIM_GATE_TWO_STATE = --two-state=random:$(1) --two-state-module abj_top_netlist
+
 # ELABORATION CHECK
 # gatesyn lint only warns of a read that can pass the end of an array (SV-276) and of a written x
 # that can reach two-state logic (SV-217), and no option turns those two codes alone into errors,
