@@ -425,17 +425,22 @@ turbo-clique: FORCE
 # The netlist of make synth in the simulator with the macro models of rtl/macros and the ASAP7 cell
 # models, outside CI. A gate test takes the inputs, testbench and model of a top-level test by its
 # variables, with the netlist in place of the RTL top.
-GATE_DIR     := build/gate
-GATE_CELLS   := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
-GATE_TIMEOUT := 14400
-GATE_FROM    := gate_ldpc_single_cb:top_ldpc_single_cb gate_turbo_k40_k6144:top_turbo_k40_k6144
-GATE_TESTS   := $(foreach pair,$(GATE_FROM),$(firstword $(subst :, ,$(pair)))) gate_reset
-GATE_RUNS    := $(GATE_TESTS:%=$(TEST_DIR)/$(SIM_TAG)/%/1.result)
+# Every flop starts at X, except in the _2state tests, which start the netlist from random 0 and
+# 1 values drawn from the run seed. The watchdog is about four times the cycles of the RTL runs.
+GATE_DIR      := build/gate
+GATE_CELLS    := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_TIMEOUT  := 14400
+GATE_WATCHDOG := 100000
+GATE_JOBS     := gate_ldpc_single_cb:top_ldpc_single_cb gate_turbo_k40_k6144:top_turbo_k40_k6144
+GATE_FROM     := $(GATE_JOBS) $(subst :,_2state:,$(GATE_JOBS))
+GATE_TESTS    := gate_reset $(foreach pair,$(GATE_FROM),$(firstword $(subst :, ,$(pair))))
+GATE_RUNS     := $(GATE_TESTS:%=$(TEST_DIR)/$(SIM_TAG)/%/1.result)
 
 define gate_test
 $(1)_FILES := $(GATE_DIR)/$(1).f
 $(1)_TOP   := $$($(2)_TOP)
-$(1)_ARGS   = $$($(2)_ARGS)
+$(1)_ARGS   = $$($(2)_ARGS) +watchdog=$(GATE_WATCHDOG) \
+             $(if $(filter %_2state,$(1)),$$(call SIM_GATE_TWO_STATE,$$(TB_SEED)))
 $(1)_C     := $$($(2)_C)
 $(1)_PREP   = $$($(2)_PREP)
 $(1)_RTL   := $$($(2)_FILES)
@@ -459,13 +464,19 @@ $(GATE_DIR)/abj_top_netlist.v: $(SYN_DIR)/abj_top.v
 	sed 's/^module abj_top(/module abj_top_netlist(/' $< > $@
 	@grep -q '^module abj_top_netlist(' $@ || { echo "gate: no abj_top module in $<"; rm -f $@; exit 1; }
 
-# The cell models run without their timing, and the RTL top of the test's file list is swapped
-# for the package files, the netlist and its wrapper.
-$(GATE_DIR)/%.f: $(GATE_DIR)/abj_top_netlist.v FORCE
+# GATE_XPROBE=1 adds a probe that names each flop turning X after being known, except those whose
+# names match the regular expression GATE_XPROBE_SKIP.
+$(GATE_DIR)/abj_gate_xprobe.sv: $(GATE_DIR)/abj_top_netlist.v dv/gate/xprobe.py FORCE
+	$(PYTHON) dv/gate/xprobe.py $< $@ $(if $(GATE_XPROBE_SKIP),--skip '$(GATE_XPROBE_SKIP)')
+
+# The RTL top of the test's file list is swapped for the package files, the netlist and its wrapper.
+$(GATE_DIR)/%.f: $(GATE_DIR)/abj_top_netlist.v $(if $(GATE_XPROBE),$(GATE_DIR)/abj_gate_xprobe.sv) FORCE
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	@grep -qx -- '-f rtl/abj_top.f' $($*_RTL) || { echo "gate: $($*_RTL) does not list rtl/abj_top.f"; exit 1; }
-	@{ echo -nospecify; printf '%s\n' $(GATE_CELLS); ls rtl/macros/*.sv; grep '_pkg\.sv$$' rtl/abj_top.f; \
-	  echo $(GATE_DIR)/abj_top_netlist.v; echo dv/gate/abj_top.sv; grep -vx -- '-f rtl/abj_top.f' $($*_RTL); } > $@
+	@{ echo $(SIM_GATE_OPTIONS); printf '%s\n' $(GATE_CELLS); ls rtl/macros/*.sv; grep '_pkg\.sv$$' rtl/abj_top.f; \
+	  echo $(GATE_DIR)/abj_top_netlist.v; \
+	  $(if $(GATE_XPROBE),echo +define+ABJ_GATE_XPROBE; echo $(GATE_DIR)/abj_gate_xprobe.sv;) \
+	  echo dv/gate/abj_top.sv; grep -vx -- '-f rtl/abj_top.f' $($*_RTL); } > $@
 
 gate: $(GATE_RUNS)
 	@pass=0; fail=0; for r in $(GATE_RUNS); do \

@@ -36,4 +36,16 @@ module abj_top #(
       .irq_o       (irq_o)
   );
 
+  // PROGRESS
+  longint cycle = 0;
+  always @(posedge clk_i) begin
+    cycle++;
+    if (cycle % 10_000 == 0) $display("gate: %m at cycle %0d", cycle);
+  end
+
+  // X PROBE
+`ifdef ABJ_GATE_XPROBE
+  abj_gate_xprobe u_xprobe (.clk_i(clk_i));
+`endif
+
 endmodule
