@@ -11,7 +11,7 @@ SIM_ERROR   := ^(ERROR|FATAL):
 # The cell models run without their specify blocks. SIM_GATE_TWO_STATE starts every flop and macro
 # word of the netlist at a random 0 or 1 drawn from the seed given, instead of X.
 SIM_GATE_OPTIONS  := -nospecify
-SIM_GATE_TWO_STATE = --two-state=random:$(1) --two-state-module abj_top_netlist
+SIM_GATE_TWO_STATE = --two-state=random:$(1) --two-state-module abj_top_netlist --two-state-fast
 
 # ELABORATION CHECK
 # gatesyn lint only warns of a read that can pass the end of an array (SV-276) and of a written x
