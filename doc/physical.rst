@@ -670,47 +670,135 @@ Gate level
 
 ``make gate`` runs the netlist of ``make synth`` in the simulator, outside CI,
 with the macro models of ``rtl/macros/`` and the ASAP7 cell models without
-their timing. Every flop starts at X.
+their timing.
 
 * ``gate_ldpc_single_cb`` and ``gate_turbo_k40_k6144`` take the inputs,
   testbench, arguments and C model of ``top_ldpc_single_cb`` and
   ``top_turbo_k40_k6144`` from their ``tests.mk`` variables. Only the line
   ``-f rtl/abj_top.f`` of the test's file list is replaced, by the package
   files, the netlist and ``dv/gate/abj_top.sv``, which gives the netlist the
-  parameter list of the RTL top.
+  parameter list of the RTL top. Every flop starts at X. The watchdog is set
+  to 100,000 cycles, about four times the 23,092 and 28,619 cycles of the RTL
+  runs.
+* ``gate_ldpc_single_cb_2state`` and ``gate_turbo_k40_k6144_2state`` run the
+  same jobs with the netlist in the simulator's two-state mode, where every
+  flop and every macro word starts at a random 0 or 1 drawn from the run seed.
 * ``gate_reset`` holds reset for 16 cycles with both buses idle, and fails on
   any X on the AXI4 valid and ready outputs, ``irq_o`` and the AXI4-Lite ready
   and response valid outputs in each of the 400 cycles after reset.
+
+Each row is one run of ``make gate`` on the netlist of ``make synth`` at this
+tree's RTL. Run time is wall time, simulator build included, on a machine of
+eight cores shared with other jobs (load average 20 to 50).
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Start
      - Result
+     - Cycles
+     - Run time
    * - ``gate_reset``
-     - passes, with every control output known in each of the 400 cycles
+     - X
+     - passes, every control output known in each cycle
+     - 16 in reset, 400 after
+     - 14 s
    * - ``gate_ldpc_single_cb``
-     - fails on the watchdog at 500,000 cycles
+     - X
+     - fails, no decoding job completes (watchdog)
+     - 100,000
+     - 4 min 32 s
    * - ``gate_turbo_k40_k6144``
-     - fails on the watchdog at 2,000,000 cycles
+     - X
+     - fails, no job completes (watchdog)
+     - 100,000
+     - 1 min 22 s
+   * - ``gate_ldpc_single_cb_2state``
+     - random, seed 1
+     - passes, every completion and written byte equal to the C model, and
+       every completion at the cycle of the RTL run
+     - 23,092
+     - 61 min 30 s
+   * - ``gate_turbo_k40_k6144_2state``
+     - random, seed 1
+     - no result yet, see below
+     -
+     -
 
-Both decoder jobs finish their two CODE_LOAD jobs and no decoding job. In
-the LDPC run the AXI4 read address carries X from cycle 239, and
-``ar_valid`` from cycle 240. A probe of every flop outside the LDPC core,
-rate recovery and HARQ found the first flop that turned X after being known.
-It is ``no_table_job_q`` of ``abj_job_ctrl``, at cycle 140. It loads the
-dispatch FIFO entry at the read pointer on every cycle, also when the FIFO
-is empty and the entry was never written. At cycle 236, as the first LDPC
-job is dispatched, the read pointer and count of that FIFO, ``open_q`` of
-``abj_dispatch`` and the addresses and state of the loader turn X. Both
-tests are in ``dv/known_issues.list``.
+Both tests from unknown flops are in ``dv/known_issues.list``. The two-state
+turbo run had not ended when these figures were taken.
 
-A run of the same LDPC test outside the make target, with every flop of the
-netlist started at a random 0 or 1 instead of X (the simulator's two-state
-start), completed the decoding job at cycle 11,106 with status OK and the
-expected iteration count and CRC results, and then reached the wall-clock
-limit of that run before the end of the test. The hang therefore comes from
-X that the RTL never shows, and not from the logic of the netlist. The
-dispatch FIFO read of an unwritten entry is the first place where it
-appears.
+From unknown flops
+~~~~~~~~~~~~~~~~~~
 
+The LDPC test finishes its two CODE_LOAD jobs and then hangs, because the
+macro owner select of ``abj_dispatch`` (``turbo_sel_o``) turns X at cycle 9,
+right after reset, and never recovers. While the dispatch queue of
+``abj_job_ctrl`` is empty, the descriptor it presents is ``desc_q`` of slot
+0, which has no reset, and ``abj_dispatch`` hands the macros over to the
+engine that this descriptor's opcode names whenever no job is open. The
+select therefore loads the X opcode. Once it is X, the owner match that
+decides the next hand-over is X as well, so the select can never be loaded
+with a known value. At cycle 238, when the first LDPC job is presented,
+``dec_start_ready_o`` is X, and the dispatch read pointer and count,
+``engine_open_q`` and ``queued_q`` of the job slots, ``open_q`` of
+``abj_dispatch`` and the loader addresses turn X. The AXI4 read channel then
+carries X and the job never completes. The turbo test completes no job. It
+was not probed on this netlist, but the select turns X before any job is
+presented, so we expect the same cause, and the netlist with the changes below
+passed it.
+
+In silicon the select takes the opcode of a power-up value, and the first job
+recovers it with one hand-over cycle, so no job fails. The RTL test does not
+show the X, because an ``if`` on an X condition takes its else branch and the
+select keeps its reset value. We rate it as X that the RTL can hold, without
+a change of behaviour, but it also means that the macros can change owner on
+a stale descriptor while the engine is idle.
+
+Behind it sits X pessimism in the check-node lanes. In the first iteration
+of a code block the old check-node record is zero, and the sign read from the
+sign memory is multiplied by that zero magnitude. The sign memory has not been
+written before the first code block, so its read returns X, and the
+negation logic of the netlist turns the zero into X where the RTL's select
+keeps it zero. All 128 lanes of ``abj_cn_array`` go X at cycle 2,131 of the
+LDPC test, the syndrome follows, and the iteration control turns X at cycle
+3,182. This X has no effect in silicon.
+
+A netlist synthesized with the two changes below passed both job tests from
+unknown flops (``make gate`` with ``GATE_XPROBE=1``), with every completion
+at the same cycle as in the RTL runs. The changes are not in this tree, and
+their timing was not closed: in that synthesis the known scoreboard path
+behind the degree-1 flag (see Results) ended at -299.5 ps before repair.
+
+* ``abj_job_ctrl`` resets ``opcode_q`` and presents it as the opcode byte of
+  ``dec_start_o.desc``, so the presented opcode is known from reset.
+* ``abj_ldpc_sched`` forces ``rd_sign_o`` to zero in the first iteration
+  (``b_it0_q``), as it already does for ``rd_rec_o``.
+
+After both changes the probe still named flops that turn X after being known,
+up to its limit of 400 in the LDPC test: the lane modes, segment reach and
+input head of rate recovery while idle (loaded from registers without
+reset), the read data head of the DMA, the turbo input registers while the
+LDPC engine owns the macros, and lane signs from cycle 3,446. Where these
+could reach a decision was not traced, and both tests passed with them.
+
+``make gate GATE_XPROBE=1`` adds a probe, written by ``dv/gate/xprobe.py``
+from the netlist, that prints the first cycle at which each flop turns X after
+being known, for the first 400 such flops. ``GATE_XPROBE_SKIP`` takes a regular expression of flop names to
+leave out. The probe only prints, so a run passes or fails as it would
+without it. To find why a flop turned X, we printed the nets of its input cone
+at the cycle before and followed the X inputs back to the flops and macro
+outputs that carry them.
+
+Run time
+~~~~~~~~
+
+The simulator builds the four-state testbench with the netlist in about a
+minute and then runs about 100 cycles per second while the LDPC core decodes,
+and about 70 per second over the turbo test (measured with the probe on, with
+the changes above). A run whose control has gone X runs faster, because few
+nets toggle. The two-state build takes about 13 minutes and 8 to 9 GB of
+memory, and ``gate_ldpc_single_cb_2state`` ran 22,900 cycles in 2,973 s after
+it, about 7.7 cycles per second, so a two-state job test takes about an hour.
+``GATE_TIMEOUT`` stays at 14,400 s per run.

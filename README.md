@@ -108,11 +108,16 @@ every top-level test against the C reference models.
   setup fixes above.
 * The synthesized top does not finish an LDPC or a turbo job in the simulator
   when every flop starts at X (`gate_ldpc_single_cb`, `gate_turbo_k40_k6144`,
-  `make gate`). In the LDPC case `no_table_job_q` of `abj_job_ctrl` loads an
-  unwritten dispatch FIFO entry, and the X reaches the dispatch pointers and
-  the AXI4 read channel. From a random two-state start the same netlist
-  completed the LDPC job with status OK, so the hang comes from X. The
-  netlist leaves reset with every control output known (`gate_reset`).
+  `make gate`). While no job is queued, `abj_dispatch` hands the shared
+  macros over by the opcode of a descriptor register without reset, and its
+  owner select, once X, cannot be loaded with a known value again. In silicon
+  this costs one hand-over cycle at the first job. Behind it, the check-node
+  lanes go X in the first iteration from an X sign times a zero magnitude,
+  which is pessimism of the netlist. With two small RTL changes, given in
+  `doc/physical.rst` and not in this tree, the netlist passed both tests from
+  X. From a random two-state start the netlist passes the LDPC test
+  (`gate_ldpc_single_cb_2state`), and it leaves reset with every control
+  output known (`gate_reset`).
 * Below Z = 32 rate recovery takes less than one input beat per cycle,
   about Z/32 once its input FIFO is full, because such a block has more
   landing rows than beats (`rate_rec_rate_small`). At the top level the
