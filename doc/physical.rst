@@ -722,12 +722,14 @@ eight cores shared with other jobs (load average 20 to 50).
      - 61 min 30 s
    * - ``gate_turbo_k40_k6144_2state``
      - random, seed 1
-     - no result yet, see below
-     -
-     -
+     - passes, every completion and written byte equal to the C model, and
+       every completion at the cycle of the RTL run
+     - 28,619
+     - 56 min 51 s
 
-Both tests from unknown flops are in ``dv/known_issues.list``. The two-state
-turbo run had not ended when these figures were taken.
+Both tests from unknown flops are in ``dv/known_issues.list``. The
+``gate_reset`` run was made before ``dv/gate/abj_top.sv`` gained its progress
+line and probe hook, and was not repeated after.
 
 From unknown flops
 ~~~~~~~~~~~~~~~~~~

@@ -115,9 +115,9 @@ every top-level test against the C reference models.
   lanes go X in the first iteration from an X sign times a zero magnitude,
   which is pessimism of the netlist. With two small RTL changes, given in
   `doc/physical.rst` and not in this tree, the netlist passed both tests from
-  X. From a random two-state start the netlist passes the LDPC test
-  (`gate_ldpc_single_cb_2state`), and it leaves reset with every control
-  output known (`gate_reset`).
+  X. From a random two-state start the netlist passes both tests
+  (`gate_ldpc_single_cb_2state`, `gate_turbo_k40_k6144_2state`), and it
+  leaves reset with every control output known (`gate_reset`).
 * Below Z = 32 rate recovery takes less than one input beat per cycle,
   about Z/32 once its input FIFO is full, because such a block has more
   landing rows than beats (`rate_rec_rate_small`). At the top level the
