@@ -678,7 +678,7 @@ their timing.
   ``-f rtl/abj_top.f`` of the test's file list is replaced, by the package
   files, the netlist and ``dv/gate/abj_top.sv``, which gives the netlist the
   parameter list of the RTL top. Every flop starts at X. The watchdog is set
-  to 100,000 cycles, about four times the 23,092 and 28,619 cycles of the RTL
+  to 100,000 cycles, about four times the 23,108 and 28,619 cycles of the RTL
   runs.
 * ``gate_ldpc_single_cb_2state`` and ``gate_turbo_k40_k6144_2state`` run the
   same jobs with the netlist in the simulator's two-state mode, where every
@@ -687,9 +687,12 @@ their timing.
   any X on the AXI4 valid and ready outputs, ``irq_o`` and the AXI4-Lite ready
   and response valid outputs in each of the 400 cycles after reset.
 
-Each row is one run of ``make gate`` on the netlist of ``make synth`` at this
-tree's RTL. Run time is wall time, simulator build included, on a machine of
-eight cores shared with other jobs (load average 20 to 50).
+The first three rows are runs of their ``make gate`` targets on the netlist
+of ``make synth`` of the final RTL. The two-state rows were run on the
+netlist of an earlier RTL (``8d55d7c``), before the two changes described
+below, and have not been repeated, because each takes about an hour. Run time
+is wall time, simulator build included, on a machine of eight cores shared
+with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -703,17 +706,19 @@ eight cores shared with other jobs (load average 20 to 50).
      - X
      - passes, every control output known in each cycle
      - 16 in reset, 400 after
-     - 14 s
+     - 3 s
    * - ``gate_ldpc_single_cb``
      - X
-     - fails, no decoding job completes (watchdog)
-     - 100,000
-     - 4 min 32 s
+     - passes, every completion and written byte equal to the C model, and
+       every completion at the cycle of the RTL run
+     - 23,108
+     - 1 min 34 s
    * - ``gate_turbo_k40_k6144``
      - X
-     - fails, no job completes (watchdog)
-     - 100,000
-     - 1 min 22 s
+     - passes, every completion and written byte equal to the C model, and
+       every completion at the cycle of the RTL run
+     - 28,619
+     - 3 min 54 s
    * - ``gate_ldpc_single_cb_2state``
      - random, seed 1
      - passes, every completion and written byte equal to the C model, and
@@ -727,63 +732,44 @@ eight cores shared with other jobs (load average 20 to 50).
      - 28,619
      - 56 min 51 s
 
-Both tests from unknown flops are in ``dv/known_issues.list``. The
-``gate_reset`` run was made before ``dv/gate/abj_top.sv`` gained its progress
-line and probe hook, and was not repeated after.
-
 From unknown flops
 ~~~~~~~~~~~~~~~~~~
 
-The LDPC test finishes its two CODE_LOAD jobs and then hangs, because the
-macro owner select of ``abj_dispatch`` (``turbo_sel_o``) turns X at cycle 9,
-right after reset, and never recovers. While the dispatch queue of
-``abj_job_ctrl`` is empty, the descriptor it presents is ``desc_q`` of slot
-0, which has no reset, and ``abj_dispatch`` hands the macros over to the
-engine that this descriptor's opcode names whenever no job is open. The
-select therefore loads the X opcode. Once it is X, the owner match that
-decides the next hand-over is X as well, so the select can never be loaded
-with a known value. At cycle 238, when the first LDPC job is presented,
-``dec_start_ready_o`` is X, and the dispatch read pointer and count,
-``engine_open_q`` and ``queued_q`` of the job slots, ``open_q`` of
-``abj_dispatch`` and the loader addresses turn X. The AXI4 read channel then
-carries X and the job never completes. The turbo test completes no job. It
-was not probed on this netlist, but the select turns X before any job is
-presented, so we expect the same cause, and the netlist with the changes below
-passed it.
+On the earlier RTL both job tests hung from unknown flops, for two reasons
+that the RTL simulation does not show, because an ``if`` on an X condition
+takes its else branch there.
 
-In silicon the select takes the opcode of a power-up value, and the first job
-recovers it with one hand-over cycle, so no job fails. The RTL test does not
-show the X, because an ``if`` on an X condition takes its else branch and the
-select keeps its reset value. We rate it as X that the RTL can hold, without
-a change of behaviour, but it also means that the macros can change owner on
-a stale descriptor while the engine is idle.
+* The macro owner select of ``abj_dispatch`` (``turbo_sel_o``) turned X at
+  cycle 9, right after reset, and never recovered. While the dispatch queue
+  of ``abj_job_ctrl`` was empty, the descriptor it presented was ``desc_q``
+  of a slot, which has no reset, and ``abj_dispatch`` handed the macros over
+  to the engine that this descriptor's opcode named whenever no job was
+  open. Once the select was X, the owner match that decides the next
+  hand-over was X too. At cycle 238, when the first LDPC job was presented,
+  ``dec_start_ready_o`` was X, and the dispatch pointers, the slot states,
+  ``open_q`` of ``abj_dispatch`` and the loader addresses followed. In silicon
+  the select would take a power-up value and the first job would cost one
+  hand-over cycle. ``abj_job_ctrl`` now resets ``opcode_q`` and presents it as
+  the opcode byte, and ``abj_dispatch`` asserts that the presented opcode is
+  known after reset.
+* In the first iteration of a code block the old check-node record is zero,
+  and the sign read from the sign memory only scales that zero. The sign
+  memory is unwritten before the first code block, so its read is X, and the
+  negation logic of the netlist turned the zero into X where the RTL's select
+  keeps it zero. All 128 lanes of ``abj_cn_array`` went X at cycle 2,131. This
+  X has no effect in silicon. ``abj_ldpc_sched`` now forces the signs of the
+  first iteration to zero, as it already did the record.
 
-Behind it sits X pessimism in the check-node lanes. In the first iteration
-of a code block the old check-node record is zero, and the sign read from the
-sign memory is multiplied by that zero magnitude. The sign memory has not been
-written before the first code block, so its read returns X, and the
-negation logic of the netlist turns the zero into X where the RTL's select
-keeps it zero. All 128 lanes of ``abj_cn_array`` go X at cycle 2,131 of the
-LDPC test, the syndrome follows, and the iteration control turns X at cycle
-3,182. This X has no effect in silicon.
+Earlier still, ``no_table_job_q`` of ``abj_job_ctrl`` loaded an unwritten
+entry of the dispatch queue on every cycle. The entries are now reset, and
+the register loads only with a no-table completion.
 
-A netlist synthesized with the two changes below passed both job tests from
-unknown flops (``make gate`` with ``GATE_XPROBE=1``), with every completion
-at the same cycle as in the RTL runs. The changes are not in this tree, and
-their timing was not closed: in that synthesis the known scoreboard path
-behind the degree-1 flag (see Results) ended at -299.5 ps before repair.
-
-* ``abj_job_ctrl`` resets ``opcode_q`` and presents it as the opcode byte of
-  ``dec_start_o.desc``, so the presented opcode is known from reset.
-* ``abj_ldpc_sched`` forces ``rd_sign_o`` to zero in the first iteration
-  (``b_it0_q``), as it already does for ``rd_rec_o``.
-
-After both changes the probe still named flops that turn X after being known,
-up to its limit of 400 in the LDPC test: the lane modes, segment reach and
-input head of rate recovery while idle (loaded from registers without
-reset), the read data head of the DMA, the turbo input registers while the
-LDPC engine owns the macros, and lane signs from cycle 3,446. Where these
-could reach a decision was not traced, and both tests passed with them.
+The probe below still names flops that turn X after being known in the
+passing runs: the lane modes, segment reach and input head of rate recovery
+while idle (loaded from registers without reset), the read data head of the
+DMA, the turbo input registers while the LDPC engine owns the macros, and
+lane signs from cycle 3,446. Where these could reach a decision was not
+traced, and both job tests pass with them.
 
 ``make gate GATE_XPROBE=1`` adds a probe, written by ``dv/gate/xprobe.py``
 from the netlist, that prints the first cycle at which each flop turns X after
@@ -798,8 +784,8 @@ Run time
 
 The simulator builds the four-state testbench with the netlist in about a
 minute and then runs about 100 cycles per second while the LDPC core decodes,
-and about 70 per second over the turbo test (measured with the probe on, with
-the changes above). A run whose control has gone X runs faster, because few
+and about 70 per second over the turbo test (measured with the probe on, on
+the earlier RTL with the changes above applied). A run whose control has gone X runs faster, because few
 nets toggle. The two-state build takes about 13 minutes and 8 to 9 GB of
 memory, and ``gate_ldpc_single_cb_2state`` ran 22,900 cycles in 2,973 s after
 it, about 7.7 cycles per second, so a two-state job test takes about an hour.

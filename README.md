@@ -79,45 +79,40 @@ every top-level test against the C reference models.
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 | `make area` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before its LDPC and turbo scripts became one; the quick sweeps of the merged script pass in the model checks | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner | met in the layout estimate (+6.0 ps with `JOBS=2`); 7 endpoints have negative slack before repair, worst -79.3 ps in the DMA write addresses and -0.3 ps in the LDPC core | `make synth` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | laid out unit by unit; `abj_regs` and `abj_queue` pass; `abj_dispatch`, `abj_turbo_core`, `abj_dma` and `abj_ldpc_core` miss, see Known issues | `make pnr BLOCK=NAME`, `make pnr-all` |
+| 400 MHz at the ASAP7 slow corner | met in the layout estimate (+32.8 ps) and after repair in every routed unit (at least +412 ps at WC); 81 endpoints have negative slack before repair, worst -289.4 ps, see Known issues | `make synth`, `make pnr BLOCK=NAME` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | laid out unit by unit; `abj_regs`, `abj_queue`, `abj_dispatch`, `abj_turbo_core`, `abj_dma` and `abj_cb_ctrl` pass; `abj_ldpc_core` misses (global routing congestion), see Known issues | `make pnr BLOCK=NAME`, `make pnr-all` |
+| Synthesized top in the simulator from unknown flops: one LDPC and one turbo job against the C model, every control output known after reset (release check) | passes, every completion at the cycle of the RTL run | `make gate` (`gate_ldpc_single_cb`, `gate_turbo_k40_k6144`, `gate_reset`) |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.1 % of lines (4,774 of 4,817), 98.0 % of branches (1,968 of 2,008), 175 of 175 cover points hit | `make coverage` |
 
 ## Known issues
 
-* 400 MHz is met by the layout estimate of `make synth` (+6.0 ps with
-  `JOBS=2`), but 7 endpoints still have negative slack before repair: six
-  address bits of DMA write clients 5 and 6 behind the read pointer of the
-  output packer (worst -79.3 ps), and the issue-stage mark of the LDPC
-  scoreboard behind the hold select of the fetch's edge entry (-0.3 ps). The
-  50 mark bits that failed before are no longer among the 20 worst paths.
-  Synthesis trades spare time between units, so the endpoints move from run
-  to run (`doc/physical.rst`). A full close needs one more register stage in
-  the packer's write request.
-* The top (605,067 cells and 128 macros after synthesis) is laid out unit by
-  unit from one config and SDC (`doc/physical.rst`). `abj_regs` and
-  `abj_queue` route with no DRC violation, no setup or hold violation at WC
-  and BC, and equal to their RTL. `abj_dispatch` and `abj_turbo_core` miss hold
-  at BC by 9.3 ps. `abj_dma` still had 26 router DRC violations at the pin
-  edges of its read-buffer macros when routing was stopped. `abj_ldpc_core`
-  stopped in clock tree synthesis with a 429 ps skew between its flops and its
-  macros, and `abj_rate_rec` and `abj_harq` have not been laid out. The units
-  leave out the loader, output pass and packer of `abj_cb_ctrl` around its
-  core, and the removal check of the synchronized reset, which belongs to the
-  top, has not been made. These figures were taken on the RTL before the
-  setup fixes above.
-* The synthesized top does not finish an LDPC or a turbo job in the simulator
-  when every flop starts at X (`gate_ldpc_single_cb`, `gate_turbo_k40_k6144`,
-  `make gate`). While no job is queued, `abj_dispatch` hands the shared
-  macros over by the opcode of a descriptor register without reset, and its
-  owner select, once X, cannot be loaded with a known value again. In silicon
-  this costs one hand-over cycle at the first job. Behind it, the check-node
-  lanes go X in the first iteration from an X sign times a zero magnitude,
-  which is pessimism of the netlist. With two small RTL changes, given in
-  `doc/physical.rst` and not in this tree, the netlist passed both tests from
-  X. From a random two-state start the netlist passes both tests
-  (`gate_ldpc_single_cb_2state`, `gate_turbo_k40_k6144_2state`), and it
-  leaves reset with every control output known (`gate_reset`).
+* 400 MHz is met by the layout estimate of `make synth` (+32.8 ps), and
+  every unit that has been routed meets setup at WC after repair by at least
+  412 ps. Before repair, 81 endpoints of the final RTL have negative slack,
+  worst -289.4 ps: 80 bits of the output packer's assembly register behind
+  its byte position, whose 256-bit shift has no buffers before repair, and
+  the issue-stage mark of the LDPC scoreboard (-97.0 ps). Synthesis trades
+  spare time between units, so these endpoints move with any change of the
+  RTL. The run before the last scheduler change had 59, worst -79.4 ps, in
+  rate recovery, the turbo landing write data and the same mark
+  (`doc/physical.rst`).
+* `abj_ldpc_core` has no layout. Its second attempt ended in global routing
+  with 397,462 tracks over capacity, nearly all horizontal and inside the
+  field of its 124 macro rows, where only M6 crosses the macros. A third
+  attempt would place the macros in columns along the core edges
+  (`doc/physical.rst`). The other six units route with no DRC violation,
+  meet setup and hold at WC and BC and are proven equal to their RTL, with
+  hold margins at BC of 2.9 to 7.0 ps. Their figures were taken on the RTL of
+  the commits given in `doc/physical.rst`, before the last changes of the
+  queue, dispatch and scheduler. The units leave out the reset
+  synchronizer and the top's table read share, the removal check of the
+  synchronized reset has not been made, and the skew between units is
+  covered only by the 50 ps of clock uncertainty, because the top is not
+  laid out whole.
+* The two-state gate-level runs (`gate_ldpc_single_cb_2state`,
+  `gate_turbo_k40_k6144_2state`, about an hour each) passed on the netlist of
+  an earlier RTL and were not run on the final one, whose runs from unknown
+  flops pass.
 * Below Z = 32 rate recovery takes less than one input beat per cycle,
   about Z/32 once its input FIFO is full, because such a block has more
   landing rows than beats (`rate_rec_rate_small`). At the top level the
@@ -127,9 +122,8 @@ every top-level test against the C reference models.
 * HARQ write-back runs at about 0.6 beats per cycle at 100 cycles of latency,
   because each column is one short burst and eight write bursts may be open.
   The combiner holds about 12,700 flops of column registers.
-* The unbounded read-buffer slot proof of the DMA took 251 s of the 300 s
-  allowed per formal task on the loaded machine, so a slower one may stop it
-  (`doc/dma.rst`). Two parts of the other proofs are weaker than stated in
+* The unbounded read-buffer slot proof of the DMA took 251 s on the loaded
+  machine, so the limit per formal task is 600 s (`doc/dma.rst`). Two parts of the other proofs are weaker than stated in
   simulation: a HARQ read request held on offer is checked to 32 cycles only,
   and the clearing bound of the LDPC scoreboard is counted in drain chances,
   not cycles (`doc/formal.rst`).
@@ -143,6 +137,11 @@ every top-level test against the C reference models.
   Verilation fell by two thirds, but the C++ part did not clearly shrink,
   because Verilator's unity files bring the job processes under -O1 whatever
   the per-object -O0 rule says (`doc/verification.rst`).
+* The specification does not give the status of an order table whose rows
+  are not contiguous, nor of K' of 24 or less with more than one code block
+  (only at Z of 11 or less), and does not say whether CB_DONE is 0 for a
+  stopped job. The C model gives DESC_ERROR for the first two and the tests
+  expect CB_DONE 0; no test settles the first two against the RTL.
 
 The tests listed in `dv/known_issues.list` run in every CI pass and are
 reported apart, and so are the formal tasks in `formal/known_issues.list`.
