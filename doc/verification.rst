@@ -151,11 +151,10 @@ step, so that a stale rule is removed. Apart from the returning arms above,
 an exclusion never covers logic that a legal input can reach. Such gaps are
 closed with tests.
 
-``make coverage`` measured the figures below. The top-level models had
-counters everywhere, which changes no RTL count. Four top-level runs passed
-the 600 s wall-clock limit on the loaded machine and were run again with
-``TEST_TIMEOUT=3000`` before the data was judged. A file below 95 % in either
-count is listed, and every other file is at or above it.
+``make coverage`` measured the figures below in the final CI run
+(``.ci/run``). A file below 95 % in either count is listed, and every other
+file is at or above it. The step judges the total, and each listed file is
+above 90 % in at least one count.
 
 .. list-table:: Coverage of ``rtl/`` by ``make coverage``
    :header-rows: 1
@@ -164,35 +163,35 @@ count is listed, and every other file is at or above it.
      - Lines
      - Branches
    * - All RTL files
-     - 4,455 of 4,498 (99.0 %)
-     - 1,865 of 1,904 (98.0 %)
+     - 4,807 of 4,852 (99.1 %)
+     - 1,983 of 2,016 (98.4 %)
    * - ``abj_cb_ctrl.sv``
-     - 28 of 35 (80.0 %)
-     - 19 of 20 (95.0 %)
+     - 25 of 29 (86.2 %)
+     - 8 of 8 (100 %)
    * - ``abj_cb_load.sv``
-     - 122 of 132 (92.4 %)
-     - 41 of 48 (85.4 %)
-   * - ``abj_cn_lane.sv``
-     - 54 of 54 (100 %)
-     - 39 of 42 (92.9 %), three returning arms
+     - 125 of 133 (94.0 %)
+     - 43 of 48 (89.6 %)
    * - ``abj_desc_check.sv``
-     - 50 of 60 (83.3 %), returning arms
-     - 21 of 24 (87.5 %)
-   * - ``abj_rate_rec.sv``
-     - 256 of 257 (99.6 %)
-     - 87 of 94 (92.6 %), six returning arms
+     - 38 of 48 (79.2 %), returning arms
+     - 19 of 20 (95.0 %)
+   * - ``abj_rr_input.sv``
+     - 91 of 92 (98.9 %)
+     - 46 of 52 (88.5 %)
+   * - ``abj_rr_pass.sv``
+     - 194 of 200 (97.0 %)
+     - 49 of 52 (94.2 %)
    * - ``abj_rr_rows.sv``
-     - 97 of 101 (96.0 %)
-     - 24 of 28 (85.7 %), four returning arms
+     - 100 of 104 (96.2 %)
+     - 22 of 26 (84.6 %), four returning arms
    * - ``abj_turbo_ctrl.sv``
      - 159 of 159 (100 %)
      - 53 of 56 (94.6 %)
 
-All 41 cover bins were hit. The unit cover points are listed in
-``doc/test_plan.rst``. The row of ``abj_rate_rec.sv`` counts the file before
-it was split into ``abj_rr_input.sv``, ``abj_rr_pass.sv`` and
-``abj_rr_write.sv``, and ``make coverage`` has not been run on the split
-files.
+All 175 cover bins were hit. The unit cover points are listed in
+``doc/test_plan.rst``. The missed lines and branches of the rate-recovery
+stages (``build/coverage/missed.txt``) have not been analysed since the unit
+was split. ``top_desc_fields`` runs every illegal descriptor field value, and
+``abj_desc_check.sv`` kept the same line count with it.
 
 Formal
 ------
@@ -507,9 +506,10 @@ two job processes are now built at -O1. In an intermediate build the
 alone took 160 s of CPU, although the rule named it for -O0. The machine was
 shared, and the two runs of one tree differ by 7 to 8 %.
 
-With all six steps, ``.ci/run`` measured ``make ci`` at 1,281 s on eight
-cores, against the aim of half an hour, with 438 runs passing and the two runs
-of ``rate_rec_rate_small`` failing as a listed known issue. An earlier run of
+With all six steps, ``.ci/run`` measured ``make ci`` at 1,175 s on eight
+cores, against the aim of half an hour, with 444 runs passing, the two runs
+of ``rate_rec_rate_small`` failing as a listed known issue, 19 formal tasks
+passing and 29 mutants killed and one waived of 30. An earlier run of
 1,405 s lost two code-block control runs under Verilator, because
 testbenches running at the same time regenerated and read the same vector
 files. The vector files are now written through a rename.

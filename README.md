@@ -82,7 +82,16 @@ every top-level test against the C reference models.
 | 400 MHz at the ASAP7 slow corner | met in the layout estimate (+32.8 ps) and after repair in every routed unit (at least +412 ps at WC); 81 endpoints have negative slack before repair, worst -289.4 ps, see Known issues | `make synth`, `make pnr BLOCK=NAME` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | laid out unit by unit; `abj_regs`, `abj_queue`, `abj_dispatch`, `abj_turbo_core`, `abj_dma` and `abj_cb_ctrl` pass; `abj_ldpc_core` misses (global routing congestion), see Known issues | `make pnr BLOCK=NAME`, `make pnr-all` |
 | Synthesized top in the simulator from unknown flops: one LDPC and one turbo job against the C model, every control output known after reset (release check) | passes, every completion at the cycle of the RTL run | `make gate` (`gate_ldpc_single_cb`, `gate_turbo_k40_k6144`, `gate_reset`) |
-| Coverage (90 % of lines and of branches, every cover point hit) | 99.1 % of lines (4,774 of 4,817), 98.0 % of branches (1,968 of 2,008), 175 of 175 cover points hit | `make coverage` |
+| Coverage (90 % of lines and of branches, every cover point hit) | 99.1 % of lines (4,807 of 4,852), 98.4 % of branches (1,983 of 2,016), 175 of 175 cover points hit | `make coverage` |
+
+## Release status
+
+This build is not a release. For release 1.0, CI, `make pnr`, `make synth`,
+`make formal`, `make coverage` and the gate-level targets must pass. CI
+(with formal and coverage) and the gate-level runs from unknown flops pass.
+`make pnr` misses on one unit, `abj_ldpc_core`, whose global routing ends
+with congestion, and `make synth` reports negative slack before repair, both
+under Known issues.
 
 ## Known issues
 
@@ -103,8 +112,9 @@ every top-level test against the C reference models.
   (`doc/physical.rst`). The other six units route with no DRC violation,
   meet setup and hold at WC and BC and are proven equal to their RTL, with
   hold margins at BC of 2.9 to 7.0 ps. Their figures were taken on the RTL of
-  the commits given in `doc/physical.rst`, before the last changes of the
-  queue, dispatch and scheduler. The units leave out the reset
+  the commits given in `doc/physical.rst`, before the last changes of rate
+  recovery, the queue, the dispatcher, the DMA and the scheduler, and none
+  was laid out again on the final RTL. The units leave out the reset
   synchronizer and the top's table read share, the removal check of the
   synchronized reset has not been made, and the skew between units is
   covered only by the 50 ps of clock uncertainty, because the top is not
@@ -122,9 +132,9 @@ every top-level test against the C reference models.
 * HARQ write-back runs at about 0.6 beats per cycle at 100 cycles of latency,
   because each column is one short burst and eight write bursts may be open.
   The combiner holds about 12,700 flops of column registers.
-* The unbounded read-buffer slot proof of the DMA took 251 s on the loaded
-  machine, so the limit per formal task is 600 s (`doc/dma.rst`). Two parts of the other proofs are weaker than stated in
-  simulation: a HARQ read request held on offer is checked to 32 cycles only,
+* The unbounded read-buffer slot proof of the DMA took 251 s on a loaded
+  machine, so the limit per formal task is 600 s (`doc/dma.rst`). Two parts
+  of the other proofs are weaker than stated in simulation: a HARQ read request held on offer is checked to 32 cycles only,
   and the clearing bound of the LDPC scoreboard is counted in drain chances,
   not cycles (`doc/formal.rst`).
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
@@ -158,7 +168,7 @@ under Verilator, the elaboration check of the synthesis tool, the mutant
 run, line, branch and cover-point coverage from the Verilator runs of the
 tests, and the formal proofs, all in one job pool. The test step prints a
 line `N passed, N failed`. `.ci/run` installs what the checks need and calls
-`make ci`, which took 1,281 s on eight cores with all six steps. Targets outside CI: `make synth`, `make area`, `make gate` (the
+`make ci`, which took 1,175 s on eight cores with all six steps. Targets outside CI: `make synth`, `make area`, `make gate` (the
 synthesized top in the simulator), `make pnr BLOCK=NAME`, `make pnr-all`,
 `make accuracy` and `make turbo-clique` (also run by the model checks).
 Which tool carries out each step, with its version, is in
