@@ -481,12 +481,11 @@ made anywhere.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one run of the make target in that row, with the settings above
-and the RTL of the commit given. ``PNR_CORES`` was 2 for ``abj_regs`` and
-``abj_dispatch`` and 3 for the others. Cells are standard cells after layout,
-without fill and tap cells, and the area is that of all cells but fill,
-macros included. Slack is the worst over all endpoints after the final
-extraction.
+Each row is one run of ``make pnr BLOCK=NAME`` on commit ``9c3bc7c``, the
+RTL of this build, with the settings above. ``PNR_CORES`` was 2 to 4. Cells
+are standard cells after layout, without fill and tap cells, and the area is
+that of all cells but fill, macros included. Slack is the worst over all
+endpoints after the final extraction.
 
 .. list-table::
    :header-rows: 1
@@ -498,8 +497,6 @@ extraction.
      - Hold WC, BC
      - DRC
      - Equivalence
-     - Make target
-     - Commit
    * - ``abj_regs``
      - 4,343
      - 548 um², 51%
@@ -507,17 +504,13 @@ extraction.
      - 17.1 ps, 2.9 ps
      - 0
      - equivalent
-     - ``make pnr BLOCK=abj_regs``
-     - ``7677725``
    * - ``abj_queue``
-     - 51,276
-     - 6,565 um², 51%
-     - 445.8 ps, 892.7 ps
-     - 20.7 ps, 7.0 ps
+     - 50,822
+     - 6,535 um², 51%
+     - 463.4 ps, 894.6 ps
+     - 21.7 ps, 5.2 ps
      - 0
      - equivalent
-     - ``make pnr BLOCK=abj_queue``
-     - ``7677725``
    * - ``abj_dispatch``
      - 1,862
      - 165 um², 66%
@@ -525,8 +518,6 @@ extraction.
      - 26.1 ps, 4.2 ps
      - 0
      - equivalent
-     - ``make pnr BLOCK=abj_dispatch``
-     - ``5e1e7a2``
    * - ``abj_turbo_core``
      - 106,309
      - 13,284 um², 37%
@@ -534,31 +525,27 @@ extraction.
      - 22.8 ps, 3.1 ps
      - 0
      - equivalent
-     - ``make pnr BLOCK=abj_turbo_core``
-     - ``5e1e7a2``
    * - ``abj_dma``
-     - 89,944
-     - 12,308 um², 49%
-     - 572.1 ps, 822.1 ps
-     - 17.3 ps, 3.1 ps
+     - 90,355
+     - 12,309 um², 49%
+     - 567.7 ps, 788.8 ps
+     - 18.7 ps, 2.8 ps
      - 0
      - equivalent
-     - ``make pnr BLOCK=abj_dma``
-     - ``bc45814``
    * - ``abj_cb_ctrl``
-     - 381,077
-     - 47,012 um², 48%
-     - 414.9 ps, 687.4 ps
-     - 22.7 ps, 5.3 ps
+     - 384,213
+     - 47,452 um², 48%
+     - 439.1 ps, 695.9 ps
+     - 48.0 ps, 4.0 ps
      - 0
      - equivalent
-     - ``make pnr BLOCK=abj_cb_ctrl``
-     - ``0350fd3``
 
-Every unit but ``abj_ldpc_core`` meets every rule. The RTL of the first five
-rows is that of ``8d55d7c``, as no RTL changed in the commits given. The hold
-margin at BC is thin in every unit. In ``abj_turbo_core`` the worst hold path
-at BC runs between two flops (``f2_step_q`` to ``f3_step_q``).
+Every unit but ``abj_ldpc_core`` meets every rule. The same units had been
+laid out on earlier commits of the RTL with the same settings, with the same
+outcome: ``abj_regs``, ``abj_dispatch`` and ``abj_turbo_core``, whose logic
+has not changed since, gave the same figures. The hold margin at BC is thin
+in every unit. In ``abj_turbo_core`` the worst hold path at BC runs between
+two flops (``f2_step_q`` to ``f3_step_q``).
 
 The earlier runs of the same four units kept the port delays on ``clk_io``,
 with the median clock arrival after the clock tree as its latency.
@@ -582,14 +569,14 @@ stopped it, with 26 to 30 violations at the pin edges. With each pin edge
 4.6 um past the straps and the clock tree under the skew limit, the router
 finished with no violation.
 
-``abj_cb_ctrl`` meets every rule at its first attempt. Its RTL is that of
-commit ``0350fd3``, where the LDPC core has left ``abj_cb_ctrl`` for a place
-beside it in the wrapper ``abj_ldpc``. The unit has no macros, 51,861
-registers and 4,792 port bits. Hold repair after the clock tree inserted
-55,508 buffers at 36,278 endpoints. The worst setup path runs from
-``table_base_q`` to ``edge_addr_q`` of the sequencer, and the worst hold path
-at BC from ``crc_in_bits_q`` of the packer into its CRC. Two earlier runs of
-the same target on older RTL also met every rule:
+``abj_cb_ctrl`` is the unit that the LDPC core left for a place beside it in
+the wrapper ``abj_ldpc``. It has no macros and carries the core's ports.
+Three runs of the same target on earlier RTL, before the last changes of
+rate recovery and code-block control, also met every rule. On ``0350fd3``
+the unit had 51,861 registers and 4,792 port bits, hold repair after the
+clock tree inserted 55,508 buffers at 36,278 endpoints, the worst setup path
+ran from ``table_base_q`` to ``edge_addr_q`` of the sequencer, and the worst
+hold path at BC from ``crc_in_bits_q`` of the packer into its CRC.
 
 .. list-table::
    :header-rows: 1
@@ -599,6 +586,11 @@ the same target on older RTL also met every rule:
      - Area, utilization
      - Setup WC, BC
      - Hold WC, BC
+   * - ``0350fd3``
+     - 381,077
+     - 47,012 um², 48%
+     - 414.9 ps, 687.4 ps
+     - 22.7 ps, 5.3 ps
    * - ``4c05a46``
      - 379,200
      - 46,881 um², 48%

@@ -110,12 +110,9 @@ under Known issues.
   field of its 124 macro rows, where only M6 crosses the macros. A third
   attempt would place the macros in columns along the core edges
   (`doc/physical.rst`). The other six units route with no DRC violation,
-  meet setup and hold at WC and BC and are proven equal to their RTL, with
-  hold margins at BC of 2.9 to 7.0 ps. Their figures were taken on the RTL of
-  the commits given in `doc/physical.rst`, before the last changes of rate
-  recovery, the queue, the dispatcher, the DMA and the scheduler, and none
-  was laid out again on the final RTL. The units leave out the reset
-  synchronizer and the top's table read share, the removal check of the
+  meet setup and hold at WC and BC and are proven equal to their RTL, on the
+  RTL of this build, with hold margins at BC of 2.8 to 5.2 ps. The units
+  leave out the reset synchronizer and the top's table read share, the removal check of the
   synchronized reset has not been made, and the skew between units is
   covered only by the 50 ps of clock uncertainty, because the top is not
   laid out whole.
