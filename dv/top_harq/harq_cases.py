@@ -1,9 +1,6 @@
 #!/usr/bin/env python3
-import argparse
 import pathlib
 import sys
-
-import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "top_ldpc"))
 import ldpc_top_cases as cases  # noqa: E402
@@ -98,17 +95,7 @@ CASES = {
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the inputs of the top-level HARQ tests.")
-    parser.add_argument("--out", default="build/test/top_harq")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("cases", nargs="*", help="case names, all when empty")
-    args = parser.parse_args()
-    for name in args.cases or list(CASES):
-        if name not in CASES:
-            parser.error(f"unknown case {name}")
-        rng = np.random.default_rng([args.seed, sum(map(ord, name))])
-        count = cases.write_case(pathlib.Path(args.out) / name, CASES[name], rng)
-        print(f"{name}: {count} jobs")
+    cases.write_cases(CASES, "Write the inputs of the top-level HARQ tests.", "build/test/top_harq")
 
 
 if __name__ == "__main__":

@@ -302,6 +302,20 @@ def write_case(out, jobs, rng):
     return len(lines)
 
 
+def write_cases(table, description, default_out):
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("--out", default=default_out)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("cases", nargs="*", help="case names, all when empty")
+    args = parser.parse_args()
+    for name in args.cases or list(table):
+        if name not in table:
+            parser.error(f"unknown case {name}")
+        rng = np.random.default_rng([args.seed, sum(map(ord, name))])
+        count = write_case(pathlib.Path(args.out) / name, table[name], rng)
+        print(f"{name}: {count} jobs")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the inputs of the top-level LDPC tests.")
     parser.add_argument("--out", default="build/test/top_ldpc")
