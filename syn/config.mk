@@ -24,7 +24,14 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export IO_PLACER_H      = M4 M6
 export IO_PLACER_V      = M5 M7
 export CORE_UTILIZATION = $(or $(ABJ_UTIL_$(DESIGN_NAME)),40)
+export CORE_ASPECT_RATIO = $(or $(ABJ_ASPECT_$(DESIGN_NAME)),1)
 ABJ_UTIL_abj_turbo_core = 30
+# The LDPC core's 124 macros stand in columns of up to 100 um along its bottom and top edges, which
+# take about 480 um each, and its logic fills the region between the two bands.
+export ABJ_MACRO_BAND   = $(or $(ABJ_BAND_$(DESIGN_NAME)),0)
+ABJ_UTIL_abj_ldpc_core   = 35
+ABJ_ASPECT_abj_ldpc_core = 0.74
+ABJ_BAND_abj_ldpc_core   = 100
 export PLACE_DENSITY    = 0.60
 
 # HOOKS
