@@ -26,14 +26,3 @@ set_input_delay -clock clk_io -max [expr {0.3 * $period}] $inputs
 set_input_delay -clock clk_io -min 50 $inputs
 set_output_delay -clock clk_io -max [expr {0.3 * $period}] [all_outputs]
 set_output_delay -clock clk_io -min -20 [all_outputs]
-
-# RESET REMOVAL
-# Every unit takes rst_ni from the top's reset synchronizer, a flop on the same clock tree as the
-# unit's own flops. Its removal check at a unit's port still compares two estimates of one tree,
-# and hold repair would chain buffers in front of every reset pin, so the removal check of the
-# synchronized reset is made at the top, where both ends have a propagated clock. Recovery is
-# still checked here.
-set reset_port [get_ports -quiet rst_ni]
-if {[llength $reset_port] > 0} {
-  set_false_path -hold -from $reset_port
-}
