@@ -29,7 +29,8 @@ ABJ_UTIL_abj_turbo_core = 30
 # The LDPC core's 124 macros stand in columns of up to 100 um along its bottom and top edges, which
 # take about 480 um each, and its logic fills the region between the two bands.
 export ABJ_MACRO_BAND   = $(or $(ABJ_BAND_$(DESIGN_NAME)),0)
-ABJ_UTIL_abj_ldpc_core   = 35
+export ABJ_MACRO_CHANNEL = $(or $(ABJ_CHANNEL_$(DESIGN_NAME)),10)
+ABJ_UTIL_abj_ldpc_core   = 32
 ABJ_ASPECT_abj_ldpc_core = 0.74
 ABJ_BAND_abj_ldpc_core   = 100
 export PLACE_DENSITY    = 0.60

@@ -13,8 +13,8 @@
 # pair 1 um outside a pin edge, the router shorted M4 pin wires to VDD and VSS, and at 3.2 um it
 # still left a few, so every pin edge sits 4.6 um past a strap and the next pair lies over the macro.
 # ABJ_MACRO_BAND is the height of each edge band in um. A column holds as many macros of one kind as
-# fit in it, and 0 puts one macro in each column.
-set channel 10.0
+# fit in it, and 0 puts one macro in each column. ABJ_MACRO_CHANNEL is the width of each channel.
+set channel [expr {[info exists ::env(ABJ_MACRO_CHANNEL)] ? double($::env(ABJ_MACRO_CHANNEL)) : 10.0}]
 set strap_pitch 5.4
 set strap_offset 0.3
 set strap_clearance 4.6
@@ -30,14 +30,22 @@ set core_right [expr {[$core xMax] / $dbu}]
 set core_bottom [expr {[$core yMin] / $dbu}]
 set core_top [expr {[$core yMax] / $dbu}]
 
-# MACROS BY KIND
+# MACROS BY KIND AND SLICE
+# Macros are ordered by kind, then by their name without its first index, then by that index, so
+# that the four pool banks of one lane group share a column and the lane groups follow each other.
+# The bank select of a lane group then gathers its read data within one column, where sorting by
+# name put the banks of a lane group in four columns and left horizontal overflow in the band.
 set macros {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
-    lappend macros [list "[[$inst getMaster] getName] [$inst getName]" $inst]
+    set name [$inst getName]
+    set first 0
+    regexp {\[(\d+)\]} $name -> first
+    regsub {\[\d+\]} $name {[]} slice
+    lappend macros [list "[[$inst getMaster] getName] $slice $first" $inst]
   }
 }
-set macros [lsort -index 0 $macros]
+set macros [lsort -dictionary -index 0 $macros]
 
 # COLUMNS
 # Consecutive macros of one kind share a column until it is full.
