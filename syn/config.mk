@@ -30,9 +30,10 @@ ABJ_UTIL_abj_turbo_core = 30
 # take about 480 um each, and its logic fills the region between the two bands.
 export ABJ_MACRO_BAND   = $(or $(ABJ_BAND_$(DESIGN_NAME)),0)
 export ABJ_MACRO_CHANNEL = $(or $(ABJ_CHANNEL_$(DESIGN_NAME)),10)
-ABJ_UTIL_abj_ldpc_core   = 32
-ABJ_ASPECT_abj_ldpc_core = 0.74
-ABJ_BAND_abj_ldpc_core   = 100
+ABJ_UTIL_abj_ldpc_core   = 28
+ABJ_CHANNEL_abj_ldpc_core = 14
+ABJ_ASPECT_abj_ldpc_core = 0.70
+ABJ_BAND_abj_ldpc_core   = 110
 export PLACE_DENSITY    = 0.60
 
 # HOOKS
