@@ -38,10 +38,11 @@ set core_top [expr {[$core yMax] / $dbu}]
 set macros {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
+    # Names keep their escaped brackets.
     set name [$inst getName]
     set first 0
-    regexp {\[(\d+)\]} $name -> first
-    regsub {\[\d+\]} $name {[]} slice
+    regexp {\\?\[(\d+)\\?\]} $name -> first
+    regsub {\\?\[\d+\\?\]} $name {[]} slice
     lappend macros [list "[[$inst getMaster] getName] $slice $first" $inst]
   }
 }
