@@ -34,6 +34,13 @@ ABJ_UTIL_abj_ldpc_core   = 28
 ABJ_CHANNEL_abj_ldpc_core = 14
 ABJ_ASPECT_abj_ldpc_core = 0.70
 ABJ_BAND_abj_ldpc_core   = 110
+
+# ROUTING
+# Global routing of the LDPC core ends its 30 congestion rounds with a few thousand tracks of
+# overflow left, spread thinly over the band edges, so it hands its guides on and the detailed
+# router, which must finish with no violation, clears them.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose $(ABJ_GRT_$(DESIGN_NAME))
+ABJ_GRT_abj_ldpc_core    = -allow_congestion
 export PLACE_DENSITY    = 0.60
 
 # HOOKS
