@@ -25,23 +25,26 @@ export IO_PLACER_H      = M4 M6
 export IO_PLACER_V      = M5 M7
 export CORE_UTILIZATION = $(or $(ABJ_UTIL_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = $(or $(ABJ_ASPECT_$(DESIGN_NAME)),1)
+export PLACE_DENSITY    = 0.60
 ABJ_UTIL_abj_turbo_core = 30
-# The LDPC core's 124 macros stand in columns of up to 100 um along its bottom and top edges, which
-# take about 480 um each, and its logic fills the region between the two bands.
-export ABJ_MACRO_BAND   = $(or $(ABJ_BAND_$(DESIGN_NAME)),0)
+
+# LDPC CORE
+# The core's 124 macros stand in columns of up to 110 um along its bottom and top edges, with a
+# 14 um channel on the pin side of each column, and its logic fills the region between the bands.
+# The bands take about 540 um each, which sets the width and so the utilization.
+export ABJ_MACRO_BAND    = $(or $(ABJ_BAND_$(DESIGN_NAME)),0)
 export ABJ_MACRO_CHANNEL = $(or $(ABJ_CHANNEL_$(DESIGN_NAME)),10)
-ABJ_UTIL_abj_ldpc_core   = 28
+ABJ_UTIL_abj_ldpc_core    = 28
+ABJ_ASPECT_abj_ldpc_core  = 0.70
+ABJ_BAND_abj_ldpc_core    = 110
 ABJ_CHANNEL_abj_ldpc_core = 14
-ABJ_ASPECT_abj_ldpc_core = 0.70
-ABJ_BAND_abj_ldpc_core   = 110
 
 # ROUTING
 # Global routing of the LDPC core ends its 30 congestion rounds with a few thousand tracks of
-# overflow left, spread thinly over the band edges, so it hands its guides on and the detailed
-# router, which must finish with no violation, clears them.
+# overflow left along the band edges, so it hands its guides on, and the detailed router, which
+# must finish with no violation, clears them.
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose $(ABJ_GRT_$(DESIGN_NAME))
 ABJ_GRT_abj_ldpc_core    = -allow_congestion
-export PLACE_DENSITY    = 0.60
 
 # HOOKS
 # The repair after the clock tree runs in post_cts.tcl, once the port clock follows the tree.
