@@ -864,6 +864,7 @@ engine makes no other transfer for it.
 * In an LDPC descriptor, K' is at least 2Z + 1 and at most K, NCB is 0 or
   between K − 2Z and N, LAYERS is 0 or between 4 and the row count, and
   C · (K' − L_CB) is a whole number of bytes.
+* In an LDPC descriptor with NUM_CB more than 1, K' is more than 24.
 * In a TURBO descriptor, K is a valid LTE size, MAXIT is not 0 and CRC_SEL
   is not 3.
 

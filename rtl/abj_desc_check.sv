@@ -100,7 +100,10 @@ module abj_desc_check
   assign n_bits     = ctrl.bg2 ? (NBits'(z) << 5) + (NBits'(z) << 4) + (NBits'(z) << 1)
                                : (NBits'(z) << 6) + (NBits'(z) << 1);
   assign ncb_min = ctrl.bg2 ? NBits'(z) << 3 : (NBits'(z) << 4) + (NBits'(z) << 2);
-  assign kprime_min = (KBits'(z) << 1) + KBits'(1);
+  // With more than one code block K' must also exceed L_CB = 24. Below Z = 12 that bound is
+  // the larger one and replaces 2Z + 1, which keeps stage 2 at one compare.
+  assign kprime_min = (ldpc.num_cb > 8'd1 && z < 9'd12) ? KBits'(25)
+                                                        : (KBits'(z) << 1) + KBits'(1);
 
   // L_CB is 0 or 24, so C * (K' - L_CB) is a whole number of bytes exactly when
   // the low three bits of C * K' are zero.
