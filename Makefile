@@ -7,7 +7,7 @@ SHIPPED ?= $(wildcard rtl/*.f)
 TOPS    := $(basename $(notdir $(SHIPPED)))
 list_of  = $(filter %/$(1).f,$(SHIPPED))
 
-.PHONY: all ci lint test elab mutants coverage formal synth area turbo-clique gate pnr pnr-all equivalence clean FORCE
+.PHONY: all ci lint test elab mutants coverage formal synth area area-units turbo-clique gate pnr pnr-all equivalence clean FORCE
 all: ci
 
 # CONTINUOUS INTEGRATION
@@ -415,6 +415,12 @@ area: FORCE
 	  if (s <= 0 || n <= 0 || b <= 0) { print "area: an area is zero"; exit 1 } \
 	  printf "ratio %.3f (shifter and turbo networks against the plain rotator), specification limit %.1f\n", (s + n) / b, limit; \
 	  exit ((s + n) / b > limit) }'
+
+# AREA BY UNIT
+# Reads the netlist of make synth and fails unless its rows add up to the area in the summary.
+area-units: $(SYN_DIR)/abj_top.v
+	$(PYTHON) scripts/area_units.py --netlist $(SYN_DIR)/abj_top.v --summary $(SYN_DIR)/abj_top.summary \
+	  --top abj_top $(SYN_LIBS)
 
 # TURBO BANK MAPPING
 # Clique test of the eight parallel accesses over every LTE block size.
