@@ -353,6 +353,159 @@ also moves when unrelated logic changes. One DMA path moved by 366 ps after a
 change in ``abj_queue_fetch`` alone. The layout estimate of the top level
 stayed positive in every run.
 
+Area by unit
+------------
+
+The table splits the cell area of one ``make synth`` run of ``abj_top`` by
+instance, with the macros counted apart. The netlist is flat, so only
+registers and macros keep their instance names. Every other gate is counted
+with the deepest instance that holds all the registers and macros it feeds,
+and a gate that feeds only top-level outputs goes by the registers that feed
+it. Logic that feeds several units is therefore counted in the glue row of
+their common parent. The shifter and the two turbo networks hold no
+registers, so they have no row of their own and their gates are counted with
+the units they feed. ``make area`` measures them alone (see Results). In a
+trial synthesis outside the make targets that kept the module hierarchy, this
+rule put the gates in the same row as the synthesis tool's own grouping for
+99.9% of the standard-cell area. That trial is not the measured run, because
+keeping the hierarchy changes the netlist (``tools/README.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Standard cells
+     - Share
+   * - Rate recovery
+     - ``u_ldpc.u_ctrl.u_land.u_rate_rec``
+     - 24,347 um²
+     - 27.9%
+   * - HARQ combiner
+     - ``u_ldpc.u_ctrl.u_land.u_harq``
+     - 10,043 um²
+     - 11.5%
+   * - Loader
+     - ``u_ldpc.u_ctrl.u_land`` with ``u_load``, without the two above
+     - 271 um²
+     - 0.3%
+   * - Output pass and packer
+     - ``u_ldpc.u_ctrl.u_outpass``, ``u_ldpc.u_ctrl.u_pack``, without their
+       CRC
+     - 2,516 um²
+     - 2.9%
+   * - CRC of the output pass and packer
+     - ``u_outpass.u_crc``, ``u_pack.u_crc``
+     - 880 um²
+     - 1.0%
+   * - Code-block sequencer
+     - ``u_ldpc.u_ctrl.u_seq``
+     - 576 um²
+     - 0.7%
+   * - Code-block control glue
+     - ``u_ldpc.u_ctrl`` (job and record FIFOs, table read share)
+     - 338 um²
+     - 0.4%
+   * - LDPC intake
+     - ``u_ldpc.u_core.u_intake``
+     - 2,242 um²
+     - 2.6%
+   * - LDPC scheduler
+     - ``u_ldpc.u_core.u_sched`` without the scoreboard
+     - 6,723 um²
+     - 7.7%
+   * - LDPC scoreboard
+     - ``u_ldpc.u_core.u_sched.u_board``
+     - 1,047 um²
+     - 1.2%
+   * - Check-node array
+     - ``u_ldpc.u_core.u_cn``
+     - 9,508 um²
+     - 10.9%
+   * - Shifter
+     - ``u_ldpc.u_core.u_shift``
+     - no row, see above
+     -
+   * - LDPC memories glue
+     - ``u_ldpc.u_core.u_mem``
+     - 3,584 um²
+     - 4.1%
+   * - LDPC core glue
+     - ``u_ldpc.u_core``
+     - 1,415 um²
+     - 1.6%
+   * - LDPC glue
+     - ``u_ldpc`` (logic feeding both the code-block control and the core)
+     - 700 um²
+     - 0.8%
+   * - SISO array
+     - ``u_turbo.u_siso``
+     - 6,373 um²
+     - 7.3%
+   * - Turbo control
+     - ``u_turbo.u_ctrl``
+     - 1,921 um²
+     - 2.2%
+   * - Turbo interleaver
+     - ``u_turbo.u_qpp``
+     - 270 um²
+     - 0.3%
+   * - Turbo networks
+     - ``u_turbo.u_rd_net``, ``u_turbo.u_wr_net``
+     - no row, see above
+     -
+   * - Turbo memories
+     - ``u_turbo.u_mem``
+     - 815 um²
+     - 0.9%
+   * - Turbo core glue
+     - ``u_turbo``
+     - 475 um²
+     - 0.5%
+   * - DMA
+     - ``u_dma``
+     - 8,106 um²
+     - 9.3%
+   * - Queue (fetch, checks, arbitration, job control, completion)
+     - ``u_queue``
+     - 4,279 um²
+     - 4.9%
+   * - Registers
+     - ``u_regs``
+     - 411 um²
+     - 0.5%
+   * - Dispatch
+     - ``u_dispatch``
+     - 2 um²
+     - 0.0%
+   * - Top glue
+     - ``u_rst_sync``, ``u_table_share`` and logic feeding several units
+     - 402 um²
+     - 0.5%
+   * - Standard cells
+     -
+     - 87,243 um²
+     - 100%
+   * - Macros
+     - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 24
+       ``fakeregfile_128x64``, 26 ``fakeregfile_32x46``
+     - 40,394 um² in 128 macros
+     -
+   * - Total
+     -
+     - 127,637 um²
+     -
+
+The figures come from ``make synth`` with ``JOBS=4`` on commit ``4bbe81a``,
+split by ``make area-units``, which fails unless the rows and macros add up to
+the cell area and macro count of the synthesis summary. They add up to
+127,636.580 um² against 127,636.578 um² reported.
+
+Rate recovery is the largest unit, with 27.9% of the standard-cell area, and
+together with the HARQ combiner it holds 39.4%. The check-node array, the DMA,
+the LDPC scheduler and the SISO array come next, at 7 to 11% each. The macros
+are 31.6% of the total cell area.
+
 Layout
 ------
 
