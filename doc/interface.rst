@@ -674,9 +674,12 @@ An LDPC job may name an order table. It is a list of 16-bit edge indices into
 the job's edge array, one per edge of the decoded rows, at most 316 entries,
 little-endian. The edges of each row must be contiguous. The list sets the
 order in which rows are decoded and the order of edges within a row. A row
-index outside the decoded rows, a repeated edge or a missing edge makes the
-job complete with DESC_ERROR before any LLR is read. The order of rows
-changes decoded results, but the order of edges within a row does not.
+index outside the decoded rows, a repeated edge, a missing edge or a row
+whose edges are not contiguous (edges of row a, then of row b, then again of
+row a) makes the job complete with DESC_ERROR before any LLR is read. Such a
+job reads only the code table and the order table, and writes only its
+completion entry. The order of rows changes decoded results, but the order of
+edges within a row does not.
 
 Without an order table, rows are decoded in increasing index, and edges in
 increasing column.
@@ -726,7 +729,7 @@ Completion entry
    * - 2
      - 31:16
      - CB_DONE
-     - code blocks decoded
+     - code blocks decoded, 0 when STATUS is not OK
    * - 3
      - 15:0
      - ITERATIONS
@@ -796,10 +799,12 @@ a memory bank.
      - TABLE_ERROR
      - CODE_LOAD header check failed
 
-Only OK completions carry meaningful CRC flags, iterations and weights. The
-other statuses write 0 there. A job that ends before any data transfer
-(DESC_ERROR, NO_CODE_TABLE) reports HARQ_INCOMPLETE as 0, and its
-HARQ write buffer is untouched.
+Only OK completions carry meaningful CRC flags, code-block counts,
+iterations and weights. The other statuses write 0 there. A job stopped by
+an abort, a timeout or an AXI error therefore reports CB_DONE 0, however
+many code blocks it had decoded before the stop. A job that ends before any
+data transfer (DESC_ERROR, NO_CODE_TABLE) reports HARQ_INCOMPLETE as 0, and
+its HARQ write buffer is untouched.
 
 Code-block results
 ~~~~~~~~~~~~~~~~~~
@@ -864,7 +869,8 @@ engine makes no other transfer for it.
 * In an LDPC descriptor, K' is at least 2Z + 1 and at most K, NCB is 0 or
   between K − 2Z and N, LAYERS is 0 or between 4 and the row count, and
   C · (K' − L_CB) is a whole number of bytes.
-* In an LDPC descriptor with NUM_CB more than 1, K' is more than 24.
+* In an LDPC descriptor with NUM_CB above 1, K' is above L_CB = 24. This
+  only refuses small lifting sizes, where 2Z + 1 is at most 24.
 * In a TURBO descriptor, K is a valid LTE size, MAXIT is not 0 and CRC_SEL
   is not 3.
 
@@ -872,8 +878,8 @@ F1 and F2 are not checked. They must be the pair that 36.212 Table 5.1.3-3
 gives for K. With another pair the decoded bits are undefined, but the job
 still completes.
 
-A check that needs the code table (order table contents) is made after the
-job starts and before any LLR is read.
+A check that needs the code table (order table contents, see `Order
+table`_) is made after the job starts and before any LLR is read.
 
 Decoding
 --------
@@ -1057,7 +1063,7 @@ stops after MAXIT iterations in any case. STOP_CRC with CRC_SEL 0 has no
 effect.
 
 Results. The output is the hard decisions of the last iteration run, bit b at
-byte OUT_ADDR + b/8, bit position 7 − (b mod 8), K/8 bytes. The completion
+byte OUT_ADDR + b/8, bit position 7 − (b mod 8), K/8 bytes. The OK completion
 entry has ITERATIONS and MAX_ITERATIONS set to the iterations run, CB_DONE 1,
 TB_CRC_OK and CB_CRC_ALL both set when CRC_SEL is not 0 and the output passes
 the selected CRC, and SYNDROME_WEIGHT 0. A TURBO job makes no HARQ,
