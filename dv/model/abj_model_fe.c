@@ -354,6 +354,7 @@ static int ldpc_fields_ok(const uint8_t *raw) {
   if (kprime < 2 * z + 1 || kprime > k) return 0;
   if (ncb != 0 && (ncb < k - 2 * z || ncb > n)) return 0;
   if (layers != 0 && (layers < 4 || layers > rows)) return 0;
+  /* With C > 1, K' must be above L_CB */
   if (kprime <= l_cb || ((num_cb * (kprime - l_cb)) & 7) != 0) return 0;
   return 1;
 }

@@ -333,6 +333,7 @@ static int graph_build(const abj_ldpc_cb_args_t *args, graph_t *g) {
       int row = g->edge_row[e];
       if (row >= g->decoded_rows) return ABJ_MODEL_EORDER;
       if (row != current) {
+        /* A row met again after another one is not contiguous (Order table) */
         if (seen_row[row]) return ABJ_MODEL_EORDER;
         seen_row[row] = 1;
         current = row;
@@ -608,7 +609,7 @@ static int ldpc_desc_valid(const uint8_t *desc, const ldpc_desc_t *d) {
   if (d->layers != 0 && (d->layers < 4 || d->layers > shape.rows)) return 0;
   int l_cb = d->num_cb > 1 ? 24 : 0;
 
-  /* K' at or below L_CB leaves no output bits, so it is refused too */
+  /* With C > 1, K' must be above L_CB = 24 (Descriptor checks). Only Z of 11 or less reaches it. */
   if (d->kprime <= l_cb) return 0;
   if ((d->num_cb * (d->kprime - l_cb)) % 8 != 0) return 0;
   return 1;
@@ -741,6 +742,7 @@ static int ldpc_decode_job(abj_model_ldpc_t *model, const ldpc_desc_t *d,
   int status = graph_build(&args, g);
   free(g);
   if (status == ABJ_MODEL_EORDER) {
+    /* Only the edge array and the order table were read, and nothing is written */
     cpl->status = ABJ_MODEL_ST_DESC_ERROR;
     cpl->harq_incomplete = 0;
     return ABJ_MODEL_OK;
@@ -913,7 +915,8 @@ int abj_model_ldpc_job(abj_model_ldpc_t *model, const uint8_t desc[64],
     }
   }
 
-  /* Only OK completions carry results */
+  /* Only OK completions carry results, so a stopped job reports CB_DONE 0 however many code
+     blocks it decoded (Completion entry) */
   if (cpl->status != ABJ_MODEL_ST_OK) {
     int harq_incomplete = cpl->harq_incomplete;
     int status = cpl->status;

@@ -44,7 +44,7 @@ enum {
 enum {
   ABJ_MODEL_OK         = 0,
   ABJ_MODEL_EARG       = -1,  /* a parameter outside the specification */
-  ABJ_MODEL_EORDER     = -2,  /* order table fails its checks (DESC_ERROR) */
+  ABJ_MODEL_EORDER     = -2,  /* order table fails its checks, a row not contiguous included (DESC_ERROR) */
   ABJ_MODEL_ETABLE     = -3,  /* edge word with a row or column outside the graph */
   ABJ_MODEL_ENOMEM     = -4,
   ABJ_MODEL_EMEM       = -5   /* a memory callback reported an AXI error */

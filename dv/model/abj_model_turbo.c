@@ -786,6 +786,8 @@ int abj_model_turbo_job(const uint8_t desc[64], abj_model_turbo_read_fn read, ab
       status = ABJ_TURBO_EMEM;
     }
   }
+  /* A job stopped by an error on its output write has decoded its block but reports CB_DONE 0,
+     as every entry whose status is not OK (Completion entry) */
   if (status == ABJ_TURBO_OK) {
     cpl->status = ABJ_TURBO_ST_OK;
     cpl->crc_ok = result.crc_ok;

@@ -113,6 +113,15 @@ def check_descriptor_errors():
     }
     for field in range(6):
         cases[f"address field {field} bit 48"] = patch(base, 0x14 + 8 * field, 1 << 16)
+
+    # K' of L_CB = 24 or less with more than one code block, at lifting sizes where 2Z + 1 <= 24
+    def small(z, kprime, num_cb, bg=1):
+        desc = set_bits(set_bits(base, 8, 0, 9, z), 8, 16, 14, kprime)
+        return set_bits(set_bits(desc, 12, 16, 8, num_cb), 0, 8, 1, bg - 1)
+    for z, kprime, num_cb, bg in ((11, 24, 2, 1), (11, 23, 8, 1), (8, 24, 2, 1), (8, 24, 255, 1),
+                                  (8, 20, 2, 1), (2, 8, 2, 1), (4, 24, 2, 2), (2, 20, 2, 2),
+                                  (8, 25, 2, 1)):
+        cases[f"Z {z} K' {kprime} with {num_cb} code blocks, BG{bg}"] = small(z, kprime, num_cb, bg)
     for name, desc in cases.items():
         status, cpl = model.run(desc)
         expect(cpl.status == DESC_ERROR and not model.reads and not model.writes,
@@ -120,7 +129,11 @@ def check_descriptor_errors():
     limits = {"NCB = K - 2Z": set_bits(base, 12, 0, 16, 20 * 12),
               "NCB = N": set_bits(base, 12, 0, 16, 66 * 12),
               "LAYERS 4": set_bits(base, 12, 24, 8, 4),
-              "LAYERS 46": set_bits(base, 12, 24, 8, 46)}
+              "LAYERS 46": set_bits(base, 12, 24, 8, 46),
+              "Z 8 K' 28 with two code blocks": small(8, 28, 2),
+              "Z 8 K' 25 with eight code blocks": small(8, 25, 8),
+              "Z 8 K' 24 with one code block": small(8, 24, 1),
+              "Z 4 K' 28 with two code blocks, BG2": small(4, 28, 2, 2)}
     for name, desc in limits.items():
         status, cpl = model.run(desc)
         expect(cpl.status == OK, f"{name}: status {cpl.status}")
@@ -204,17 +217,39 @@ def check_decoded_job():
     expect(cpl.status == DESC_ERROR and not llr_reads and not model.writes,
            f"repeated edge in the order table: status {cpl.status}")
     order[5] = 5
+
+    # Rows that are not contiguous: the last edge of the first row moved behind the second row.
+    # Only the edge array and the order table are read, and nothing is written.
+    rows = [int(w) >> 24 & 0x3F for w in edges]
+    first_row = [e for e in order if rows[e] == rows[order[0]]]
+    second_row = [e for e in order if rows[e] == rows[order[len(first_row)]]]
+    split = np.concatenate([first_row[:-1], second_row, first_row[-1:],
+                            order[len(first_row) + len(second_row):]]).astype("<u2")
+    memory.write(vec.ORDER_ADDR, split.tobytes())
+    status, cpl = model.run(vec.descriptor(bg, z, kprime, num_cb, qm=qm, tb_crc16=1,
+                                           order_addr=vec.ORDER_ADDR))
+    table_lo = vec.TABLE_ADDR[bg]
+    table_hi = table_lo + len(ldpc_tables.code_table(bg))
+    stray = [r for r in model.reads if not (table_lo <= r[0] and r[0] + r[1] <= table_hi) and
+             not (vec.ORDER_ADDR <= r[0] and r[0] + r[1] <= vec.ORDER_ADDR + 2 * len(order))]
+    expect(cpl.status == DESC_ERROR and not stray and not model.writes,
+           f"rows not contiguous in the order table: status {cpl.status}, reads {stray}")
     memory.write(vec.ORDER_ADDR, order.tobytes())
     status, cpl = model.run(vec.descriptor(bg, z, kprime, num_cb, qm=qm, tb_crc16=1,
                                            order_addr=vec.ORDER_ADDR))
     expect(cpl.status == OK and cpl.tb_crc_ok, "row order given as a table")
 
-    # AXI errors
+    # AXI errors after the first code block has decoded: CB_DONE is 0 in a stopped job's entry
     for resp, code in ((2, SLVERR), (3, DECERR)):
         memory.errors = [(vec.IN_ADDR + 700, vec.IN_ADDR + 700, resp)]
         status, cpl = model.run(desc)
         expect(status == ldpc_model.EMEM and cpl.status == code and cpl.cb_done == 0,
                f"AXI response {resp}: status {cpl.status}")
+        memory.errors = [(vec.CB_ADDR + 16 * 2 + 4, vec.CB_ADDR + 16 * 2 + 4, resp)]
+        status, cpl = model.run(desc)
+        expect(status == ldpc_model.EMEM and cpl.status == code and cpl.cb_done == 0 and
+               cpl.iterations == 0 and not cpl.tb_crc_ok,
+               f"AXI response {resp} on the last result: status {cpl.status}, CB_DONE {cpl.cb_done}")
     memory.errors = []
     print("decoded jobs: skipped block, transport block, order table, AXI errors")
 
