@@ -271,21 +271,56 @@
     OrderRepeated,
     OrderPastEnd,
     OrderOutsideRows,
-    OrderReversedLayers
+    OrderReversedLayers,
+    OrderSplitRow,     // the last edge of the first row placed behind the second row
+    OrderSplitEnd,     // the first edge of the first row placed at the end of the list
+    OrderSplitLayers   // OrderSplitRow over four decoded rows
   } order_kind_e;
+
+  function automatic bit order_bad(order_kind_e kind);
+    return kind != OrderReversed && kind != OrderReversedLayers;
+  endfunction
+
+  // Reads with the table ID that touch the code-block table of the order checks' jobs. An order
+  // table that fails its checks leaves the job nothing to read but the code and order tables.
+  longint cb_table_lo = 0;
+  longint cb_table_hi = 0;
+  int     cb_table_reads = 0;
+
+  always @(posedge clk)
+    if (rst_n[0] && axi_req[0].ar_valid && axi_rsp[0].ar_ready && axi_req[0].ar.id == 4'(IdTable) &&
+        longint'(axi_req[0].ar.addr) < cb_table_hi &&
+        (longint'(axi_req[0].ar.addr) & ~longint'(31)) + 32 * (longint'(axi_req[0].ar.len) + 1) > cb_table_lo)
+      cb_table_reads++;
 
   task automatic write_order(longint addr, order_kind_e kind, output int layers);
     int edge_row[316];
     int list[$];
     longint base = table_addr(0, 0) + 32 + 4 * 316 * longint'(abj_model_ldpc_set_index(64));
     int rows;
-    layers = kind == OrderOutsideRows || kind == OrderReversedLayers ? 4 : 0;
+    int first_row = 0, second_row = 0, moved;
+    layers = kind == OrderOutsideRows || kind == OrderReversedLayers || kind == OrderSplitLayers ? 4 : 0;
     rows = layers != 0 ? layers : 46;
     for (int e = 0; e < 316; e++) edge_row[e] = abj_mem_read32(base + 4 * e) >>> 24 & 'h3F;
     for (int row = rows - 1; row >= 0; row--)
       for (int e = 0; e < 316; e++)
         if (edge_row[e] == row) list.push_back(e);
+    for (int e = 0; e < 316; e++) begin
+      if (edge_row[e] == rows - 1) first_row++;
+      if (edge_row[e] == rows - 2) second_row++;
+    end
     case (kind)
+      // Rows a, b, a: no edge repeated or missing, only the first row split
+      OrderSplitRow, OrderSplitLayers: begin
+        moved = list[first_row-1];
+        list.delete(first_row - 1);
+        list.insert(first_row + second_row - 1, moved);
+      end
+      OrderSplitEnd: begin
+        moved = list[0];
+        list.delete(0);
+        list.push_back(moved);
+      end
       OrderRepeated: list[1] = list[0];
       OrderPastEnd: list[1] = 316;
       OrderOutsideRows:
@@ -302,29 +337,45 @@
     end
   endtask
 
+  // A bad order table leaves the job no transfer but the descriptor fetch, the code and order
+  // table reads and the completion: no other ID and no read of the code-block table.
   task automatic run_order_checks();
-    order_kind_e kinds[5] = '{OrderRepeated, OrderPastEnd, OrderOutsideRows, OrderReversed, OrderReversedLayers};
+    order_kind_e kinds[8] = '{OrderRepeated, OrderPastEnd, OrderOutsideRows, OrderReversed, OrderReversedLayers,
+                              OrderSplitRow, OrderSplitEnd, OrderSplitLayers};
     int errors_before = abj_model_status_count(0, StDescError);
     int ok_before = abj_model_status_count(0, StOk);
+    int bad = 0;
     foreach (kinds[k]) begin
       longint order_addr = table_base[0] + 64'h0010_0000 + 64'h1000 * k + 2;
       int layers;
+      int errors_job = abj_model_status_count(0, StDescError);
       desc_t d;
       write_order(order_addr, kinds[k], layers);
       d = d_ldpc_good(1'b0, new_tag(0), 0, 8, 1, layers);
       d[448+:64] = order_addr;
+      cb_table_lo = d[384+:64];
+      cb_table_hi = cb_table_lo + 16;
+      cb_table_reads = 0;
       snapshot_ids(0);
       post(0, k % 4, d);
       doorbell(0, k % 4);
       wait_done(0, 200_000);
-      if (kinds[k] != OrderReversed && kinds[k] != OrderReversedLayers)
-        for (int id = IdLlr; id <= IdResult; id++)
-          check(reads_since(0, id) == 0 && writes_since(0, id) == 0,
-                $sformatf("order table %s: %0d reads and %0d writes with ID %0d", kinds[k].name(),
-                          reads_since(0, id), writes_since(0, id), id));
+      if (order_bad(kinds[k])) begin
+        bad++;
+        check(abj_model_status_count(0, StDescError) - errors_job == 1,
+              $sformatf("order table %s: the job did not complete with DESC_ERROR", kinds[k].name()));
+        check(cb_table_reads == 0, $sformatf("order table %s: %0d reads of the code-block table", kinds[k].name(),
+                                             cb_table_reads));
+        for (int id = IdLlr; id < 16; id++)
+          if (id != IdCpl)
+            check(reads_since(0, id) == 0 && writes_since(0, id) == 0,
+                  $sformatf("order table %s: %0d reads and %0d writes with ID %0d", kinds[k].name(),
+                            reads_since(0, id), writes_since(0, id), id));
+      end
     end
-    check(abj_model_status_count(0, StDescError) - errors_before == 3, "DESC_ERROR count of the bad order tables");
+    check(abj_model_status_count(0, StDescError) - errors_before == bad, "DESC_ERROR count of the bad order tables");
     check(abj_model_status_count(0, StOk) - ok_before == 2, "OK count of the good order tables");
+    cb_table_hi = 0;
   endtask
 
   task automatic test_desc_fields();
