@@ -19,7 +19,7 @@
     int    num_cb;
   } check_row_t;
 
-  localparam int CheckRows = 133;
+  localparam int CheckRows = 157;
 
   check_row_t check_rows[CheckRows] = '{
     // opcode
@@ -111,6 +111,35 @@
     '{OpLdpc, "KPRIME", 1001, StNoCodeTable, 0, 0, 8},
     '{OpLdpc, "KPRIME", 204, StDescError, 1, 0, 1},
     '{OpLdpc, "KPRIME", 204, StNoCodeTable, 1, 0, 2},
+    // K' of L_CB = 24 or less with more than one code block, which only the lifting sizes with
+    // 2Z + 1 <= 24 allow, and the legal values next to it. These rows set Z, K' and NUM_CB, and
+    // only the test desc_kprime_lcb runs them. Where C (K' - L_CB) is 0 or a negative multiple
+    // of 8, the K' limit alone refuses the row. K' = 25 with two code blocks is no whole byte, and
+    // K' = 28 is the nearest legal value.
+    '{OpLdpc, "Z_KPRIME", 11, StDescError, 0, 24, 2},
+    '{OpLdpc, "Z_KPRIME", 11, StDescError, 0, 23, 8},
+    '{OpLdpc, "Z_KPRIME", 8, StDescError, 0, 24, 2},
+    '{OpLdpc, "Z_KPRIME", 8, StDescError, 0, 24, 255},
+    '{OpLdpc, "Z_KPRIME", 8, StDescError, 0, 20, 2},
+    '{OpLdpc, "Z_KPRIME", 7, StDescError, 0, 16, 4},
+    '{OpLdpc, "Z_KPRIME", 2, StDescError, 0, 24, 2},
+    '{OpLdpc, "Z_KPRIME", 2, StDescError, 0, 8, 2},
+    '{OpLdpc, "Z_KPRIME", 2, StDescError, 0, 5, 2},
+    '{OpLdpc, "Z_KPRIME", 4, StDescError, 1, 24, 2},
+    '{OpLdpc, "Z_KPRIME", 3, StDescError, 1, 24, 2},
+    '{OpLdpc, "Z_KPRIME", 10, StDescError, 1, 24, 4},
+    '{OpLdpc, "Z_KPRIME", 2, StDescError, 1, 20, 2},
+    '{OpLdpc, "Z_KPRIME", 8, StDescError, 0, 25, 2},
+    '{OpLdpc, "Z_KPRIME", 12, StDescError, 0, 25, 2},
+    '{OpLdpc, "Z_KPRIME", 8, StNoCodeTable, 0, 24, 1},
+    '{OpLdpc, "Z_KPRIME", 11, StNoCodeTable, 0, 24, 1},
+    '{OpLdpc, "Z_KPRIME", 2, StNoCodeTable, 1, 16, 1},
+    '{OpLdpc, "Z_KPRIME", 8, StNoCodeTable, 0, 28, 2},
+    '{OpLdpc, "Z_KPRIME", 2, StNoCodeTable, 0, 28, 2},
+    '{OpLdpc, "Z_KPRIME", 4, StNoCodeTable, 1, 28, 2},
+    '{OpLdpc, "Z_KPRIME", 8, StNoCodeTable, 0, 25, 8},
+    '{OpLdpc, "Z_KPRIME", 12, StNoCodeTable, 0, 25, 8},
+    '{OpLdpc, "Z_KPRIME", 11, StNoCodeTable, 0, 32, 2},
     // address fields
     '{OpLdpc, "IN_ADDR", 'h0001, StDescError, 0, 0, 0},
     '{OpLdpc, "IN_ADDR", 'h8000, StDescError, 0, 0, 0},
@@ -189,7 +218,7 @@
       int num_cb = row.num_cb != 0 ? row.num_cb : (row.bg2 ? 2 : 1);
       int qm = 2, maxit = 8, harq = 0, ncb = 0, layers = 0;
       case (row.field)
-        "Z": z = v;
+        "Z", "Z_KPRIME": z = v;
         "QM": qm = v;
         "MAXIT": maxit = v;
         "NUM_CB": num_cb = v;
@@ -221,7 +250,12 @@
     return d;
   endfunction
 
-  task automatic run_check_group(int group);
+  // The rows of the K' limit of several code blocks run in their own test
+  function automatic bit lcb_row(check_row_t row);
+    return row.field == "Z_KPRIME";
+  endfunction
+
+  task automatic run_check_group(int group, bit lcb);
     int posted = 0;
     int expected[9] = '{default: 0};
     int start_count[9];
@@ -233,7 +267,7 @@
       int slot = sw_head[0][q] % ring_entries(ring_log2[0][q]);
       longint slot_addr = ring_base[0][q] + 64 * slot;
       int model;
-      if (check_group(row) != group) continue;
+      if (check_group(row) != group || lcb_row(row) != lcb) continue;
       post(0, q, check_desc(row, new_tag(0)));
       model = abj_model_desc_check(slot_addr);
       check((model == StDescError) == (row.status == StDescError),
@@ -378,16 +412,99 @@
     cb_table_hi = 0;
   endtask
 
+  // Legal descriptors next to the K' limit of several code blocks decode once the code tables are
+  // registered, and the model checks every byte they write. Each job has its own code-block table
+  // with E = 120 per block and its own output.
+  task automatic run_small_kprime_jobs();
+    int  zs[4]      = '{8, 12, 4, 8};
+    int  kprimes[4] = '{28, 25, 28, 24};
+    int  blocks[4]  = '{2, 8, 2, 1};
+    bit  graphs[4]  = '{1'b0, 1'b0, 1'b1, 1'b0};
+    int  ok_before = abj_model_status_count(0, StOk);
+    int  decoded_before = abj_model_ldpc_decoded(0);
+    for (int k = 0; k < 4; k++) begin
+      longint area = ldpc_area(graphs[k]);
+      longint cb_addr = area + 64'h0090_0004 + 64'h1000 * k;
+      desc_t d = d_ldpc(graphs[k], new_tag(0), zs[k], kprimes[k], blocks[k], 2, 8, 0, 0, 0);
+      for (int r = 0; r < blocks[k]; r++) abj_mem_write32(cb_addr + 16 * r, 120);
+      d[192+:64] = area + 64'h0094_0001 + 64'h1000 * k;
+      d[384+:64] = cb_addr;
+      post(0, k % 4, d);
+      doorbell(0, k % 4);
+      wait_done(0, 200_000);
+    end
+    check(abj_model_status_count(0, StOk) - ok_before == 4,
+          $sformatf("%0d of the 4 jobs next to the K' limit completed OK", abj_model_status_count(0, StOk) - ok_before));
+    check(abj_model_ldpc_decoded(0) - decoded_before == 4,
+          $sformatf("%0d of the 4 jobs next to the K' limit decoded", abj_model_ldpc_decoded(0) - decoded_before));
+  endtask
+
   task automatic test_desc_fields();
     mem_traffic(0, 80, 1, 20);
     setup_instance(0, 6, 3);
     for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
     write_table(table_addr(0, 0), 1'b0, 0);
     write_table(table_addr(0, 1), 1'b1, 0);
-    for (int group = 0; group < 3; group++) run_check_group(group);
+    for (int group = 0; group < 3; group++) run_check_group(group, 1'b0);
     check(abj_model_status_count(0, StUnsupported) == 0, "UNSUPPORTED completions");
     rd_check(0, RegStatus);
     run_order_checks();
+    run_small_kprime_jobs();
+    rd_check(0, RegErrStatus);
+    finish_test(2'b01);
+  endtask
+
+  // K' OF L_CB OR LESS WITH SEVERAL CODE BLOCKS
+  // The rows of the table first, with no code table registered: each illegal row completes
+  // DESC_ERROR with no transfer but the fetch and the completion, each legal one NO_CODE_TABLE.
+  // Then both code tables are registered. The legal descriptors next to the limit decode, and
+  // illegal ones with a code-block table of E = 120 per block must still complete DESC_ERROR with
+  // no other transfer. A job that writes no completion stops the test, since the ones behind it
+  // would wait for it.
+  task automatic test_desc_kprime_lcb();
+    int  zs[4]      = '{8, 8, 11, 4};
+    int  kprimes[4] = '{24, 20, 24, 24};
+    int  blocks[4]  = '{2, 2, 2, 2};
+    bit  graphs[4]  = '{1'b0, 1'b0, 1'b0, 1'b1};
+    int  errors_before;
+    mem_traffic(0, 80, 1, 20);
+    setup_instance(0, 6, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+    run_check_group(0, 1'b1);
+    for (int bg2 = 0; bg2 < 2; bg2++) post(0, 0, d_code_load(bit'(bg2), new_tag(0), table_addr(0, bg2)));
+    doorbell(0, 0);
+    wait_done(0, 50_000);
+    rd_check(0, RegStatus);
+    run_small_kprime_jobs();
+    errors_before = abj_model_status_count(0, StDescError);
+    for (int k = 0; k < 4; k++) begin
+      longint area = ldpc_area(graphs[k]);
+      longint cb_addr = area + 64'h0098_0004 + 64'h1000 * k;
+      desc_t d = d_ldpc(graphs[k], new_tag(0), zs[k], kprimes[k], blocks[k], 2, 8, 0, 0, 0);
+      for (int r = 0; r < blocks[k]; r++) abj_mem_write32(cb_addr + 16 * r, 120);
+      d[192+:64] = area + 64'h009C_0001 + 64'h1000 * k;
+      d[384+:64] = cb_addr;
+      snapshot_ids(0);
+      post(0, k % 4, d);
+      doorbell(0, k % 4);
+      wait_done(0, 100_000);
+      for (int id = 1; id < 16; id++)
+        if (id != IdCpl)
+          check(reads_since(0, id) == 0 && writes_since(0, id) == 0,
+                $sformatf("Z %0d K' %0d with %0d code blocks and the code tables registered: %0d reads and %0d writes with ID %0d",
+                          zs[k], kprimes[k], blocks[k], reads_since(0, id), writes_since(0, id), id));
+      if (abj_model_pending(0) != 0) begin
+        fail($sformatf("Z %0d K' %0d with %0d code blocks (tag 0x%08h) wrote no completion, the test stops here", zs[k],
+                       kprimes[k], blocks[k], d[63:32]));
+        break;
+      end
+    end
+    check(abj_model_status_count(0, StDescError) - errors_before == 4,
+          $sformatf("%0d of the 4 descriptors with K' <= L_CB completed DESC_ERROR with the code tables registered",
+                    abj_model_status_count(0, StDescError) - errors_before));
+    check(abj_model_status_count(0, StUnsupported) == 0, "UNSUPPORTED completions");
     rd_check(0, RegErrStatus);
     finish_test(2'b01);
   endtask

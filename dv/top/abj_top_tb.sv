@@ -854,6 +854,7 @@ module abj_top_tb;
         "drain_timeout": test_drain_timeout();
         "cpl_decerr": test_cpl_decerr();
         "desc_fields": test_desc_fields();
+        "desc_kprime_lcb": test_desc_kprime_lcb();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

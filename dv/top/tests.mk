@@ -125,6 +125,14 @@ top_desc_fields_ARGS = +test=desc_fields $(TOP_ARGS)
 top_desc_fields_C = $(TOP_C)
 top_desc_fields_PREP = $(TOP_PREP)
 
+TESTS += top_desc_kprime_lcb
+top_desc_kprime_lcb_FILES := dv/top/top_tb.f
+top_desc_kprime_lcb_TOP := abj_top_tb
+top_desc_kprime_lcb_SEEDS := 1 2
+top_desc_kprime_lcb_ARGS = +test=desc_kprime_lcb $(TOP_ARGS)
+top_desc_kprime_lcb_C = $(TOP_C)
+top_desc_kprime_lcb_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
