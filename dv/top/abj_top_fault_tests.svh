@@ -282,3 +282,125 @@
       end
     end
   endtask
+
+  // STOPS AFTER A FINISHED CODE BLOCK
+  // Each stopped job has three code blocks, and the completion entry of a stopped job says
+  // CB_DONE 0 however many of them were decoded. The inputs of the third block are held back by
+  // 30,000 cycles from its second beat on, so the job cannot commit while the first blocks decode.
+  // A code block has finished when its result entry was written and answered OKAY, and that must
+  // happen before the stop: before the abort write, before the job's descriptor fetch plus
+  // JOB_TIMEOUT (its start comes later), or before the first error response. The DECERR job has
+  // no inputs held back and meets the error on the beat of its last output byte, which holds
+  // output of the third block only. (Result entries are 16 bytes, so the last one can share a
+  // beat with the one before it, and an error there can come first.)
+  localparam longint StopHold = 30_000;
+  localparam longint StopTimeout = 15_000;
+
+  longint stop_fetch_first = -1;   // first descriptor fetch since the job was announced
+  longint stop_result_first = -1;  // first OKAY B response with the result ID since then
+  longint stop_error_first = -1;   // first SLVERR or DECERR R beat or B response since then
+  int     stop_result_okay = 0;
+
+  always @(posedge clk) begin
+    if (jobs_on && rst_n[0]) begin
+      if (axi_req[0].ar_valid && axi_rsp[0].ar_ready && axi_req[0].ar.id == 4'(IdDesc) && stop_fetch_first < 0)
+        stop_fetch_first = cycle;
+      if (axi_rsp[0].b_valid && axi_req[0].b_ready) begin
+        if (axi_rsp[0].b.resp[1]) begin
+          if (stop_error_first < 0) stop_error_first = cycle;
+        end else if (axi_rsp[0].b.id == 4'(IdResult)) begin
+          stop_result_okay++;
+          if (stop_result_first < 0) stop_result_first = cycle;
+        end
+      end
+      if (axi_rsp[0].r_valid && axi_req[0].r_ready && axi_rsp[0].r.resp[1] && stop_error_first < 0)
+        stop_error_first = cycle;
+    end
+  end
+
+  // Result entries of a job whose DONE bit is in memory
+  function automatic int blocks_done(int number);
+    int done = 0;
+    for (int r = 0; r < jobs[number].num_cb; r++)
+      if (abj_mem_read32(jobs[number].cb_addr + 16 * r + 4) < 0) done++;
+    return done;
+  endfunction
+
+  task automatic test_ldpc_stopped();
+    logic [31:0] data;
+    start(85, 1, 40, 50);
+    for (int n = 0; n < ldpc_cases.size(); n++) begin
+      ldpc_case_t s = ldpc_cases[n];
+      int number = jobs.size();
+      int hold = -1, region = -1;
+      int split = 0;
+      int status;
+      int id;
+      bit read;
+      longint lo, hi, t0, stop_bound = -1;
+      string kind, area;
+      if (s.action == "none") begin
+        submit_ldpc(1, s);
+        job_doorbell(1);
+        wait_idle(watchdog_limit);
+        continue;
+      end
+      while (split < s.action.len() && s.action[split] != "_") split++;
+      kind = s.action.substr(0, split - 1);
+      area = s.action.substr(split + 1, s.action.len() - 1);
+      submit_ldpc(0, s);
+      fault_area(number, s, area, lo, hi, id, read);
+      status = kind == "abort" ? StAborted : (kind == "timeout" ? StTimeout : (kind == "slverr" ? StSlvErr : StDecErr));
+      expect_stopped(number, status);
+      jobs[number].entry[58] = s.harq != 0;
+      if (read) hold = abj_mem_add_region(0, lo + 32, hi, RegionReadDelay, int'(StopHold));
+      if (kind == "slverr") region = abj_mem_add_region(0, (lo + hi) / 2, (lo + hi) / 2 + 1, RegionReadResp, RespSlvErr);
+      if (kind == "decerr") region = abj_mem_add_region(0, lo, hi, RegionWriteResp, RespDecErr);
+      if (kind == "timeout") reg_write(RegJobTimeout, 32'(StopTimeout));
+      stop_fetch_first = -1;
+      stop_result_first = -1;
+      stop_error_first = -1;
+      stop_result_okay = 0;
+      job_doorbell(0);
+      if (kind == "abort") begin
+        t0 = cycle;
+        while (stop_result_okay == 0 && pending[0].size() != 0) begin
+          if (cycle - t0 > StopHold - 5_000) break;
+          wait_cycles(0, 1);
+        end
+        wait_cycles(0, 1);
+        stop_bound = cycle;
+        $display("[%0d] %s: %0d result entries answered OKAY, %0d with DONE in memory, ring 0 aborted", cycle,
+                 s.label, stop_result_okay, blocks_done(number));
+        reg_write(qreg(0, QCtrl), 32'h100);
+      end
+      wait_idle(watchdog_limit);
+      if (kind == "timeout") stop_bound = stop_fetch_first + StopTimeout;
+      if (kind == "slverr" || kind == "decerr") stop_bound = stop_error_first;
+      $display("%s: descriptor fetched at %0d, first result entry answered OKAY at %0d, first error response at %0d, stop at or after %0d, %0d result entries with DONE",
+               s.label, stop_fetch_first, stop_result_first, stop_error_first, stop_bound, blocks_done(number));
+      check(stop_result_first >= 0 && stop_bound >= 0 && stop_result_first < stop_bound,
+            $sformatf("%s: no code block had finished before the stop (first result entry answered at %0d, stop at %0d)",
+                      s.label, stop_result_first, stop_bound));
+      check(blocks_done(number) >= 1, $sformatf("%s: no result entry with DONE in memory", s.label));
+      if (hold >= 0) abj_mem_remove_region(hold);
+      if (region >= 0) abj_mem_remove_region(region);
+      reg_read(RegStatus, data);
+      check(!data[1], $sformatf("%s: STATUS 0x%08h, FATAL set", s.label, data));
+      reg_read(RegErrStatus, data);
+      check(data[8] == (kind == "slverr" || kind == "decerr") && data[1] == 1'b0,
+            $sformatf("%s: ERR_STATUS 0x%08h after %s", s.label, data, kind));
+      reg_write(RegErrStatus, data);
+      if (kind == "timeout") reg_write(RegJobTimeout, 0);
+      if (kind == "abort") begin
+        t0 = cycle;
+        do begin
+          reg_read(qreg(0, QStatus), data);
+          if (cycle - t0 > 20_000) $fatal(1, "FAIL watchdog: Q_STATUS.ABORTING did not clear");
+        end while (data[1]);
+        reg_write(qreg(0, QCtrl), ring_prio[0] << 4 | 1);
+      end
+    end
+    check(status_seen[StAborted] == 2 && status_seen[StTimeout] == 1 && status_seen[StSlvErr] == 1 &&
+          status_seen[StDecErr] == 1, "the stopped jobs did not end with one abort pair, a timeout, SLVERR and DECERR");
+  endtask

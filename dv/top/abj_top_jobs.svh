@@ -57,7 +57,6 @@
     int           opcode;
     logic [255:0] entry;          // expected words 0 to 4, words 5 to 7 are performance counts
     int           expect_status;  // -1 for the model's, else a job stopped without memory checks
-    bit           loose;          // stopped turbo job, CB_DONE is not compared
     longint       out_addr;
     longint       out_bytes;
     longint       cb_bits;        // LDPC output bits per code block
@@ -294,7 +293,6 @@
     j.opcode = int'(desc[7:0]);
     j.entry = '0;
     j.expect_status = -1;
-    j.loose = 1'b0;
     j.out_addr = 0;
     j.out_bytes = 0;
     j.cb_bits = 0;
@@ -640,15 +638,16 @@
   endtask
 
   // STOPPED JOBS
-  // A job stopped on purpose completes with that status and writes 0 in the flags and counts. An
-  // LDPC job reports HARQ_INCOMPLETE. Its areas may hold any partial result.
+  // A job stopped on purpose completes with that status and writes 0 in the flags and counts,
+  // CB_DONE included, whatever it had decoded. An LDPC job reports HARQ_INCOMPLETE. Its areas may
+  // hold any partial result.
   function automatic void expect_stopped(int number, int status);
     logic [255:0] e = '0;
     if (jobs[number].opcode == OpTurbo) begin
       jobs[number].entry[39:32] = 8'(status);
       jobs[number].entry[57:56] = 2'b00;
+      jobs[number].entry[95:80] = '0;
       jobs[number].entry[255:96] = '0;
-      jobs[number].loose = 1'b1;
       for (longint a = jobs[number].out_addr; a < jobs[number].out_addr + jobs[number].out_bytes; a++) begin
         if (expect_byte.exists(a)) expect_byte.delete(a);
         allow_job[a] = number;
@@ -876,7 +875,7 @@
     if (w[63:40] != j.entry[63:40])
       fail($sformatf("%s: word 1 0x%08h, expected 0x%08h (queue, opcode, TB_CRC_OK, CB_CRC_ALL, HARQ_INCOMPLETE)",
                      tag, w[63:32], j.entry[63:32]));
-    if (!j.loose && w[95:80] != j.entry[95:80])
+    if (w[95:80] != j.entry[95:80])
       fail($sformatf("%s: CB_DONE %0d, expected %0d", tag, w[95:80], j.entry[95:80]));
     if (w[127:96] != j.entry[127:96])
       fail($sformatf("%s: word 3 0x%08h (ITERATIONS %0d, MAX_ITERATIONS %0d), expected 0x%08h (%0d, %0d)", tag,

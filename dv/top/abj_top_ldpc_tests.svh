@@ -214,6 +214,7 @@
       "harq": test_ldpc_harq();
       "harq_faults": test_harq_faults();
       "ldpc_faults": test_ldpc_faults();
+      "ldpc_stopped": test_ldpc_stopped();
       default: test_ldpc_directed();
     endcase
   endtask

@@ -43,6 +43,22 @@ CASES = {
     ],
 }
 
+# Jobs of three code blocks stopped after the first code block has finished: the inputs of the
+# third block are held back (llr2) while the job is aborted, runs into JOB_TIMEOUT or meets
+# SLVERR there, or the last output byte meets DECERR. Each is followed by a clean job.
+CASES["stopped"] = [
+    job(name="abort_after_block", **THREE, action="abort_llr2"),
+    job(name="clean_1", **ONE),
+    job(name="abort_after_block_harq", tb="s", harq=1, wr_buf=0, **THREE, action="abort_llr2"),
+    job(name="clean_2", **ONE),
+    job(name="timeout_after_block", **THREE, action="timeout_llr2"),
+    job(name="clean_3", **ONE),
+    job(name="slverr_after_block", **THREE, action="slverr_llr2"),
+    job(name="clean_4", **ONE),
+    job(name="decerr_last_output", **THREE, action="decerr_outlast"),
+    job(name="clean_5", **ONE),
+]
+
 
 def main():
     cases.write_cases(CASES, "Write the inputs of the top-level LDPC fault test.", "build/test/top_faults")

@@ -140,3 +140,11 @@ top_ldpc_faults_SEEDS := 1
 top_ldpc_faults_ARGS = +test=ldpc_faults +cases=$(TEST_DIR)/top_faults/faults
 top_ldpc_faults_C = $(TOP_C)
 top_ldpc_faults_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults faults
+
+TESTS += top_ldpc_stopped
+top_ldpc_stopped_FILES := dv/top/top_tb.f
+top_ldpc_stopped_TOP := abj_top_tb
+top_ldpc_stopped_SEEDS := 1 2
+top_ldpc_stopped_ARGS = +test=ldpc_stopped +cases=$(TEST_DIR)/top_faults/stopped
+top_ldpc_stopped_C = $(TOP_C)
+top_ldpc_stopped_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults stopped
