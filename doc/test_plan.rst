@@ -59,7 +59,8 @@ and the outstanding limits.
 
 Completion entries are checked when their B response returns. The entry is
 read back from memory, and consumed entries are refilled with a pattern, so
-a wrong strobe shows up. In the front-end tests the LDPC or turbo model runs
+a wrong strobe shows up. The entry of a job that did not complete OK must
+say CB_DONE 0, turbo jobs included, however many blocks were decoded. In the front-end tests the LDPC or turbo model runs
 on each decoded job when its entry arrives and compares every byte it would
 write with memory. In the job tests the models run at submission, every
 expected byte starts as its complement, guard bytes around each area must
@@ -131,9 +132,25 @@ Front-end tests
        transfer but the fetch and the completion, legal LDPC values
        NO_CODE_TABLE, and legal TURBO and CODE_LOAD values OK. The model's
        field check must agree with every row, and no entry is UNSUPPORTED.
-       Order tables with a repeated edge, an edge index past the array and an
-       edge of an undecoded row then complete DESC_ERROR with no LLR read,
-       and two good ones decode
+       Order tables with a repeated edge, an edge index past the array, an
+       edge of an undecoded row, and rows that are not contiguous (the last
+       edge of the first row behind the second row, the first edge at the end
+       of the list, and the first over four decoded rows) then complete
+       DESC_ERROR with no transfer of any ID but the descriptor, table and
+       completion IDs and no read of the code-block table, and two good ones
+       decode. Four legal jobs next to the K' limit of several code blocks
+       (K' = 28 with two blocks at Z = 8 and 4, K' = 25 with eight at Z = 12,
+       K' = 24 with one at Z = 8) decode
+   * - ``desc_kprime_lcb``
+     - The 24 further rows of the same table for K' of L_CB = 24 or less with
+       NUM_CB above 1, at Z of 2 to 12 on both graphs: 15 illegal rows
+       complete DESC_ERROR with no transfer, and 9 legal ones next to them
+       NO_CODE_TABLE. That limit alone refuses 12 of the illegal rows, the
+       bytes rule also refuses K' = 5 with two blocks at Z = 2, and only the
+       bytes rule refuses K' = 25 with two blocks. With both code tables registered, four such
+       descriptors must still complete DESC_ERROR with no transfer, after the
+       four legal jobs of ``desc_fields`` decode. A job that writes no
+       completion ends the test. Listed in ``dv/known_issues.list``
    * - ``ring_wrap_full``
      - Rings of 2 to 8 entries wrapped many times, a completion ring of two
        entries left full, ignored CPL_CONS writes, CPL_SIZE 0
@@ -207,6 +224,14 @@ set-up of the test.
        the last output byte and on the HARQ read of the second code block.
        Each job ends with its status, ERR_STATUS.AXI_JOB for the errors and
        no FATAL, and a clean job announced with it on another ring completes
+   * - ``top_ldpc_stopped``
+     - Jobs of three code blocks stopped after a code block has finished
+       (its result entry answered OKAY before the abort write, before the
+       descriptor fetch plus JOB_TIMEOUT, or before the error response): an
+       abort, the same with HARQ on, a timeout and SLVERR while the third
+       block's inputs are held back, and DECERR on the last output byte. Each
+       entry must say CB_DONE 0, with 0 in the flags, iterations and weight
+       and HARQ_INCOMPLETE for the HARQ job only. A clean job follows each
    * - ``top_ldpc_reset_mid``
      - Reset inside a decode, then NO_CODE_TABLE and a clean rerun
    * - ``top_ldpc_utilization``
@@ -475,8 +500,8 @@ Limits
   specification does not say what another pair does, so none is sent.
 * The floor of K/8 cycles per half-iteration is ours, not the
   specification's. It assumes a SISO takes at most one trellis step per cycle.
-* Words 5 to 7 of a turbo job stopped by abort, timeout or an AXI error are
-  not checked, because the specification gives them no value.
+* Words 5 to 7 of an LDPC or turbo job stopped by abort, timeout or an AXI
+  error are not checked, because the specification gives them no value.
 * HARQ_INCOMPLETE of a job stopped by an error outside its HARQ writes
   depends on timing and is compared only where the test makes it certain.
 * The bits of a HARQ buffer past position Ncb − 1, in its last byte and up to
