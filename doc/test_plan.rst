@@ -150,7 +150,7 @@ Front-end tests
        bytes rule refuses K' = 25 with two blocks. With both code tables registered, four such
        descriptors must still complete DESC_ERROR with no transfer, after the
        four legal jobs of ``desc_fields`` decode. A job that writes no
-       completion ends the test. Listed in ``dv/known_issues.list``
+       completion ends the test
    * - ``ring_wrap_full``
      - Rings of 2 to 8 entries wrapped many times, a completion ring of two
        entries left full, ignored CPL_CONS writes, CPL_SIZE 0
