@@ -46,9 +46,19 @@ ABJ_CHANNEL_abj_ldpc_core = 14
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose $(ABJ_GRT_$(DESIGN_NAME))
 ABJ_GRT_abj_ldpc_core    = -allow_congestion
 
+# TIMING REPAIR
+# The repair after global routing stops at zero hold slack on its own parasitics, and the extraction
+# after detailed routing can take a few picoseconds of that back at BC: abj_cb_ctrl missed hold by
+# 0.9 ps at two output ports and abj_ldpc_core by 2.5 ps at a pool macro input fed from a port.
+# Their last repair therefore keeps a margin in hand.
+export HOLD_SLACK_MARGIN = $(or $(ABJ_HOLD_MARGIN_$(DESIGN_NAME)),0)
+ABJ_HOLD_MARGIN_abj_cb_ctrl   = 5
+ABJ_HOLD_MARGIN_abj_ldpc_core = 10
+
 # HOOKS
 # The repair after the clock tree runs in post_cts.tcl, once the port clock follows the tree.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_GLOBAL_PLACE_TCL  = $(dir $(DESIGN_CONFIG))feedthrough.tcl
 export POST_CTS_TCL           = $(dir $(DESIGN_CONFIG))post_cts.tcl
 export POST_FINAL_REPORT_TCL  = $(dir $(DESIGN_CONFIG))final_figures.tcl
+export POST_DETAIL_ROUTE_TCL  = $(dir $(DESIGN_CONFIG))post_route.tcl
