@@ -311,9 +311,9 @@ The bounded task checks every input sequence of 12 cycles from reset. That
 depth reaches cut bursts, pops of both clients and a freed slot given again,
 but not a full share or a full buffer. The k-induction task is the unbounded
 proof and covers those too. It maps the memories to flops and runs under
-bitwuzla, and its step took 251 s of the 300 s allowed per task, so a slower
-or busier machine may stop it. The concurrent forms pass on every seed of
-``dma_slots`` and ``dma_slots_kill``.
+bitwuzla, and its step took 251 s of the 600 s allowed per task
+(``FORMAL_TIMEOUT``), so a slower or busier machine may still stop it. The
+concurrent forms pass on every seed of ``dma_slots`` and ``dma_slots_kill``.
 
 Before the head, tail and share invariants were added, the step did not end
 under yices (13 minutes) or bitwuzla (8 minutes), and abc pdr had not

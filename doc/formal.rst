@@ -34,8 +34,10 @@ Results
 The proofs were measured by ``make JOBS=4 formal`` and the concurrent forms
 by ``make test`` runs of the named tests under the simulator and Verilator.
 Times are the wall clock of each task as printed by ``make formal``, on an
-eight-core machine shared with other work. That target runs the 16 tasks one
-after the other, which took 3 min 40 s in all. The longest task is the HARQ
+eight-core machine shared with other work. That target then ran 16 tasks
+one after the other, which took 3 min 40 s in all. The ``.sby`` files now
+hold 19, with the three tasks of the DMA slot proof, and the 19 have not
+been timed together by this target. The longest task then was the HARQ
 ``bmc`` at 111 s. In ``make ci`` the tasks share the job pool with the other
 steps. The two hazard tasks were measured again on their own, by
 ``make build/formal/abj_ldpc_hazard-prove.proof`` and
