@@ -73,9 +73,10 @@ is printed as KNOWN-PASS so that its line can be removed.
 Elaboration
 -----------
 
-``make elab`` reads each shipped build into synthesis with the chip rule set.
-It fails on any latch, combinational loop, undriven net or net with more than
-one driver.
+``make elab`` reads each shipped build into the lint of the synthesis tool,
+with the rules and options set in ``tools/tools.mk``. The step fails when the
+lint exits with an error status, and also on two of its warnings: a read that
+can pass the end of an array and a written x that can reach two-state logic.
 
 Mutants
 -------
@@ -137,23 +138,25 @@ merges the data files and judges them.
   0, so only the data files are read.
 
 Verilator does not count an arm of an ``if`` or ``case`` that returns from a
-function. Such an arm shows 0 even where a test takes it, which a small case
-with a saturating add confirmed. Where a cover point shows that the arm is
-taken, the line is excluded and the rule names that cover point. The other
-arms stay in the count.
+function. Such an arm shows 0 even where a test takes it, as a small case
+with a saturating add showed in a run that was not kept. Where a cover point
+shows that the arm is taken, the line is excluded and the rule names that
+cover point. The other arms stay in the count.
 
 Exclusions are rules in ``dv/coverage_exclusions.list``, one a line: a file
 (or a pattern), a kind and the reason after ``#``. The kinds are
 ``function NAME`` (the function's lines), ``ifndef MACRO`` (every such
 region), ``line TEXT`` (lines that contain the text) and ``file``. Excluded
 lines leave both counts. A rule that excludes no measured line fails the
-step, so that a stale rule is removed. Apart from the returning arms above,
-an exclusion never covers logic that a legal input can reach. Such gaps are
-closed with tests.
+step, so that a stale rule is removed. Every rule must give its reason after
+``#``, and ``scripts/coverage.py`` fails the step on a rule without one.
 
-``make coverage`` measured the figures below in the final CI run
-(``.ci/run``). A file below 95 % in either count is listed, and every other
-file is at or above it. The step judges the total, and each listed file is
+``make coverage`` measured the figures below in the CI run (``.ci/run``)
+recorded with commit ``9c3bc7c``. The descriptor check changed after it, in
+``b51cebc``, and no later run is recorded, so the figures, and the
+``abj_desc_check.sv`` row most of all, describe the RTL before that change.
+A file below 95 % in either count is listed, and every other file is at or
+above it. The step judges the total, and each listed file is
 above 90 % in at least one count.
 
 .. list-table:: Coverage of ``rtl/`` by ``make coverage``
@@ -356,8 +359,7 @@ We estimate the wall time on eight cores from these figures as follows.
   one file with the testbench process, which no other core can share. With
   ``top_index_wrap`` behind it, that chain is about 1,350 s. Lint (16 s), the
   model checks (42 s), elaboration (2 s) and the mutants (63 s) add about
-  120 s, so the former flow needs about 25 minutes on today's tests. The
-  16 minutes in the README were measured on an earlier tree.
+  120 s, so the former flow needs about 25 minutes on today's tests.
 * Current flow. One pool takes all the work, so the run takes the longer of
   the longest chain and the total CPU time over eight. The longest chain is
   the top-level testbench, with 110 s of verilation, at most 192 s of C++ (its
@@ -462,8 +464,10 @@ tasks that the tests call from many places (``wait_done``, the job
 submissions, a code load and the register accesses of the job tests) are
 therefore run by one process each, and the callers only queue their
 arguments and wait. The descriptor builders read no module state and carry
-``no_inline_task``. No check was removed. The processes are now 74,627,
-20,515 and 28,428 lines.
+``no_inline_task``. The diff of ``1a3f61e`` removes no check line other than
+the two register-response checks, which the new access process makes as one
+check on both reads and writes. The processes are now 74,627, 20,515 and
+28,428 lines.
 
 .. list-table:: Build of the top-level model, ``make -j2`` of the target above
    :header-rows: 1
@@ -508,7 +512,8 @@ alone took 160 s of CPU, although the rule named it for -O0. The machine was
 shared, and the two runs of one tree differ by 7 to 8 %.
 
 With all seven steps, ``.ci/run`` measured ``make ci`` at 1,175 s on eight
-cores, against the aim of half an hour, with 444 runs passing, the two runs
+cores, against the aim of half an hour. This is the run of the coverage
+figures above, before ``b51cebc``. It had 444 runs passing, the two runs
 of ``rate_rec_rate_small`` failing as a listed known issue, 19 formal tasks
 passing and 29 mutants killed and one waived of 30. An earlier run of
 1,405 s lost two code-block control runs under Verilator, because
