@@ -124,7 +124,8 @@ Job flow
    one request of K/8 bytes. The CRC of the selected polynomial runs on the
    same bytes and sets TB_CRC_OK and CB_CRC_ALL.
 6. Result. After the write response the job result carries ITERATIONS and
-   MAX_ITERATIONS, CB_DONE = 1, the CRC flags and DECODE_CYCLES.
+   MAX_ITERATIONS, CB_DONE = 1, the CRC flags, DECODE_CYCLES and
+   HALF_ITERATION_MAX.
 
 The output pass runs in an output stage of its own, so the next block is
 copied, interleaved and starts decoder 1 while the previous one is written
@@ -151,16 +152,15 @@ Half-iteration length
 ---------------------
 
 The core counts each half-iteration from the first SISO fetch to the last
-extrinsic write, both cycles included, and returns the longest one of the
-job in DECODE_CYCLES. The specification's limit is K/8 + 80 cycles with no
-stall. The turbo tests check every half against it and print it. No stall
-can occur, because the fetch path has no back-pressure towards the SISO and
-the memory map gives every access its own macro.
-
-We propose the following text for DECODE_CYCLES in the Completion entry
-table of the specification, so that the top-level test can check it against
-the limit: "TURBO: the longest half-iteration of the job, from the first
-fetch to the last extrinsic write, at most K/8 + 80."
+extrinsic write, both cycles included. The job result carries the longest
+one in HALF_ITERATION_MAX (word 6) and the sum over the half-iterations run
+in DECODE_CYCLES, as the specification's Completion entry defines them. The
+specification's limit is K/8 + 80 cycles with no stall. The turbo core tests
+check every half against it and print it, and the top-level tests check
+HALF_ITERATION_MAX against it and the bank-conflict stalls (word 7) to be 0
+(``doc/test_plan.rst``). No stall can occur, because the fetch path has no
+back-pressure towards the SISO and the memory map gives every access its own
+macro.
 
 The test ``turbo_core_large`` (``make test TESTS=turbo_core_large``)
 measured these cycle counts at K = 6144 (M = 768):
