@@ -216,8 +216,11 @@ waits for the loader at two iterations, E = Ncb and 100 cycles of latency.
 Rate recovery takes about 900 cycles for such a block (792 beats and its
 setup), and the decoder core measured 3,239 cycles for three iterations in
 ``ldpc_core_util``, so about 2,160 for two. This leaves about 1,100 cycles for
-the combining pass, and ``harq_rate`` fails above that. The margin is small and
-this estimate has not been measured at the top level.
+the combining pass, and ``harq_rate`` fails above that. The margin is small.
+At the top level, the HARQ groups of ``top_ldpc_loader_figures`` (Z = 384),
+``top_ldpc_loader_z352`` and ``top_ldpc_loader_z320`` run a first transmission
+and two combining jobs under these conditions, and fail unless LOADER_WAIT
+stays 0 after the first code block.
 
 Verification
 ------------
@@ -291,11 +294,14 @@ Known limits
   values and the write string) of about 2,300 to 2,600 bits each. Synthesized
   alone at the ASAP7 slow corner with the project constraints, it takes
   about 10,090 um² in 77,000 cells, 12,660 of them registers. This was
-  measured by the synthesis rule of the Makefile with ``SYN_DIR`` in a build
-  folder, outside CI.
+  measured by the Makefile's pattern rule ``$(SYN_DIR)/%.stat`` for
+  ``abj_harq``, with ``SYN_DIR`` in a build folder, outside CI and outside
+  ``make synth``. The exact command line was not kept. The figure dates from
+  the commit that added the unit (``f77b439``).
 * The walker adds the byte index to the low 16 bits of the base only and
   takes the high half or its successor, registered while the base is steady.
-  The layout has not been run again since this change.
+  The layout of ``abj_cb_ctrl``, which holds the combiner, was run after this
+  change (``doc/physical.rst``, Layout results).
 * Write bursts of 9 or 10 beats use the 8 open write bursts of the DMA poorly
   at long latency. A write stream over the whole block in 16-beat bursts would
   need a bit aligner across columns, which we left out for its area.
