@@ -1,10 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reading it against the
-requirements and working concrete cases through it by hand. The table keeps
-each fault that was shown with a failing case, the fix taken into the design,
-and the test or run that checks the fix. A test name refers to ``make test``.
+Before design work, concrete cases were worked through the architecture by
+hand. The table keeps each fault that such a case showed, the fix taken into
+the design, and the test or run that checks the fix. A test name refers to
+``make test``.
 
 .. list-table::
    :header-rows: 1

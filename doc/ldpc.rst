@@ -290,6 +290,10 @@ three iterations.
      - 90.0 %
      - ``make test TESTS=ldpc_core_util_order``
 
+At the top level, ``make test TESTS=top_ldpc_utilization`` runs two such
+blocks, of four and six iterations, and fails when either is below 85 %. The
+lower of the two gave 87.3 %, a figure recorded with commit ``0d86e8c``.
+
 Landing read port and shared memories
 -------------------------------------
 
@@ -323,7 +327,9 @@ written in the same cycle returns X, as for the LDPC side. Assertions check
 that the LDPC side makes no access to a shared macro while
 ``turbo_sel_i`` is 1, and that every single-port macro of the pool and the
 landing buffer sees at most one access per cycle from all its clients. The
-edge-list RAMs have one client each by construction.
+edge-list RAMs have no such check. Each takes its port from a multiplexer in
+``abj_mem`` (``gen_edge``), selected by ``edge_next_i``, so in any cycle it
+serves either the intake or the scheduler.
 
 Core tests
 ----------

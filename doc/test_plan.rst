@@ -18,8 +18,7 @@ model per instance and the DPI binding to the C models, all from
   An ``ldpc_`` name with no test of its own runs the jobs of its case folder
   in order.
 
-We wrote the models and the tests from ``doc/interface.rst`` alone. Expected
-values come from the models, never from the design.
+Expected values come from the models, never from the design.
 
 Reference models
 ----------------

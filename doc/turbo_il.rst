@@ -28,8 +28,9 @@ for every LTE size, so a is odd and b even. Then q_(j+4) ≡ q_j + 4 (mod 8) and
 q_(j+2) ≡ q_j + 2 (mod 4), and q_j ≡ q0 + j (mod 2). Bit k of q_j is bit k
 of j flipped by a function of the lower bits of j. The eight accesses of a
 step therefore always hit eight different lanes of one row, in both
-decoders, and there is no bank conflict and no stall by construction. Each
-pass reads every row exactly once.
+decoders, and there is no bank conflict and no stall. ``make turbo-clique``
+checks this for every LTE size, and the ``turbo_il_*`` tests check in every
+cycle that the eight banks differ. Each pass reads every row exactly once.
 
 Address generation
 ------------------
@@ -102,9 +103,11 @@ identity control (q0 = 0, a = 1, b = 0).
 
 ``rd_ctrl_o`` and ``wr_ctrl_o`` are ``abj_turbo_il_pkg::lane_ctrl_t``
 (q0, a and b, 3 bits each). A new ``start_i`` must wait for the last result
-of the pass before it, because it restarts the write pointer. The order of
-fetches and results, the walker's arrival and the permutation of every
-lane control are covered by assertions.
+of the pass before it, because it restarts the write pointer. Assertions in
+``abj_turbo_qpp`` check the order of fetches and results (``fetch_order_a``,
+``write_order_a``, ``write_range_a``), the walker's arrival
+(``walker_in_time_a``, ``walker_bound_a``) and that every lane control is a
+permutation (``read_lanes_a``, ``write_lanes_a``).
 
 Networks
 --------
