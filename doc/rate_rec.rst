@@ -302,7 +302,10 @@ The first 13 rows come from ``rate_rec_rate`` and the last from
 seed 1. Verilator draws other random blocks from the same seed. There
 every block of ``rate_rec_rate`` takes one beat per cycle, and 47 of the 100
 blocks of ``rate_rec_rate_small`` fall below it (lowest 0.296), so that test
-stays a known issue. The two blocks with
+stays a known issue. Under the simulator one slow block lies above Z = 32
+(0.982 at Z = 36). The column-time bound above holds only from Z = 64, so such
+a block can spill a column and wait at the save interlock, the first of the
+two cases above. That run was not traced to confirm it. The two blocks with
 short segments took 0.940 and 0.900 beats per cycle before the spares and the
 back-to-back segment register. Repetition passes have not been measured for
 their input rate.
