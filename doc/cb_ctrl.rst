@@ -214,9 +214,11 @@ Four chunks
 
 At Z = 320 and 352 the loader lands a block like any other size, and the
 core moves its rows into the pool during the landing copy (``ldpc.rst``). The
-loader therefore runs one code block ahead of the decoder at every lifting
-size. The HARQ combiner follows the same row numbering, and its read-back
-returns the landed six-bit values.
+loader therefore runs one code block ahead of the decoder at these sizes as
+at the others. The loader rule is judged at Z = 384, 352, 320, 36, 16 and 2,
+by the ``cb_ctrl_loader_*`` tests below and the ``top_ldpc_loader*`` tests
+(``doc/test_plan.rst``). The HARQ combiner follows the same row numbering,
+and its read-back returns the landed six-bit values.
 
 Kill and AXI errors
 -------------------
