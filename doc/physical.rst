@@ -568,20 +568,26 @@ The settings are OpenROAD-flow-scripts variables in ``syn/config.mk`` and four
 Tcl hooks beside it.
 
 * Every unit is placed at 40% core utilization and a placement density of
-  0.60, except ``abj_turbo_core`` at 30%.
+  0.60, except ``abj_turbo_core`` at 30% and ``abj_ldpc_core`` at 28% with an
+  aspect ratio of 0.70 (see the LDPC core floorplan below).
 * A unit cut from the top carries the shared memory buses as ports
-  (``abj_turbo_core`` has 14,211 port bits, ``abj_dispatch`` 2,151 in a core of
-  about 18 um a side). Pins therefore take every track on M4 and M6 along the
-  horizontal edges and on M5 and M7 along the vertical edges.
-* ``syn/macros.tcl`` places the macros in rows from the lower left corner of
-  the core, sorted by size, all in orientation R0. Every macro has all its
-  signal pins on its left edge, and each gets a channel of at least 10 um on
-  that side. Each pin edge sits 4.6 um past a pair of M5 power straps (every
-  5.4 um), so the next pair runs over the macro. The via stacks that tie each
-  strap to the rails have M4 landings, and the pin wires must turn onto M5
-  before they reach them. Rows are 10 um apart. ``MACRO_PLACE_HALO`` is 2 um
-  each way. The fake macros have no layout, so ``GDS_ALLOW_EMPTY`` names them.
-  Their single Liberty file is read at both corners.
+  (``abj_turbo_core`` has 14,211 port bits, ``abj_ldpc_core`` 14,745 and
+  ``abj_dispatch`` 2,151 in a core of about 18 um a side). Pins therefore take
+  every track on M4 and M6 along the horizontal edges and on M5 and M7 along
+  the vertical edges.
+* ``syn/macros.tcl`` places the macros in columns along the bottom edge of the
+  core from the left, and then along the top edge, all in orientation R0.
+  Every macro has all its signal pins on its left edge, and each column gets a
+  channel on that side (10 um, 14 um in ``abj_ldpc_core``). A column holds as
+  many macros of one kind as fit in the band height of the unit. Units other
+  than the LDPC core have no band height, so each of their macros stands alone
+  at the bottom edge. Each pin edge sits 4.6 um past a pair of M5 power straps
+  (every 5.4 um), so the next pair runs over the macro. The via stacks that tie
+  each strap to the rails have M4 landings, and the pin wires must turn onto M5
+  before they reach them. ``MACRO_PLACE_HALO`` is 2 um each way, and macros of
+  one column are 4 um apart. The fake macros have no layout, so
+  ``GDS_ALLOW_EMPTY`` names them. Their single Liberty file is read at both
+  corners.
 * ``syn/feedthrough.tcl`` puts one buffer on each net that runs from an input
   port to an output port, after port buffering, so that hold repair has a cell
   to grow on such a wire.
@@ -623,13 +629,19 @@ clock tree. The flow's hold repair stops at a buffer count of 20% of the
 instances, which left endpoints failing, so the repair in
 ``syn/post_cts.tcl`` allows 60%.
 
-One timing exception is set. The removal check from ``rst_ni`` is not made at
-a unit's port (``set_false_path -hold -from rst_ni``). Every unit takes its
-reset from the top's reset synchronizer, and the removal check of that
-synchronized reset belongs to the top, where both of its ends have a
-propagated clock. Recovery is still checked in every unit. Because the top is
-not laid out whole, the removal check of the synchronized reset has not been
-made anywhere.
+No timing exception is set. Every unit takes ``rst_ni`` from the top's reset
+synchronizer, and its removal and recovery checks are made at every flop of
+the unit, against the port delays of ``rst_ni`` like those of any other input.
+After the clock tree, the release of the reset therefore arrives between 50 ps
+and 30% of the period after the clock at the unit's median register clock pin,
+and hold repair pads the reset net where a flop clocked later than that pin
+needs it. What these checks rest on is the top's part of the path: the
+synchronizer must release the reset inside that window at every unit, as every
+signal between units must meet its port delays. The top is not laid out whole,
+so that path, like the skew between the units' clock trees, is covered only by
+the port delays and the 50 ps of clock uncertainty. An earlier constraint set
+left the removal check out (``set_false_path -hold -from rst_ni``), and no unit
+made it.
 
 Layout results
 ~~~~~~~~~~~~~~

@@ -51,7 +51,7 @@ ABJ_GRT_abj_ldpc_core    = -allow_congestion
 # after detailed routing can take a few picoseconds of that back at BC: abj_cb_ctrl missed hold by
 # 0.9 ps at two output ports and abj_ldpc_core by 2.5 ps at a pool macro input fed from a port.
 # Their last repair therefore keeps a margin in hand.
-export HOLD_SLACK_MARGIN = $(or $(ABJ_HOLD_MARGIN_$(DESIGN_NAME)),0)
+export HOLD_SLACK_MARGIN = $(ABJ_HOLD_MARGIN_$(DESIGN_NAME))
 ABJ_HOLD_MARGIN_abj_cb_ctrl   = 5
 ABJ_HOLD_MARGIN_abj_ldpc_core = 10
 
