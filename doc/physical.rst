@@ -379,20 +379,20 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - Share
    * - Rate recovery
      - ``u_ldpc.u_ctrl.u_land.u_rate_rec``
-     - 24,347 um²
+     - 24,317 um²
      - 27.9%
    * - HARQ combiner
      - ``u_ldpc.u_ctrl.u_land.u_harq``
-     - 10,043 um²
+     - 10,017 um²
      - 11.5%
    * - Loader
      - ``u_ldpc.u_ctrl.u_land`` with ``u_load``, without the two above
-     - 271 um²
+     - 272 um²
      - 0.3%
    * - Output pass and packer
      - ``u_ldpc.u_ctrl.u_outpass``, ``u_ldpc.u_ctrl.u_pack``, without their
        CRC
-     - 2,516 um²
+     - 2,522 um²
      - 2.9%
    * - CRC of the output pass and packer
      - ``u_outpass.u_crc``, ``u_pack.u_crc``
@@ -400,27 +400,27 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 1.0%
    * - Code-block sequencer
      - ``u_ldpc.u_ctrl.u_seq``
-     - 576 um²
+     - 573 um²
      - 0.7%
    * - Code-block control glue
      - ``u_ldpc.u_ctrl`` (job and record FIFOs, table read share)
-     - 338 um²
+     - 336 um²
      - 0.4%
    * - LDPC intake
      - ``u_ldpc.u_core.u_intake``
-     - 2,242 um²
+     - 2,231 um²
      - 2.6%
    * - LDPC scheduler
      - ``u_ldpc.u_core.u_sched`` without the scoreboard
-     - 6,723 um²
+     - 6,704 um²
      - 7.7%
    * - LDPC scoreboard
      - ``u_ldpc.u_core.u_sched.u_board``
-     - 1,047 um²
+     - 1,030 um²
      - 1.2%
    * - Check-node array
      - ``u_ldpc.u_core.u_cn``
-     - 9,508 um²
+     - 9,465 um²
      - 10.9%
    * - Shifter
      - ``u_ldpc.u_core.u_shift``
@@ -428,27 +428,27 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - LDPC memories glue
      - ``u_ldpc.u_core.u_mem``
-     - 3,584 um²
+     - 3,585 um²
      - 4.1%
    * - LDPC core glue
      - ``u_ldpc.u_core``
-     - 1,415 um²
+     - 1,434 um²
      - 1.6%
    * - LDPC glue
      - ``u_ldpc`` (logic feeding both the code-block control and the core)
-     - 700 um²
+     - 710 um²
      - 0.8%
    * - SISO array
      - ``u_turbo.u_siso``
-     - 6,373 um²
+     - 6,377 um²
      - 7.3%
    * - Turbo control
      - ``u_turbo.u_ctrl``
-     - 1,921 um²
+     - 1,918 um²
      - 2.2%
    * - Turbo interleaver
      - ``u_turbo.u_qpp``
-     - 270 um²
+     - 269 um²
      - 0.3%
    * - Turbo networks
      - ``u_turbo.u_rd_net``, ``u_turbo.u_wr_net``
@@ -456,23 +456,23 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Turbo memories
      - ``u_turbo.u_mem``
-     - 815 um²
+     - 807 um²
      - 0.9%
    * - Turbo core glue
      - ``u_turbo``
-     - 475 um²
-     - 0.5%
+     - 479 um²
+     - 0.6%
    * - DMA
      - ``u_dma``
-     - 8,106 um²
+     - 8,093 um²
      - 9.3%
    * - Queue (fetch, checks, arbitration, job control, completion)
      - ``u_queue``
-     - 4,279 um²
+     - 4,262 um²
      - 4.9%
    * - Registers
      - ``u_regs``
-     - 411 um²
+     - 414 um²
      - 0.5%
    * - Dispatch
      - ``u_dispatch``
@@ -480,11 +480,11 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 0.0%
    * - Top glue
      - ``u_rst_sync``, ``u_table_share`` and logic feeding several units
-     - 402 um²
+     - 398 um²
      - 0.5%
    * - Standard cells
      -
-     - 87,243 um²
+     - 87,096 um²
      - 100%
    * - Macros
      - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 24
@@ -493,18 +493,19 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Total
      -
-     - 127,637 um²
+     - 127,490 um²
      -
 
-The figures come from ``make synth`` with ``JOBS=4`` on commit ``4bbe81a``,
-split by ``make area-units``, which fails unless the rows and macros add up to
-the cell area and macro count of the synthesis summary. They add up to
-127,636.580 um² against 127,636.578 um² reported.
+The figures come from ``make synth`` with ``JOBS=4`` on commit ``b51cebc``,
+whose RTL is that of this build, split by ``make area-units``, which fails
+unless the rows and macros add up to the cell area and macro count of the
+synthesis summary. They add up to 127,490.153 um² against 127,490.151 um²
+reported.
 
 Rate recovery is the largest unit, with 27.9% of the standard-cell area, and
 together with the HARQ combiner it holds 39.4%. The check-node array, the DMA,
 the LDPC scheduler and the SISO array come next, at 7 to 11% each. The macros
-are 31.6% of the total cell area.
+are 31.7% of the total cell area.
 
 Layout
 ------
