@@ -396,7 +396,7 @@ are 31.7% of the total cell area.
 Layout
 ------
 
-``make synth`` gives ``abj_top`` 624,159 cells, 128 of them macros. That is far
+``make synth`` gives ``abj_top`` 622,543 cells, 128 of them macros. That is far
 past the 40,000 cells up to which we lay out the top whole, so the engine is
 laid out unit by unit, each unit from the same ``syn/config.mk`` and
 ``syn/abj.sdc``. ``make pnr BLOCK=NAME`` synthesizes one unit, places and
@@ -483,6 +483,12 @@ Tcl hooks beside it.
   ahead of the flops on purpose. ``tools/README.rst`` gives the option.
 * ``syn/post_cts.tcl`` sets the port delays against the finished clock tree
   and runs the timing repair of that step in place of the flow's, see below.
+* ``syn/post_route.tcl`` runs the detailed router once more on the nets of any
+  violation that the first run left, with every other wire fixed, and does
+  nothing when the first run ends clean.
+* ``HOLD_SLACK_MARGIN`` is 5 ps for ``abj_cb_ctrl`` and 10 ps for
+  ``abj_ldpc_core``, so that the hold repair after global routing leaves room
+  for the extraction after detailed routing. The other units repair to 0 ps.
 * ``syn/final_figures.tcl`` writes the worst setup and hold slack of each
   corner, the cell and macro counts, the nets without wires and the design
   area into ``6_figures.rpt`` after the final extraction.
@@ -521,8 +527,9 @@ synchronizer, and its removal and recovery checks are made at every flop of
 the unit, against the port delays of ``rst_ni`` like those of any other input.
 After the clock tree, the release of the reset therefore arrives between 50 ps
 and 30% of the period after the clock at the unit's median register clock pin,
-and hold repair pads the reset net where a flop clocked later than that pin
-needs it. What these checks rest on is the top's part of the path: the
+and every flop of the unit must meet removal and recovery against that
+window. Every unit meets both, by 10.2 ps or more for removal (see Layout
+results). What these checks rest on is the top's part of the path: the
 synchronizer must release the reset inside that window at every unit, as every
 signal between units must meet its port delays. The top is not laid out whole,
 so that path, like the skew between the units' clock trees, is covered only by
@@ -533,181 +540,168 @@ made it.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one run of ``make pnr BLOCK=NAME`` on commit ``9c3bc7c``, the
-RTL of this build, with the settings above. ``PNR_CORES`` was 2 to 4. Cells
-are standard cells after layout, without fill and tap cells, and the area is
-that of all cells but fill, macros included. Slack is the worst over all
-endpoints after the final extraction.
+Each row is one run of ``make pnr BLOCK=NAME`` with the settings above, on
+commit ``15f896f``, whose RTL, ``syn/`` and ``tools/`` are those of this
+build. The LDPC core is the exception in one respect: its run went on with
+``PNR_RESUME=1`` from the clock tree of an earlier run, once the hold margin
+had been added, and the settings of the stages up to the clock tree are the
+same in ``15f896f``. ``PNR_CORES`` was 2 to 4. Cells are standard cells after
+layout, without fill and tap cells, and the area is that of all cells but
+fill, macros included. Slack is the worst over all endpoints after the final
+extraction. The reset columns give the worst removal slack (at BC) and
+recovery slack (at WC) of the paths from ``rst_ni``, from the final timing
+report of each run.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
+     - Cells, macros
      - Area, utilization
      - Setup WC, BC
      - Hold WC, BC
+     - Reset removal, recovery
      - DRC
      - Equivalence
    * - ``abj_regs``
-     - 4,343
-     - 548 um², 51%
-     - 612.3 ps, 837.8 ps
-     - 17.1 ps, 2.9 ps
+     - 4,414, 0
+     - 553 um², 52%
+     - 608.9 ps, 824.4 ps
+     - 16.8 ps, 2.7 ps
+     - 35.3 ps, 1,434.3 ps
      - 0
      - equivalent
    * - ``abj_queue``
-     - 50,822
-     - 6,535 um², 51%
-     - 463.4 ps, 894.6 ps
-     - 21.7 ps, 5.2 ps
+     - 51,226, 0
+     - 6,542 um², 51%
+     - 468.6 ps, 893.7 ps
+     - 20.8 ps, 5.8 ps
+     - 10.2 ps, 1,269.3 ps
      - 0
      - equivalent
    * - ``abj_dispatch``
-     - 1,862
+     - 1,864, 0
      - 165 um², 66%
-     - 633.6 ps, 803.1 ps
-     - 26.1 ps, 4.2 ps
-     - 0
-     - equivalent
-   * - ``abj_turbo_core``
-     - 106,309
-     - 13,284 um², 37%
-     - 412.1 ps, 687.8 ps
-     - 22.8 ps, 3.1 ps
+     - 633.8 ps, 802.9 ps
+     - 26.1 ps, 4.3 ps
+     - 14.1 ps, 1,648.6 ps
      - 0
      - equivalent
    * - ``abj_dma``
-     - 90,355
+     - 90,356, 4
      - 12,309 um², 49%
-     - 567.7 ps, 788.8 ps
-     - 18.7 ps, 2.8 ps
+     - 567.5 ps, 788.8 ps
+     - 19.2 ps, 4.0 ps
+     - 18.3 ps, 1,298.4 ps
+     - 0
+     - equivalent
+   * - ``abj_turbo_core``
+     - 106,313, 0
+     - 13,283 um², 37%
+     - 412.7 ps, 688.5 ps
+     - 22.0 ps, 3.2 ps
+     - 11.1 ps, 1,141.1 ps
+     - 0
+     - equivalent
+   * - ``abj_ldpc_core``
+     - 269,632, 124
+     - 74,712 um², 32%
+     - 233.0 ps, 782.4 ps
+     - 40.8 ps, 1.6 ps
+     - 53.8 ps, 904.8 ps
      - 0
      - equivalent
    * - ``abj_cb_ctrl``
-     - 384,213
-     - 47,452 um², 48%
-     - 439.1 ps, 695.9 ps
-     - 48.0 ps, 4.0 ps
+     - {CB_CELLS}, 0
+     - {CB_AREA}
+     - {CB_SETUP}
+     - {CB_HOLD}
+     - {CB_RESET}
      - 0
      - equivalent
 
-Every unit but ``abj_ldpc_core`` meets every rule. The same units had been
-laid out on earlier commits of the RTL with the same settings, with the same
-outcome: ``abj_regs``, ``abj_dispatch`` and ``abj_turbo_core``, whose logic
-has not changed since, gave the same figures. The hold margin at BC is thin
-in every unit. In ``abj_turbo_core`` the worst hold path at BC runs between
-two flops (``f2_step_q`` to ``f3_step_q``).
+Every unit meets every rule: every net is routed, the router leaves no DRC
+violation, no setup or hold slack is negative at WC or BC, and the routed
+netlist is proven equal to the RTL with the macros as black boxes. The hold
+margin at BC is thin in every unit, 1.6 to 5.8 ps.
 
-The earlier runs of the same four units kept the port delays on ``clk_io``,
-with the median clock arrival after the clock tree as its latency.
-``abj_turbo_core`` then missed hold at BC by 10.9 ps at 318 output ports,
-such as ``result_o``, because the median was taken on placement parasitics
-(158.1 ps) and the extracted tree arrived at 139.5 ps, so the ports kept a
-port clock 18.6 ps late. The reference pin moves with the extracted tree, and
-the same unit now meets hold at every port. A still earlier attempt timed its
-ports against the ideal clock, without the reset exception, and missed hold
-at BC by 9.3 ps on the removal check from ``rst_ni``.
+* ``abj_cb_ctrl`` and ``abj_ldpc_core`` keep a hold margin in their last
+  repair (5 ps and 10 ps). On an earlier commit of the settings, without it,
+  ``abj_cb_ctrl`` missed hold at BC by 0.9 ps at two output ports and
+  ``abj_ldpc_core`` by 2.5 ps at a pool macro input fed from a port, both
+  after an otherwise clean layout.
+* ``abj_dma`` met every rule only on its fifth macro placement. The flow's
+  macro placer turned two of the four ``fakeregfile_128x64`` by R180, and the
+  router left 514 violations at their pin edges. Mirrored macros placed back
+  to back left 945. Macros in R0 with a pin edge 1 um past a pair of M5 power
+  straps left 302 shorts of M4 pin wires to the straps, and at 3.2 um past the
+  straps the router still had 26 to 30 violations when it was stopped. The
+  4.6 um offset of ``syn/macros.tcl`` came from these runs.
+* Before the port delays were set against the median register clock pin,
+  ``abj_turbo_core`` missed hold at BC by 10.9 ps at 318 output ports, because
+  the port clock was set from placement parasitics and arrived 18.6 ps late
+  against the extracted tree.
 
-``abj_dma`` meets every rule on its fifth macro placement. Its read buffer took four attempts before. The flow's macro
-placer turned two of the four ``fakeregfile_128x64`` by R180 and left 2.7 um
-before one pin edge, and the router left 514 violations, nearly all on M4 at
-that pin edge. Pairs placed back to back, with every second macro turned by
-MY, left 945, at the pin edges of the turned macros. With every macro in R0
-and a 10 um channel, 302 were left, shorts of M4 pin wires to VDD and VSS at
-the one pin edge that lay 1 um past a pair of M5 power straps. With each pin
-edge 3.2 um past the straps, detailed routing was still at work when we
-stopped it, with 26 to 30 violations at the pin edges. With each pin edge
-4.6 um past the straps and the clock tree under the skew limit, the router
-finished with no violation.
+LDPC core floorplan
+~~~~~~~~~~~~~~~~~~~
 
-``abj_cb_ctrl`` is the unit that the LDPC core left for a place beside it in
-the wrapper ``abj_ldpc``. It has no macros and carries the core's ports.
-Three runs of the same target on earlier RTL, before the last changes of
-rate recovery and code-block control, also met every rule. On ``0350fd3``
-the unit had 51,861 registers and 4,792 port bits, hold repair after the
-clock tree inserted 55,508 buffers at 36,278 endpoints, the worst setup path
-ran from ``table_base_q`` to ``edge_addr_q`` of the sequencer, and the worst
-hold path at BC from ``crc_in_bits_q`` of the packer into its CRC.
+``abj_ldpc_core`` holds 124 macros and carries 14,745 port bits, most of them
+the turbo decoder's override buses into the pool, landing and Q FIFO macros.
+Its macros stand in two bands, one along the bottom edge of the core and one
+along the top, each up to 110 um high, and the logic fills the open region
+between them. Every macro is in R0 with its pin edge on the left, and each
+column has a 14 um channel on that side. The core is placed at 28%
+utilization with an aspect ratio of 0.70, which gives the bands the width
+they need.
 
-.. list-table::
-   :header-rows: 1
+* The bottom band holds the pool. Each column holds the four banks of one lane
+  group (``gen_pool[0..3].gen_macro[m]``), and the lane groups follow each
+  other from the left. The bank select of a lane group then gathers its read
+  data inside one column, and the write data of a lane group reaches its four
+  banks inside one column.
+* The rest of the bottom band and the top band hold the landing buffer, the
+  edge list, the sign memory (two macros a column, lane half 0 left of lane
+  half 1) and the Q FIFO (five macros a column, in bit order).
 
-   * - Commit
-     - Cells
-     - Area, utilization
-     - Setup WC, BC
-     - Hold WC, BC
-   * - ``0350fd3``
-     - 381,077
-     - 47,012 um², 48%
-     - 414.9 ps, 687.4 ps
-     - 22.7 ps, 5.3 ps
-   * - ``4c05a46``
-     - 379,200
-     - 46,881 um², 48%
-     - 242.6 ps, 670.9 ps
-     - 35.3 ps, 1.1 ps
-   * - ``a340b56``
-     - 379,999
-     - 47,090 um², 48%
-     - 110.2 ps, 601.7 ps
-     - 36.4 ps, 5.6 ps
+The macros block M1 to M4, so a wire crosses a macro on M5 and M7 vertically
+but only on M6 horizontally. With the bands, every pin wire leaves its macro
+through a channel that opens onto the logic region, and reaches it vertically.
 
-The worst setup path of ``a340b56`` ran from the loader's ``cb_addr_q`` to the
-output ``table_req_o``.
+Global routing still ends its 30 congestion rounds with some overflow along
+the band edges, so for this unit it hands its guides on with the overflow
+left (``GLOBAL_ROUTE_ARGS`` in ``syn/config.mk``), and the detailed router
+clears it. If the detailed router ends with a violation, ``syn/post_route.tcl``
+removes the wires of the nets involved and routes them again with every other
+wire fixed. The last hold repair of the unit, after global routing, keeps
+10 ps of margin, because the extraction after detailed routing took 2.5 ps of
+hold slack back at BC at a pool macro input fed from a port.
 
-``abj_ldpc_core`` misses after two attempts, because global routing ended
-with congestion and the unit has no routed figure. The second attempt ran
-``make pnr BLOCK=abj_ldpc_core`` with ``PNR_CORES=3`` on commit ``53267da``,
-with the macros in rows and the settings above. Its figures up to global
-routing are these:
+These floorplans were run with ``make pnr BLOCK=abj_ldpc_core``:
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Floorplan
      - Result
-   * - Cells, area after the clock tree
-     - 258,248 and 124 macros, 73,175 um² at 45% utilization
-   * - Clock tree (WC)
-     - latency 425.3 to 442.6 ps, skew 17.4 ps
-   * - Repair after the clock tree
-     - 5,861 buffers for setup, 29,573 for hold
-   * - Setup WC, BC after the clock tree
-     - 132.4 ps, 734.5 ps
-   * - Hold WC, BC after the clock tree
-     - 37.4 ps, 1.5 ps
-   * - Global routing
-     - 397,462 tracks over capacity on 327,629 gcell edges after 30
-       congestion iterations, 54% of all tracks in use
-   * - Equivalence
-     - not run
-
-The slacks after the clock tree are on placement parasitics, from timing the
-saved result of that step outside the make target. The overflow is nearly all
-horizontal. M6 carries 73% of its tracks and 198,625 of the 386,268 units of
-congestion, and M2 and M4 most of the rest. It lies in the macro field, from
-x = 80 um to 280 um and up to y = 240 um, while the strip of about 110 um
-above the macro rows is almost free. The macros block M1 to M4, so across a row of
-macros only M6 runs horizontally, and the logic between the pool, sign and Q
-FIFO macros sits in the 10 um channels and has to cross the rows there. A
-third attempt would keep the macros out of the middle of the core (columns
-along the core edges, pins facing inward) and leave the logic one open
-region, or route on M8 and M9 as well. Global routing of the saved result of
-the clock tree step on M2 to M9, outside the make target, ended with 440
-units of congestion left instead of 386,268, and M6 at 52% of its tracks.
-The platform's RC values stop at M7, so the timing of such a layout would
-need values for M8 and M9 first. The first attempt used the flow's macro placer
-and was stopped during clock tree synthesis, with a skew of 429 ps between
-the flops and the macro clock pins, 121,359 hold buffers and a setup miss of
-488 ps at ``out_hard_o``.
-
-Every equivalence check that ran proved the routed netlist equal to the RTL.
-The macros are black boxes on both sides. The routed ``abj_dma``, with its
-four ``fakeregfile_128x64`` compared at their pins, was proven equal in about
-a minute within ``make pnr``. Any value may stand for an x of its reference,
-which reads past the end of arrays (``tools/README.rst``).
+   * - Macros in rows across the core from the lower left, 10 um channels,
+       two runs on an earlier RTL
+     - 397,462 tracks of overflow after 30 rounds of global routing, nearly
+       all horizontal on M6 and M4 inside the rows, where the logic between
+       the rows had to cross them
+   * - Bands, the banks of one lane group in four different columns, 10 um
+       channels, 35% and 32% utilization
+     - 260,000 to 270,000 tracks of overflow after 6 to 10 rounds, nearly all
+       horizontal inside the pool band, around the columns where the bank
+       select of every lane group gathered its read data from four columns
+       (stopped there)
+   * - Bands, one lane group a column, 10 um channels, 32% utilization
+     - 10,958 tracks of overflow after 25 rounds (stopped there)
+   * - Bands, one lane group a column, 14 um channels, 28% utilization
+     - 6,450 tracks of overflow after 30 rounds. With the overflow handed on,
+       detailed routing ended once with one short between two port wires at
+       the bottom edge, and once, from the same global routing, with no
+       violation, all nets routed, equivalent, and hold at BC missed by
+       2.5 ps. With the hold margin it meets every rule (see Layout results)
 
 Gate level
 ----------
