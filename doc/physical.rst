@@ -540,12 +540,22 @@ made it.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one run of ``make pnr BLOCK=NAME`` with the settings above, on
-commit ``15f896f``, whose RTL, ``syn/`` and ``tools/`` are those of this
-build. The LDPC core is the exception in one respect: its run went on with
-``PNR_RESUME=1`` from the clock tree of an earlier run, once the hold margin
-had been added, and the settings of the stages up to the clock tree are the
-same in ``15f896f``. ``PNR_CORES`` was 2 to 4. Cells are standard cells after
+Each row is one run of ``make pnr BLOCK=NAME`` with the settings above. Five
+units ran on commit ``15f896f``, whose RTL, ``syn/`` and ``tools/`` are those
+of this build. Two ran on earlier commits whose inputs for that unit are the
+same as this build's:
+
+* ``abj_cb_ctrl`` ran on ``0511c2e`` with its 5 ps hold margin set as in
+  ``syn/config.mk`` now. Its RTL has not changed since, and the later changes
+  of ``syn/`` touch only the macro placement, which it has no macros for, the
+  settings of the LDPC core, and a second routing pass that does nothing after
+  a clean first pass, as here. Its equivalence check was run again by
+  ``make equivalence`` after the first one was stopped.
+* ``abj_ldpc_core`` went on with ``PNR_RESUME=1`` from the clock tree of an
+  earlier run of the same settings, once the hold margin had been added, and
+  finished with the settings of this build.
+
+``PNR_CORES`` was 2 to 4. Cells are standard cells after
 layout, without fill and tap cells, and the area is that of all cells but
 fill, macros included. Slack is the worst over all endpoints after the final
 extraction. The reset columns give the worst removal slack (at BC) and
@@ -612,11 +622,11 @@ report of each run.
      - 0
      - equivalent
    * - ``abj_cb_ctrl``
-     - {CB_CELLS}, 0
-     - {CB_AREA}
-     - {CB_SETUP}
-     - {CB_HOLD}
-     - {CB_RESET}
+     - 383,656, 0
+     - 47,430 um², 48%
+     - 439.7 ps, 696.9 ps
+     - 46.9 ps, 4.5 ps
+     - 76.0 ps, 725.9 ps
      - 0
      - equivalent
 

@@ -46,20 +46,20 @@ blocks (both base graphs, every lifting size) with HARQ combining, LTE turbo
 code blocks (all 188 sizes), CODE_LOAD, and the rings, interrupts, errors,
 abort, timeout and quiesce of the front end. No descriptor that passes its
 checks completes with UNSUPPORTED. One top-level testbench (`dv/top`, with
-the memory model, bus model, helpers and model binding of `dv/common`) runs
+the memory model, bus model, testbench tasks and model binding of `dv/common`) runs
 every top-level test against the C reference models.
 
 | Feature | Tested by |
 |---|---|
 | AXI4-Lite registers, reset values, access types, LOADER_WAIT | `top_reg_reset`, `top_ldpc_loader` |
 | Four submission rings, prefetch, priority then round-robin, 16-bit index wrap | `top_ring_*`, `top_arbitration`, `top_random`, `top_index_wrap` |
-| Descriptor checks, order-table checks, CODE_LOAD header check, NO_CODE_TABLE | `top_ring_basic`, `top_desc_fields` |
+| Descriptor checks, order-table checks (split rows included), K' against L_CB with several code blocks, CODE_LOAD header check, NO_CODE_TABLE | `top_ring_basic`, `top_desc_fields`, `top_desc_kprime_lcb` |
 | Completion ring, coalesced interrupt, performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_cpl_counts`, `top_cpl_decerr` |
-| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_turbo_faults`, `top_drain_timeout` |
+| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_turbo_faults`, `top_drain_timeout` |
 | Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
 | AXI4 manager: 16 reads and 8 writes outstanding, any byte alignment, 4 KB split, kill, quiesce | `dma_*` |
 | LDPC transport blocks end to end against the C model, every lifting-size class of both base graphs, Qm 1 to 8, rv 0 to 3, filler, limited Ncb, repetition, stop modes | `top_ldpc_*` |
-| Loader one code block ahead of the decoder at every lifting size, Z = 320 and 352 included | `top_ldpc_loader*`, `cb_ctrl_loader_*` |
+| Loader one code block ahead of the decoder, judged at Z = 384, 352, 320, 36, 16 and 2 | `top_ldpc_loader*`, `cb_ctrl_loader_*` |
 | HARQ first transmission and combining, interrupted write-back, E = 0 blocks, Z = 320 and 352 | `top_harq_*`, `harq_*` |
 | LDPC core: layered offset min-sum, hazard scoreboard, order tables, four-chunk layout | `ldpc_core_*` |
 | LDPC shifter at every M and q; check-node array | `ldpc_shift_all`, `cn_array_random` |
