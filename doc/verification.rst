@@ -151,10 +151,8 @@ lines leave both counts. A rule that excludes no measured line fails the
 step, so that a stale rule is removed. Every rule must give its reason after
 ``#``, and ``scripts/coverage.py`` fails the step on a rule without one.
 
-``make coverage`` measured the figures below in the CI run (``.ci/run``)
-recorded with commit ``9c3bc7c``. The descriptor check changed after it, in
-``b51cebc``, and no later run is recorded, so the figures, and the
-``abj_desc_check.sv`` row most of all, describe the RTL before that change.
+``make coverage`` measured the figures below in a CI run (``.ci/run``) on
+commit ``3edb6eb``, whose RTL and testbench are those of this build.
 A file below 95 % in either count is listed, and every other file is at or
 above it. The step judges the total, and each listed file is
 above 90 % in at least one count.
@@ -166,8 +164,8 @@ above 90 % in at least one count.
      - Lines
      - Branches
    * - All RTL files
-     - 4,807 of 4,852 (99.1 %)
-     - 1,983 of 2,016 (98.4 %)
+     - 4,809 of 4,854 (99.1 %)
+     - 1,985 of 2,018 (98.4 %)
    * - ``abj_cb_ctrl.sv``
      - 25 of 29 (86.2 %)
      - 8 of 8 (100 %)
@@ -175,8 +173,8 @@ above 90 % in at least one count.
      - 125 of 133 (94.0 %)
      - 43 of 48 (89.6 %)
    * - ``abj_desc_check.sv``
-     - 38 of 48 (79.2 %), returning arms
-     - 19 of 20 (95.0 %)
+     - 40 of 50 (80.0 %), returning arms
+     - 21 of 22 (95.5 %)
    * - ``abj_rr_input.sv``
      - 91 of 92 (98.9 %)
      - 46 of 52 (88.5 %)
@@ -512,9 +510,11 @@ alone took 160 s of CPU, although the rule named it for -O0. The machine was
 shared, and the two runs of one tree differ by 7 to 8 %.
 
 With all seven steps, ``.ci/run`` measured ``make ci`` at 1,175 s on eight
-cores, against the aim of half an hour. This is the run of the coverage
-figures above, before ``b51cebc``. It had 444 runs passing, the two runs
-of ``rate_rec_rate_small`` failing as a listed known issue, 19 formal tasks
+idle cores on an earlier commit (``9c3bc7c``), against the aim of half an
+hour. The run of the coverage figures above, on ``3edb6eb``, took 3,305 s
+with ``JOBS=4`` while layout and gate-level runs shared the machine, so its
+time is not a CI figure. It had 452 runs passing, the two runs of
+``rate_rec_rate_small`` failing as a listed known issue, 19 formal tasks
 passing and 29 mutants killed and one waived of 30. An earlier run of
 1,405 s lost two code-block control runs under Verilator, because
 testbenches running at the same time regenerated and read the same vector
