@@ -681,7 +681,9 @@ the band edges, so for this unit it hands its guides on with the overflow
 left (``GLOBAL_ROUTE_ARGS`` in ``syn/config.mk``), and the detailed router
 clears it. If the detailed router ends with a violation, ``syn/post_route.tcl``
 removes the wires of the nets involved and routes them again with every other
-wire fixed. The last hold repair of the unit, after global routing, keeps
+wire fixed. It was added after one run ended with a short between two port
+wires, and every run since has ended clean, so it has not yet had a violation
+to work on. The last hold repair of the unit, after global routing, keeps
 10 ps of margin, because the extraction after detailed routing took 2.5 ps of
 hold slack back at BC at a pool macro input fed from a port.
 
