@@ -742,15 +742,8 @@ time is wall time, simulator build included, on a machine of eight cores
 shared with layout and CI jobs, so the two-state runs took longer than on an
 idle machine. In every job test the completions came at the same cycles as in
 the RTL run of the same test (183, 184, 11,141, 16,054 and 22,893 for the
-LDPC test).
-
-``gate_turbo_k40_k6144_2state`` was started on this netlist but stopped
-after cycle 2,537 of 28,619, because at the speed of the loaded machine it
-would have run for about two more hours. Its first four completions had come
-at the cycles of the RTL run, with no check failed, but the test had not
-reached its end, so it counts as not run. On
-the netlist of an earlier RTL (``8d55d7c``) it passed in 56 min 51 s, with
-every completion at the cycle of the RTL run.
+LDPC test). A two-state run peaked at 12.4 GB (LDPC) and 15.0 GB (turbo)
+of resident memory, so it needs about 15 GB free.
 
 .. list-table::
    :header-rows: 1
@@ -782,9 +775,9 @@ every completion at the cycle of the RTL run.
      - 106 min
    * - ``gate_turbo_k40_k6144_2state``
      - random, seed 1
-     - not finished on this netlist, see below
-     -
-     -
+     - passes, 7 completions and 2,324 written bytes equal to the C model
+     - 28,619
+     - 98 min
 
 From unknown flops
 ~~~~~~~~~~~~~~~~~~

@@ -81,7 +81,7 @@ every top-level test against the C reference models.
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before its LDPC and turbo scripts became one; the quick sweeps of the merged script pass in the model checks | `make accuracy` |
 | 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +48.0 ps; every unit meets setup and hold at WC and BC after routing | `make synth`, `make pnr BLOCK=NAME` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included | `make pnr BLOCK=NAME` |
-| Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | from unknown flops: both jobs and the reset check pass; from a random two-state start: the LDPC job passes, the turbo job has not been run to its end on this RTL (see Release status) | `make gate` |
+| Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | from unknown flops: both jobs and the reset check pass; from a random two-state start: both jobs pass, every completion at the cycle of the RTL run | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.1 % of lines (4,809 of 4,854), 98.4 % of branches (1,985 of 2,018), 175 of 175 cover points hit | `make coverage` |
 
 The clock is signed off by two figures: the layout estimate of `make synth`
@@ -106,13 +106,11 @@ targets to pass on one build. On this build:
   on earlier commits whose inputs for that unit are the same, so the seven
   were not laid out by one `make pnr-all` (`doc/physical.rst`, Layout
   results).
-* `gate_reset`, `gate_ldpc_single_cb`, `gate_turbo_k40_k6144` and
-  `gate_ldpc_single_cb_2state` pass on the netlist of this RTL.
-  `gate_turbo_k40_k6144_2state`, about an hour on an idle machine, has not
-  been run to its end on it. It passed on the netlist of an earlier RTL.
+* All five gate-level targets pass on the netlist of this RTL, the two-state
+  runs included.
 
-The two-state turbo run and one `make pnr-all` of all seven units on the
-same commit are what this build still lacks for the release line.
+One `make pnr-all` of all seven units on the same commit is what this build
+still lacks for the release line.
 
 ## Known issues
 
