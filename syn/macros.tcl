@@ -38,7 +38,7 @@ set core_top [expr {[$core yMax] / $dbu}]
 set macros {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
-    # Names keep their escaped brackets.
+    # Names may carry escaped brackets, so the index is matched with or without them.
     set name [$inst getName]
     set first 0
     regexp {\\?\[(\d+)\\?\]} $name -> first
@@ -93,6 +93,7 @@ foreach column $columns {
     set inst [lindex $column $index]
     set offset [expr {$halo_y + $index * ($height + $stack_gap)}]
     set y [expr {$band eq "bottom" ? $core_bottom + $offset : $core_top - $offset - $height}]
+    # bare brackets are escaped for place_macro
     set name [string map {[ \\[ ] \\]} [$inst getName]]
     place_macro -macro_name $name -location [list $x $y] -orientation R0
     $inst setPlacementStatus FIRM

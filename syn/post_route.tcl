@@ -3,8 +3,9 @@
 # NETS IN VIOLATIONS
 # The detailed router of abj_ldpc_core stopped with one short between a port wire and the wire of
 # a neighbouring port at the bottom edge, below the pool macros, and kept it through its last
-# rounds. Its wires are removed and the router runs again on that net alone, with every other
-# wire fixed, so a clean layout is left as it is.
+# rounds. The wires of the nets named in the report are removed and the detailed router runs
+# again over the block, so that it routes those nets afresh. A layout without violations is left
+# as it is.
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 set names {}
 if {[file exists $drc_file]} {
