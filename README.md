@@ -94,23 +94,9 @@ moves with every change elsewhere.
 
 ## Release status
 
-This build is not named a release. Release 1.0 needs CI, `make synth`,
-`make pnr` of every unit, `make formal`, `make coverage` and the gate-level
-targets to pass on one build. On this build:
-
-* CI passes with all seven steps, formal and coverage included.
-* `make synth` passes, with a layout estimate of +48.0 ps and 988,544 bits
-  of SRAM.
-* Every unit passes `make pnr`, `abj_ldpc_core` included. Five units ran on
-  one commit with this build's inputs, and `abj_cb_ctrl` and `abj_ldpc_core`
-  on earlier commits whose inputs for that unit are the same, so the seven
-  were not laid out by one `make pnr-all` (`doc/physical.rst`, Layout
-  results).
-* All five gate-level targets pass on the netlist of this RTL, the two-state
-  runs included.
-
-One `make pnr-all` of all seven units on the same commit is what this build
-still lacks for the release line.
+This build is not named a release. Release 1.0 is named when CI,
+`make synth`, `make pnr-all`, `make formal`, `make coverage` and `make gate`
+all pass on one commit.
 
 ## Known issues
 
@@ -185,11 +171,10 @@ under Verilator, the elaboration check of the synthesis tool, the mutant
 run, line, branch and cover-point coverage from the Verilator runs of the
 tests, and the formal proofs, all in one job pool. The test step prints a
 line `N passed, N failed`. `.ci/run` installs what the checks need and calls
-`make ci` with all seven steps. It took 1,175 s on eight idle cores on an
-earlier commit, and 3,305 s for this build with `JOBS=4` on a machine shared
-with layout and gate-level runs. Targets outside CI: `make synth`, `make area`, `make area-units`, `make gate` (the
-synthesized top in the simulator), `make pnr BLOCK=NAME`, `make pnr-all`,
-`make accuracy` and `make turbo-clique` (also run by the model checks).
+`make ci` with all seven steps. The targets outside CI are `make synth`,
+`make area`, `make area-units`, `make gate` (the synthesized top in the
+simulator), `make pnr BLOCK=NAME`, `make pnr-all`, `make accuracy` and
+`make turbo-clique` (also run by the model checks).
 Which tool carries out each step, with its version, is in
 `tools/README.rst`. The Python checks use py3gpp 0.6.0 and NumPy.
 
