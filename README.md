@@ -132,21 +132,21 @@ corruption or a hang.
   (`harq_rate`). The loader rule still holds with combining at Z = 384, 352
   and 320 (`top_ldpc_loader_figures`, `top_ldpc_loader_z352`,
   `top_ldpc_loader_z320`).
-* Two liveness properties are proven in part only: a HARQ read request held
-  on offer is proven to be taken within 32 cycles of a bounded run, and the
-  clearing bound of the LDPC scoreboard is counted in drain chances, with its
-  bound in cycles checked by an assertion in simulation only
-  (`doc/formal.rst`).
+* Two liveness properties are proven in part only by `make formal`. A HARQ
+  read request held on offer is proven to be taken within 32 cycles of a
+  bounded run, and the clearing bound of the LDPC scoreboard is counted in
+  drain chances, with its bound in cycles checked by an assertion in
+  simulation only (`doc/formal.rst`).
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
   bit 10 of the stored beta) are never reached by any test, including
   `turbo_siso_saturated` with every input at +-31 and scaling off (largest
   spread 574, largest stored beta 313). Their widths rest on the spread bound
   in `doc/turbo_siso.rst`, which is asserted.
-* The gate-level probe names flops that turn X after being known in the
-  passing runs from unknown flops (rate-recovery lane modes while idle, the
-  DMA read data head, the turbo inputs while the LDPC engine owns the
-  macros). Where these could reach a decision was not traced
-  (`doc/physical.rst`, Gate level).
+* The gate-level probe (`make gate GATE_XPROBE=1`) names flops that turn X
+  after being known in the passing runs from unknown flops (rate-recovery
+  lane modes while idle, the DMA read data head, the turbo inputs while the
+  LDPC engine owns the macros). Where these could reach a decision was not
+  traced (`doc/physical.rst`, Gate level).
 * The equivalence checks of `abj_dma`, `abj_queue`, `abj_turbo_core`,
   `abj_cb_ctrl` and `abj_ldpc_core` let any value stand for an x of the
   reference (a read past the end of an array, an undriven bit), so for those
