@@ -166,8 +166,8 @@ drives its whole 320-bit shift), and it moves with every change elsewhere,
 because synthesis spends the spare time of each path on area. We add no
 register stage only to move it.
 
-On this build the layout estimate is +48.0 ps. The endpoints with negative
-slack before repair are these:
+In that run of ``make synth`` the layout estimate is +48.0 ps. The endpoints
+with negative slack before repair are these:
 
 .. list-table::
    :header-rows: 1
@@ -482,9 +482,10 @@ Tcl hooks beside it.
   ahead of the flops on purpose. ``tools/README.rst`` gives the option.
 * ``syn/post_cts.tcl`` sets the port delays against the finished clock tree
   and runs the timing repair of that step in place of the flow's, see below.
-* ``syn/post_route.tcl`` runs the detailed router once more on the nets of any
-  violation that the first run left, with every other wire fixed, and does
-  nothing when the first run ends clean.
+* ``syn/post_route.tcl`` removes the wires of the nets named in any
+  violation that the first detailed route left and runs the detailed router
+  again over the block, so that it routes those nets afresh. It does nothing
+  when the first run ends clean.
 * ``HOLD_SLACK_MARGIN`` is 5 ps for ``abj_cb_ctrl`` and 10 ps for
   ``abj_ldpc_core``, so that the hold repair after global routing leaves room
   for the extraction after detailed routing. The other units repair to 0 ps.
@@ -540,8 +541,9 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Each row is one run of ``make pnr BLOCK=NAME`` with the settings above. Five
-units ran on commit ``15f896f``, whose RTL, ``syn/`` and ``tools/`` are those
-of this build. Two ran on earlier commits whose inputs for that unit are the
+units ran on commit ``15f896f``, whose RTL and ``tools/`` are those of this
+build and whose ``syn/`` differs from it only in two comments of the layout
+scripts. Two ran on earlier commits whose inputs for that unit are the
 same as this build's:
 
 * ``abj_cb_ctrl`` ran on ``0511c2e`` with its 5 ps hold margin set as in
@@ -680,8 +682,8 @@ Global routing still ends its 30 congestion rounds with some overflow along
 the band edges, so for this unit it hands its guides on with the overflow
 left (``GLOBAL_ROUTE_ARGS`` in ``syn/config.mk``), and the detailed router
 clears it. If the detailed router ends with a violation, ``syn/post_route.tcl``
-removes the wires of the nets involved and routes them again with every other
-wire fixed. It was added after one run ended with a short between two port
+removes the wires of the nets involved and runs the detailed router again
+over the block. It was added after one run ended with a short between two port
 wires, and every run since has ended clean, so it has not yet had a violation
 to work on. The last hold repair of the unit, after global routing, keeps
 10 ps of margin, because the extraction after detailed routing took 2.5 ps of
