@@ -5,9 +5,8 @@ Every check runs from the repository root through the top-level Makefile. CI
 runs ``make ci``, which holds ``lint``, ``model-check``, ``test``, ``elab``,
 ``mutants``, ``coverage`` and ``formal`` in one make run with one pool of
 ``JOBS`` jobs (all cores unless set). Each step runs even when another one
-failed, and the run fails if any step failed. How the steps share the cores
-is described under CI time below. Which tool carries out each step is listed
-in ``tools/README.rst``.
+failed, and the run fails if any step failed. Which tool carries out each
+step is listed in ``tools/README.rst``.
 
 Lint
 ----
@@ -253,6 +252,24 @@ around them.
   the main test folder and runs its test once under the simulator, one job per
   row. Its unchanged result is the seed-1 run of ``make test``.
 
+With all seven steps, ``.ci/run`` measured ``make ci`` at 1,175 s on eight
+idle cores on commit ``9c3bc7c``, against the aim of half an hour. The run
+of the coverage figures above, on ``3edb6eb``, took 3,305 s with ``JOBS=4``
+while layout and gate-level runs shared the machine, so its
+time is not a CI figure. It had 452 runs passing, the two runs of
+``rate_rec_rate_small`` failing as a listed known issue, 19 formal tasks
+passing and 29 mutants killed and one waived of 30. An earlier run of
+1,405 s lost two code-block control runs under Verilator, because
+testbenches running at the same time regenerated and read the same vector
+files. The vector files are now written through a rename.
+
+Flow measurements on an earlier tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were taken on earlier trees while the flow was arranged,
+the first of them before the top-level jobs decoded. They give the reasons
+for the order and options above, and are not run times of this build.
+
 We measured every item on its own, one to three at a time, as the user and
 system CPU time of one make target. The machine was shared with other work
 (load average 20 to 40 on eight cores), so wall times were inflated and only
@@ -357,7 +374,8 @@ We estimate the wall time on eight cores from these figures as follows.
   one file with the testbench process, which no other core can share. With
   ``top_index_wrap`` behind it, that chain is about 1,350 s. Lint (16 s), the
   model checks (42 s), elaboration (2 s) and the mutants (63 s) add about
-  120 s, so the former flow needs about 25 minutes on today's tests.
+  120 s, so the former flow needed about 25 minutes on the tests of that
+  tree.
 * Current flow. One pool takes all the work, so the run takes the longer of
   the longest chain and the total CPU time over eight. The longest chain is
   the top-level testbench, with 110 s of verilation, at most 192 s of C++ (its
@@ -508,14 +526,3 @@ two job processes are now built at -O1. In an intermediate build the
 54,000-line turbo process was compiled at -O1 inside one unity file, which
 alone took 160 s of CPU, although the rule named it for -O0. The machine was
 shared, and the two runs of one tree differ by 7 to 8 %.
-
-With all seven steps, ``.ci/run`` measured ``make ci`` at 1,175 s on eight
-idle cores on an earlier commit (``9c3bc7c``), against the aim of half an
-hour. The run of the coverage figures above, on ``3edb6eb``, took 3,305 s
-with ``JOBS=4`` while layout and gate-level runs shared the machine, so its
-time is not a CI figure. It had 452 runs passing, the two runs of
-``rate_rec_rate_small`` failing as a listed known issue, 19 formal tasks
-passing and 29 mutants killed and one waived of 30. An earlier run of
-1,405 s lost two code-block control runs under Verilator, because
-testbenches running at the same time regenerated and read the same vector
-files. The vector files are now written through a rename.
