@@ -299,7 +299,7 @@ recovery over DPI.
        columns, one with E = 0, one longer
    * - ``cb_ctrl_mix_bg1``, ``cb_ctrl_mix_bg2``
      - Four jobs alternating between Z = 384 and Z = 352 at BG1 and at BG2,
-       the four-chunk jobs with their buffers 256 MB apart (``+mix``); BG2 with
+       the four-chunk jobs with their buffers 256 MB apart (``+mix``). BG2 runs with
        filler, Qm = 8, 20 % stalls and 60-cycle latency
 
 Known limits

@@ -313,14 +313,14 @@ decoder.
      - Mapping
    * - ``turbo_pool_req_i``, ``turbo_pool_rdata_o``
      - 64 pool macros of 128 × 64
-     - macro m is bank m/16, 64-bit slice m mod 16; address bits 6 to 0
+     - macro m is bank m/16 and 64-bit slice m mod 16, addressed by bits 6 to 0
    * - ``turbo_land_req_i``, ``turbo_land_rdata_o``
      - 12 landing macros of 256 × 64
      - macro g holds bits 64g to 64g + 63 of a landing row, whose lane i
        sits in bits 6i to 6i + 5
    * - ``turbo_qf_req_i``, ``turbo_qf_rdata_o``
      - Q FIFO register file, 32 words
-     - the low 1,152 bits of each entry; a write clears the bits above
+     - the low 1,152 bits of each entry, and a write clears the bits above
 
 Read data returns one cycle after the read. A read of a register-file word
 written in the same cycle returns X, as for the LDPC side. Assertions check

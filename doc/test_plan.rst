@@ -427,8 +427,8 @@ seed 1 alone miss it.
      - ``top_ldpc_lifting_classes`` (every bin), ``top_ldpc_loader_z352``,
        ``top_harq_faults``
    * - Qm, rv, HARQ mode, Ncb
-     - Qm 1, 2, 4, 6, 8; rv 0 to 3; HARQ off, first transmission, combine;
-       full and limited Ncb
+     - Qm 1, 2, 4, 6 and 8, rv 0 to 3, HARQ off, first transmission and
+       combine, full and limited Ncb
      - OK completion of an LDPC job
      - ``top_ldpc_qm_rv``, ``top_ldpc_lifting_classes``,
        ``top_ldpc_limited_ncb``, ``top_harq_rv_chain``
@@ -438,8 +438,8 @@ seed 1 alone miss it.
        MAXIT)
      - ``top_ldpc_stop_modes``, ``top_ldpc_random``, ``top_turbo_mixed``
    * - Rate-matching window
-     - Filler inside the window of E positions with E below K − 2Z;
-       repetition (E above Ncb − F); E = 0 with HARQ on
+     - Filler inside the window of E positions with E below K − 2Z,
+       repetition (E above Ncb − F), and E = 0 with HARQ on
      - Each code block of an OK LDPC job
      - ``top_ldpc_rv3_filler``, ``top_ldpc_qm_rv``, ``top_ldpc_long_e``,
        ``top_harq_cbg``

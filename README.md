@@ -62,8 +62,8 @@ every top-level test against the C reference models.
 | Loader one code block ahead of the decoder, judged at Z = 384, 352, 320, 36, 16 and 2 | `top_ldpc_loader*`, `cb_ctrl_loader_*` |
 | HARQ first transmission and combining, interrupted write-back, E = 0 blocks, Z = 320 and 352 | `top_harq_*`, `harq_*` |
 | LDPC core: layered offset min-sum, hazard scoreboard, order tables, four-chunk layout | `ldpc_core_*` |
-| LDPC shifter at every M and q; check-node array | `ldpc_shift_all`, `cn_array_random` |
-| NR rate recovery; CRC24A, CRC24B, CRC16 | `rate_rec_all`, `rate_rec_rate`, `crc_all` |
+| LDPC shifter at every M and q, check-node array | `ldpc_shift_all`, `cn_array_random` |
+| NR rate recovery, CRC24A, CRC24B and CRC16 | `rate_rec_all`, `rate_rec_rate`, `crc_all` |
 | Turbo decoding end to end against the C model, every K, CRC stop, abort, SLVERR, reset, LDPC and TURBO interleaved | `top_turbo_*`, `turbo_core_*` |
 | Turbo SISO array, QPP addresses and networks at every K | `turbo_siso_*`, `turbo_il_*` |
 | FIFO, completion and fetch order, turbo network permutation, dispatcher ownership, LDPC hazards, HARQ read-after-write, DMA read-buffer slots | `make formal`, `formal_sva_*`, `dma_slots*` |
@@ -73,7 +73,7 @@ every top-level test against the C reference models.
 
 | Target (requirement) | Figure | Measured by |
 |---|---|---|
-| LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level, 87.8 % at core level in row order and 90.0 % with a computed order table | `top_ldpc_utilization`; `ldpc_core_util`, `ldpc_core_util_order` |
+| LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level, 87.8 % at core level in row order and 90.0 % with a computed order table | `top_ldpc_utilization`, `ldpc_core_util`, `ldpc_core_util_order` |
 | Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320, with and without HARQ combining, and for Z = 352 and 384 jobs mixed, and also 0 at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 | `make area` |
