@@ -46,8 +46,8 @@ can run one code block ahead of the decoder, also into the next job.
 * ``abj_cb_seq`` takes jobs in start order. It waits until the decoder holds
   no code block, starts the edge-list intake, feeds it the edge array of the
   job's set (and the order table, when there is one), then works through the
-  records: it starts each decode, answers CRC stop requests, runs the final
-  output pass and writes the result words. ``abj_cb_table`` issues its edge
+  records. For each it starts the decode, answers CRC stop requests, runs the
+  final output pass and writes the result words. ``abj_cb_table`` issues its edge
   array and order table reads and cuts the beats into words for the intake.
 * ``abj_cb_outpass`` reads the hard decisions of the systematic columns
   through the core's output port, gathers the C chunks of a column, and

@@ -338,7 +338,7 @@ The harness connects ``abj_ldpc_scoreboard`` to ``abj_ldpc_wbuf`` as
 scoreboard. It keeps one record per pool row: idle, marked (read issued, write
 not yet in the buffer) or held (write in the buffer). The issue row and the
 two prefetch records are harness registers that change only as the
-scoreboard is told: the issue row takes ``issue_next_i`` on
+scoreboard is told. The issue row takes ``issue_next_i`` on
 ``issue_load_i``, the current record takes the following one on a move, and
 both take free values on a code-block start. The assumptions are the
 scheduler's side of the contract:

@@ -529,7 +529,7 @@ After the clock tree, the release of the reset therefore arrives between 50 ps
 and 30% of the period after the clock at the unit's median register clock pin,
 and every flop of the unit must meet removal and recovery against that
 window. Every unit meets both, by 10.2 ps or more for removal (see Layout
-results). What these checks rest on is the top's part of the path: the
+results). These checks rest on the top's part of the path. The
 synchronizer must release the reset inside that window at every unit, as every
 signal between units must meet its port delays. The top is not laid out whole,
 so that path, like the skew between the units' clock trees, is covered only by
