@@ -637,10 +637,10 @@ netlist is proven equal to the RTL with the macros as black boxes. The hold
 margin at BC is thin in every unit, 1.6 to 5.8 ps.
 
 * ``abj_cb_ctrl`` and ``abj_ldpc_core`` keep a hold margin in their last
-  repair (5 ps and 10 ps). On an earlier commit of the settings, without it,
-  ``abj_cb_ctrl`` missed hold at BC by 0.9 ps at two output ports and
-  ``abj_ldpc_core`` by 2.5 ps at a pool macro input fed from a port, both
-  after an otherwise clean layout.
+  repair (5 ps and 10 ps). In ``make pnr`` runs on an earlier commit of the
+  settings, without it, ``abj_cb_ctrl`` missed hold at BC by 0.9 ps at two
+  output ports and ``abj_ldpc_core`` by 2.5 ps at a pool macro input fed from
+  a port, both after an otherwise clean layout.
 * ``abj_dma`` met every rule only on its fifth macro placement. The flow's
   macro placer turned two of the four ``fakeregfile_128x64`` by R180, and the
   router left 514 violations at their pin edges. Mirrored macros placed back
@@ -822,8 +822,8 @@ traced, and both job tests pass with them.
 
 ``make gate GATE_XPROBE=1`` adds a probe, written by ``dv/gate/xprobe.py``
 from the netlist, that prints the first cycle at which each flop turns X after
-being known, for the first 400 such flops. ``GATE_XPROBE_SKIP`` takes a regular expression of flop names to
-leave out. The probe only prints, so a run passes or fails as it would
+being known, for the first 400 such flops. ``GATE_XPROBE_SKIP`` takes a
+regular expression of flop names to leave out. The probe only prints, so a run passes or fails as it would
 without it. To find why a flop turned X, we printed the nets of its input cone
 at the cycle before and followed the X inputs back to the flops and macro
 outputs that carry them.
@@ -834,8 +834,8 @@ Run time
 The simulator builds the four-state testbench with the netlist in about a
 minute and then runs about 100 cycles per second while the LDPC core decodes,
 and about 70 per second over the turbo test (measured with the probe on, on
-the earlier RTL with the changes above applied). A run whose control has gone X runs faster, because few
-nets toggle. The two-state build takes about 13 minutes and 8 to 9 GB of
+the earlier RTL with the changes above applied). A run whose control has
+gone X runs faster, because few nets toggle. The two-state build takes about 13 minutes and 8 to 9 GB of
 memory, and ``gate_ldpc_single_cb_2state`` ran 22,900 cycles in 2,973 s after
 it, about 7.7 cycles per second, so a two-state job test takes about an hour.
 ``GATE_TIMEOUT`` stays at 14,400 s per run.

@@ -263,8 +263,8 @@ passing and 29 mutants killed and one waived of 30. An earlier run of
 testbenches running at the same time regenerated and read the same vector
 files. The vector files are now written through a rename.
 
-Flow measurements on an earlier tree
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Flow measurements on earlier trees
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below were taken on earlier trees while the flow was arranged,
 the first of them before the top-level jobs decoded. They give the reasons
