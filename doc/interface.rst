@@ -1227,8 +1227,9 @@ STATUS.BUSY is 1 while any job has started and not written its completion.
 Throughput
 ----------
 
-These figures are measured by the top-level and core-level tests and are not
-part of the reference model.
+These are targets of the block. The top-level and core-level tests that
+measure them are listed in the README (Measured results), and the reference
+model does not model them.
 
 * LDPC decode cycles run from the first posterior read of the first iteration
   to the last write of the last one. At BG1, Z = 384, all 46 rows and no early

@@ -835,7 +835,7 @@ The simulator builds the four-state testbench with the netlist in about a
 minute and then runs about 100 cycles per second while the LDPC core decodes,
 and about 70 per second over the turbo test (measured with the probe on, on
 the earlier RTL with the changes above applied). A run whose control has
-gone X runs faster, because few nets toggle. The two-state build takes about 13 minutes and 8 to 9 GB of
-memory, and ``gate_ldpc_single_cb_2state`` ran 22,900 cycles in 2,973 s after
+gone X runs faster, because few nets toggle. The two-state build takes
+about 13 minutes and 8 to 9 GB of memory, and ``gate_ldpc_single_cb_2state`` ran 22,900 cycles in 2,973 s after
 it, about 7.7 cycles per second, so a two-state job test takes about an hour.
 ``GATE_TIMEOUT`` stays at 14,400 s per run.
