@@ -838,5 +838,5 @@ the earlier RTL with the changes above applied). A run whose control has
 gone X runs faster, because few nets toggle. The two-state build takes
 about 13 minutes and 8 to 9 GB of memory, and ``gate_ldpc_single_cb_2state``
 ran 22,900 cycles in 2,973 s after it, about 7.7 cycles per second, so a
-two-state job test takes about an hour on an idle machine.
+two-state job test takes about an hour.
 ``GATE_TIMEOUT`` stays at 14,400 s per run.
