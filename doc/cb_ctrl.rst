@@ -47,8 +47,9 @@ can run one code block ahead of the decoder, also into the next job.
   no code block, starts the edge-list intake, feeds it the edge array of the
   job's set (and the order table, when there is one), then works through the
   records. For each it starts the decode, answers CRC stop requests, runs the
-  final output pass and writes the result words. ``abj_cb_table`` issues its edge
-  array and order table reads and cuts the beats into words for the intake.
+  final output pass and writes the result words. ``abj_cb_table`` issues its
+  edge array and order table reads and cuts the beats into words for the
+  intake.
 * ``abj_cb_outpass`` reads the hard decisions of the systematic columns
   through the core's output port, gathers the C chunks of a column, and
   streams the code block's bits 64 per cycle through a 512-bit ring. The CRC
@@ -161,7 +162,7 @@ was idle, which has no decode to hide behind (LLR read latency, rate-recovery
 setup and the whole block). At Z = 384 its E read also queues behind the edge
 list on the shared table client. The ``cb_ctrl_loader_*`` tests below clear
 the count when the first decode starts. After the first block the count
-stayed at 0 with E = Ncb and two iterations in every case we ran. The Z = 384
+stayed at 0 with E = Ncb and two iterations in every run of the table below. The Z = 384
 figure was taken with 100 cycles of read latency.
 
 .. list-table::
@@ -234,13 +235,13 @@ Verification
 ------------
 
 The testbench in ``dv/cb_ctrl`` connects ``abj_ldpc``, so the unit with its
-core, to ``abj_dma`` and an AXI memory of its own. ``cb_ctrl_cases.py`` writes the job vectors through
-``dv/scripts/ldpc_vectors.py``, whose expected writes and completion come
-from the C reference model. Every test compares the job result with the
-model's completion entry and every written byte with the model's writes, and
-fails on any other write outside the performance words of the code-block
-table. Every committed landing image is compared with the model's rate
-recovery over DPI.
+core, to ``abj_dma`` and an AXI memory of its own. ``cb_ctrl_cases.py`` writes
+the job vectors through ``dv/scripts/ldpc_vectors.py``, whose expected writes
+and completion come from the C reference model. Every test compares the job
+result with the model's completion entry and every written byte with the
+model's writes, and fails on any other write outside the performance words of
+the code-block table. Every committed landing image is compared with the
+model's rate recovery over DPI.
 
 .. list-table::
    :header-rows: 1
@@ -299,8 +300,8 @@ recovery over DPI.
        columns, one with E = 0, one longer
    * - ``cb_ctrl_mix_bg1``, ``cb_ctrl_mix_bg2``
      - Four jobs alternating between Z = 384 and Z = 352 at BG1 and at BG2,
-       the four-chunk jobs with their buffers 256 MB apart (``+mix``). BG2 runs with
-       filler, Qm = 8, 20 % stalls and 60-cycle latency
+       the four-chunk jobs with their buffers 256 MB apart (``+mix``). BG2
+       runs with filler, Qm = 8, 20 % stalls and 60-cycle latency
 
 Known limits
 ------------

@@ -823,10 +823,10 @@ traced, and both job tests pass with them.
 ``make gate GATE_XPROBE=1`` adds a probe, written by ``dv/gate/xprobe.py``
 from the netlist, that prints the first cycle at which each flop turns X after
 being known, for the first 400 such flops. ``GATE_XPROBE_SKIP`` takes a
-regular expression of flop names to leave out. The probe only prints, so a run passes or fails as it would
-without it. To find why a flop turned X, we printed the nets of its input cone
-at the cycle before and followed the X inputs back to the flops and macro
-outputs that carry them.
+regular expression of flop names to leave out. The probe only prints, so a run
+passes or fails as it would without it. To find why a flop turned X, we
+printed the nets of its input cone at the cycle before and followed the X
+inputs back to the flops and macro outputs that carry them.
 
 Run time
 ~~~~~~~~
