@@ -313,7 +313,8 @@ but not a full share or a full buffer. The k-induction task is the unbounded
 proof and covers those too. It maps the memories to flops and runs under
 bitwuzla, and its step took 251 s of the 600 s allowed per task
 (``FORMAL_TIMEOUT``), so a slower or busier machine may still stop it. The
-concurrent forms pass on every seed of ``dma_slots`` and ``dma_slots_kill``.
+concurrent forms pass on seeds 1 to 3 of ``dma_slots`` and ``dma_slots_kill``
+in ``make test``.
 
 Before the head, tail and share invariants were added, the step did not end
 under yices (13 minutes) or bitwuzla (8 minutes), and abc pdr had not
@@ -346,26 +347,9 @@ to about 100 cycles of latency. Above that, its 112-beat share of the read
 buffer and the 8 outstanding writes of 16 beats set the limit.
 
 The DMA is timed with the top level by ``make synth`` at the slow corner and
-the 2,500 ps clock. Its endpoints with negative slack before repair, as that
-target groups them:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance
-     - Endpoints
-     - Worst slack (ps)
-   * - ``u_dma.u_rd``
-     - 0
-     - none negative
-   * - ``u_dma.u_wr``
-     - 6
-     - -68.8
-
-The six ``u_dma.u_wr`` endpoints are high address bits of write client 5's
-splitter. Their paths start in the loader's output packer and spend all but
-the final load multiplexer of the splitter in the client's address logic.
-The remaining top-level figures are in the physical design notes.
+the 2,500 ps clock. In the run of the physical design notes, on the RTL of
+this build, no DMA endpoint has negative slack before repair, and the
+remaining top-level figures are there as well.
 
 Limits
 ------
