@@ -291,13 +291,15 @@ Known limits
 ------------
 
 * The unit holds four column registers (read beats, stored values, combined
-  values and the write string) of about 2,300 to 2,600 bits each. Synthesized
-  alone at the ASAP7 slow corner with the project constraints, it takes
-  about 10,090 um² in 77,000 cells, 12,660 of them registers. This was
-  measured by the Makefile's pattern rule ``$(SYN_DIR)/%.stat`` for
-  ``abj_harq``, with ``SYN_DIR`` in a build folder, outside CI and outside
-  ``make synth``. The exact command line was not kept. The figure dates from
-  the commit that added the unit (``f77b439``).
+  values and the write string) of about 2,300 to 2,600 bits each. In
+  ``make area-units`` on the synthesis of this build's RTL the combiner
+  holds 10,017 um² of standard cells (``doc/physical.rst``, Area by unit).
+  Synthesized alone at the ASAP7 slow corner with the project constraints,
+  on the commit that added the unit (``f77b439``), it took about 10,090 um²
+  in 77,000 cells, 12,660 of them registers. That run used the Makefile's
+  pattern rule ``$(SYN_DIR)/%.stat`` for ``abj_harq``, with ``SYN_DIR`` in a
+  build folder, outside CI and outside ``make synth``. The exact command line
+  was not kept.
 * The walker adds the byte index to the low 16 bits of the base only and
   takes the high half or its successor, registered while the base is steady.
   The layout of ``abj_cb_ctrl``, which holds the combiner, was run after this
