@@ -117,10 +117,10 @@ stalled issue waits for goes first, and the oldest row otherwise. Rows stay
 marked while they wait. Each bank has one candidate row, the awaited row or
 its oldest row, chosen from registers alone. The bank claims of the reads
 arrive late in the cycle, so they only pick among the four candidates and
-never steer the row address or the write data of a macro. The buffer
-accepts a write-phase edge only with three free slots after reserving two for every sub-layer whose record is
-still to come, because the check-node array offers a record without a
-handshake.
+never steer the row address or the write data of a macro. The buffer accepts a
+write-phase edge only with three free slots after reserving two for every
+sub-layer whose record is still to come, because the check-node array offers a
+record without a handshake.
 
 Banks
 -----
@@ -133,13 +133,13 @@ accepts a request every other cycle and answers each one with
 ``out_valid_o`` two cycles after it was accepted, before the next request is
 taken.
 
-The record prefetch (``abj_ldpc_recfetch``) starts from the second iteration (the first one
-reads zero records), reads only unmarked rows, and avoids the banks of the
-issued edge, of a held B stage and of an output-pass read. Its bank counts
-as claimed for the write buffer whether or not an edge issues to the same
-bank, because the issued edge would claim it then, so the drain choice does
-not wait for the issue decision. An issue that waits for its record, for
-write credits or for the check-node array counts as a bank stall.
+The record prefetch (``abj_ldpc_recfetch``) starts from the second iteration
+(the first one reads zero records), reads only unmarked rows, and avoids the
+banks of the issued edge, of a held B stage and of an output-pass read. Its
+bank counts as claimed for the write buffer whether or not an edge issues to
+the same bank, because the issued edge would claim it then, so the drain
+choice does not wait for the issue decision. An issue that waits for its
+record, for write credits or for the check-node array counts as a bank stall.
 
 Iteration control and stop
 --------------------------

@@ -73,7 +73,7 @@ every top-level test against the C reference models.
 
 | Target (requirement) | Figure | Measured by |
 |---|---|---|
-| LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level, 87.8 % at core level in row order and 90.0 % with a computed order table | `top_ldpc_utilization`, `ldpc_core_util`, `ldpc_core_util_order` |
+| LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level (on commit 0d86e8c), 87.8 % at core level in row order and 90.0 % with a computed order table | `top_ldpc_utilization`, `ldpc_core_util`, `ldpc_core_util_order` |
 | Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320, with and without HARQ combining, and for Z = 352 and 384 jobs mixed, and also 0 at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 | `make area` |
