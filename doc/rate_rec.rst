@@ -71,12 +71,12 @@ together, one beat at a time, so we keep one column buffer per stream:
   below the save size of its slot, because the save interlock below has held
   the stream there since the column began. A spare holds 160 elements and is
   overwritten whole at each spill.
-* The row engine (``abj_rr_rows``) queues closed columns of the slots and
-  the spares (ten entries) in the cycle of the close and takes them oldest
-  first, through an age matrix. It reads a column from the second cycle on,
-  when the write stage has finished it. The column is read straight from the
-  slot (save below the save size, buffer above) or from the spare. It builds one landing row
-  per cycle through ``abj_rr_row``: chunk selection for C above 1, lane
+* The row engine (``abj_rr_rows``) queues closed columns of the slots and the
+  spares (ten entries) in the cycle of the close and takes them oldest first,
+  through an age matrix. It reads a column from the second cycle on, when the
+  write stage has finished it. The column is read straight from the slot (save
+  below the save size, buffer above) or from the spare. It builds one landing
+  row per cycle through ``abj_rr_row``: chunk selection for C above 1, lane
   replication up to M for Z of 64 and below, +31 at filler elements and 0
   above M. Rows follow each other without a gap, also across columns.
 * A row that was already written in this block is read, added with 6-bit
@@ -88,10 +88,9 @@ together, one beat at a time, so we keep one column buffer per stream:
   elements +31, everything else 0.
 
 Two interlocks keep the saves safe. A stream closes a column into its slot
-only when the row engine has released its previous one, and otherwise
-spills or waits. While that column is still queued the stream writes nothing
-at or above its save size. Either case holds the input
-for that cycle.
+only when the row engine has released its previous one, and otherwise spills
+or waits. While that column is still queued the stream writes nothing at or
+above its save size. Either case holds the input for that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -113,19 +112,19 @@ for that cycle.
      - 132
 
 Positions are tracked per stream as the start of the current column, the
-element within it and the positions left in the segment. Jumps go to the
-first position after the filler (block column 22 or 10) or to position 0
-(column 2). No position is divided at run time. Each stream keeps a segment
-register with the distances from the segment's start, and from one column
-further, to the first filler position and to Ncb. The segment after it takes
-compares and one add. The register holds the next segment, or the one before
-it together with a step flag, and an advance only sets the flag. The length
-of the segment after the registered one is kept beside it, formed from
-distances two columns ahead, so the loop reads the next length from
-registers. A stream can therefore close columns in consecutive cycles, as it must at a short segment
-just before the filler or Ncb, and no advance drives a wide register enable.
-The segments after the two jumps are constants of the block, which settle in
-three cycles after the setup has set the geometry.
+element within it and the positions left in the segment. Jumps go to the first
+position after the filler (block column 22 or 10) or to position 0 (column 2).
+No position is divided at run time. Each stream keeps a segment register with
+the distances from the segment's start, and from one column further, to the
+first filler position and to Ncb. The segment after it takes compares and one
+add. The register holds the next segment, or the one before it together with a
+step flag, and an advance only sets the flag. The length of the segment after
+the registered one is kept beside it, formed from distances two columns ahead,
+so the loop reads the next length from registers. A stream can therefore close
+columns in consecutive cycles, as it must at a short segment just before the
+filler or Ncb, and no advance drives a wide register enable. The segments
+after the two jumps are constants of the block, which settle in three cycles
+after the setup has set the geometry.
 
 The setup (``abj_rr_setup``) uses a serial restoring divider (``abj_rr_div``)
 for E/Qm, k0, E/Qm modulo the non-filler length Ncb − F, and the column and
@@ -352,20 +351,30 @@ smallest positive slack is not reported.
 Two register stages keep the unit's deep paths apart. The setup registers
 the k0 numerator before its divide starts, and the main sequence reads the
 end of a pass and of the flush from registers (see Datapath). Neither adds a
-cycle per beat. With both, no endpoint of ``u_ldpc.u_ctrl.u_land.u_rate_rec`` has negative
-slack before repair. The top as a whole had 79 such endpoints in that run,
-all in other units (worst −76.4 ps, in the LDPC scheduler), and +52.6 ps by
-the layout estimate. The run before the two stages had no endpoint with
-negative slack in the whole top (worst +41.0 ps). Earlier versions of the
-unit failed in the pass loop, the input FIFO and the divider (742
-endpoints, worst −271.6 ps). The failing endpoints of other units move
-between runs whenever this unit changes, so the result holds for the design
-it was measured on, not as a margin.
+cycle per beat.
+
+In the ``make synth`` run of the physical design notes, on the RTL of this
+build, 30 of the top's 31 endpoints with negative slack before repair are in
+this unit. Twenty-nine are bits of ``head_q`` in the input stage, reached
+from ``need_q`` of the pass logic (worst −98.6 ps), and one is ``left_q`` of
+the pass logic (−3.1 ps). The layout estimate of the top is +48.0 ps.
+
+Earlier runs of the same target gave other pictures. Right after the two
+stages were added, no endpoint of ``u_ldpc.u_ctrl.u_land.u_rate_rec`` had
+negative slack before repair, and the top had 79 such endpoints in other
+units (worst −76.4 ps, in the LDPC scheduler) and +52.6 ps by the layout
+estimate. The run before the two stages had no endpoint with negative slack
+in the whole top (worst +41.0 ps). Earlier versions of the unit failed in
+the pass loop, the input FIFO and the divider (742 endpoints, worst
+−271.6 ps). The failing endpoints move between runs whenever any unit
+changes, so each result holds for the design it was measured on, not as a
+margin.
 
 The column buffers, saves and spares hold 27,024 bits (8 × 384 + 1,112 + 2
 × 160 elements of 6 bits). The input FIFO holds four entries of 577 bits,
-and the write stage one more run of 528 bits. The full top has 127,250 um²
-of cells with the two stages and had 127,293 um² before them.
+and the write stage one more run of 528 bits. The full top has 127,490 um²
+of cells in the ``make synth`` run of this build's RTL. It had 127,250 um²
+right after the two stages were added and 127,293 um² before them.
 
 CRC
 ---
