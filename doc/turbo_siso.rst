@@ -155,8 +155,8 @@ The top bit of the modular compare and the top bit of the NII field are
 therefore never exercised by the tests. ``turbo_siso_saturated`` aims at
 these bits. Every input is ±31 and scaling is off, once with the signs of a
 codeword, which drives La to ±127, and once with random signs. A candidate
-difference then stays below 574 + 189 =
-763, short of 2^10, and an NII field below 2^9. The widths stay as they are,
+difference then stays below 574 + 189 = 763, short of 2^10, and an NII field
+below 2^9. The widths stay as they are,
 because the bounds derived above need every bit, and a cut would first need a
 proof of a tighter bound.
 
@@ -198,7 +198,8 @@ a-posteriori sign, the 15 × 5 multiply, and the floor with the saturation.
 
 Synthesized alone at 2.5 ns with the project's constraints (the Makefile's
 rule ``make SYN_DIR=DIR DIR/abj_turbo_siso.stat`` with a copy of
-``rtl/abj_turbo_siso.f`` in DIR), the unit gives these figures:
+``rtl/abj_turbo_siso.f`` in DIR), on the commit that added the unit
+(``d529b8f``), the unit gave these figures:
 
 .. list-table::
    :header-rows: 1
@@ -214,8 +215,10 @@ rule ``make SYN_DIR=DIR DIR/abj_turbo_siso.stat`` with a copy of
    * - Slack of the layout estimate
      - 131 ps
 
-The worst path is the extrinsic multiply, from the shared scale register to
-the product register, and the recursion loops have more slack.
+The worst path was the extrinsic multiply, from the shared scale register to
+the product register, and the recursion loops had more slack. In
+``make area-units`` on the synthesis of this build's RTL the SISO array holds
+6,377 um² of standard cells (``doc/physical.rst``, Area by unit).
 
 Ports
 -----
