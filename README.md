@@ -138,8 +138,8 @@ corruption or a hang.
   drain chances, with its bound in cycles checked by an assertion in
   simulation only (`doc/formal.rst`).
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
-  bit 10 of the stored beta) are never reached by any test, including
-  `turbo_siso_saturated` with every input at +-31 and scaling off (largest
+  bit 10 of the stored beta) are not reached by the `turbo_siso_*` tests,
+  including `turbo_siso_saturated` with every input at +-31 and scaling off (largest
   spread 574, largest stored beta 313). Their widths rest on the spread bound
   in `doc/turbo_siso.rst`, which is asserted.
 * The gate-level probe (`make gate GATE_XPROBE=1`) names flops that turn X
