@@ -18,6 +18,12 @@ model per instance and the DPI binding to the C models, all from
   An ``ldpc_`` name with no test of its own runs the jobs of its case folder
   in order.
 
+The tests are registered in ``dv/top*/tests.mk`` under names that start
+with ``top_``, and each names its testbench test with ``+test=``
+(``top_reg_reset`` runs ``reg_reset``, and every top-level HARQ test runs
+``harq`` or ``harq_faults`` on a case folder of its own). The tables below
+give the registered names.
+
 Expected values come from the models, never from the design.
 
 Reference models
@@ -37,9 +43,9 @@ predicted.
 ``make model-check`` compares the models with py3gpp:
 
 * ``ldpc_check_rr.py`` checks rate recovery of single transmissions.
-* ``ldpc_check_harq.py`` checks the write buffer after rv 0, 2, 3 and 1, byte for
-  byte, against the sum of py3gpp's rate recovery (LLRs small enough that no
-  sum saturates), saturation at both ends against a running-sum reference,
+* ``ldpc_check_harq.py`` checks the write buffer after rv 0, 2, 3 and 1, byte
+  for byte, against the sum of py3gpp's rate recovery (LLRs small enough that
+  no sum saturates), saturation at both ends against a running-sum reference,
   filler written as 0, an E = 0 block that keeps its stored values, and
   HARQ_INCOMPLETE after SLVERR.
 * ``ldpc_check_decode.py`` and ``ldpc_check_job.py`` check decoding, the
@@ -57,16 +63,16 @@ fixed AxCACHE, AxPROT, AxLOCK and AxQOS values, the IDs of each direction
 and the outstanding limits.
 
 Completion entries are checked when their B response returns. The entry is
-read back from memory, and consumed entries are refilled with a pattern, so
-a wrong strobe shows up. The entry of a job that did not complete OK must
-say CB_DONE 0, turbo jobs included, however many blocks were decoded. In the front-end tests the LDPC or turbo model runs
-on each decoded job when its entry arrives and compares every byte it would
-write with memory. In the job tests the models run at submission, every
-expected byte starts as its complement, guard bytes around each area must
-keep their value, and every data write must land in an area of a running job
-with the right ID. Jobs run at submission read memory through the writes the
-model predicted for earlier jobs, so a retransmission sees the buffer of the
-job before it.
+read back from memory, and consumed entries are refilled with a pattern, so a
+wrong strobe shows up. The entry of a job that did not complete OK must say
+CB_DONE 0, turbo jobs included, however many blocks were decoded. In the
+front-end tests the LDPC or turbo model runs on each decoded job when its
+entry arrives and compares every byte it would write with memory. In the job
+tests the models run at submission, every expected byte starts as its
+complement, guard bytes around each area must keep their value, and every data
+write must land in an area of a running job with the right ID. Jobs run at
+submission read memory through the writes the model predicted for earlier
+jobs, so a retransmission sees the buffer of the job before it.
 
 Words 5 to 7 of the entry are checked against limits only. A job with no
 decoded code block writes 0 there. For a decoded job, DECODE_CYCLES is at
@@ -112,19 +118,19 @@ Front-end tests
 
    * - Test
      - What it checks
-   * - ``reg_reset``
+   * - ``top_reg_reset``
      - Reset value and access type of every register (LOADER_WAIT and its
        clear included), address bits [1:0] ignored, WSTRB, SLVERR on unmapped
        addresses, ring settings frozen while enabled, a read and a write of
        one register in one cycle, ports idle during reset, first access on the
        third rising edge after ``rst_ni`` rises
-   * - ``ring_basic``
+   * - ``top_ring_basic``
      - Each field check completes DESC_ERROR with no read but the fetch.
        Valid LDPC before any code table completes NO_CODE_TABLE, HARQ modes
        included. CODE_LOAD with a good header and with each broken field.
        Valid LDPC jobs in every HARQ mode and TURBO jobs then decode on all
        four rings
-   * - ``desc_fields``
+   * - ``top_desc_fields``
      - A table of 133 descriptors, each with one field at an illegal value or
        at the legal value next to a limit, for LDPC, TURBO and CODE_LOAD, and
        the status each must give. Illegal values complete DESC_ERROR with no
@@ -140,50 +146,50 @@ Front-end tests
        decode. Four legal jobs next to the K' limit of several code blocks
        (K' = 28 with two blocks at Z = 8 and 4, K' = 25 with eight at Z = 12,
        K' = 24 with one at Z = 8) decode
-   * - ``desc_kprime_lcb``
+   * - ``top_desc_kprime_lcb``
      - The 24 further rows of the same table for K' of L_CB = 24 or less with
        NUM_CB above 1, at Z of 2 to 12 on both graphs: 15 illegal rows
        complete DESC_ERROR with no transfer, and 9 legal ones next to them
        NO_CODE_TABLE. That limit alone refuses 12 of the illegal rows, the
        bytes rule also refuses K' = 5 with two blocks at Z = 2, and only the
-       bytes rule refuses K' = 25 with two blocks. With both code tables registered, four such
-       descriptors must still complete DESC_ERROR with no transfer, after the
-       four legal jobs of ``desc_fields`` decode. A job that writes no
-       completion ends the test
-   * - ``ring_wrap_full``
+       bytes rule refuses K' = 25 with two blocks. With both code tables
+       registered, four such descriptors must still complete DESC_ERROR with
+       no transfer, after the four legal jobs of ``top_desc_fields`` decode. A
+       job that writes no completion ends the test
+   * - ``top_ring_wrap_full``
      - Rings of 2 to 8 entries wrapped many times, a completion ring of two
        entries left full, ignored CPL_CONS writes, CPL_SIZE 0
-   * - ``arbitration``
+   * - ``top_arbitration``
      - Priority and round-robin order over five priority settings
-   * - ``irq``
+   * - ``top_irq``
      - Count threshold, timer expiry and restart, masking, ERR interrupt
-   * - ``errors``
+   * - ``top_errors``
      - SLVERR and DECERR on a descriptor fetch, on a code table read and on a
        completion write, with RESTART
-   * - ``abort_timeout``
+   * - ``top_abort_timeout``
      - Aborts of idle and running rings, JOB_TIMEOUT, a full completion ring
        under a short JOB_TIMEOUT
-   * - ``quiesce_reset``
+   * - ``top_quiesce_reset``
      - QUIESCE in mid-traffic, reset with and without the memory port
-   * - ``two_instances``
+   * - ``top_two_instances``
      - Two instances on one memory, each quiesced and reset alone while the
        other runs
-   * - ``random``
+   * - ``top_random``
      - 240 random descriptors, decoded LDPC jobs among them, with the order
        check on. The time the drawn mix takes is not bounded, so the test
        fails when 50,000 cycles pass with descriptors pending and no
        completion
-   * - ``cpl_counts``
+   * - ``top_cpl_counts``
      - Words 5 to 7 of jobs that decode nothing, of eight decoded LDPC jobs
        with fixed iteration counts and partial layers, and of five turbo jobs
        from K = 40 to 6144, with and without CRC stop
-   * - ``index_wrap``
+   * - ``top_index_wrap``
      - 66,236 descriptors through one ring of 4,096 entries, so that Q_HEAD,
        Q_TAIL, CPL_PROD and CPL_CONS wrap past 65,535, with code loads and
        decoded jobs at the wrap
-   * - ``cpl_decerr``
+   * - ``top_cpl_decerr``
      - DECERR on a completion write, then RESTART
-   * - ``drain_timeout``
+   * - ``top_drain_timeout``
      - A drain inside DRAIN_TIMEOUT leaves the engine running. An abort whose
        read is held past the limit sets ERR_STATUS.DRAIN_TIMEOUT and
        STATUS.FATAL, after which no fetch, transaction or completion follows,
@@ -202,9 +208,10 @@ set-up of the test.
 
    * - Test
      - Jobs
-   * - ``top_ldpc_single_cb``, ``multi_cb``
+   * - ``top_ldpc_single_cb``, ``top_ldpc_multi_cb``
      - Z = 384, one to three code blocks, both graphs
-   * - ``top_ldpc_qm_rv``, ``rv3_filler``, ``long_e``, ``limited_ncb``
+   * - ``top_ldpc_qm_rv``, ``top_ldpc_rv3_filler``,
+       ``top_ldpc_long_e``, ``top_ldpc_limited_ncb``
      - Every modulation order and rv, the rv 3 window across the filler,
        repetition, limited buffers
    * - ``top_ldpc_stop_modes``
@@ -212,7 +219,7 @@ set-up of the test.
        partial layers, blocks that do not decode
    * - ``top_ldpc_unscheduled``
      - E = 0 blocks, which read no LLRs and write result word 0
-   * - ``top_ldpc_queues``, ``random``
+   * - ``top_ldpc_queues``, ``top_ldpc_random``
      - Jobs on all rings with random priorities and memory timing
    * - ``top_ldpc_faults``
      - Aborts while a job's input reads are in flight (every code block, the
@@ -244,7 +251,7 @@ set-up of the test.
      - The same for blocks with filler, Z below 64, repetition and HARQ
        combining. The HARQ group (BG1 Z = 384, E = Ncb, combining) must read
        0 after the first block. The other counts are printed, not judged
-   * - ``top_ldpc_loader_z352``, ``loader_z320``
+   * - ``top_ldpc_loader_z352``, ``top_ldpc_loader_z320``
      - The floor group and a HARQ combining group at Z = 352 and at Z = 320,
        BG1, E = Ncb, two iterations. LOADER_WAIT is 0 after the first block
    * - ``top_ldpc_loader_mixed``
@@ -269,7 +276,7 @@ output must equal the block that was sent.
 
    * - Test
      - Jobs
-   * - ``top_turbo_sizes_0`` to ``_3``
+   * - ``top_turbo_sizes_0`` to ``top_turbo_sizes_3``
      - Every one of the 188 sizes once, one or two iterations, every CRC
        select and extrinsic scale, rings in turn
    * - ``top_turbo_k40_k6144``
@@ -280,7 +287,8 @@ output must equal the block that was sent.
        that runs to MAXIT 31, MAXIT 1
    * - ``top_turbo_mixed``
      - LDPC and TURBO jobs interleaved over the four rings
-   * - ``top_turbo_abort``, ``slverr``, ``reset_mid``
+   * - ``top_turbo_abort``, ``top_turbo_slverr``,
+       ``top_turbo_reset_mid``
      - Abort during a decode, SLVERR on an input read and DECERR on an output
        write, reset during a decode, each followed by clean jobs
    * - ``top_turbo_random``
@@ -330,7 +338,8 @@ HARQ tests
      - SLVERR and DECERR on LLR, HARQ read, output and result transfers and
        DECERR on a HARQ write, then an abort behind the first output burst of
        a job of three code blocks. Clean jobs follow each fault.
-       HARQ_INCOMPLETE is expected for the jobs with HARQ on, and 0 for the others
+       HARQ_INCOMPLETE is expected for the jobs with HARQ on, and 0 for the
+       others
 
 Cover points
 ------------
@@ -347,45 +356,51 @@ their bins that no Verilator run hits (``doc/verification.rst``).
    * - Cover point
      - Hit by
    * - Status OK, DESC_ERROR, TABLE_ERROR
-     - ``ring_basic``, ``random``
+     - ``top_ring_basic``, ``top_random``
    * - Status UNSUPPORTED
      - none, because the code is reserved
    * - Status NO_CODE_TABLE
-     - ``ring_basic``, ``cpl_counts``, ``top_ldpc_reset_mid``
+     - ``top_ring_basic``, ``top_cpl_counts``, ``top_ldpc_reset_mid``
    * - Status ABORTED and TIMEOUT
-     - ``abort_timeout``, ``drain_timeout``, ``top_harq_abort``
+     - ``top_abort_timeout``, ``top_drain_timeout``, ``top_harq_abort``
    * - Status SLVERR and DECERR, fetch and job
-     - ``errors``, ``irq``, ``top_harq_slverr``
+     - ``top_errors``, ``top_irq``, ``top_harq_slverr``
    * - Responses served ahead of an older ID
-     - every test with LLR traffic, and ``random``
+     - every test with LLR traffic, and ``top_random``
    * - Address or data valid held against ready
-     - every test except ``reg_reset``, ``arbitration`` and the loader test
+     - every test except ``top_reg_reset``, ``top_arbitration`` and the loader
+       test
    * - Ring index past the ring size, and past 65,535
-     - ``ring_wrap_full``, ``index_wrap``
+     - ``top_ring_wrap_full``, ``top_index_wrap``
    * - Completion ring full with jobs waiting
-     - ``ring_wrap_full``, ``abort_timeout``
+     - ``top_ring_wrap_full``, ``top_abort_timeout``
    * - Reset with transactions open, and access in the first cycle after
-     - ``quiesce_reset``, ``two_instances``, ``reg_reset``, ``drain_timeout``
+     - ``top_quiesce_reset``, ``top_two_instances``, ``top_reg_reset``,
+       ``top_drain_timeout``
    * - SISO: K = 40, K from each step size of the size table (8, 16, 32
        and 64), K = 6144
-     - ``turbo_siso_sizes``, ``short``, ``scale``, ``random`` and
-       ``saturated``, the 64 step in ``random`` and ``saturated`` only
+     - ``turbo_siso_sizes``, ``turbo_siso_short``, ``turbo_siso_scale``,
+       ``turbo_siso_random`` and ``turbo_siso_saturated``, the 64 step in
+       ``turbo_siso_random`` and ``turbo_siso_saturated`` only
    * - SISO: α and β metrics wrap modulo 2^12
      - every ``turbo_siso_*`` test
    * - LDPC core: shift 0 and shift Z − 1 at the intake
      - every decoding ``ldpc_core_*`` test
    * - LDPC core: Z below 128, above 128 and no multiple of 128, a multiple
        of 128, and 320 or 352, each with both base graphs
-     - ``ldpc_core_bg1``, ``bg2``, ``z36``, ``four``, ``four_mix``, ``layers``,
-       ``two_cb`` (BG1, Z = 288) and ``two_jobs`` (BG2, Z = 208)
+     - ``ldpc_core_bg1``, ``ldpc_core_bg2``, ``ldpc_core_z36``,
+       ``ldpc_core_four``, ``ldpc_core_four_mix``, ``ldpc_core_layers``,
+       ``ldpc_core_two_cb`` (BG1, Z = 288) and ``ldpc_core_two_jobs`` (BG2,
+       Z = 208)
    * - LDPC core: stop by syndrome, by CRC and at MAXIT
-     - ``ldpc_core_bg1`` (syndrome), ``crc_stop`` and ``four_mix`` (CRC),
-       ``util`` and ``layers`` (MAXIT)
+     - ``ldpc_core_bg1`` (syndrome), ``ldpc_core_crc_stop`` and
+       ``ldpc_core_four_mix`` (CRC), ``ldpc_core_util`` and
+       ``ldpc_core_layers`` (MAXIT)
    * - LDPC core: layer-hazard stall and bank stall in a block
      - every decoding ``ldpc_core_*`` test
    * - HARQ combiner: first transmission and combining, each with E above 0
        and E = 0
-     - ``harq_sizes``, ``chain`` and ``random``
+     - ``harq_sizes``, ``harq_chain`` and ``harq_random``
    * - HARQ combiner: sum saturated at +31 and at −31
      - every ``harq_*`` test
    * - Turbo landing: input byte above +31 and below −31
