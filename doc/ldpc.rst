@@ -345,13 +345,13 @@ they are sampled.
 
    * - Test
      - Content
-   * - ``ldpc_core_bg1``, ``_bg2``, ``_z36``
+   * - ``ldpc_core_bg1``, ``ldpc_core_bg2``, ``ldpc_core_z36``
      - one code block each, syndrome stop
    * - ``ldpc_core_order``
      - order table with a same-row dependency at every layer boundary
    * - ``ldpc_core_deg1``
      - converging block with one wrong-sign degree-1 LLR
-   * - ``ldpc_core_util``, ``_util_order``
+   * - ``ldpc_core_util``, ``ldpc_core_util_order``
      - utilization at BG1, Z = 384
    * - ``ldpc_core_layers``
      - LAYERS of 12 (BG1), 4 (BG2) and 46 (BG1 with an order table)
