@@ -344,8 +344,8 @@ HARQ tests
 Cover points
 ------------
 
-The top-level testbench prints ``cover`` lines at the end of every test. We
-read them over the whole suite. The testbenches of the SISO array, the turbo
+The top-level testbench prints ``cover`` lines at the end of every test, and
+no make target sums them over the suite. The testbenches of the SISO array, the turbo
 core, the LDPC core and the HARQ combiner hold covergroups, as does the port
 collector of the top-level testbench, and ``make coverage`` fails on any of
 their bins that no Verilator run hits (``doc/verification.rst``).
@@ -422,8 +422,9 @@ area for that ID starts closest below the address.
 Every bin is a covergroup bin or a cover property, and the collector also
 prints each one as a ``cover top.NAME COUNT`` line at the end of the run, so
 that both simulators report the same bins. The table lists the tests that
-hit each bin in a run of every top-level test and seed under the simulator,
-in which every bin was hit. The Verilator runs of the same tests and seeds
+hit each bin in one ``make test`` run of every top-level test and seed under
+the simulator, in which every bin was hit. The commit of that run was not
+recorded. The Verilator runs of the same tests and seeds
 also hit all of them, as judged by ``scripts/coverage.py``. Ring 2 at
 priority 3 is drawn only by the random tests, and their Verilator runs at
 seed 1 alone miss it.
