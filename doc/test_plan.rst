@@ -423,8 +423,8 @@ Every bin is a covergroup bin or a cover property, and the collector also
 prints each one as a ``cover top.NAME COUNT`` line at the end of the run, so
 that both simulators report the same bins. The table lists the tests that
 hit each bin in one ``make test`` run of every top-level test and seed under
-the simulator, in which every bin was hit. The commit of that run was not
-recorded. The Verilator runs of the same tests and seeds
+the simulator, in which every bin was hit. That run is recorded only by the
+commit that added this table (``08d8510``). The Verilator runs of the same tests and seeds
 also hit all of them, as judged by ``scripts/coverage.py``. Ring 2 at
 priority 3 is drawn only by the random tests, and their Verilator runs at
 seed 1 alone miss it.
