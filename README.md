@@ -74,13 +74,13 @@ every top-level test against the C reference models.
 | Target (requirement) | Figure | Measured by |
 |---|---|---|
 | LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level (on commit 0d86e8c), 87.8 % at core level in row order and 90.0 % with a computed order table | `top_ldpc_utilization`, `ldpc_core_util`, `ldpc_core_util_order` |
-| Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320, with and without HARQ combining, and for Z = 352 and 384 jobs mixed, and also 0 at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
+| Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320 with and without HARQ combining, for Z = 352 and 384 jobs mixed, and at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 | `make area` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before the LDPC and turbo sweeps were merged into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
 | 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +48.0 ps, and every unit meets setup and hold at WC and BC after routing | `make synth`, `make pnr BLOCK=NAME` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included | `make pnr BLOCK=NAME` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, each on the commit that `doc/physical.rst` names for it | `make pnr BLOCK=NAME` |
 | Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops, and both jobs pass from a random two-state start, every completion at the cycle of the RTL run | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.1 % of lines (4,809 of 4,854), 98.4 % of branches (1,985 of 2,018), 175 of 175 cover points hit | `make coverage` |
 
@@ -89,8 +89,9 @@ for the whole top at WC is 0 ps or more, and every unit laid out by
 `make pnr` has no negative setup or hold slack at WC and BC after routing.
 The slack before repair that `make synth` reports (-98.6 ps at 31 endpoints
 on the RTL of this build) is kept in `doc/physical.rst` with its worst
-paths, because it shows where logic depth sits. It is not a release check, because it is taken before any buffering and
-moves with every change elsewhere.
+paths, because it shows where logic depth sits. It is not a release check,
+because it is taken before any buffering and moves with every change
+elsewhere.
 
 ## Release status
 
@@ -113,8 +114,8 @@ corruption or a hang.
   (`doc/physical.rst`).
 * In `make pnr BLOCK=abj_ldpc_core` global routing is left with 6,450
   tracks of overflow after its 30 rounds and hands it to the detailed
-  router, which clears it (`doc/physical.rst`, LDPC core floorplan). The core sits at 28 %
-  utilization, which its macro bands set.
+  router, which clears it (`doc/physical.rst`, LDPC core floorplan). The
+  core sits at 28 % utilization, which its macro bands set.
 * Below Z = 32 rate recovery takes less than one input beat per cycle,
   about Z/32 once its input FIFO is full, because such a block has more
   landing rows than beats. One block at Z = 36 also fell just below (0.982),
@@ -184,7 +185,7 @@ Which tool carries out each step, with its version, is in
 | File | Content |
 |---|---|
 | `doc/interface.rst` | ports, registers, descriptors, completions, decoding arithmetic, ordering and errors |
-| `doc/design_review.rst` | faults found in the architecture, with their fixes and covering tests |
+| `doc/design_review.rst` | faults found in the architecture, with their fixes and the tests that check them |
 | `doc/test_plan.rst` | top-level tests and cover points |
 | `doc/verification.rst` | how lint, tests, elaboration, mutants and coverage run, and the CI time |
 | `doc/ldpc.rst`, `doc/dma.rst`, `doc/rate_rec.rst`, `doc/cb_ctrl.rst`, `doc/harq.rst` | LDPC path unit notes |
