@@ -42,12 +42,13 @@ The specification of everything seen at the ports and in memory is
 ## What works in this build
 
 Every feature of the specification runs at the top level: LDPC transport
-blocks (both base graphs, every lifting size) with HARQ combining, LTE turbo
-code blocks (all 188 sizes), CODE_LOAD, and the rings, interrupts, errors,
-abort, timeout and quiesce of the front end. No descriptor that passes its
-checks completes with UNSUPPORTED. One top-level testbench (`dv/top`, with
-the memory model, bus model, testbench tasks and model binding of `dv/common`) runs
-every top-level test against the C reference models.
+blocks (both base graphs, every class of lifting size) with HARQ combining,
+LTE turbo code blocks (all 188 sizes), CODE_LOAD, and the rings, interrupts,
+errors, abort, timeout and quiesce of the front end. No descriptor that
+passes its checks completes with UNSUPPORTED. One top-level testbench
+(`dv/top`, with the memory model, bus model, testbench tasks and model
+binding of `dv/common`) runs every top-level test against the C reference
+models.
 
 | Feature | Tested by |
 |---|---|
@@ -140,8 +141,8 @@ corruption or a hang.
   simulation only (`doc/formal.rst`).
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
   bit 10 of the stored beta) are not reached by the `turbo_siso_*` tests,
-  including `turbo_siso_saturated` with every input at +-31 and scaling off (largest
-  spread 574, largest stored beta 313). Their widths rest on the spread bound
+  including `turbo_siso_saturated` with every input at +-31 and scaling off
+  (largest spread 574, largest stored beta 313). Their widths rest on the spread bound
   in `doc/turbo_siso.rst`, which is asserted.
 * The gate-level probe (`make gate GATE_XPROBE=1`) names flops that turn X
   after being known in the passing runs from unknown flops (rate-recovery
