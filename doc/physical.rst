@@ -506,7 +506,8 @@ then repairs setup and hold. The reference pin follows the tree at each corner
 and through every later step, the final extraction included.
 
 A fixed latency did not fit every unit, because the insertion delay was about
-125 ps in ``abj_queue`` and over 400 ps in ``abj_ldpc_core``. A latency taken
+125 ps in ``abj_queue`` and over 400 ps in ``abj_ldpc_core`` (``make pnr`` of
+each). A latency taken
 from the tree fitted one corner only. In ``abj_ldpc_core`` the median
 arrival that set it was 247.9 ps, the BC figure, while the tree took 425 to
 443 ps at WC. Hold repair then started from -157.9 ps, at write data of the Q
@@ -518,7 +519,7 @@ two runs of ``make pnr BLOCK=abj_ldpc_core`` on one placement.
 Most hold repair comes from the 50 ps of clock uncertainty, which the top's
 constraints apply to hold as well as setup. Every short path between flops
 needs that much delay, and ``abj_queue`` had 7,776 such endpoints after the
-clock tree. The flow's hold repair stops at a buffer count of 20% of the
+clock tree in ``make pnr BLOCK=abj_queue``. The flow's hold repair stops at a buffer count of 20% of the
 instances, which left endpoints failing, so the repair in
 ``syn/post_cts.tcl`` allows 60%.
 
@@ -641,15 +642,16 @@ margin at BC is thin in every unit, 1.6 to 5.8 ps.
   settings, without it, ``abj_cb_ctrl`` missed hold at BC by 0.9 ps at two
   output ports and ``abj_ldpc_core`` by 2.5 ps at a pool macro input fed from
   a port, both after an otherwise clean layout.
-* ``abj_dma`` met every rule only on its fifth macro placement. The flow's
-  macro placer turned two of the four ``fakeregfile_128x64`` by R180, and the
-  router left 514 violations at their pin edges. Mirrored macros placed back
-  to back left 945. Macros in R0 with a pin edge 1 um past a pair of M5 power
-  straps left 302 shorts of M4 pin wires to the straps, and at 3.2 um past the
-  straps the router still had 26 to 30 violations when it was stopped. The
-  4.6 um offset of ``syn/macros.tcl`` came from these runs.
+* In ``make pnr BLOCK=abj_dma`` the unit met every rule only on its fifth
+  macro placement. The flow's macro placer turned two of the four
+  ``fakeregfile_128x64`` by R180, and the router left 514 violations at their
+  pin edges. Mirrored macros placed back to back left 945. Macros in R0 with a
+  pin edge 1 um past a pair of M5 power straps left 302 shorts of M4 pin wires
+  to the straps, and at 3.2 um past the straps the router still had 26 to 30
+  violations when it was stopped. The 4.6 um offset of ``syn/macros.tcl`` came
+  from these runs.
 * Before the port delays were set against the median register clock pin,
-  ``abj_turbo_core`` missed hold at BC by 10.9 ps at 318 output ports, because
+  ``make pnr BLOCK=abj_turbo_core`` missed hold at BC by 10.9 ps at 318 output ports, because
   the port clock was set from placement parasitics and arrived 18.6 ps late
   against the extracted tree.
 
