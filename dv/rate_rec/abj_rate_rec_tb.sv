@@ -11,6 +11,7 @@ module abj_rate_rec_tb;
   localparam int unsigned Latency = 24;
   localparam int unsigned RateLatency = 200;  // hides the block setup in throughput runs
   localparam longint unsigned MaxCycles = 64'd20_000_000;
+  localparam int unsigned SweepAborts = 160;  // the setup of the sweep's aborted block takes 134 cycles
   localparam axi_addr_t BlockAddr = 48'h0000_1234_5673;
 
   localparam int unsigned LiftSizes[51] = '{
@@ -201,6 +202,7 @@ module abj_rate_rec_tb;
   int unsigned     sent = 0;
   int unsigned     beat_rate = 90;  // percent of cycles with a beat on offer
   int unsigned     req_rate = 70;
+  int unsigned     reqs_taken = 0;
   int unsigned     latency = Latency;
   int unsigned     beats_total = 0;
   longint unsigned first_beat_cycle = 0;
@@ -212,6 +214,7 @@ module abj_rate_rec_tb;
     if (req_valid && req_ready) begin
       if (req.addr !== BlockAddr) $error("read address %h, expected %h", req.addr, BlockAddr);
       pending_len.push_back(int'(req.len));
+      reqs_taken++;
       pending_at.push_back(cycles + 64'(latency));
     end
     beat_taken <= beat_valid && beat_ready;
@@ -255,6 +258,14 @@ module abj_rate_rec_tb;
   end
 
   // CASES
+  typedef enum {
+    NoAbort,
+    AbortAtRandom,  // 20 to 400 cycles after the start
+    AbortOnOffer,  // while the read request waits for ready
+    AbortAfter,  // abort_after cycles after the start
+    AbortOnTake  // in the cycle the block is taken, which the idle unit ignores
+  } abort_e;
+
   typedef struct {
     int unsigned bg;
     int unsigned z;
@@ -264,15 +275,17 @@ module abj_rate_rec_tb;
     int unsigned qm;
     int unsigned e;
     int unsigned style;  // LLR values: any byte, within 6 bits, or saturating
-    bit do_abort;
+    abort_e abort_when;
     bit do_reset;
+    int unsigned abort_after;
   } block_t;
 
   function automatic block_t make_block(int unsigned bg, int unsigned z, int unsigned kprime,
                                         int unsigned ncb, int unsigned rv, int unsigned qm,
-                                        int unsigned e, int unsigned style, bit do_abort = 1'b0,
-                                        bit do_reset = 1'b0);
-    return '{bg, z, kprime, ncb, rv, qm, e, style, do_abort, do_reset};
+                                        int unsigned e, int unsigned style,
+                                        abort_e abort_when = NoAbort, bit do_reset = 1'b0,
+                                        int unsigned abort_after = 0);
+    return '{bg, z, kprime, ncb, rv, qm, e, style, abort_when, do_reset, abort_after};
   endfunction
 
   int unsigned failures = 0;
@@ -309,7 +322,7 @@ module abj_rate_rec_tb;
     int unsigned rv = block.rv;
     int unsigned qm = block.qm;
     int unsigned e = block.e;
-    bit do_abort = block.do_abort;
+    bit do_abort = block.abort_when inside {AbortAtRandom, AbortOnOffer, AbortAfter};
     bit do_reset = block.do_reset;
     int chunks, lanes, active;
     int unsigned n_full = all_cols(bg) * z;
@@ -319,6 +332,7 @@ module abj_rate_rec_tb;
     int unsigned bad_rows = 0;
     int status;
     longint unsigned start;
+    int unsigned held_rate = req_rate;
 
     void'(abj_model_ldpc_chunks_dpi(z, chunks, lanes, active));
     rows = cols * chunks;
@@ -327,6 +341,10 @@ module abj_rate_rec_tb;
       lb_mem[r] = {Lanes{6'($urandom)}};
       lb_touched[r] = 1'b0;
     end
+
+    // Ready stays low until the abort, so that the request is still on offer then.
+    if (block.abort_when == AbortOnOffer) req_rate = 0;
+    reqs_taken = 0;
 
     @(negedge clk);
     cb_valid  = 1'b1;
@@ -340,22 +358,34 @@ module abj_rate_rec_tb;
     cb_e      = 24'(e);
     cb_qm     = 4'(qm);
     cb_rv     = 2'(rv);
+    abort     = (block.abort_when == AbortOnTake);
     do @(posedge clk); while (!cb_ready);
     @(negedge clk);
     cb_valid = 1'b0;
+    abort    = 1'b0;
     start = cycles;
     beats_total = 0;
     case_start = cycles;
     case_limit = 64'(e) * 64'(qm) + 64'd20_000;
 
     if (do_abort) begin
-      repeat ($urandom_range(20, 400)) @(negedge clk);
+      if (block.abort_when == AbortOnOffer) begin
+        while (!req_valid) @(negedge clk);
+      end else if (block.abort_when == AbortAfter) begin
+        repeat (block.abort_after) @(negedge clk);
+      end else begin
+        repeat ($urandom_range(20, 400)) @(negedge clk);
+      end
       abort = 1'b1;
       @(negedge clk);
       abort = 1'b0;
+      req_rate = held_rate;
       while (!cb_ready) @(negedge clk);
       case_limit = 0;
       if (pending_len.size() != 0) $error("abort left %0d reads unfinished", pending_len.size());
+      if (block.abort_when == AbortOnOffer && reqs_taken != 1) begin
+        $error("read on offer at the abort was taken %0d times, expected once", reqs_taken);
+      end
       $display("case %0d: aborted after %0d cycles", cases, cycles - start);
       cases++;
       return;
@@ -431,11 +461,16 @@ module abj_rate_rec_tb;
       // Ncb equal to K - 2Z, so the buffer wraps right after the filler
       13: return make_block(1, 40, 800, 800, 2, 1, 2000, 2);
       // Aborted block, then a normal one
-      14: return make_block(1, 96, 2000, 0, 0, 4, 5000, 0, 1'b1);
+      14: return make_block(1, 96, 2000, 0, 0, 4, 5000, 0, AbortAtRandom);
       15: return make_block(1, 96, 2000, 0, 0, 4, 5000, 0);
       // Reset in mid-block, then a block offered in the first cycle after it
-      16: return make_block(2, 176, 1500, 0, 2, 6, 6000, 1, 1'b0, 1'b1);
-      default: return make_block(2, 176, 1500, 0, 2, 6, 6000, 1);
+      16: return make_block(2, 176, 1500, 0, 2, 6, 6000, 1, NoAbort, 1'b1);
+      17: return make_block(2, 176, 1500, 0, 2, 6, 6000, 1);
+      // Abort while the read request is still on offer, so that it must be taken and drained
+      18: return make_block(1, 96, 2000, 0, 0, 4, 5000, 0, AbortOnOffer);
+      // Ncb = K - 2Z with K' below 3Z, so a lap holds 42 positions, the filler runs up to Ncb
+      // and k0 (128) lies in it
+      default: return make_block(2, 64, 170, 512, 1, 2, 600, 2);
     endcase
   endfunction
 
@@ -481,7 +516,16 @@ module abj_rate_rec_tb;
     endcase
     e = (e + qm - 1) / qm * qm;
     if (e > MaxE) e = MaxE / qm * qm;
-    return make_block(bg, z, kprime, ncb, rv, qm, e, $urandom_range(2), do_abort);
+    return make_block(bg, z, kprime, ncb, rv, qm, e, $urandom_range(2),
+                      do_abort ? AbortAtRandom : NoAbort);
+  endfunction
+
+  // Aborts at every cycle of the setup, each followed at once by a block that must land whole,
+  // and last an abort in the cycle a block is taken.
+  function automatic block_t abort_sweep_block(int unsigned k);
+    if (k == 2 * SweepAborts) return make_block(2, 64, 400, 0, 1, 2, 1200, 1, AbortOnTake);
+    if (k % 2 == 0) return make_block(1, 384, 8448, 0, 3, 8, 2000, 0, AbortAfter, 1'b0, k / 2 + 1);
+    return make_block(2, 64, 400, 0, 1, 2, 1200, 1);
   endfunction
 
   // A block that takes every position at most once.
@@ -513,10 +557,12 @@ module abj_rate_rec_tb;
     static int unsigned random_cases = 100;
     static bit rate = $test$plusargs("rate");
     static bit small_z = $test$plusargs("small");
-    static int unsigned directed = rate ? (small_z ? 0 : 12) : 18;
+    static bit sweep = $test$plusargs("abort_sweep");
+    static int unsigned directed = sweep ? 2 * SweepAborts + 1 : rate ? (small_z ? 0 : 12) : 20;
     static int unsigned total;
     static int unsigned slow = 0;
     static real worst = 1.0;
+    if (sweep) random_cases = 0;
     void'($value$plusargs("cases=%d", random_cases));
     total = directed + random_cases;
     repeat (4) @(negedge clk);
@@ -535,6 +581,7 @@ module abj_rate_rec_tb;
     for (int unsigned k = 0; k < total; k++) begin
       block_t block;
       if (rate) block = (k < directed) ? rate_directed_block(k) : rate_random_block(small_z);
+      else if (sweep) block = abort_sweep_block(k);
       else if (k < directed) block = directed_block(k);
       else block = random_block(k - directed == random_cases / 2);
 
@@ -557,9 +604,96 @@ module abj_rate_rec_tb;
       if (slow != 0) $error("%0d of %0d blocks took less than one beat per cycle", slow, total);
       if (slow == 0 && failures == 0) $display("PASS rate_rec_rate");
     end else if (failures == 0) begin
-      $display("PASS rate_rec_all");
+      $display("PASS %s", sweep ? "rate_rec_abort_sweep" : "rate_rec_all");
     end
     $finish;
   end
+
+  // COVER POINTS
+  // Line coverage leaves an arm that returns from a function at 0, so these points show that the
+  // returning arms of the pass loop and the row engine are taken.
+  function automatic bit ends_full(int lo, int ncb, int z);
+    return ((lo > 0) ? lo : ncb) > z;
+  endfunction
+
+  function automatic bit in_filler(int base);
+    return base >= int'(dut.fill_lo_q) && base < int'(dut.fill_hi_q);
+  endfunction
+
+  function automatic bit filler_inside(int base);
+    return base < int'(dut.fill_lo_q) && int'(dut.fill_lo_q) < base + int'(dut.z_q);
+  endfunction
+
+  bit [3:0] need_arm;  // {advance, done}, one bit per value
+  bit       after_next_short;
+  bit       after_next_full;
+  bit       after_full;
+  bit       sum_high;
+  bit       sum_low;
+  bit       load_in_filler;
+  bit       load_filler_inside;
+  bit       abort_on_offer;
+
+  always_comb begin
+    int z;
+    z = int'(dut.z_q);
+    need_arm = '0;
+    after_next_short = 1'b0;
+    after_next_full = 1'b0;
+    after_full = 1'b0;
+    for (int s = 0; s < 8; s++) begin
+      int lo, ncb, ahead_lo, ahead_ncb;
+      lo = int'(dut.u_pass.segment_q[s].lo);
+      ncb = int'(dut.u_pass.segment_q[s].ncb);
+      ahead_lo = int'(dut.u_pass.segment_q[s].ahead_lo);
+      ahead_ncb = int'(dut.u_pass.segment_q[s].ahead_ncb);
+      if (dut.u_pass.pass_fire && dut.u_pass.active[s]) begin
+        need_arm[{dut.u_pass.advance[s], dut.u_pass.beat_done}] = 1'b1;
+      end
+      if ((dut.u_pass.run_i || dut.u_pass.flush_i) && dut.u_pass.active[s]) begin
+        if (dut.u_pass.step_q[s] && !ends_full(lo, ncb, z)) after_next_short = 1'b1;
+        if (dut.u_pass.step_q[s] && ends_full(lo, ncb, z) && ends_full(ahead_lo, ahead_ncb, z)) begin
+          after_next_full = 1'b1;
+        end
+        if (!dut.u_pass.step_q[s] && ends_full(lo, ncb, z)) after_full = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    int sum;
+    sum_high = 1'b0;
+    sum_low  = 1'b0;
+    for (int i = 0; i < Lanes; i++) begin
+      sum = int'($signed(dut.u_rows.row_q[i])) + int'($signed(lb_rdata[i]));
+      if (dut.u_rows.out_valid_q && dut.u_rows.out_rmw_q && 2'(dut.u_rows.rmw_q) == 2'd1) begin
+        if (sum > 31) sum_high = 1'b1;
+        if (sum < -31) sum_low = 1'b1;
+      end
+    end
+  end
+
+  assign load_in_filler = (dut.u_rows.load_slot && in_filler(int'(dut.u_rows.oldest_base))) ||
+      (dut.u_rows.load_default && in_filler(int'(dut.default_base_q)));
+  assign load_filler_inside = (dut.u_rows.load_slot && filler_inside(int'(dut.u_rows.oldest_base))) ||
+      (dut.u_rows.load_default && filler_inside(int'(dut.default_base_q)));
+  assign abort_on_offer = abort && !cb_ready && req_valid && !req_ready;
+
+  c_need_kept: cover property (@(posedge clk) disable iff (!rst_n) need_arm[0]);
+  c_need_done: cover property (@(posedge clk) disable iff (!rst_n) need_arm[1]);
+  c_need_next: cover property (@(posedge clk) disable iff (!rst_n) need_arm[2]);
+  c_need_next_done: cover property (@(posedge clk) disable iff (!rst_n) need_arm[3]);
+  c_after_next_short: cover property (@(posedge clk) disable iff (!rst_n) after_next_short);
+  c_after_next_full: cover property (@(posedge clk) disable iff (!rst_n) after_next_full);
+  c_after_full: cover property (@(posedge clk) disable iff (!rst_n) after_full);
+  c_sum_high: cover property (@(posedge clk) disable iff (!rst_n) sum_high);
+  c_sum_low: cover property (@(posedge clk) disable iff (!rst_n) sum_low);
+  c_load_in_filler: cover property (@(posedge clk) disable iff (!rst_n) load_in_filler);
+  c_load_filler_inside: cover property (@(posedge clk) disable iff (!rst_n) load_filler_inside);
+  c_load_chunks1: cover property (@(posedge clk) disable iff (!rst_n) dut.u_rows.load_slot && dut.chunks_q == 3'd1);
+  c_load_chunks2: cover property (@(posedge clk) disable iff (!rst_n) dut.u_rows.load_slot && dut.chunks_q == 3'd2);
+  c_load_chunks3: cover property (@(posedge clk) disable iff (!rst_n) dut.u_rows.load_slot && dut.chunks_q == 3'd3);
+  c_load_chunks4: cover property (@(posedge clk) disable iff (!rst_n) dut.u_rows.load_slot && dut.chunks_q == 3'd4);
+  c_abort_on_offer: cover property (@(posedge clk) disable iff (!rst_n) abort_on_offer);
 
 endmodule
