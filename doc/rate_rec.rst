@@ -229,13 +229,20 @@ The target is one input beat per cycle for every block without repetition
   segment ends of one stream takes two cycles. The FIFO has two entries more
   than its registered ready needs, and they take up these cycles.
 
-Two cases are not covered by the argument. A spilled column adds C rows
-ahead of the columns closed after it, which the save sizes do not allow for,
-so the save interlock can hold the input for a few cycles. Below Z = 32 a
-beat holds more than one column per stream, and with one landing row per
-cycle such a block runs at about Z/32 beats per cycle once the FIFO is full.
-The beats then wait in the DMA read buffer, and the block time is set by its
-rows.
+Three cases are not covered by the argument:
+
+* A spilled column adds C rows ahead of the columns closed after it, which
+  the save sizes do not allow for, so the save interlock can hold the input
+  for a few cycles.
+* Below Z = 64 a full column can take fewer beats than the Qm·C + 2 cycles
+  that the argument needs. Several streams can then end columns in one cycle
+  while the previous columns of their slots are still queued. Only one of
+  them spills in that cycle, and every other one holds the head beat for one
+  more cycle.
+* Below Z = 32 a beat holds more than one column per stream, and with one
+  landing row per cycle such a block runs at about Z/32 beats per cycle once
+  the FIFO is full. The beats then wait in the DMA read buffer, and the block
+  time is set by its rows.
 
 The setup takes 62 + 9·Qm cycles from ``cb_valid_i`` (6 fewer at rv = 0).
 The requests leave after the k0 divide, about 35 cycles in, so most of the
@@ -301,13 +308,31 @@ The first 13 rows come from ``rate_rec_rate`` and the last from
 seed 1. Verilator draws other random blocks from the same seed. There
 every block of ``rate_rec_rate`` takes one beat per cycle, and 47 of the 100
 blocks of ``rate_rec_rate_small`` fall below it (lowest 0.296), so that test
-stays a known issue. Under the simulator one slow block lies above Z = 32
-(0.982 at Z = 36). The column-time bound above holds only from Z = 64, so such
-a block can spill a column and wait at the save interlock, the first of the
-two cases above. That run was not traced to confirm it. The two blocks with
-short segments took 0.940 and 0.900 beats per cycle before the spares and the
-back-to-back segment register. Repetition passes have not been measured for
-their input rate.
+stays a known issue. The two blocks with short segments took 0.940 and 0.900
+beats per cycle before the spares and the back-to-back segment register.
+Repetition passes have not been measured for their input rate.
+
+Under the simulator one slow block lies above Z = 32. It is case 74 of
+``rate_rec_rate_small`` with seed 1 (BG1, Z = 36, K' = 188, Ncb = N, rv 0,
+Qm = 4, E = 1728), which takes 54 beats in 55 cycles (0.982). We traced its
+pass loop and row engine cycle by cycle. The save interlock never held a
+stream in this block, and the lost cycle comes from the second case above:
+
+* Once stream 0 has jumped over the filler, all four streams close their
+  columns in the same cycle. A column of 36 values takes 4.5 beats of 8
+  values, so the closes come 4 and 5 beats apart in turn.
+* The row engine takes the four one-row columns of a close one per cycle,
+  and the pass loop sees slot k free again 3 + k cycles after the close, so
+  slot 3 is free only after 6 cycles.
+* At a close 4 beats after the previous one, slots 2 and 3 are still
+  queued. Stream 2 spills into a spare, and stream 3 writes 7 of its 8 values
+  and spills in the next cycle, so the head beat is held for one cycle.
+
+This happens three times, 257, 267 and 277 cycles after the block is taken.
+The input FIFO holds one beat in steady state. It takes up the first two
+held cycles and is full after the third, so ``llr_ready_o`` is low for one
+cycle, which is the input cycle the block loses. Letting two streams spill
+in one cycle should remove this stall, which we have not tried.
 
 The LOADER_WAIT count of the code-block control (``doc/cb_ctrl.rst``) stays
 at 0 after the first block, for two jobs of three or four back-to-back
@@ -412,9 +437,35 @@ image, over DPI. Rows past that column must stay untouched. The blocks include
 both base graphs, lifting sizes drawn from all 51, Qm 1 to 8, rv 0 to 3,
 limited Ncb, short E with filler in the window and repetition with saturating
 sums. An abort and a reset in mid-block are included, each followed by a block
-offered in the first cycle after it. The directed cases come first, then 100
-random ones per seed. ``rate_rec_rate`` and ``rate_rec_rate_small`` compare
-every block in the same way and also measure the input rate.
+offered in the first cycle after it, and so is an abort while the read
+request waits for ready, after which that request must still be taken once.
+A block with Ncb = K − 2Z and K' below 3Z has a lap of 42 positions, and its
+k0 lies in a filler that runs up to Ncb. The directed cases come first, then
+100 random ones per seed. ``rate_rec_rate`` and ``rate_rec_rate_small``
+compare every block in the same way and also measure the input rate.
+
+``rate_rec_abort_sweep`` aborts a block (BG1, Z = 384, Qm = 8, rv 3) 1 to
+160 cycles after it is taken, which spans its whole setup, and offers a
+checked block in the first cycle after each abort. Its last block is taken
+with ``abort_i`` high in the same cycle and must land whole, because an idle
+unit ignores an abort.
+
+On this RTL ``rate_rec_abort_sweep`` fails under both simulators and is
+listed in ``dv/known_issues.list``:
+
+* An abort sends the setup back to idle but leaves its divider running. In
+  26 of the 160 aborts the next block starts its first divide while the
+  aborted one still runs. When the aborted divide ends in the first cycle of
+  the next setup, that block takes the aborted block's E/Qm as its own, reads
+  too few bytes and lands wrong rows (the aborts 23 and 31 cycles in).
+* An abort in the cycle a block is taken sends the setup back to idle, while
+  the main sequence ignores it and waits for the setup. The block never ends
+  and the cycle watchdog stops the run.
+
+At the top level the code-block control raises the abort only while a block
+is committed and offers the next block after the E table of the next code
+block has been read. Whether that can fall inside the divide window was not
+analysed.
 
 The model's arrays stay in a small C file beside the testbench
 (``dv/rate_rec/rate_rec_dpi.c``), and the testbench passes one value per
@@ -427,3 +478,82 @@ the block task, this brought the Verilator build of the testbench from
 with gaps and back to back, and checks each remainder against a bitwise
 reference in the testbench. Every fourth message carries its own CRC and must
 leave 0.
+
+Coverage
+~~~~~~~~
+
+We took line and branch coverage of the rate-recovery files
+(``rtl/abj_rate_rec.f`` without the packages) from the Verilator runs of
+``rate_rec_all`` (seeds 1 and 2), ``rate_rec_rate`` and
+``rate_rec_rate_small`` (seed 1). Each run is the Verilator target of
+``make test`` (``build/test/verilator/NAME/SEED.result``), and
+``scripts/coverage.py`` merged them with the rules of
+``dv/coverage_exclusions.list``.
+``rate_rec_rate_small`` stops at its failing rate check and then writes no
+data, so we ran its model once more with the error limit raised. It reaches no
+line or branch that the other three miss. ``rate_rec_abort_sweep`` ends at
+its watchdog on this RTL and leaves no data.
+
+With the three unreachable arms excluded, 721 of 731 lines (98.6 %) and 271
+of 284 branches (95.4 %) are reached. Every line and branch left over is an
+arm that returns from a function. Line coverage leaves such an arm at 0 even
+where it is taken (``doc/verification.rst``, Coverage), so the testbench
+holds a cover point for each, and ``rate_rec_all`` hits every one with
+seed 1. These arms stay in the missed list of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line or branch (before the new tests)
+     - Reachable
+     - Test that hits it, or reason
+   * - ``abj_rate_rec.sv`` 349, branch: abort while the read request waits
+       for ready
+     - yes
+     - ``rate_rec_all``, directed abort on offer (``c_abort_on_offer``)
+   * - ``abj_rate_rec.sv`` 398, line: default arm of the main sequence
+     - no, excluded
+     - The state register holds only the eight named states, which reset and
+       every assignment set.
+   * - ``abj_rr_setup.sv`` 132, branch: k0 in a filler that runs up to Ncb
+     - yes
+     - ``rate_rec_all``, directed block with Ncb = K − 2Z and K' below 3Z
+   * - ``abj_rr_setup.sv`` 233, line: default arm of the setup sequence
+     - no, excluded
+     - The state register holds only the six named states, which reset and
+       every assignment set.
+   * - ``abj_rr_input.sv`` 67, line: default arm of ``lane_of``
+     - no, excluded
+     - ``lane_of`` is called only with the Qm of a lane layout from
+       ``mode_qm``, which is 1, 2, 4, 6 or 8.
+   * - ``abj_rr_input.sv`` 73 to 76, 81 and 82, branches: arms of
+       ``mode_qm`` and ``mode_phase``
+     - yes, returning arms
+     - Each arm is taken for its own constant mode index of the loops at every
+       evaluation, so no test is needed.
+   * - ``abj_rr_pass.sv`` 148 to 151, lines: arms of ``need_step``
+     - yes, returning arms
+     - ``rate_rec_all`` (``c_need_kept``, ``c_need_done``, ``c_need_next``,
+       ``c_need_next_done``)
+   * - ``abj_rr_pass.sv`` 295 and 296, lines: the segment after the one from
+       position 0 when that one ends at the filler and the filler runs up to
+       Ncb
+     - yes
+     - ``rate_rec_all``, directed block with Ncb = K − 2Z and K' below 3Z
+   * - ``abj_rr_pass.sv`` 302, branch, and 305 and 306, branch and line: arms
+       of ``length_after_next``
+     - yes, returning arms
+     - ``rate_rec_all`` (``c_after_next_short``, ``c_after_next_full``)
+   * - ``abj_rr_pass.sv`` 312 and 313, branch and line: arm of
+       ``length_after``
+     - yes, returning arm
+     - ``rate_rec_all`` (``c_after_full``)
+   * - ``abj_rr_rows.sv`` 57 and 58, branches: saturation of ``sat_add``
+     - yes, returning arms
+     - ``rate_rec_all`` (``c_sum_high``, ``c_sum_low``)
+   * - ``abj_rr_rows.sv`` 64 and 65, branches: arms of ``filler_start``
+     - yes, returning arms
+     - ``rate_rec_all`` (``c_load_in_filler``, ``c_load_filler_inside``)
+   * - ``abj_rr_rows.sv`` 73 to 76, lines: arms of ``row_base``
+     - yes, returning arms
+     - ``rate_rec_all`` (``c_load_chunks1`` to ``c_load_chunks4``)

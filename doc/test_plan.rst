@@ -405,6 +405,10 @@ their bins that no Verilator run hits (``doc/verification.rst``).
      - every ``harq_*`` test
    * - Turbo landing: input byte above +31 and below −31
      - ``turbo_core_sizes``
+   * - Rate recovery: the arms that return from functions of the pass loop
+       and the row engine, and an abort while the read request waits for
+       ready
+     - ``rate_rec_all``
 
 Port cover points
 ~~~~~~~~~~~~~~~~~

@@ -189,8 +189,7 @@ above 90 % in at least one count.
 
 All 175 cover bins were hit. The unit cover points are listed in
 ``doc/test_plan.rst``. The missed lines and branches of the rate-recovery
-stages (``build/coverage/missed.txt``) have not been analysed since the unit
-was split. ``top_desc_fields`` runs every illegal descriptor field value, and
+stages are listed with their reasons in ``doc/rate_rec.rst`` (Coverage). ``top_desc_fields`` runs every illegal descriptor field value, and
 ``abj_desc_check.sv`` kept the same line count with it.
 
 Formal

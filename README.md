@@ -102,9 +102,17 @@ all pass on one commit.
 
 ## Known issues
 
-Each entry is a limit of this build with its reason. None is a data
-corruption or a hang.
+Each entry is a limit of this build with its reason. Only the abort fault of
+rate recovery is a data corruption or a hang, and it was seen at the ports of
+that unit only.
 
+* An abort of rate recovery leaves the divider of its setup running, so a
+  block taken at once after an abort in the first cycles of a block can take
+  the aborted block's E/Qm and land wrong rows. An abort in the cycle a block
+  is taken stops the setup but not the unit, which then waits for ever
+  (`rate_rec_abort_sweep`, listed in `dv/known_issues.list`, and
+  `doc/rate_rec.rst`, Verification). Whether the code-block control can
+  offer a block that soon after an abort was not analysed.
 * The engine is laid out unit by unit, because the top is far past the size
   that the flow lays out whole. The path from the top's reset synchronizer
   and table read share into the units, and the skew between the clock trees
@@ -119,9 +127,11 @@ corruption or a hang.
   core sits at 28 % utilization, which its macro bands set.
 * Below Z = 32 rate recovery takes less than one input beat per cycle,
   about Z/32 once its input FIFO is full, because such a block has more
-  landing rows than beats. One block at Z = 36 also fell just below (0.982),
-  most likely through the spill and save interlock, which was not traced
-  (`rate_rec_rate_small`, listed in `dv/known_issues.list`). At the top level
+  landing rows than beats. One block at Z = 36 also fell just below (0.982).
+  There two streams ended columns in one cycle while their slots were still
+  queued, only one of them can spill per cycle, and after three such cycles
+  the input FIFO was full for one cycle (`rate_rec_rate_small`, listed in
+  `dv/known_issues.list`, and `doc/rate_rec.rst`, Throughput). At the top level
   the decoder did not wait for the loader at Z = 2, 16 and 36
   (`top_ldpc_loader_small_z`). Z = 4, the slowest block of the unit test, is
   not run at the top level.
@@ -155,9 +165,7 @@ corruption or a hang.
   bits they prove less than those of `abj_regs` and `abj_dispatch`
   (`tools/README.rst`).
 * Repetition past two laps of the circular buffer has not been measured for
-  loader throughput, and the missed lines of the rate-recovery stages have
-  not been analysed since the unit was split (`doc/rate_rec.rst`,
-  `doc/verification.rst`).
+  loader throughput (`doc/rate_rec.rst`).
 
 The tests listed in `dv/known_issues.list` run in every CI pass and are
 reported apart, and so are the formal tasks in `formal/known_issues.list`.
