@@ -643,10 +643,10 @@ module abj_rate_rec_tb;
     after_full = 1'b0;
     for (int s = 0; s < 8; s++) begin
       int lo, ncb, ahead_lo, ahead_ncb;
-      lo = int'(dut.u_pass.segment_q[s].lo);
-      ncb = int'(dut.u_pass.segment_q[s].ncb);
-      ahead_lo = int'(dut.u_pass.segment_q[s].ahead_lo);
-      ahead_ncb = int'(dut.u_pass.segment_q[s].ahead_ncb);
+      lo = int'($signed(dut.u_pass.segment_q[s].lo));
+      ncb = int'($signed(dut.u_pass.segment_q[s].ncb));
+      ahead_lo = int'($signed(dut.u_pass.segment_q[s].ahead_lo));
+      ahead_ncb = int'($signed(dut.u_pass.segment_q[s].ahead_ncb));
       if (dut.u_pass.pass_fire && dut.u_pass.active[s]) begin
         need_arm[{dut.u_pass.advance[s], dut.u_pass.beat_done}] = 1'b1;
       end
