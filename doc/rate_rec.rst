@@ -176,7 +176,8 @@ Ports
    * - ``abort_i``
      - in
      - Stop the block. Requests already accepted are drained and their
-       beats dropped, then ``cb_ready_o`` returns
+       beats dropped, then ``cb_ready_o`` returns. An abort while the unit is
+       idle is ignored, also in the cycle a block is taken
    * - ``llr_req_valid_o``, ``llr_req_ready_i``, ``llr_req_o``
      - out, in, out
      - LLR reads, ``dma_req_t``, floor(E/Qm)·Qm bytes each
@@ -450,21 +451,22 @@ checked block in the first cycle after each abort. Its last block is taken
 with ``abort_i`` high in the same cycle and must land whole, because an idle
 unit ignores an abort.
 
-On this RTL ``rate_rec_abort_sweep`` fails under both simulators and is
-listed in ``dv/known_issues.list``:
+An abort clears the divider of the setup, and the setup takes an abort only
+while the unit is busy, as the main sequence does. Before these two changes
+``rate_rec_abort_sweep`` failed under both simulators:
 
-* An abort sends the setup back to idle but leaves its divider running. In
-  26 of the 160 aborts the next block starts its first divide while the
-  aborted one still runs. When the aborted divide ends in the first cycle of
-  the next setup, that block takes the aborted block's E/Qm as its own, reads
-  too few bytes and lands wrong rows (the aborts 23 and 31 cycles in).
-* An abort in the cycle a block is taken sends the setup back to idle, while
-  the main sequence ignores it and waits for the setup. The block never ends
-  and the cycle watchdog stops the run.
+* An abort sent the setup back to idle but left its divider running. In 26
+  of the 160 aborts the next block started its first divide while the
+  aborted one still ran. When the aborted divide ended in the first cycle of
+  the next setup, that block took the aborted block's E/Qm as its own, read
+  too few bytes and landed wrong rows (the aborts 23 and 31 cycles in).
+* An abort in the cycle a block was taken sent the setup back to idle, while
+  the main sequence ignored it and waited for the setup. The block never
+  ended and the cycle watchdog stopped the run.
 
 At the top level the code-block control raises the abort only while a block
 is committed and offers the next block after the E table of the next code
-block has been read. Whether that can fall inside the divide window was not
+block has been read. Whether that could fall inside the divide window was not
 analysed.
 
 The model's arrays stay in a small C file beside the testbench
@@ -491,11 +493,13 @@ We took line and branch coverage of the rate-recovery files
 ``dv/coverage_exclusions.list``.
 ``rate_rec_rate_small`` stops at its failing rate check and then writes no
 data, so we ran its model once more with the error limit raised. It reaches no
-line or branch that the other three miss. ``rate_rec_abort_sweep`` ends at
-its watchdog on this RTL and leaves no data.
+line or branch that the other three miss.
 
-With the three unreachable arms excluded, 721 of 731 lines (98.6 %) and 271
-of 284 branches (95.4 %) are reached. Every line and branch left over is an
+With the three unreachable arms excluded, 724 of 734 lines (98.6 %) and 269
+of 282 branches (95.4 %) are reached. The same runs reached 721 of 731 lines
+and 271 of 284 branches before the abort fix, which changed the divider's
+count only, with the same misses. ``rate_rec_abort_sweep`` reaches nothing
+more. Every line and branch left over is an
 arm that returns from a function. Line coverage leaves such an arm at 0 even
 where it is taken (``doc/verification.rst``, Coverage), so the testbench
 holds a cover point for each, and ``rate_rec_all`` hits every one with
@@ -515,10 +519,10 @@ seed 1. These arms stay in the missed list of ``make coverage``.
      - no, excluded
      - The state register holds only the eight named states, which reset and
        every assignment set.
-   * - ``abj_rr_setup.sv`` 132, branch: k0 in a filler that runs up to Ncb
+   * - ``abj_rr_setup.sv`` 133, branch: k0 in a filler that runs up to Ncb
      - yes
      - ``rate_rec_all``, directed block with Ncb = K − 2Z and K' below 3Z
-   * - ``abj_rr_setup.sv`` 233, line: default arm of the setup sequence
+   * - ``abj_rr_setup.sv`` 234, line: default arm of the setup sequence
      - no, excluded
      - The state register holds only the six named states, which reset and
        every assignment set.

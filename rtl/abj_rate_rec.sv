@@ -132,7 +132,7 @@ module abj_rate_rec #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (cb_valid_i && cb_ready_o),
-      .abort_i     (abort_i),
+      .abort_i     (abort_i && state_q != StIdle),
       .bg2_i       (bg2_q),
       .z_i         (z_q),
       .kprime_i    (kprime_q),

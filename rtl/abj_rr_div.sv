@@ -6,6 +6,7 @@ module abj_rr_div #(
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               start_i,
+    input  logic               clear_i,  // drop a divide in progress
     input  logic [NumBits-1:0] num_i,
     input  logic [DenBits-1:0] den_i,
     input  logic [        4:0] steps_i,  // quotient bits, num_i must be below den_i << steps_i
@@ -39,6 +40,9 @@ module abj_rr_div #(
       busy_q  <= 1'b0;
       done_q  <= 1'b0;
       count_q <= '0;
+    end else if (clear_i) begin
+      busy_q <= 1'b0;
+      done_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
       if (start_i) begin

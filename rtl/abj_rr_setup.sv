@@ -89,6 +89,7 @@ module abj_rr_setup #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .start_i(div_start),
+      .clear_i(abort_i),
       .num_i  (div_num),
       .den_i  (div_den),
       .steps_i(div_steps),

@@ -64,7 +64,7 @@ models.
 | HARQ first transmission and combining, interrupted write-back, E = 0 blocks, Z = 320 and 352 | `top_harq_*`, `harq_*` |
 | LDPC core: layered offset min-sum, hazard scoreboard, order tables, four-chunk layout | `ldpc_core_*` |
 | LDPC shifter at every M and q, check-node array | `ldpc_shift_all`, `cn_array_random` |
-| NR rate recovery, CRC24A, CRC24B and CRC16 | `rate_rec_all`, `rate_rec_rate`, `crc_all` |
+| NR rate recovery with an abort at every cycle of its setup, CRC24A, CRC24B and CRC16 | `rate_rec_all`, `rate_rec_rate`, `rate_rec_abort_sweep`, `crc_all` |
 | Turbo decoding end to end against the C model, every K, CRC stop, abort, SLVERR, reset, LDPC and TURBO interleaved | `top_turbo_*`, `turbo_core_*` |
 | Turbo SISO array, QPP addresses and networks at every K | `turbo_siso_*`, `turbo_il_*` |
 | FIFO, completion and fetch order, turbo network permutation, dispatcher ownership, LDPC hazards, HARQ read-after-write, DMA read-buffer slots | `make formal`, `formal_sva_*`, `dma_slots*` |
@@ -102,17 +102,8 @@ all pass on one commit.
 
 ## Known issues
 
-Each entry is a limit of this build with its reason. Only the abort fault of
-rate recovery is a data corruption or a hang, and it was seen at the ports of
-that unit only.
-
-* An abort of rate recovery leaves the divider of its setup running, so a
-  block taken at once after an abort in the first cycles of a block can take
-  the aborted block's E/Qm and land wrong rows. An abort in the cycle a block
-  is taken stops the setup but not the unit, which then waits for ever
-  (`rate_rec_abort_sweep`, listed in `dv/known_issues.list`, and
-  `doc/rate_rec.rst`, Verification). Whether the code-block control can
-  offer a block that soon after an abort was not analysed.
+Each entry is a limit of this build with its reason. None is a data
+corruption or a hang.
 * The engine is laid out unit by unit, because the top is far past the size
   that the flow lays out whole. The path from the top's reset synchronizer
   and table read share into the units, and the skew between the clock trees
