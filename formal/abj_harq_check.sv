@@ -5,6 +5,7 @@ module abj_harq_check
 #(
     parameter int unsigned OpenWrites = 4,
     parameter bit HeldRequests = 1'b1,  // also check requests held on offer
+    parameter int unsigned ReadLimit = 0,  // HARQ reads the DMA holds open, 0 for no limit
     localparam int unsigned Slots = AbjDefaultCfg.JobSlots,
     localparam int unsigned Lanes = AbjDefaultCfg.Lanes,
     localparam int unsigned LlrBits = AbjDefaultCfg.LlrWidth,
@@ -213,6 +214,9 @@ module abj_harq_check
   // combiner, keep the packer's column inside the block held, and keep every stage behind the
   // last column of a block empty. They are proof aids only.
   typedef logic [2:0] harq_state_t;
+  localparam harq_state_t StIdle = 3'd0;
+  localparam harq_state_t StStride = 3'd2;
+  localparam harq_state_t StOffset = 3'd3;
   localparam harq_state_t StBase = 3'd4;
   localparam harq_state_t StRun = 3'd5;
   localparam harq_state_t StAbort = 3'd6;
@@ -265,6 +269,121 @@ module abj_harq_check
     always_comb begin
       if (rst_ni && k < 32'(pending_count_q)) begin
         tag_job_c : assert (u_harq.u_tags.store_q[position].job == pending_job_q[position]);
+      end
+    end
+  end
+
+  // HELD REQUESTS
+  // A request held on offer is taken only while its block runs, so no other job can open writes
+  // meanwhile. The aids below show that the last column of a block cannot reach the packer while
+  // the issuing walker still has a column. They count the reads in flight as Z elements each
+  // between the first column not yet collected and the next column to issue, so both walkers
+  // are followed as positions, with the remainder past the last column decoded as negative.
+  if (HeldRequests && ReadLimit != 0) begin : g_order
+    typedef logic signed [17:0] pos_t;
+
+    function automatic pos_t decode(input logic [PosBits-1:0] rem);
+      return rem >= PosBits'(32256) ? $signed({3'b000, rem}) - pos_t'(32768)
+                                    : $signed({3'b000, rem});
+    endfunction
+
+    // Lifting sizes and Ncb as the descriptor checks allow, and a limit on the reads open
+    always_comb begin
+      if (rst_ni && cb_valid_i && cb_ready) begin
+        assume (cb_i.z >= 9'd2 && cb_i.z <= 9'd384);
+        assume (32'(cb_i.ncb) <= 66 * 32'(cb_i.z));
+      end
+      if (rst_ni) begin
+        assume (!rd_req_fire || 32'(reads_open_q) < ReadLimit);
+      end
+    end
+
+    logic running;
+    logic combining;
+    logic issue_valid;
+    logic issue_pending;
+    logic walk_pending;
+    logic collecting;
+    pos_t z;
+    pos_t ncb;
+    pos_t issue_rem;
+    pos_t walk_rem;
+    pos_t issue_first;  // first column not yet issued
+    pos_t frontier;  // first column whose read has not fully returned
+    pos_t in_flight;
+
+    assign running       = u_harq.state_q == StRun;
+    assign combining     = u_harq.cb_q.mode == HarqCombine;
+    assign issue_valid   = u_harq.u_issue_walk.valid_q;
+    assign issue_pending = u_harq.u_issue_walk.next_valid_q;
+    assign walk_pending  = u_harq.u_walk.next_valid_q;
+    assign collecting    = u_harq.u_gather.hold_q && !u_harq.u_gather.full_q;
+    assign z             = $signed({9'd0, u_harq.cb_q.z});
+    assign ncb           = $signed({3'b000, u_harq.ncb_q});
+    assign issue_rem     = decode(u_harq.u_issue_walk.rem_q);
+    assign walk_rem      = decode(u_harq.u_walk.rem_q);
+    assign issue_first   = issue_rem + (issue_valid ? z : pos_t'(0));
+    assign frontier      = walk_rem + (walk_valid ? z : pos_t'(0)) + (collecting ? z : pos_t'(0));
+
+    // The reads in flight are summed from a table of constant multiples of Z, because the
+    // solver did not close the induction step on a product of two variables.
+    always_comb begin
+      in_flight = '0;
+      for (int k = 1; k <= ReadLimit; k++) begin
+        if (32'(reads_open_q) == k) in_flight = pos_t'(k) * z;
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        held_state_c : assert (offered_q == u_harq.offer_q && reads_open_q == u_harq.rd_open_q);
+        live_c : assert (u_harq.state_q == StIdle || u_harq.live_q);
+        held_block_c :
+        assert (!offered_q || (u_harq.state_q inside {StRun, StAbort} && combining && issue_valid
+                               && other_open == '0));
+        idle_reads_c :
+        assert (u_harq.state_q inside {StRun, StAbort} || (reads_open_q == '0 && !offered_q));
+        plain_reads_c : assert (!running || combining || (reads_open_q == '0 && !offered_q));
+        sizes_c :
+        assert (u_harq.state_q == StIdle
+                || (u_harq.cb_q.z inside {[9'd2 : 9'd384]}
+                    && 32'(u_harq.cb_q.ncb) <= 66 * 32'(u_harq.cb_q.z)));
+        ncb_c :
+        assert (!(u_harq.state_q inside {StStride, StOffset, StBase, StRun})
+                || (ncb >= 1 && ncb <= 66 * z));
+        reads_bound_c : assert (32'(reads_open_q) <= ReadLimit);
+      end
+
+      if (rst_ni && running) begin
+        issue_next_c : assert (!issue_pending || (issue_rem >= 1 && issue_rem <= ncb));
+        issue_col_c :
+        assert (!issue_valid || (issue_first >= 1 && issue_first <= ncb
+                                 && u_harq.u_issue_walk.col_o.last == (issue_first <= z)
+                                 && u_harq.u_issue_walk.col_o.last == !issue_pending));
+        issue_end_c :
+        assert (issue_valid || issue_pending || (issue_rem + z >= 1 && issue_rem + z <= z));
+        walk_next_c : assert (!walk_pending || (walk_rem >= 1 && walk_rem <= ncb));
+        walk_col_c :
+        assert (!walk_valid || (walk_rem + z >= 1 && walk_rem + z <= ncb
+                                && u_harq.u_walk.col_o.last == (walk_rem + z <= z)
+                                && u_harq.u_walk.col_o.last == !walk_pending));
+        walk_end_c : assert (walk_valid || walk_pending || (walk_rem + z >= 1 && walk_rem + z <= z));
+      end
+
+      if (rst_ni && running && combining) begin
+        collect_col_c :
+        assert (!collecting || (frontier >= 1 && frontier <= ncb
+                                && u_harq.u_gather.col_q.last == (frontier <= z)));
+        in_flight_c : assert (frontier - issue_first == in_flight);
+        full_last_c :
+        assert (!(u_harq.u_gather.hold_q && u_harq.u_gather.full_q && u_harq.u_gather.col_q.last)
+                || (!issue_valid && !issue_pending));
+        old_last_c :
+        assert (!(u_harq.u_gather.old_valid_o && u_harq.u_gather.old_col_o.last)
+                || (!issue_valid && !issue_pending));
+        pack_last_c :
+        assert (!(u_harq.u_pack.busy_q && u_harq.u_pack.last_col_q)
+                || (!issue_valid && !issue_pending));
       end
     end
   end
