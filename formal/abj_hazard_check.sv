@@ -3,6 +3,8 @@ module abj_hazard_check #(
     parameter int unsigned Rows = 16,
     parameter int unsigned Banks = 4,
     parameter int unsigned Depth = 4,
+    parameter int unsigned Window = 3,  // cycles in which a held row has at least one chance
+    parameter bit Fairness = 1'b0,  // assume the window, and prove the bound in cycles
     localparam int unsigned AddrBits = $clog2(Rows),
     localparam int unsigned BankBits = $clog2(Banks),
     localparam int unsigned RowBits = AddrBits - BankBits,
@@ -276,6 +278,43 @@ module abj_hazard_check #(
     end
   end
 
+  // CLEAR BOUND IN CYCLES
+  // Under the fairness assumption every Window cycles of a held row hold a drain chance, so the
+  // row clears within Depth * Window cycles. Without it busy_i may claim the row's bank in every
+  // cycle, and the starved_k cover reaches a row held past that bound with no chance at all.
+  localparam int unsigned CycleBits = $clog2(Depth * Window + 2);
+
+  logic [Rows-1:0][CycleBits-1:0] waited_q;  // cycles held since the row entered the buffer
+  logic [Rows-1:0][CycleBits-1:0] since_q;  // cycles held since its last chance
+
+  for (genvar r = 0; r < Rows; r++) begin : g_cycles
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waited_q[r] <= '0;
+        since_q[r]  <= '0;
+      end else if (state_q[r] != Held || cleared[r]) begin
+        waited_q[r] <= '0;
+        since_q[r]  <= '0;
+      end else begin
+        if (32'(waited_q[r]) <= Depth * Window) waited_q[r] <= waited_q[r] + 1'b1;
+        if (g_bound[r].chance) since_q[r] <= '0;
+        else if (32'(since_q[r]) <= Window) since_q[r] <= since_q[r] + 1'b1;
+      end
+    end
+
+    if (Fairness) begin : g_fair
+      always_comb begin
+        if (rst_ni) begin
+          assume (state_q[r] != Held || g_bound[r].chance || 32'(since_q[r]) < Window - 1);
+          cycle_bound_c : assert (32'(waited_q[r]) < Depth * Window);
+          since_aid_c : assert (32'(since_q[r]) < Window);
+          cycle_aid_c :
+          assert (32'(waited_q[r]) <= Window * 32'(chances_q[r]) + 32'(since_q[r]));
+        end
+      end
+    end
+  end
+
   // REACHABILITY
   always_comb begin
     if (rst_ni) begin
@@ -284,6 +323,7 @@ module abj_hazard_check #(
       late_drain_k : cover (cleared[0] && 32'(chances_q[0]) == Depth - 1);
       issue_waits_k : cover (issue_loaded_q && issue_marked && state_q[issue_addr_q] == Held);
       awaited_drain_k : cover (awaited_held && cleared[awaited_addr_q] && clr_valid == 2'b11);
+      starved_k : cover (chances_q[0] == '0 && 32'(waited_q[0]) == Depth * Window + 1);
     end
   end
 
