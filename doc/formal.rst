@@ -31,26 +31,17 @@ failed``.
 Results
 -------
 
-The proofs were measured by ``make JOBS=4 formal`` and the concurrent forms
+The proofs were measured by ``make -j1 formal`` and the concurrent forms
 by ``make test`` runs of the named tests under the simulator and Verilator.
 Times are the wall clock of each task as printed by ``make formal``, on an
-eight-core machine shared with other work. That target then ran 16 tasks
-one after the other, which took 3 min 40 s in all. The ``.sby`` files now
-hold 19, with the three tasks of the DMA slot proof, and the 19 have not
-been timed together by this target. The longest task then was the HARQ
-``bmc`` at 111 s. In ``make ci`` the tasks share the job pool with the other
-steps. The two hazard tasks were measured again on their own, by
-``make build/formal/abj_ldpc_hazard-prove.proof`` and
-``make build/formal/abj_ldpc_hazard-cover.proof``, after the mark table
-took its clears a cycle late, and so were the three tasks of the DMA slot
-proof, by ``make build/formal/abj_dma_slots-TASK.proof``, after its induction
-aids were added. The total above predates both. These runs shared the
-machine at a load average near 50. The hazard prove task took 62 s of
-process time for its 247 s of wall clock, and one earlier run under the same
-load reached the 300 s limit. The slot induction, at 251 s, is now the
-longest task. The task limit was raised from 300 s to 600 s for that
-reason, so that a loaded machine does not end a proof that finishes on a
-quiet one.
+eight-core machine shared with other work at a load average of 25 to 40.
+The target ran the 21 tasks one after the other, which took 16 min 50 s in
+all, and all 21 passed. The longest task is the DMA slot induction at 330 s.
+The task limit was raised from 300 s to 600 s for that task, so that a
+loaded machine does not end a proof that finishes on a quiet one. The hazard
+prove task took 62 s of process time for its 247 s of wall clock in an
+earlier run at a load average near 50. In ``make ci`` the tasks share the
+job pool with the other steps.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +57,7 @@ quiet one.
      - ``abj_fifo``, Depth 4
      - ``abj_fifo_order`` ``depth4_pdr``, abc pdr
      - unbounded
-     - PASS, 4 s
+     - PASS, 6 s
    * - The same
      - ``abj_fifo``, Depth 4
      - ``abj_fifo_order`` ``depth4_induction``, smtbmc yices
@@ -77,7 +68,7 @@ quiet one.
      - ``abj_fifo``, Depth 3
      - ``abj_fifo_order`` ``depth3_pdr``, abc pdr
      - unbounded
-     - PASS, 2 s
+     - PASS, 3 s
    * - Completions are freed in job start order. A slot is never started
        again while its job is open, only open and done jobs complete, a
        completion entry is read only from a done job, and at most four jobs
@@ -85,24 +76,24 @@ quiet one.
      - ``abj_job_ctrl`` with ``abj_cpl`` and ``abj_code_load``, four slots
      - ``abj_jobs_order`` ``prove``, smtbmc yices
      - k-induction, k = 6
-     - PASS, 2 s
+     - PASS, 5 s
    * - Reachability of the job-slot proof (see below)
      - same
      - ``abj_jobs_order`` ``cover``, smtbmc yices
      - 16 cycles
-     - PASS, 5 s
+     - PASS, 9 s
    * - The turbo network delivers a permutation for every switch setting, in
        both directions, the read network undoes the write network, and a
        QPP control puts SISO j on lane (q0 + a·j + b·j²) mod 8
      - ``abj_turbo_net``, eight lanes
      - ``abj_turbo_net`` ``prove_smt``, smtbmc yices
      - combinational, every one of the 512 control values
-     - PASS, 4 s
+     - PASS, 7 s
    * - The same
      - ``abj_turbo_net``, eight lanes
      - ``abj_turbo_net`` ``prove_pdr``, abc pdr
      - unbounded
-     - PASS, 1 s
+     - PASS, 2 s
    * - A ring's descriptors start in ring-index order, from index 0 after
        reset, with no index skipped or repeated
      - ``abj_queue_fetch``, four rings of two slots
@@ -113,7 +104,7 @@ quiet one.
      - same
      - ``abj_fetch_order`` ``cover``, smtbmc yices
      - 12 cycles
-     - PASS, 5 s
+     - PASS, 4 s
    * - Only an engine with open jobs owns the shared macros, so at most one
        engine has open jobs. The owner changes only after a cycle with no
        open job and no start. A start goes to exactly one engine, the one
@@ -122,7 +113,7 @@ quiet one.
      - ``abj_dispatch``, four slots
      - ``abj_dispatch_owner`` ``prove``, abc pdr
      - unbounded
-     - PASS, 2 s
+     - PASS, 3 s
    * - Reachability of the dispatcher proof (see below)
      - same
      - ``abj_dispatch_owner`` ``cover``, smtbmc yices
@@ -137,12 +128,20 @@ quiet one.
        four buffer slots
      - ``abj_ldpc_hazard`` ``prove``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 247 s
-   * - Reachability of the hazard proof (see below)
+     - PASS, 83 s
+   * - The same, and under the fairness assumption below (a drain chance in
+       every three cycles of a held row) a held row clears within 12 cycles
+       of entering the buffer
+     - same
+     - ``abj_ldpc_hazard`` ``prove_cycles``, smtbmc bitwuzla
+     - k-induction, k = 2
+     - PASS, 107 s
+   * - Reachability of the hazard proof, and a row held past 12 cycles
+       without the fairness assumption (see below)
      - same
      - ``abj_ldpc_hazard`` ``cover``, smtbmc yices
-     - 16 cycles
-     - PASS, 14 s
+     - 20 cycles
+     - PASS, 10 s
    * - A HARQ read request is offered only while no job other than its own
        has a HARQ write without its response, and ``wr_open_o`` flags
        exactly the slots with such writes
@@ -152,34 +151,39 @@ quiet one.
      - PASS, 14 s
    * - The same, and no HARQ read request is taken while a job other than its
        own has a HARQ write without its response, counting requests held on
-       offer
+       offer, while the DMA holds at most eight HARQ reads open (see below)
+     - same
+     - ``abj_harq_order`` ``prove_held``, smtbmc bitwuzla
+     - k-induction, k = 2
+     - PASS, 102 s
+   * - The same rule with no limit on the reads open
      - same
      - ``abj_harq_order`` ``bmc``, smtbmc bitwuzla
      - bounded, 32 cycles
-     - PASS, 111 s
+     - PASS, 116 s
    * - Reachability of the HARQ check (see below)
      - same
      - ``abj_harq_order`` ``cover``, smtbmc yices
      - 28 cycles
-     - PASS, 26 s
+     - PASS, 36 s
    * - A read-buffer slot is given only while free, every landed beat is
        popped once, by its own client and in landing order, and the used
        slots equal the listed beats (see the DMA notes)
      - ``abj_dma_rd``, two clients, 16 slots, two reads outstanding
      - ``abj_dma_slots`` ``bmc``, smtbmc bitwuzla
      - bounded, 12 cycles
-     - PASS, 108 s
+     - PASS, 137 s
    * - The same, unbounded
      - same
      - ``abj_dma_slots`` ``prove_induction``, smtbmc bitwuzla, memories
        mapped to flops
      - k-induction, k = 1
-     - PASS, 251 s
+     - PASS, 330 s
    * - Reachability of the slot proof
      - same
      - ``abj_dma_slots`` ``cover``, smtbmc yices
      - 16 cycles
-     - PASS, 13 s
+     - PASS, 19 s
    * - Concurrent forms of the FIFO properties
      - ``abj_fifo``, Depth 4
      - test ``formal_sva_fifo``, seeds 1 to 3
@@ -381,6 +385,33 @@ write's arrival in the buffer is the check-node array's, which the harness
 leaves free. The unit's simulation assertion ``mark_clears_a`` covers that
 whole path in the core tests, with a bound of 4096 cycles.
 
+A bound in cycles does not follow from the unit's ports. ``busy_i`` may claim
+the bank of a held row in every cycle, and the cover ``starved_k`` reaches a
+row that has been held for 13 cycles without a single chance. The scheduler
+does not rule this out either. In ``abj_ldpc_sched`` the reads always win a
+bank: the issued edge or an output-pass read, and the record prefetch, claim
+at most two of the four banks in a cycle, the write buffer drains only into
+the others, and an awaited row drains first. Which banks the reads claim
+depends on the edges being decoded, so the arbitration gives no cycle count
+between two chances of one row.
+
+The ``prove_cycles`` task therefore proves the bound under a written
+fairness assumption on the drain chances:
+
+* every three consecutive cycles in which a row is held include at least one
+  drain chance of that row (``Window`` = 3).
+
+Under it a held row clears within Depth · Window = 12 cycles of entering the
+buffer. The harness counts, per row, the cycles held and the cycles since the
+last chance, and asserts that the cycles held stay below 12. The aids bound
+the cycles since the last chance by the window and the cycles held by the
+window times the chances so far, plus the cycles since the last chance. The
+assumption is stated on the harness's record of held rows, not on the
+scheduler, so the task shows only that the chance bound turns into a cycle
+bound wherever the traffic gives such a window. No concurrent form was
+written for ``formal_sva_hazard``, because the random traffic of that test
+is not built to keep a window, so the assumption would not hold there.
+
 The induction aids tie the row record to the mark table with its registered
 clears applied (``marked``) and to the three tracking registers of the
 scoreboard, place each registered clear on a row that has just gone idle,
@@ -389,8 +420,9 @@ of the buffer a strict total order over the valid slots, bound each row's
 chances by Depth minus the number of older rows, and hold the buffer's
 registered awaited-row compare (``awaited_match_q``) equal to the compare of
 each slot with the awaited row. The cover task reaches a full buffer, two clears in a cycle, a row
-cleared in its last chance, an issue row held back by a buffered write, and
-a held awaited row cleared in a cycle with two clears.
+cleared in its last chance, an issue row held back by a buffered write, a
+held awaited row cleared in a cycle with two clears, and the starved row
+above. The last needs 16 cycles, so the cover depth is 20.
 
 HARQ read after write
 ---------------------
@@ -416,20 +448,60 @@ the block held, and keep every stage behind the last column of a block
 empty.
 
 That a request held on offer is not overtaken by another job's writes needs
-more. It depends on the issue walker being done once the last column of the
-block leaves the gather stage, which relates two walkers and the read
-returns. Abc pdr did not converge on the whole rule in three minutes. We also
-tried invariants that track each walker's position in steps of Z and bound
-the reads in flight by the columns between the issue walker and the gather
-stage (with Z of at least 2 assumed, as every lifting size is). The induction
-step with them had not finished after five minutes under bitwuzla, and abc
-pdr did not converge on them in three minutes, so they are not part of the
-harness. The ``bmc`` task therefore checks the whole
-rule, held requests included, to a depth of 32 cycles. The shortest trace in
-which a read waits for writes of another job and then issues takes 24 cycles
-(cover ``read_after_wait_k``), so the bounded task sees that case with eight
-cycles to spare, but not longer traces. The cover task also reaches a read
-with writes of its own job open and a read held on offer.
+more. Writes carry the job of the block held, and that block changes only in
+``StIdle``, so the rule holds if a block never ends while a request is on
+offer. An abort waits for the offer to be taken. A block that runs to its
+end finishes when the packer sends the last column, so the ``prove_held``
+task shows that the last column cannot leave the gather stage while the
+issue walker still has a column, whether on offer or not yet offered.
+
+The argument follows both walkers as positions in the soft buffer. The
+harness takes the start of the next column to issue from the issue walker
+(``issue_first``) and the start of the first column whose read has not fully
+returned from the gather walker and the gather stage (``frontier``), with
+the remainder past the last column read as a negative number. Its aids are:
+
+* both walkers keep their remainder between 1 and Ncb while a column is
+  left, a loaded column is last exactly when it starts within Z of the end,
+  and a walker that is done stands less than Z past the end,
+* the column being gathered starts at ``frontier`` and is last exactly when
+  that position is within Z of the end,
+* ``frontier`` lies ahead of ``issue_first`` by Z times the reads open,
+* a last column in the gather stage, in the combiner or in the packer means
+  the issue walker is done,
+* a request on offer belongs to a running or aborting block that combines,
+  its column is in the issue walker, and no other job has a write open, and
+  outside a block no read is open and no request is on offer.
+
+Two assumptions are added for this task, beyond the DMA's contract above:
+
+* Z is 2 to 384 and Ncb is at most 66 Z, as the descriptor checks allow,
+* the DMA takes a HARQ read request only while fewer than eight HARQ reads
+  are open (``ReadLimit`` = 8).
+
+The second makes the task weaker than the rule. It is there because the
+product of the reads open and Z in the third aid is taken from a table of
+constant multiples of Z, which the solver closes only for a short table.
+With a product of two variables, bitwuzla did not finish the induction step
+at k = 1 in two minutes and boolector did not in five, and abc
+pdr had proved 18 of the 39 properties after five minutes. Earlier runs at
+k = 2, before the aid on ``live_q`` was added, gave no answer under bitwuzla
+in ten minutes or under yices in three. With the table at 66 entries, the
+most reads a block of 66 columns can have open, bitwuzla did not finish in
+six minutes at k = 1. Run alone under SymbiYosys, the task took 65 s at a
+limit of four and 103 s at eight, and at sixteen it had not finished after
+four minutes. With the other aids
+assumed, the walker aids, the last-column and offer aids and the read bound
+each closed within about a minute, and so did the position aid with the
+product replaced by a running sum, which points to the product as the part
+that does not scale.
+
+The ``bmc`` task therefore still checks the whole rule, with no read limit
+and no range on Z, to a depth of 32 cycles. The shortest trace in which a
+read waits for writes of another job and then issues takes 24 cycles (cover
+``read_after_wait_k``), so the bounded task sees that case with eight cycles
+to spare, but not longer traces. The cover task also reaches a read with
+writes of its own job open and a read held on offer.
 
 Sanity checks
 -------------
@@ -506,6 +578,29 @@ below. They are not part of ``make formal``, and the RTL was not changed.
      - ``prove`` fails in the induction step, and ``bmc``
      - ``new_request_c`` in the induction step, and ``new_request_c`` and
        ``read_after_writes_c`` at step 24 of ``bmc``
+   * - ``abj_harq``
+     - an abort ends without waiting for the request on offer to be taken
+       (``!offer_q`` left out of ``drained``)
+     - ``prove_held`` fails in the induction step, and ``bmc``
+     - ``held_block_c`` and ``idle_reads_c`` (aids) in the induction step,
+       ``read_after_writes_c`` at step 20 of ``bmc``
+   * - ``abj_harq_gather``
+     - a column is handed on without waiting for its read beats
+       (``complete`` is ``hold_q``)
+     - ``prove_held`` fails in the induction step, and ``bmc``
+     - ``in_flight_c`` (an aid) in the induction step,
+       ``read_after_writes_c`` at step 18 of ``bmc``
+   * - ``abj_ldpc_wbuf``
+     - nothing drains while the issue stage awaits a row (``bank_ok`` masked
+       with ``awaited_valid_i``)
+     - ``prove_cycles`` fails in the induction step, and a bounded run of
+       20 cycles with the fairness assumption and only ``cycle_bound_c``
+       asserted
+     - ``drain_by_bound_c`` in the induction step, ``cycle_bound_c`` at
+       step 15 of the bounded run
+
+The last three test bugs were applied to copies of the RTL outside the
+repository. They were not run in the concurrent forms.
 
 The job-slot test bug that frees every done slot was also run in
 ``formal_sva_jobs``. Under the simulator ``slot_not_reused_a`` fired, and
@@ -548,16 +643,21 @@ Limits
 
 * Only safety is proved. That every started job eventually completes, and that
   every fetched descriptor eventually starts, is not proved. It depends on the
-  decoder, the DMA and software making progress. The LDPC clear bound counts
-  drain chances, not cycles, for the reason given above.
-* The HARQ rule for a read request held on offer is bounded at 32 cycles.
-  Only the offer of each request is proved unbounded.
+  decoder, the DMA and software making progress. The LDPC clear bound is
+  proved in drain chances, and in cycles only under the fairness assumption
+  given above, which the scheduler's arbitration does not give.
+* The HARQ rule for a read request held on offer is proved unbounded only
+  while the DMA holds at most eight HARQ reads open, with Z and Ncb in the
+  ranges the descriptor checks allow. With no read limit it is checked to a
+  depth of 32 cycles. Only the offer of each request is proved unbounded
+  with no limit.
 * The induction aids read registers inside the units. A rename inside a unit
   breaks the harness at elaboration, which fails the task. The aids are not
   repeated as concurrent SVA, because they are not rules of the units.
 * The proofs run at small sizes: four slots, four rings and two prefetch
   slots (the default configuration), 16 pool rows in four banks with four
-  write-buffer slots, four open HARQ writes, and for the FIFO depths 3 and 4
+  write-buffer slots, four open HARQ writes (and at most eight HARQ reads
+  open in ``prove_held``), and for the FIFO depths 3 and 4
   with 8-bit data. The concurrent forms of the hazard and HARQ properties run
   at the sizes of the block.
 * The HARQ proof reads the combiner's whole data path, which takes about 45 s
