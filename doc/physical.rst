@@ -113,7 +113,7 @@ Results
 
 The top level holds both decoders, so ``make synth`` synthesizes it whole.
 Cell areas are at the slow corner and include the macros. The synthesis
-figures below come from ``make synth`` with ``JOBS=4`` on commit ``b51cebc``,
+figures below come from ``make synth`` with ``JOBS=4`` on commit ``a3df16b``,
 whose RTL is that of this build.
 
 .. list-table::
@@ -124,7 +124,7 @@ whose RTL is that of this build.
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 127,490 um², including 128 macros
+     - 127,582 um², including 128 macros
      -
      - ``make synth``
    * - SRAM per instance
@@ -132,11 +132,11 @@ whose RTL is that of this build.
      - the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate of the whole top
-     - +48.0 ps
+     - +30.2 ps
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair (not a sign-off figure)
-     - -98.6 ps at 31 endpoints
+     - -87.2 ps at 55 endpoints
      -
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
@@ -166,7 +166,7 @@ drives its whole 320-bit shift), and it moves with every change elsewhere,
 because synthesis spends the spare time of each path on area. We add no
 register stage only to move it.
 
-In that run of ``make synth`` the layout estimate is +48.0 ps. The endpoints
+In that run of ``make synth`` the layout estimate is +30.2 ps. The endpoints
 with negative slack before repair are these:
 
 .. list-table::
@@ -175,15 +175,24 @@ with negative slack before repair are these:
    * - Endpoints
      - Start point
      - Worst slack before repair
-   * - 29 bits of ``head_q`` in the input stage of rate recovery
-     - ``need_q`` of the rate-recovery pass logic
-     - -98.6 ps
+   * - 46 bits of ``main_q`` in slot 1 of the rate-recovery write stage
+     - ``write_count_q`` of the same stage
+     - -87.2 ps
    * - ``issue_marked_q`` of the LDPC scoreboard
      - ``d_fresh_q`` of the fetch D stage
-     - -32.2 ps
-   * - ``left_q`` of the rate-recovery pass logic
-     - ``need_q`` of the same stage
-     - -3.1 ps
+     - -82.0 ps
+   * - 2 bits of ``head_q`` in the input stage of rate recovery
+     - ``need_q`` of the rate-recovery pass logic
+     - -40.8 ps
+   * - 6 bits of ``hi_q`` and ``lo_q`` in the HARQ issue walker
+     - ``budget_q`` of the HARQ combiner
+     - -34.2 ps
+
+The previous run, on ``b51cebc`` before the rate-recovery abort change, had
++48.0 ps by the layout estimate and -98.6 ps at 31 endpoints before repair,
+most of them at ``head_q``. The change adds a clear to the divider and a gate
+on the abort, none of them on these paths, which shows how far this figure
+moves between runs.
 
 Paths closed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,11 +273,11 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - Share
    * - Rate recovery
      - ``u_ldpc.u_ctrl.u_land.u_rate_rec``
-     - 24,317 um²
+     - 24,364 um²
      - 27.9%
    * - HARQ combiner
      - ``u_ldpc.u_ctrl.u_land.u_harq``
-     - 10,017 um²
+     - 10,036 um²
      - 11.5%
    * - Loader
      - ``u_ldpc.u_ctrl.u_land`` with ``u_load``, without the two above
@@ -277,11 +286,11 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
    * - Output pass and packer
      - ``u_ldpc.u_ctrl.u_outpass``, ``u_ldpc.u_ctrl.u_pack``, without their
        CRC
-     - 2,522 um²
+     - 2,527 um²
      - 2.9%
    * - CRC of the output pass and packer
      - ``u_outpass.u_crc``, ``u_pack.u_crc``
-     - 880 um²
+     - 879 um²
      - 1.0%
    * - Code-block sequencer
      - ``u_ldpc.u_ctrl.u_seq``
@@ -293,19 +302,19 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 0.4%
    * - LDPC intake
      - ``u_ldpc.u_core.u_intake``
-     - 2,231 um²
+     - 2,232 um²
      - 2.6%
    * - LDPC scheduler
      - ``u_ldpc.u_core.u_sched`` without the scoreboard
-     - 6,704 um²
+     - 6,705 um²
      - 7.7%
    * - LDPC scoreboard
      - ``u_ldpc.u_core.u_sched.u_board``
-     - 1,030 um²
+     - 1,036 um²
      - 1.2%
    * - Check-node array
      - ``u_ldpc.u_core.u_cn``
-     - 9,465 um²
+     - 9,475 um²
      - 10.9%
    * - Shifter
      - ``u_ldpc.u_core.u_shift``
@@ -313,19 +322,19 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - LDPC memories glue
      - ``u_ldpc.u_core.u_mem``
-     - 3,585 um²
+     - 3,592 um²
      - 4.1%
    * - LDPC core glue
      - ``u_ldpc.u_core``
-     - 1,434 um²
+     - 1,430 um²
      - 1.6%
    * - LDPC glue
      - ``u_ldpc`` (logic feeding both the code-block control and the core)
-     - 710 um²
+     - 709 um²
      - 0.8%
    * - SISO array
      - ``u_turbo.u_siso``
-     - 6,377 um²
+     - 6,370 um²
      - 7.3%
    * - Turbo control
      - ``u_turbo.u_ctrl``
@@ -333,7 +342,7 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 2.2%
    * - Turbo interleaver
      - ``u_turbo.u_qpp``
-     - 269 um²
+     - 271 um²
      - 0.3%
    * - Turbo networks
      - ``u_turbo.u_rd_net``, ``u_turbo.u_wr_net``
@@ -341,19 +350,19 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Turbo memories
      - ``u_turbo.u_mem``
-     - 807 um²
+     - 809 um²
      - 0.9%
    * - Turbo core glue
      - ``u_turbo``
-     - 479 um²
-     - 0.6%
+     - 477 um²
+     - 0.5%
    * - DMA
      - ``u_dma``
-     - 8,093 um²
+     - 8,091 um²
      - 9.3%
    * - Queue (fetch, checks, arbitration, job control, completion)
      - ``u_queue``
-     - 4,262 um²
+     - 4,266 um²
      - 4.9%
    * - Registers
      - ``u_regs``
@@ -365,11 +374,11 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 0.0%
    * - Top glue
      - ``u_rst_sync``, ``u_table_share`` and logic feeding several units
-     - 398 um²
+     - 404 um²
      - 0.5%
    * - Standard cells
      -
-     - 87,096 um²
+     - 87,188 um²
      - 100%
    * - Macros
      - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 24
@@ -378,13 +387,13 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Total
      -
-     - 127,490 um²
+     - 127,582 um²
      -
 
-The figures come from ``make synth`` with ``JOBS=4`` on commit ``b51cebc``,
+The figures come from ``make synth`` with ``JOBS=4`` on commit ``a3df16b``,
 whose RTL is that of this build, split by ``make area-units``, which fails
 unless the rows and macros add up to the cell area and macro count of the
-synthesis summary. They add up to 127,490.153 um² against 127,490.151 um²
+synthesis summary. They add up to 127,581.701 um² against 127,581.699 um²
 reported.
 
 Rate recovery is the largest unit, with 27.9% of the standard-cell area, and

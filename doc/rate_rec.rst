@@ -380,10 +380,13 @@ end of a pass and of the flush from registers (see Datapath). Neither adds a
 cycle per beat.
 
 In the ``make synth`` run of the physical design notes, on the RTL of this
-build, 30 of the top's 31 endpoints with negative slack before repair are in
-this unit. Twenty-nine are bits of ``head_q`` in the input stage, reached
-from ``need_q`` of the pass logic (worst −98.6 ps), and one is ``left_q`` of
-the pass logic (−3.1 ps). The layout estimate of the top is +48.0 ps.
+build, 48 of the top's 55 endpoints with negative slack before repair are in
+this unit. Forty-six are bits of ``main_q`` in slot 1 of the write stage,
+reached from ``write_count_q`` (worst −87.2 ps), and two are bits of
+``head_q`` in the input stage, reached from ``need_q`` of the pass logic
+(−40.8 ps). The layout estimate of the top is +30.2 ps. The run before the
+abort change had 30 endpoints here, 29 of them at
+``head_q`` (worst −98.6 ps).
 
 Earlier runs of the same target gave other pictures. Right after the two
 stages were added, no endpoint of ``u_ldpc.u_ctrl.u_land.u_rate_rec`` had
@@ -398,7 +401,7 @@ margin.
 
 The column buffers, saves and spares hold 27,024 bits (8 × 384 + 1,112 + 2
 × 160 elements of 6 bits). The input FIFO holds four entries of 577 bits,
-and the write stage one more run of 528 bits. The full top has 127,490 um²
+and the write stage one more run of 528 bits. The full top has 127,582 um²
 of cells in the ``make synth`` run of this build's RTL. It had 127,250 um²
 right after the two stages were added and 127,293 um² before them.
 

@@ -80,7 +80,7 @@ models.
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 | `make area` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before the LDPC and turbo sweeps were merged into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +48.0 ps, and every unit meets setup and hold at WC and BC after routing | `make synth`, `make pnr BLOCK=NAME` |
+| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +30.2 ps, and every unit meets setup and hold at WC and BC after routing | `make synth`, `make pnr BLOCK=NAME` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, each on the commit that `doc/physical.rst` names for it | `make pnr BLOCK=NAME` |
 | Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops, and both jobs pass from a random two-state start, every completion at the cycle of the RTL run | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.1 % of lines (4,809 of 4,854), 98.4 % of branches (1,985 of 2,018), 175 of 175 cover points hit | `make coverage` |
@@ -88,7 +88,7 @@ models.
 The clock is signed off by two figures: the layout estimate of `make synth`
 for the whole top at WC is 0 ps or more, and every unit laid out by
 `make pnr` has no negative setup or hold slack at WC and BC after routing.
-The slack before repair that `make synth` reports (-98.6 ps at 31 endpoints
+The slack before repair that `make synth` reports (-87.2 ps at 55 endpoints
 on the RTL of this build) is kept in `doc/physical.rst` with its worst
 paths, because it shows where logic depth sits. It is not a release check,
 because it is taken before any buffering and moves with every change
