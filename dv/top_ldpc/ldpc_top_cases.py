@@ -47,8 +47,8 @@ def shuffled_order(bg, z, layers, rng):
 
 
 # A warm-up job and three jobs behind it, BG1 with no filler and E = Ncb
-def loader_floor(group, z, blocks=(1, 3, 2, 3)):
-    return [job(name=f"{group}_{part}", z=z, num_cb=count, e=[66 * z] * count, **FIXED2)
+def loader_floor(group, z, blocks=(1, 3, 2, 3), qm=2):
+    return [job(name=f"{group}_{part}", z=z, qm=qm, num_cb=count, e=[66 * z] * count, **FIXED2)
             for part, count in zip(("warm", "a", "b", "c"), blocks)]
 
 
@@ -61,6 +61,25 @@ def loader_harq(group, z, first_buf):
             **FIXED2),
         job(name=f"{group}_b", z=z, num_cb=2, e=e, harq=2, rd_buf=first_buf + 1,
             wr_buf=first_buf + 2, **FIXED2),
+    ]
+
+
+# Rate recovery past two laps of the circular buffer at Z = 384, E = Ncb times laps rounded down to
+# a multiple of Qm. A HARQ group
+# sends one transport block three times, a first transmission and two combining jobs, each reading
+# the buffer the one before wrote.
+def loader_repeat(group, bg, laps, qm=2, first_buf=None, blocks=(2, 3, 2)):
+    e = int(laps * (SHAPE[bg]["cols"] - 2) * 384) // qm * qm
+    if first_buf is None:
+        return [job(name=f"{group}_{part}", bg=bg, qm=qm, num_cb=count, e=[e] * count, **FIXED2)
+                for part, count in zip(("warm", "a", "b"), blocks)]
+    return [
+        job(name=f"{group}_warm", bg=bg, qm=qm, num_cb=2, e=[e] * 2, harq=1, wr_buf=first_buf,
+            tb=group, **FIXED2),
+        job(name=f"{group}_a", bg=bg, qm=qm, num_cb=2, e=[e] * 2, harq=2, rd_buf=first_buf,
+            wr_buf=first_buf + 1, tb=group, **FIXED2),
+        job(name=f"{group}_b", bg=bg, qm=qm, num_cb=2, e=[e] * 2, harq=2, rd_buf=first_buf + 1,
+            wr_buf=first_buf + 2, tb=group, **FIXED2),
     ]
 
 
@@ -202,6 +221,25 @@ CASES = {
         job(name="floormixed_d", num_cb=3, e=[25344] * 3, **FIXED2),
         job(name="floormixed_e", z=352, e=[23232], **FIXED2),
     ],
+    # E of 2.5 and 4 times Ncb, so BG1 blocks take 1980 and 3168 input beats and BG2 blocks 1500
+    # and 2400. The floor group at Qm = 8 goes first, under the rule for E = Ncb, and two groups
+    # at exactly two laps and just past them follow it.
+    "loader_repetition": (loader_floor("floorqm8", 384, (1, 3, 2), qm=8) +
+                          loader_repeat("repeat200bg1", 1, 2, blocks=(1, 2)) +
+                          loader_repeat("repeat205bg1", 1, 2.05, blocks=(1, 2)) +
+                          loader_repeat("repeat250bg1", 1, 2.5) +
+                          loader_repeat("repeat400bg1", 1, 4) +
+                          loader_repeat("repeat250bg2", 2, 2.5) +
+                          loader_repeat("repeat400bg2", 2, 4) +
+                          loader_repeat("repeat250bg1harq", 1, 2.5, first_buf=0) +
+                          loader_repeat("repeat400bg1harq", 1, 4, first_buf=3) +
+                          loader_repeat("repeat250bg2harq", 2, 2.5, first_buf=6) +
+                          loader_repeat("repeat400bg2harq", 2, 4, first_buf=9) +
+                          loader_repeat("repeat250bg1qm8", 1, 2.5, 8, blocks=(2, 2)) +
+                          loader_repeat("repeat400bg1qm8", 1, 4, 8, blocks=(2, 2)) +
+                          loader_repeat("repeat250bg2qm8", 2, 2.5, 8, blocks=(2, 2)) +
+                          loader_repeat("repeat400bg2qm8", 2, 4, 8, blocks=(2, 2)) +
+                          loader_repeat("repeat400bg1qm8harq", 1, 4, 8, first_buf=12)),
     # At Z = 2 a code block carries 20 output bits, so every job has an even count of blocks.
     "loader_small_z": loader_floor("floorz2", 2, (2, 2, 4, 2)) + loader_floor("floorz16", 16) +
                       loader_floor("floorz36", 36),
