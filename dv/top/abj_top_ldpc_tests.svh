@@ -106,6 +106,110 @@
     return group.len() >= 4 && group.substr(0, 3) == "harq";
   endfunction
 
+  // Groups named repeat* take rate recovery past two laps of the circular buffer. The
+  // specification gives no LOADER_WAIT figure for them, so their count is printed, not judged.
+  function automatic bit repeat_group(string group);
+    return group.len() >= 6 && group.substr(0, 5) == "repeat";
+  endfunction
+
+  // LOADER LEAD
+  // LLR reads in 32-byte beats, first included and last excluded
+  typedef struct {
+    longint cycle;
+    longint first;
+    longint last;
+  } llr_burst_t;
+
+  // Result word 1 of a code block, watched at its top byte until DONE is written
+  typedef struct {
+    longint addr;
+    longint cycle;
+  } done_watch_t;
+
+  llr_burst_t  llr_bursts[$];
+  done_watch_t done_watch[$];
+  bit          lead_log = 1'b0;
+
+  always @(posedge clk) begin
+    if (lead_log && rst_n[0]) begin
+      if (axi_req[0].ar_valid && axi_rsp[0].ar_ready && axi_req[0].ar.id == 4'(IdLlr)) begin
+        llr_burst_t b;
+        b.cycle = cycle;
+        b.first = longint'(axi_req[0].ar.addr) & ~longint'(31);
+        b.last = b.first + 32 * (longint'(axi_req[0].ar.len) + 1);
+        llr_bursts.push_back(b);
+      end
+      foreach (done_watch[i])
+        if (done_watch[i].cycle < 0 && (abj_mem_read8(done_watch[i].addr) & 'h80) != 0)
+          done_watch[i].cycle = cycle;
+    end
+  end
+
+  // The expected word 1 has DONE set and its bytes start out complemented, so DONE reads 0 until
+  // the design writes the entry.
+  function automatic void watch_results(int number);
+    for (int r = 0; r < jobs[number].num_cb; r++) begin
+      longint addr = jobs[number].cb_addr + 16 * r + 7;
+      check(jobs[number].cb_word1[r][31] && (abj_mem_read8(addr) & 'h80) == 0,
+            $sformatf("loader: result word 1 of %s block %0d cannot show its write", jobs[number].label, r));
+      done_watch.push_back('{addr, -1});
+    end
+  endfunction
+
+  function automatic longint first_read(longint addr);
+    foreach (llr_bursts[i])
+      if (addr >= llr_bursts[i].first && addr < llr_bursts[i].last) return llr_bursts[i].cycle;
+    return -1;
+  endfunction
+
+  // The loader must start each code block of a group before the decoder has finished the block
+  // ahead of it, which the result write of that block bounds. A block counts as started at the
+  // first read of its first whole beat, because the last read of the block ahead can end in the
+  // beat that holds its first byte. A combining job is not judged at its first block, because its
+  // HARQ reads wait for the write-back of the job ahead.
+  function automatic void check_loader_lead(string group, int first_job, int first_case);
+    longint prev_done = -1;
+    string prev_name;
+    longint least = -1;
+    int pairs = 0;
+    int watched = 0;
+    longint input_beats = 0;
+    longint read_beats = 0;
+    for (int k = first_job; k < jobs.size(); k++) begin
+      ldpc_case_t s = ldpc_cases[first_case + k - first_job];
+      longint start = jobs[k].in_addr;
+      longint lo = jobs[k].in_addr & ~longint'(31);
+      longint hi = (jobs[k].in_addr + jobs[k].in_bytes + 31) & ~longint'(31);
+
+      // Beats read against beats of input, over the whole job
+      input_beats += (hi - lo) / 32;
+      foreach (llr_bursts[i])
+        if (llr_bursts[i].first >= lo && llr_bursts[i].last <= hi)
+          read_beats += (llr_bursts[i].last - llr_bursts[i].first) / 32;
+
+      for (int r = 0; r < s.num_cb; r++) begin
+        string name = $sformatf("%s block %0d", s.label, r);
+        longint read = first_read((start + 31) & ~longint'(31));
+        longint done = done_watch[watched++].cycle;
+        check(read >= 0 && done >= 0, $sformatf("loader %s: %s has no logged LLR read or result write", group, name));
+        if (prev_done >= 0 && read >= 0 && !(r == 0 && s.harq == 2)) begin
+          check(read < prev_done, $sformatf("loader %s: first read of %s at cycle %0d, after the result write of %s at %0d",
+                                            group, name, read, prev_name, prev_done));
+          if (least < 0 || prev_done - read < least) least = prev_done - read;
+          pairs++;
+        end
+        prev_done = done;
+        prev_name = name;
+        start += longint'(s.e[r]);
+      end
+    end
+    check(pairs > 0, $sformatf("loader %s: no pair of code blocks judged for the loader lead", group));
+    $display("loader %s: each block read at least %0d cycles before the result write of the block ahead, %0d pairs",
+             group, least, pairs);
+    $display("loader %s: %0d LLR beats read for %0d beats of input, %.2f reads per beat", group, read_beats,
+             input_beats, input_beats == 0 ? 0.0 : real'(read_beats) / real'(input_beats));
+  endfunction
+
   task automatic test_ldpc_loader();
     localparam int Latency = 100;
     int n = 0;
@@ -117,13 +221,24 @@
       int blocks = 0;
       int seen;
       int warm_z = ldpc_cases[n].z;
+      int first_job = jobs.size();
+      int first_case = n;
+      longint beats = 0;
       longint t0;
+      if (repeat_group(group)) begin
+        llr_bursts.delete();
+        done_watch.delete();
+        lead_log = 1'b1;
+      end
       submit_ldpc(0, ldpc_cases[n++]);
+      if (lead_log) watch_results(jobs.size() - 1);
       warm_lo = jobs[jobs.size()-1].in_addr & ~longint'(31);
       warm_hi = jobs[jobs.size()-1].in_addr + jobs[jobs.size()-1].in_bytes;
       while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group) begin
         blocks += ldpc_cases[n].num_cb;
+        for (int r = 0; r < ldpc_cases[n].num_cb; r++) beats += (longint'(ldpc_cases[n].e[r]) + 31) / 32;
         submit_ldpc(0, ldpc_cases[n++]);
+        if (lead_log) watch_results(jobs.size() - 1);
       end
       reg_write(RegLoaderWaitClr, 0);
       seen = llr_ar_count;
@@ -138,12 +253,12 @@
       end
       wait_cycles(0, Latency + 16 + 50);
 
-      // The warm-up block of a floor group at Z of 128 or more lands for longer than the decoder
+      // The warm-up block of a floor or repeat group at Z of 128 or more lands for longer than the decoder
       // takes to load its edge list, so the count must have moved. A small block can land before
       // the edge list is in, and then the decoder never waits for it.
       reg_read(RegLoaderWait, wait_cycles_seen);
       $display("loader %s: LOADER_WAIT %0d cycles for the warm-up block", group, wait_cycles_seen);
-      if (floor_group(group) && warm_z >= 128)
+      if ((floor_group(group) || repeat_group(group)) && warm_z >= 128)
         check(wait_cycles_seen != 0, $sformatf("loader %s: LOADER_WAIT did not count the warm-up block",
                                                group));
       reg_write(RegLoaderWaitClr, 0);
@@ -155,6 +270,11 @@
       if (floor_group(group) || harq_group(group))
         check(wait_cycles_seen == 0, $sformatf("loader %s: LOADER_WAIT %0d, the specification allows 0",
                                                group, wait_cycles_seen));
+      if (repeat_group(group)) begin
+        lead_log = 1'b0;
+        $display("loader %s: %.1f input beats per block after the warm-up", group, real'(beats) / real'(blocks));
+        check_loader_lead(group, first_job, first_case);
+      end
     end
   endtask
 
