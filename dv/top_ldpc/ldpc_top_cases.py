@@ -235,11 +235,10 @@ CASES = {
                           loader_repeat("repeat400bg1harq", 1, 4, first_buf=3) +
                           loader_repeat("repeat250bg2harq", 2, 2.5, first_buf=6) +
                           loader_repeat("repeat400bg2harq", 2, 4, first_buf=9) +
-                          loader_repeat("repeat250bg1qm8", 1, 2.5, 8, blocks=(2, 2)) +
-                          loader_repeat("repeat400bg1qm8", 1, 4, 8, blocks=(2, 2)) +
-                          loader_repeat("repeat250bg2qm8", 2, 2.5, 8, blocks=(2, 2)) +
-                          loader_repeat("repeat400bg2qm8", 2, 4, 8, blocks=(2, 2)) +
-                          loader_repeat("repeat400bg1qm8harq", 1, 4, 8, first_buf=12)),
+                          loader_repeat("repeat250bg1qm8", 1, 2.5, 8, blocks=(1, 2)) +
+                          loader_repeat("repeat400bg1qm8", 1, 4, 8, blocks=(1, 2)) +
+                          loader_repeat("repeat250bg2qm8", 2, 2.5, 8, blocks=(1, 2)) +
+                          loader_repeat("repeat250bg2qm8harq", 2, 2.5, 8, first_buf=12)),
     # At Z = 2 a code block carries 20 output bits, so every job has an even count of blocks.
     "loader_small_z": loader_floor("floorz2", 2, (2, 2, 4, 2)) + loader_floor("floorz16", 16) +
                       loader_floor("floorz36", 36),

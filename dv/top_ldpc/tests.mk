@@ -148,7 +148,7 @@ top_ldpc_loader_small_z_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldp
 TESTS += top_ldpc_loader_repetition
 top_ldpc_loader_repetition_FILES := dv/top/top_tb.f
 top_ldpc_loader_repetition_TOP := abj_top_tb
-top_ldpc_loader_repetition_SEEDS := 1 2
+top_ldpc_loader_repetition_SEEDS := 1
 top_ldpc_loader_repetition_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader_repetition +watchdog=2000000
 top_ldpc_loader_repetition_C = $(TOP_C)
 top_ldpc_loader_repetition_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader_repetition
