@@ -260,6 +260,15 @@ set-up of the test.
    * - ``top_ldpc_loader_small_z``
      - The floor groups at Z = 2, 16 and 36. LOADER_WAIT after the first block
        must be 0, and the count per block is printed
+   * - ``top_ldpc_loader_repetition``
+     - Z = 384, two iterations and 100 cycles of memory latency, bit-exact
+       with the model. BG1 and BG2 at E of 2.5 and 4 times Ncb with Qm = 2,
+       with and without HARQ combining, BG1 at 2 and 2.05 times Ncb, and
+       Qm = 8 at 2.5 and 4 times Ncb (BG1) and 2.5 times Ncb (BG2, also with
+       combining). Each code block must be read before the block ahead of it
+       has its result written, also across jobs. LOADER_WAIT and the LLR
+       beats read per input beat are printed. A floor group at Qm = 8 must
+       read 0 after the first block
    * - ``top_ldpc_lifting_classes``
      - Both graphs below Z = 128, at multiples of 128, at 320 and 352, and at
        other sizes from 144 to 288
@@ -527,10 +536,16 @@ Limits
   the next block's buffer, are not compared, because the specification gives
   them no value.
 * LOADER_WAIT after the first block is judged only for the groups named
-  ``floor*`` and ``harq*``. The count of the first block after an idle engine
-  must be above 0 in the floor groups at Z of 128 or more, as a check that the
-  counter counts. A small block can land before the decoder has loaded the
-  job's edge list, and then the decoder never waits for it.
+  ``floor*`` and ``harq*``, because the specification gives a figure for
+  E = Ncb only. The count of the first block after an idle engine must be
+  above 0 in the floor and ``repeat*`` groups at Z of 128 or more, as a check
+  that the counter counts. A small block can land before the decoder has
+  loaded the job's edge list, and then the decoder never waits for it.
+* The loader's lead in the ``repeat*`` groups is judged from the bus, as the
+  first read of a block's first whole beat against the write of DONE in the
+  result of the block ahead. This bounds the end of that block's decode from
+  above only. The first block of a combining job is not judged, because its
+  HARQ reads wait for the write-back of the job ahead.
 * A hardware set and a software clear of one ERR_STATUS bit in the same cycle
   is not aimed at.
 * The port collector counts a shift value for every running job of the same

@@ -69,6 +69,14 @@ a test name followed by ``#`` and the reason. Failing runs of a listed test are
 printed as KNOWN-FAIL and kept out of the count, and a listed test that passes
 is printed as KNOWN-PASS so that its line can be removed.
 
+A throughput count is judged only where the specification gives its figure.
+LOADER_WAIT must read 0 for E = Ncb. ``top_ldpc_loader_repetition`` takes E
+past two laps of the circular buffer, where the specification gives none, so
+it judges the decoded data and the loader's lead over the decoder and prints
+LOADER_WAIT with the LLR beats read per input beat. Past two laps the engine
+read every input beat Qm times at Qm 2 and 8, and the decoder then waited for
+the loader at two iterations (``README.md``, Known issues).
+
 Elaboration
 -----------
 
