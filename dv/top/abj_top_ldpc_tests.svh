@@ -175,6 +175,7 @@
     int watched = 0;
     longint input_beats = 0;
     longint read_beats = 0;
+    longint first_done = -1;
     for (int k = first_job; k < jobs.size(); k++) begin
       ldpc_case_t s = ldpc_cases[first_case + k - first_job];
       longint start = jobs[k].in_addr;
@@ -198,6 +199,7 @@
           if (least < 0 || prev_done - read < least) least = prev_done - read;
           pairs++;
         end
+        if (first_done < 0) first_done = done;
         prev_done = done;
         prev_name = name;
         start += longint'(s.e[r]);
@@ -208,6 +210,9 @@
              group, least, pairs);
     $display("loader %s: %0d LLR beats read for %0d beats of input, %.2f reads per beat", group, read_beats,
              input_beats, input_beats == 0 ? 0.0 : real'(read_beats) / real'(input_beats));
+    if (watched > 1 && first_done >= 0 && prev_done > first_done)
+      $display("loader %s: a code block finished every %.0f cycles over %0d blocks", group,
+               real'(prev_done - first_done) / real'(watched - 1), watched);
   endfunction
 
   task automatic test_ldpc_loader();
