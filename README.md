@@ -159,8 +159,19 @@ corruption or a hang.
   reference (a read past the end of an array, an undriven bit), so for those
   bits they prove less than those of `abj_regs` and `abj_dispatch`
   (`tools/README.rst`).
-* Repetition past two laps of the circular buffer has not been measured for
-  loader throughput (`doc/rate_rec.rst`).
+* Past two laps of the circular buffer (E above 2·Ncb) the engine reads
+  every LLR beat of a code block Qm times, as seen at Qm = 2 and 8, so
+  loading a block takes about Qm·E/32 cycles and 390 to 560 more. This is
+  longer than the decoder spends on a block at two iterations, so the
+  decoder waits for the loader. At E = 2·Ncb (BG1, Qm = 2) each beat is read
+  once and the decoder does not wait. At Z = 384 and 100 cycles of latency,
+  a BG1 block with Qm = 2 finished every 3,366 cycles at 2·Ncb, 4,432 at
+  2.5·Ncb and 6,806 at 4·Ncb. LOADER_WAIT per block after the first was
+  about 480 at 2.05·Ncb (BG1), 1,200 at 2.5·Ncb and 3,000 (BG2) to 3,570
+  (BG1) at 4·Ncb with Qm = 2, 770 to 990 more with HARQ combining, and
+  10,230 to 22,530 with Qm = 8 (`top_ldpc_loader_repetition`). The
+  specification gives a loader figure for E = Ncb only, and there the
+  decoder did not wait, at Qm = 8 as well.
 
 The tests listed in `dv/known_issues.list` run in every CI pass and are
 reported apart, and so are the formal tasks in `formal/known_issues.list`.
