@@ -476,13 +476,15 @@ $(GATE_DIR)/abj_gate_xprobe.sv: $(GATE_DIR)/abj_top_netlist.v dv/gate/xprobe.py 
 	$(PYTHON) dv/gate/xprobe.py $< $@ $(if $(GATE_XPROBE_SKIP),--skip '$(GATE_XPROBE_SKIP)')
 
 # The RTL top of the test's file list is swapped for the package files, the netlist and its wrapper.
+# The unknown-value checks bind into RTL modules that the flat netlist does not have, so they stay out.
+GATE_RTL_ONLY := dv/common/abj_xcheck.sv
 $(GATE_DIR)/%.f: $(GATE_DIR)/abj_top_netlist.v $(if $(GATE_XPROBE),$(GATE_DIR)/abj_gate_xprobe.sv) FORCE
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	@grep -qx -- '-f rtl/abj_top.f' $($*_RTL) || { echo "gate: $($*_RTL) does not list rtl/abj_top.f"; exit 1; }
 	@{ echo $(SIM_GATE_OPTIONS); printf '%s\n' $(GATE_CELLS); ls rtl/macros/*.sv; grep '_pkg\.sv$$' rtl/abj_top.f; \
 	  echo $(GATE_DIR)/abj_top_netlist.v; \
 	  $(if $(GATE_XPROBE),echo +define+ABJ_GATE_XPROBE; echo $(GATE_DIR)/abj_gate_xprobe.sv;) \
-	  echo dv/gate/abj_top.sv; grep -vx -- '-f rtl/abj_top.f' $($*_RTL); } > $@
+	  echo dv/gate/abj_top.sv; grep -vx -e '-f rtl/abj_top.f' $(addprefix -e ,$(GATE_RTL_ONLY)) $($*_RTL); } > $@
 
 gate: $(GATE_RUNS)
 	@pass=0; fail=0; for r in $(GATE_RUNS); do \
