@@ -824,13 +824,6 @@ Earlier still, ``no_table_job_q`` of ``abj_job_ctrl`` loaded an unwritten
 entry of the dispatch queue on every cycle. The entries are now reset, and
 the register loads only with a no-table completion.
 
-The probe below still names flops that turn X after being known in the
-passing runs: the lane modes, segment reach and input head of rate recovery
-while idle (loaded from registers without reset), the read data head of the
-DMA, the turbo input registers while the LDPC engine owns the macros, and
-lane signs from cycle 3,446. Where these could reach a decision was not
-traced, and both job tests pass with them.
-
 ``make gate GATE_XPROBE=1`` adds a probe, written by ``dv/gate/xprobe.py``
 from the netlist, that prints the first cycle at which each flop turns X after
 being known, for the first 400 such flops. ``GATE_XPROBE_SKIP`` takes a
@@ -838,6 +831,197 @@ regular expression of flop names to leave out. The probe only prints, so a run
 passes or fails as it would without it. To find why a flop turned X, we
 printed the nets of its input cone at the cycle before and followed the X
 inputs back to the flops and macro outputs that carry them.
+
+Flops that turn X after being known
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The probe still names flops that turn X after being known in the passing
+runs: the lane modes, segment reach and input head of rate recovery
+while idle (loaded from registers without reset), the read data head of the
+DMA, the turbo input registers while the LDPC engine owns the macros, and
+lane signs from cycle 3,446. The stored logs of the last gate-level runs were
+made without the probe, so we took the groups from the list above and matched
+them to flop names of the netlist. The read data head of the DMA can be
+either of two heads of the read path, so both were traced. We then traced
+each group in the RTL to every register, valid, handshake, address and
+output it can load.
+
+Every group is read only under a qualifier that is known from reset on and
+is deasserted whenever the value can be X. None of them can reach a
+decision, and no RTL fault was found. The RTL simulation shows the same X
+values, because all of these registers are loaded without reset or from a
+read of an unwritten word. The gate-level runs were not repeated for this.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Flops
+     - X while
+     - Read only under
+   * - Rate recovery lane modes
+     - ``mode_q`` of ``abj_rr_input``
+     - from reset to the first code block, because they follow ``qm_q`` of
+       ``abj_rate_rec``, which loads only with a code block
+     - a taken beat (``take`` with ``drain_i`` low). A beat comes only for an
+       outstanding read (``no_beat_when_idle_a``), and ``mode_q`` is known by
+       the cycle in which the block's first read request is offered.
+   * - Rate recovery input head
+     - ``head_q`` of ``abj_rr_input``
+     - while the input FIFO is empty, when it follows the beat on the input
+     - ``head_valid_o`` (FIFO count not zero), which rises at the same clock
+       edge at which ``head_q`` takes the beat. ``abj_rr_pass`` reads the head
+       only under ``pass_fire``, which contains it.
+   * - Rate recovery segment reach
+     - ``need_q`` of ``abj_rr_pass``
+     - while idle before the first setup, because it reloads from the setup
+       outputs, which have no reset
+     - ``pass_fire`` with the stream active. ``need_q`` reloads in the
+       ``StPassInit`` cycle, one cycle before the pass can fire.
+   * - DMA read buffer list head
+     - ``head_q`` of ``abj_dma_rd``
+     - after a client's last landed beat is popped, when it follows the link
+       of that beat, which is never written
+     - a pop of that client (``pop_valid`` and ``pop_hit``), which needs a
+       landed beat (``count_q`` not zero) in the same cycle. The head of a
+       non-empty list is the slot of a push into an empty list or a link
+       written behind a live tail.
+   * - DMA record head
+     - ``head_q`` of ``abj_dma_rd_out``
+     - while no burst record waits, when it follows the record input
+     - a selected beat of that client without flush, which needs a valid head
+       (``record_empty`` low). A flush takes no field of the record, and the
+       realign stage reads ``s1_offset`` only without flush.
+   * - Turbo inputs
+     - ``f3_in_q`` and ``f3_ls_q`` of ``abj_turbo_core``
+     - whenever the pool read data is not a turbo read, which includes all of
+       the time that the LDPC engine owns the macros
+     - ``siso_in_valid`` (``f3_valid_q`` and not ``f3_pass_q``), under which
+       alone the SISO lanes load their inputs, and the pass write of column 3
+       (``f3_valid_q`` and ``f3_pass_q``). ``f3_valid_q`` is the reset fetch
+       valid three cycles late, and the turbo engine fetches only in its own
+       job. The read rows go to the macros only with their enables.
+   * - Lane signs
+     - ``sign_q`` of ``abj_cn_lane``
+     - at degree-1 edges from the second iteration on, because those edges
+       never write the sign memory (``sign_we_o`` is low for them)
+     - the Q stage of a core edge (``q_load_i`` with ``q_deg1_i`` low). The
+       edge kind is loaded with the same accept as the sign, and a degree-1
+       edge takes its sign from the record and the posterior instead.
+
+That the lane signs turn X at cycle 3,446 because of degree-1 sign reads is
+our reading of the RTL. It fits a read in the second iteration of the first
+code block, but it was not confirmed against the netlist.
+
+Unknown-value checks
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/common/abj_xcheck.sv`` holds one assertion per consumer, bound into the
+RTL modules above and into the sign memory write of ``abj_ldpc_sched``. It is
+listed in ``dv/top/top_tb.f``, so every top-level test runs it. Wherever the
+qualifier is asserted, the value must be known (``!$isunknown``). The lane
+modes are checked themselves, because in the RTL an ``if`` on an X mode takes
+its else branch and leaves the beat's counts known. ``make gate`` leaves the
+file out, because the netlist has none of these modules.
+
+At the end of a run each check prints an ``xcheck:`` line with the number of
+qualifier cycles on which the value was taken and the number of cycles with
+the qualifier deasserted and the value X, both summed over lanes, streams and
+clients. A check can fail only in the simulator, because Verilator runs two
+states, where ``$isunknown`` is never true. These runs of
+``make build/test/poppy/NAME/1.result`` passed with the checks in:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - ``top_ldpc_single_cb``
+     - ``top_turbo_k40_k6144``
+     - ``top_random``
+     - ``top_harq_rv_chain``
+   * - Rate recovery lane modes
+     - 1,892 taken, 889 X
+     - 0 taken, 28,592 X
+     - 2,004 taken, 1,500 X
+     - 504 taken, 957 X
+   * - Rate recovery input head
+     - 1,986 taken, 936 X
+     - 0 taken, 28,593 X
+     - 3,948 taken, 1,566 X
+     - 763 taken, 1,023 X
+   * - Rate recovery segment reach
+     - 4,784 taken, 118,012 X
+     - 0 taken, 228,736 X
+     - 6,136 taken, 1,374,900 X
+     - 1,416 taken, 248,354 X
+   * - DMA read buffer list head
+     - 2,019 taken, 48,293 X
+     - 1,766 taken, 86,035 X
+     - 15,299 taken, 80,787 X
+     - 2,232 taken, 73,942 X
+   * - DMA record head
+     - 2,019 taken, 47,205 X
+     - 1,766 taken, 85,997 X
+     - 15,299 taken, 46,543 X
+     - 2,232 taken, 57,985 X
+   * - Turbo SISO inputs
+     - 0 taken, 23,034 X
+     - 18,817 taken, 9,506 X
+     - 30,086 taken, 255,792 X
+     - 0 taken, 50,273 X
+   * - Lane signs at a core edge
+     - 1,673,088 taken, 756,992 X
+     - 0 taken, 3,659,904 X
+     - 10,081,024 taken, 7,490,560 X
+     - 2,308,352 taken, 1,679,744 X
+   * - Sign memory writes
+     - 13,071 taken, 2,115 X
+     - 0 taken, 28,593 X
+     - 78,758 taken, 1,987 X
+     - 18,034 taken, 1,666 X
+
+The same four tests pass under Verilator with the checks built in
+(``make build/test/verilator/NAME/1.result``), which shows only that they
+compile and hold there.
+
+To show that the checks can fail, we applied each of the deliberate test bugs
+below to a scratch copy of the repository, never committed, and ran one test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Test
+     - Result
+   * - ``abj_rr_input`` takes Qm from a copy of ``qm_q`` loaded in
+       ``StPassInit``
+     - ``top_ldpc_single_cb``
+     - fails on ``lane_modes_known_a``, the only assertion to fail. The
+       first job then decodes wrong, and the comparison with the C model
+       fails too.
+   * - ``need_q`` of ``abj_rr_pass`` reloads while idle only, not at the
+       start of a pass
+     - ``top_ldpc_single_cb``
+     - fails on ``stream_known_a`` and the existing pass checks, then the
+       watchdog
+   * - ``head_q`` of ``abj_dma_rd`` ignores a push into a one-beat list that
+       is popped in the same cycle
+     - ``top_ldpc_single_cb``
+     - fails on ``pop_slot_known_a`` and ``pop_landed_a`` with the read
+       buffer's address checks, then the watchdog
+   * - the select of ``abj_dma_rd_out`` takes a client without a valid head
+     - ``top_ldpc_single_cb``
+     - fails on ``select_known_a``, ``record_known_a`` and
+       ``realign_known_a`` with the arbiter and pop checks, then the watchdog
+   * - ``abj_turbo_core`` no longer zeroes the a-priori input of the first
+       half-iteration
+     - ``top_turbo_k40_k6144``
+     - fails on ``siso_in_known_a`` with the SISO's extrinsic and beta checks
+   * - ``abj_ldpc_sched`` no longer zeroes the signs of the first iteration
+     - ``top_ldpc_single_cb``
+     - fails on ``sign_known_a`` alone. All three jobs decode equal to the C
+       model, so without the check the RTL run passes. This is the fault that
+       the gate-level run found earlier.
 
 Run time
 ~~~~~~~~
