@@ -980,7 +980,10 @@ states, where ``$isunknown`` is never true. These runs of
      - 78,758 taken, 1,987 X
      - 18,034 taken, 1,666 X
 
-The same four tests pass under Verilator with the checks built in
+All 60 top-level tests also passed at seed 1 under the simulator with the
+checks in, and the qualifier of every check was asserted in them.
+
+The four tests above pass under Verilator with the checks built in
 (``make build/test/verilator/NAME/1.result``), which shows only that they
 compile and hold there.
 
