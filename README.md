@@ -149,11 +149,16 @@ corruption or a hang.
   including `turbo_siso_saturated` with every input at +-31 and scaling off
   (largest spread 574, largest stored beta 313). Their widths rest on the spread bound
   in `doc/turbo_siso.rst`, which is asserted.
-* The gate-level probe (`make gate GATE_XPROBE=1`) names flops that turn X
-  after being known in the passing runs from unknown flops (rate-recovery
-  lane modes while idle, the DMA read data head, the turbo inputs while the
-  LDPC engine owns the macros). Where these could reach a decision was not
-  traced (`doc/physical.rst`, Gate level).
+* Some flops turn X after being known in the gate-level runs from unknown
+  flops: the lane modes, segment reach and input head of rate recovery before
+  the first code block, the list and record heads of the DMA read path, the
+  turbo fetch registers while the LDPC engine owns the macros, and the
+  check-node signs of degree-1 edges. Each is read only under a qualifier
+  that is known from reset on and deasserted while the value can be X, so
+  none reaches a decision (`doc/physical.rst`). The assertions of
+  `dv/common/abj_xcheck.sv` check this in every top-level test under the
+  simulator. They cannot fail under Verilator, which runs two states, and
+  they do not run on the netlist.
 * The equivalence checks of `abj_dma`, `abj_queue`, `abj_turbo_core`,
   `abj_cb_ctrl` and `abj_ldpc_core` let any value stand for an x of the
   reference (a read past the end of an array, an undriven bit), so for those
