@@ -74,6 +74,8 @@
     int           k;              // turbo block size
     longint       posted;         // cycle at which the descriptor was placed
     bit           live;
+    int           may_stop;       // bit per status (ABORTED, TIMEOUT) that may replace the model's
+    bit           harq_written;   // a stopped job that reports its HARQ buffer complete
   } job_t;
 
   ldpc_case_t ldpc_cases[$];
@@ -101,6 +103,7 @@
   longint     bytes_checked = 0;  // expected bytes compared with memory
   int         sent_blocks = 0;    // jobs whose expected output equals the block sent
   int         ack_interval = 64;
+  bit         timed_ack = 1'b1;   // the acknowledge process below runs, else the test acknowledges
   bit         bus_busy = 1'b0;
   longint     next_addr = DataBase;
   longint     code_table[2];
@@ -310,6 +313,8 @@
     j.k = 0;
     j.posted = 0;
     j.live = 1'b1;
+    j.may_stop = 0;
+    j.harq_written = 1'b0;
     return j;
   endfunction
 
@@ -665,9 +670,27 @@
     jobs[number].expect_status = status;
   endfunction
 
+  // A job that may have been stopped by an abort or a timeout of the test. An LDPC job with HARQ
+  // reports HARQ_INCOMPLETE unless every write to its buffer returned OKAY, and then the buffer
+  // must hold the model's values.
+  function automatic bit stop_allowed(job_t j, int status);
+    return status < 32 && j.may_stop[status];
+  endfunction
+
+  function automatic void accept_stop(int number, int status, bit harq_incomplete);
+    $display("[%0d] %s (ring %0d index %0d) stopped with %s, which the test allows", cycle, jobs[number].label,
+             jobs[number].ring, jobs[number].index, status_name(status));
+    expect_stopped(number, status);
+    if (jobs[number].opcode != OpLdpc) return;
+    jobs[number].entry[58] = jobs[number].harq != 0 && harq_incomplete;
+    jobs[number].harq_written = jobs[number].harq_bytes > 0 && !harq_incomplete;
+  endfunction
+
   // HARQ ORDER
   // HARQ reads of a job wait for the B responses of every HARQ write of the jobs started before it.
-  // All jobs of these tests run on ring 0, so start order is submission order.
+  // Jobs are numbered in submission order, which is start order on one ring. Across rings a job
+  // with a higher number can start first, but then every HARQ read of it has returned before the
+  // other job writes, so the check below still holds.
   function automatic int harq_writer(longint a);
     foreach (jobs[n])
       if (jobs[n].harq_bytes > 0 && a >= jobs[n].harq_wr_addr && a < jobs[n].harq_wr_addr + jobs[n].harq_bytes)
@@ -748,7 +771,8 @@
       if (pass == 0 && j.out_bytes == 0 || pass == 1 && j.num_cb == 0 || pass == 2 && j.harq_bytes == 0) continue;
       for (longint a = lo; a < hi; a++) begin
         byte seen = byte'(abj_mem_read8(a));
-        bit expected = expect_byte.exists(a) && allow_job.exists(a) && allow_job[a] == number && j.expect_status < 0;
+        bit expected = expect_byte.exists(a) && allow_job.exists(a) && allow_job[a] == number &&
+                       (j.expect_status < 0 || pass == 2 && j.harq_written);
         byte mask = expect_mask.exists(a) ? expect_mask[a] : 8'hFF;
         if (expected) bytes_checked++;
         if (expected && ((seen ^ expect_byte[a]) & mask) != 0 ||
@@ -863,6 +887,10 @@
     j = jobs[number];
     tag = $sformatf("%s (ring %0d index %0d)", j.label, ring, j.index);
     status_seen[w[35:32]]++;
+    if (stop_allowed(j, int'(w[39:32])) && j.expect_status < 0 && w[39:32] != j.entry[39:32]) begin
+      accept_stop(number, int'(w[39:32]), w[58]);
+      j = jobs[number];
+    end
     $display("[%0d] completion %s: %s, %0d code blocks, %0d iterations (largest %0d), syndrome weight %0d, TB CRC %0d, CB CRC %0d",
              cycle, tag, status_name(int'(w[39:32])), w[95:80], w[111:96], w[119:112], w[159:128], w[56], w[57]);
     if (w[79:64] != 16'(j.index))
@@ -901,7 +929,7 @@
   initial begin
     forever begin
       wait_cycles(0, ack_interval);
-      if (!jobs_on) continue;
+      if (!jobs_on || !timed_ack) continue;
       while (bus_busy) @(negedge clk);
       bus_busy = 1'b1;
       if (rst_n[0] && cpl_count != cpl_acked) begin
