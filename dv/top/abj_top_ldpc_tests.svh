@@ -340,6 +340,7 @@
       "harq_faults": test_harq_faults();
       "ldpc_faults": test_ldpc_faults();
       "ldpc_stopped": test_ldpc_stopped();
+      "soak": test_soak();
       default: test_ldpc_directed();
     endcase
   endtask

@@ -771,7 +771,7 @@ module abj_top_tb;
 `include "abj_top_check_tests.svh"
 
   // TEST SELECTION
-  // Test names that start with ldpc_ or turbo_, and harq, run jobs against the job models on
+  // Test names that start with ldpc_ or turbo_, harq and soak run jobs against the job models on
   // instance 0. Every other name is a front-end test.
   typedef enum int {
     KindNone,
@@ -786,7 +786,8 @@ module abj_top_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ring_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("cases=%s", case_dir));
-    if (test_name.substr(0, 4) == "ldpc_" || test_name == "harq" || test_name == "harq_faults") begin
+    if (test_name.substr(0, 4) == "ldpc_" || test_name == "harq" || test_name == "harq_faults" ||
+        test_name == "soak") begin
       watchdog_limit = 500_000;
       test_kind = KindLdpc;
     end else if (test_name.substr(0, 5) == "turbo_") begin
@@ -882,5 +883,6 @@ module abj_top_tb;
 `include "abj_top_ldpc_tests.svh"
 `include "abj_top_turbo_tests.svh"
 `include "abj_top_fault_tests.svh"
+`include "abj_top_soak_tests.svh"
 
 endmodule

@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "top_ldpc"))
+import ldpc_top_cases as cases  # noqa: E402
+
+SHAPE = cases.SHAPE
+LIFTING_SIZES = sorted({a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if a << j <= 384})
+QM = (1, 2, 4, 6, 8)
+
+
+# Small sizes are drawn more often, because a Z = 384 block takes several thousand cycles per
+# iteration in simulation.
+def draw_z(rng):
+    if rng.random() < 0.2:
+        return int(rng.choice([z for z in LIFTING_SIZES if z >= 208]))
+    return int(rng.choice([z for z in LIFTING_SIZES if z < 208]))
+
+
+def draw_shape(rng, harq):
+    bg = int(rng.choice([1, 2]))
+    z = draw_z(rng)
+    k = SHAPE[bg]["sys"] * z
+    n = (SHAPE[bg]["cols"] - 2) * z
+    num_cb = int(rng.choice([1, 1, 2, 3, 4]))
+    l_cb = 24 if num_cb > 1 else 0
+    low = 2 * z + 1 + l_cb
+    for _ in range(1000):
+        kprime = k if rng.random() < 0.3 else int(rng.integers(low, k + 1))
+        total = num_cb * (kprime - l_cb)
+        if total % 8 == 0 and total >= 40:
+            break
+    else:
+        return None
+    ncb = 0 if rng.random() < 0.6 else int(rng.integers(k - 2 * z, n + 1))
+    return dict(bg=bg, z=z, kprime=kprime, num_cb=num_cb, ncb=ncb,
+                tb_crc16=int(rng.integers(0, 2)), harq=harq)
+
+
+def draw_e(rng, shape, qm, allow_zero):
+    ncb = shape["ncb"] or (SHAPE[shape["bg"]]["cols"] - 2) * shape["z"]
+    low = max(shape["kprime"] // 2, 2 * qm)
+    high = max(low + qm, min(2 * ncb, 12000))
+    e = []
+    for _ in range(shape["num_cb"]):
+        if allow_zero and shape["num_cb"] > 1 and rng.random() < 0.15:
+            e.append(0)
+        else:
+            e.append(qm * int(rng.integers(low // qm, high // qm + 1)))
+    return e
+
+
+def draw_decode(rng, shape):
+    stop = int(rng.integers(0, 4))
+    layers = 0
+    if rng.random() < 0.15:
+        layers = int(rng.integers(4, SHAPE[shape["bg"]]["rows"] + 1))
+    order = None
+    if rng.random() < 0.15:
+        order = cases.shuffled_order(shape["bg"], shape["z"], layers, rng)
+    return dict(offset=int(rng.integers(0, 4)), stop_syn=stop & 1, stop_crc=stop >> 1,
+                maxit=int(rng.integers(1, 9)), layers=layers, order=order)
+
+
+def plain_jobs(rng, count):
+    jobs = []
+    while len(jobs) < count:
+        shape = draw_shape(rng, 0)
+        if shape is None:
+            continue
+        qm = int(rng.choice(QM))
+        jobs.append(cases.job(name=f"plain{len(jobs)}", qm=qm, rv=int(rng.integers(0, 4)),
+                              e=draw_e(rng, shape, qm, True), snr_db=float(rng.uniform(-1.0, 6.0)),
+                              **shape, **draw_decode(rng, shape)))
+    return jobs
+
+
+# A first transmission at rv 0 and one or two combining retransmissions of the same transport
+# block. The buffer numbers are placeholders, the testbench gives each run of a process its own
+# buffers.
+def harq_processes(rng, count):
+    jobs = []
+    process = 0
+    while process < count:
+        shape = draw_shape(rng, 1)
+        if shape is None:
+            continue
+        steps = int(rng.choice([2, 3]))
+        snr = float(rng.uniform(-3.0, 3.0))
+        for step, rv in enumerate((0, 2, 3)[:steps]):
+            qm = int(rng.choice(QM))
+            shape["harq"] = 1 if step == 0 else 2
+            jobs.append(cases.job(name=f"harq{process}_step{step}", tb=f"process{process}", qm=qm, rv=rv,
+                                  rd_buf=-1 if step == 0 else 0, wr_buf=0,
+                                  e=draw_e(rng, shape, qm, step > 0), snr_db=snr,
+                                  **shape, **draw_decode(rng, shape)))
+        process += 1
+    return jobs
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the LDPC job pool of the top-level soak test.")
+    parser.add_argument("--out", default="build/test/top_soak")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--plain", type=int, default=48, help="LDPC jobs without HARQ")
+    parser.add_argument("--processes", type=int, default=12, help="HARQ processes")
+    args = parser.parse_args()
+    rng = np.random.default_rng([args.seed, 5033])
+    jobs = plain_jobs(rng, args.plain) + harq_processes(rng, args.processes)
+    count = cases.write_case(pathlib.Path(args.out) / "pool", jobs, rng)
+    print(f"pool: {count} jobs, {args.processes} HARQ processes")
+
+
+if __name__ == "__main__":
+    main()
