@@ -350,6 +350,41 @@ HARQ tests
        HARQ_INCOMPLETE is expected for the jobs with HARQ on, and 0 for the
        others
 
+Soak test
+---------
+
+``top_soak`` draws its stream from a pool of LDPC jobs that
+``dv/top/soak_cases.py`` writes: 48 jobs without HARQ and 12 HARQ processes of
+two or three transmissions, at lifting sizes from the whole table (Z of 208
+and above for a fifth of the jobs), both graphs, one to four code blocks,
+filler, limited buffers, every modulation order and rv, E = 0 blocks,
+partial layers and shuffled order tables. The seed then sets the ring of each
+job, the mix and the events:
+
+* LDPC jobs from the pool, HARQ transmissions, turbo blocks of any K,
+  failing descriptors and CODE_LOAD of identical table copies or of headers
+  that fail the check, on all four rings. A HARQ process stays on one ring,
+  and each run of it writes buffers of its own.
+* New memory latency, backpressure and reordering every 25 jobs, and new
+  ring priorities now and then.
+* Three or more aborts of a ring with jobs pending. Each pending job of the
+  ring ends OK against the model or ABORTED, and the HARQ processes of the
+  ring start again.
+* Two timeout windows. A turbo job whose inputs are held back past
+  JOB_TIMEOUT must end TIMEOUT, and the jobs pending in the window end OK
+  against the model or TIMEOUT. No HARQ job is pending in a window.
+* Acknowledges follow ``irq_o`` with IRQ_THRESHOLD and IRQ_TIMER drawn from
+  the seed, sometimes for part of the entries. Bursts of failing descriptors
+  while acknowledges are held fill the completion ring. ``irq_o`` must follow
+  the count and timer rules within 8 cycles of the bus events, and no entry
+  may be written into a full ring.
+
+A stopped LDPC job with HARQ on reports HARQ_INCOMPLETE, or 0 when its whole
+write buffer holds the model's values. At the end every ring is enabled with
+Q_TAIL at its head, ERR_STATUS is 0 and STATUS shows both tables and no
+FATAL, CPL_STOPPED or BUSY. The test fails when 200,000 cycles pass with jobs
+pending and no completion.
+
 Cover points
 ------------
 

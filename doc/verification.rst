@@ -77,6 +77,15 @@ LOADER_WAIT with the LLR beats read per input beat. Past two laps the engine
 read every input beat Qm times at Qm 2 and 8, and the decoder then waited for
 the loader at two iterations (``README.md``, Known issues).
 
+``top_soak`` runs a long mixed stream on each seed. LDPC transport blocks,
+HARQ processes, turbo blocks, code loads and failing descriptors go over the
+four rings, with aborts, job timeouts, memory timing that changes every 25
+jobs and acknowledges driven by the coalesced interrupt. Every job that
+completes OK is compared with the models byte for byte, a job that an abort
+or a timeout window may have caught may end with the stopped entry instead,
+and the test fails when 200,000 cycles pass with jobs pending and no
+completion.
+
 Elaboration
 -----------
 
