@@ -153,6 +153,6 @@ TESTS += top_soak
 top_soak_FILES := dv/top/top_tb.f
 top_soak_TOP := abj_top_tb
 top_soak_SEEDS := 1 2
-top_soak_ARGS = +test=soak +cases=$(TEST_DIR)/top_soak/pool +watchdog=20000000
+top_soak_ARGS = +test=soak +cases=$(TEST_DIR)/top_soak/pool +jobs=60 +watchdog=20000000
 top_soak_C = $(TOP_C)
 top_soak_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_soak.lock $(PYTHON) dv/top/soak_cases.py --out $(TEST_DIR)/top_soak
