@@ -76,6 +76,7 @@
     bit           live;
     int           may_stop;       // bit per status (ABORTED, TIMEOUT) that may replace the model's
     bit           harq_written;   // a stopped job that reports its HARQ buffer complete
+    bit           touched;        // an input, HARQ read or data write of the job was seen
   } job_t;
 
   ldpc_case_t ldpc_cases[$];
@@ -315,6 +316,7 @@
     j.live = 1'b1;
     j.may_stop = 0;
     j.harq_written = 1'b0;
+    j.touched = 1'b0;
     return j;
   endfunction
 
@@ -671,8 +673,8 @@
   endfunction
 
   // A job that may have been stopped by an abort or a timeout of the test. An LDPC job with HARQ
-  // reports HARQ_INCOMPLETE unless every write to its buffer returned OKAY, and then the buffer
-  // must hold the model's values.
+  // reports HARQ_INCOMPLETE, except when it ended before any data transfer or when every write to
+  // its buffer returned OKAY. In the second case the buffer must hold the model's values.
   function automatic bit stop_allowed(job_t j, int status);
     return status < 32 && j.may_stop[status];
   endfunction
@@ -681,9 +683,12 @@
     $display("[%0d] %s (ring %0d index %0d) stopped with %s, which the test allows", cycle, jobs[number].label,
              jobs[number].ring, jobs[number].index, status_name(status));
     expect_stopped(number, status);
-    if (jobs[number].opcode != OpLdpc) return;
+    if (jobs[number].opcode != OpLdpc) begin
+      jobs[number].entry[58] = 1'b0;
+      return;
+    end
     jobs[number].entry[58] = jobs[number].harq != 0 && harq_incomplete;
-    jobs[number].harq_written = jobs[number].harq_bytes > 0 && !harq_incomplete;
+    jobs[number].harq_written = jobs[number].harq_bytes > 0 && !harq_incomplete && jobs[number].touched;
   endfunction
 
   // HARQ ORDER
@@ -709,6 +714,7 @@
       fail($sformatf("HARQ read at 0x%h outside the read buffer of every running job", a));
       return;
     end
+    jobs[reader].touched = 1'b1;
     foreach (harq_wr_open[k]) begin
       int writer = harq_writer(harq_wr_open[k]);
       if (writer >= 0 && writer < reader)
@@ -734,7 +740,10 @@
   endfunction
 
   function automatic void check_data_write(data_write_t w);
-    if (allow_job.exists(w.addr) && allow_id[w.addr] == w.id && jobs[allow_job[w.addr]].live) return;
+    if (allow_job.exists(w.addr) && allow_id[w.addr] == w.id && jobs[allow_job[w.addr]].live) begin
+      jobs[allow_job[w.addr]].touched = 1'b1;
+      return;
+    end
     stray_writes++;
     if (stray_writes <= 20)
       fail($sformatf("write with ID %0d of 0x%02h at 0x%h, where no running job writes with that ID%s", w.id,
@@ -750,7 +759,10 @@
     foreach (jobs[n]) begin
       longint lo = jobs[n].in_addr & ~longint'(31);
       longint hi = (jobs[n].in_addr + jobs[n].in_bytes + 31) & ~longint'(31);
-      if (jobs[n].live && jobs[n].in_bytes > 0 && jobs[n].in_id == r.id && first >= lo && last <= hi) return;
+      if (jobs[n].live && jobs[n].in_bytes > 0 && jobs[n].in_id == r.id && first >= lo && last <= hi) begin
+        jobs[n].touched = 1'b1;
+        return;
+      end
     end
     stray_reads++;
     if (stray_reads <= 20)

@@ -81,21 +81,33 @@
     end
   end
 
-  // ACKNOWLEDGE ON INTERRUPT
+  // ACKNOWLEDGE
+  // Entries are acknowledged up to CPL_PROD as read, which moves a few cycles after the B
+  // response. A CPL_CONS ahead of CPL_PROD would be ignored.
+  task automatic soak_ack(bit part);
+    logic [31:0] prod;
+    int upto;
+    reg_read(RegCplProd, prod);
+    upto = cpl_acked + ((int'(prod[15:0]) - cpl_acked) & 'hFFFF);
+    if (upto > cpl_count) begin
+      fail($sformatf("CPL_PROD 0x%04h with %0d entries answered", prod[15:0], cpl_count));
+      upto = cpl_count;
+    end
+    if (upto == cpl_acked) return;
+    if (part && draw(0, 3) == 0) upto = cpl_acked + draw(1, upto - cpl_acked);
+    for (int i = cpl_acked; i < upto; i++) abj_mem_fill(cpl_entry(i), 32, 'hA5);
+    cpl_acked = upto;
+    reg_write(RegCplCons, 32'(cpl_acked & 'hFFFF));
+    soak_acks++;
+  endtask
+
   // Sometimes only part of the entries is acknowledged, so the count stays near the threshold.
   initial begin
     forever begin
       @(posedge clk);
       if (!soak_on || !irq[0] || cycle < ack_hold_until || cpl_count == cpl_acked) continue;
       wait_cycles(0, draw(0, 60));
-      if (cpl_count != cpl_acked) begin
-        int upto;
-        upto = draw(0, 3) == 0 ? cpl_acked + draw(1, cpl_count - cpl_acked) : cpl_count;
-        for (int i = cpl_acked; i < upto; i++) abj_mem_fill(cpl_entry(i), 32, 'hA5);
-        cpl_acked = upto;
-        reg_write(RegCplCons, 32'(cpl_acked & 'hFFFF));
-        soak_acks++;
-      end
+      soak_ack(1'b1);
     end
   end
 
@@ -346,9 +358,8 @@
     // The interrupt model starts from an empty completion ring
     timed_ack = 1'b0;
     while (bus_busy) @(negedge clk);
-    for (int i = cpl_acked; i < cpl_count; i++) abj_mem_fill(cpl_entry(i), 32, 'hA5);
-    cpl_acked = cpl_count;
-    reg_write(RegCplCons, 32'(cpl_acked & 'hFFFF));
+    wait_cycles(0, 20);
+    soak_ack(1'b0);
     irq_prod = cpl_count & 'hFFFF;
     irq_cons = cpl_acked & 'hFFFF;
     irq_timer = 0;
@@ -392,9 +403,8 @@
 
     // Final state
     ack_hold_until = 0;
-    for (int i = cpl_acked; i < cpl_count; i++) abj_mem_fill(cpl_entry(i), 32, 'hA5);
-    cpl_acked = cpl_count;
-    reg_write(RegCplCons, 32'(cpl_acked & 'hFFFF));
+    wait_cycles(0, 20);
+    soak_ack(1'b0);
     wait_cycles(0, 3 * IrqSlack);
     check(!irq[0], "irq_o high with every completion acknowledged");
     soak_on = 1'b0;
