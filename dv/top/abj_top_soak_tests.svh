@@ -366,7 +366,7 @@
     soak_on = 1'b1;
     timeout_at[0] = draw(count / 5, count / 2);
     timeout_at[1] = draw(count / 2 + 1, 4 * count / 5);
-    foreach (abort_at[k]) abort_at[k] = draw(10 + k * count / 3, (k + 1) * count / 3);
+    foreach (abort_at[k]) abort_at[k] = draw(10 + k * count / 3, (k + 1) * count / 3 - 1);
     $display("soak: %0d jobs, pool of %0d plain jobs and %0d HARQ processes, ring priorities %0d %0d %0d %0d",
              count, soak_plain.size(), soak_first.size(), ring_prio[0], ring_prio[1], ring_prio[2], ring_prio[3]);
     $display("soak: IRQ_THRESHOLD %0d, IRQ_TIMER %0d, timeouts before jobs %0d and %0d, aborts before %0d, %0d and %0d",
