@@ -324,10 +324,12 @@
     $display("[%0d] ring priorities %0d %0d %0d %0d", cycle, ring_prio[0], ring_prio[1], ring_prio[2], ring_prio[3]);
   endtask
 
-  // Acknowledges stop for a while and failing descriptors fill the completion ring.
+  // Acknowledges stop for a while and failing descriptors fill the completion ring. Entries are
+  // written in start order, so the burst completes only behind the long jobs started before it,
+  // and the hold has to outlast them.
   task automatic soak_burst(int n);
     int count = draw(50, 90);
-    ack_hold_until = cycle + longint'(draw(3000, 12000));
+    ack_hold_until = cycle + longint'(draw(20000, 40000));
     $display("[%0d] %0d failing descriptors, acknowledges held until cycle %0d", cycle, count, ack_hold_until);
     for (int k = 0; k < count; k++) begin
       int ring = draw(0, 3);
