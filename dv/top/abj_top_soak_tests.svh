@@ -324,12 +324,21 @@
     $display("[%0d] ring priorities %0d %0d %0d %0d", cycle, ring_prio[0], ring_prio[1], ring_prio[2], ring_prio[3]);
   endtask
 
-  // Acknowledges stop for a while and failing descriptors fill the completion ring. Entries are
-  // written in start order, so the burst completes only behind the long jobs started before it,
-  // and the hold has to outlast them.
+  // Acknowledges stop for a while and more failing descriptors than the completion ring holds
+  // are posted. Entries are written in start order, so the jobs in flight finish first, or the
+  // burst would wait behind them for the whole hold.
   task automatic soak_burst(int n);
-    int count = draw(50, 90);
-    ack_hold_until = cycle + longint'(draw(20000, 40000));
+    int count = draw(70, 100);
+    longint t0 = cycle;
+    for (int q = 0; q < 4; q++) job_doorbell(q);
+    while (outstanding() != 0) begin
+      if (cycle - t0 > SoakStall) begin
+        soak_dump();
+        $fatal(1, "FAIL watchdog: %0d jobs still pending after %0d cycles", outstanding(), SoakStall);
+      end
+      wait_cycles(0, 16);
+    end
+    ack_hold_until = cycle + longint'(draw(3000, 10000));
     $display("[%0d] %0d failing descriptors, acknowledges held until cycle %0d", cycle, count, ack_hold_until);
     for (int k = 0; k < count; k++) begin
       int ring = draw(0, 3);
