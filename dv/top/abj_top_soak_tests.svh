@@ -6,15 +6,11 @@
   localparam longint SoakStall = 200_000;  // cycles without a completion while jobs are pending
   localparam int     IrqSlack  = 8;        // cycles irq_o may trail the count and timer rules
 
-  // The interrupt model counts from the bus handshakes (the B response of an entry, the AXI-Lite
-  // write of CPL_CONS). irq_o follows them 5 to 7 cycles later, because the index registers move
-  // after the handshake, so the model allows 8 cycles either way.
-
   typedef struct {
     int first;  // pool number of the first transmission
     int step;
     int ring;
-    int buffer;   // buffer written by the last transmission
+    int buffer; // buffer written by the last transmission
   } harq_run_t;
 
   bit        soak_on = 1'b0;
@@ -34,6 +30,9 @@
   longint    progress_cycle = 0;
 
   // INTERRUPT MODEL
+  // The model counts from the bus handshakes (the B response of an entry, the AXI-Lite write of
+  // CPL_CONS). irq_o follows them 5 to 7 cycles later, because the index registers move after the
+  // handshake, so the model allows IrqSlack cycles either way.
   int        irq_threshold = 1;
   int        irq_timer_limit = 0;
   int        irq_prod = 0;
