@@ -379,8 +379,9 @@ job, the mix and the events:
   the count and timer rules within 8 cycles of the bus events, and no entry
   may be written into a full ring.
 
-A stopped LDPC job with HARQ on reports HARQ_INCOMPLETE, or 0 when its whole
-write buffer holds the model's values. At the end every ring is enabled with
+A stopped LDPC job with HARQ on reports HARQ_INCOMPLETE. It may report 0 only
+when it made no input read, HARQ read or data write, or when its whole write
+buffer holds the model's values. At the end every ring is enabled with
 Q_TAIL at its head, ERR_STATUS is 0 and STATUS shows both tables and no
 FATAL, CPL_STOPPED or BUSY. The test fails when 200,000 cycles pass with jobs
 pending and no completion.
