@@ -58,6 +58,7 @@ models.
 | Completion ring, coalesced interrupt, performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_cpl_counts`, `top_cpl_decerr` |
 | Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_turbo_faults`, `top_drain_timeout` |
 | Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
+| Long mixed traffic on four rings: LDPC, HARQ chains, turbo, code loads and failing descriptors with aborts, timeouts, changing memory timing and interrupt-driven acknowledges, every OK job bit-exact against the models | `top_soak` |
 | AXI4 manager: 16 reads and 8 writes outstanding, any byte alignment, 4 KB split, kill, quiesce | `dma_*` |
 | LDPC transport blocks end to end against the C model, every lifting-size class of both base graphs, Qm 1 to 8, rv 0 to 3, filler, limited Ncb, repetition, stop modes | `top_ldpc_*` |
 | Loader one code block ahead of the decoder, judged at Z = 384, 352, 320, 36, 16 and 2 | `top_ldpc_loader*`, `cb_ctrl_loader_*` |
@@ -102,8 +103,28 @@ all pass on one commit.
 
 ## Known issues
 
-Each entry is a limit of this build with its reason. None is a data
-corruption or a hang.
+Each entry is a limit of this build with its reason. The first two, found
+by `top_soak`, are a data corruption and a hang. No other entry is either.
+
+* An unscheduled code block (E = 0, HARQ off) that lies between decoded
+  blocks of one LDPC job has its output bytes written with 0, which
+  `doc/interface.rst` (Code-block results) forbids. In every case seen the
+  block's bytes and the first byte of the next decoded block lie in one
+  32-byte beat (Z = 7, K' = 48, three blocks with E = 30, 0 and 78, and
+  Z = 10, K' = 94, four blocks with E = 390, 0, 642 and 0).
+  `top_ldpc_unscheduled`, whose blocks are 122 bytes long, passes. The cause
+  in the output pass was not traced. `top_soak` is listed in
+  `dv/known_issues.list` for it.
+* An abort of ring 0 with a HARQ first transmission and the combining
+  retransmission of the same process pending (BG1, Z = 4, K' = 88, one code
+  block) ended the first ABORTED and then hung the engine: the LDPC
+  scoreboard's own assertion reported a pool row marked for over 4,096
+  cycles, no AXI transaction was open and no further completion was written.
+  It was seen in a simulator run of seed 2 on an earlier version of
+  `top_soak`, whose acknowledges did not wait for CPL_PROD, and a second run
+  of that version repeated it at the same cycles. The seeds of this version
+  draw other timing and have not met it. It was not traced.
+
 * The engine is laid out unit by unit, because the top is far past the size
   that the flow lays out whole. The path from the top's reset synchronizer
   and table read share into the units, and the skew between the clock trees
