@@ -84,7 +84,9 @@ jobs and acknowledges driven by the coalesced interrupt. Every job that
 completes OK is compared with the models byte for byte, a job that an abort
 or a timeout window may have caught may end with the stopped entry instead,
 and the test fails when 200,000 cycles pass with jobs pending and no
-completion.
+completion. A seed of 60 jobs ran 160,000 to 260,000 cycles, about five
+minutes under Verilator on the shared machine
+(``make build/test/verilator/top_soak/SEED.result``).
 
 Elaboration
 -----------

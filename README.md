@@ -115,16 +115,17 @@ by `top_soak`, are a data corruption and a hang. No other entry is either.
   `top_ldpc_unscheduled`, whose blocks are 122 bytes long, passes. The cause
   in the output pass was not traced. `top_soak` is listed in
   `dv/known_issues.list` for it.
-* An abort of ring 0 with a HARQ first transmission and the combining
-  retransmission of the same process pending (BG1, Z = 4, K' = 88, one code
-  block) ended the first ABORTED and then hung the engine: the LDPC
-  scoreboard's own assertion reported a pool row marked for over 4,096
-  cycles, no AXI transaction was open and no further completion was written.
-  It was seen in a simulator run of seed 2 on an earlier version of
-  `top_soak`, whose acknowledges did not wait for CPL_PROD, and a second run
-  of that version repeated it at the same cycles. The seeds of this version
-  draw other timing and have not met it. It was not traced.
-
+* An abort of a ring with two LDPC jobs of it pending can hang the
+  engine. The LDPC scoreboard's own assertion reports a pool row marked for
+  over 4,096 cycles, no AXI transaction stays open and no completion follows,
+  so Q_STATUS.ABORTING never clears. Seed 3 of `top_soak` under Verilator
+  meets it: ring 3 is aborted at cycle 113,601 with `plain25#28` (BG2,
+  Z = 80, K' = 800, one code block) and `harq10_step0#34` (BG2, Z = 5,
+  K' = 50, four code blocks, HARQ first transmission) pending, and the
+  assertion stops the run at cycle 116,569. An earlier version of the test
+  met it under the simulator with a HARQ first transmission and its
+  combining retransmission (BG1, Z = 4, K' = 88) pending on ring 0. It was
+  not traced.
 * The engine is laid out unit by unit, because the top is far past the size
   that the flow lays out whole. The path from the top's reset synchronizer
   and table read share into the units, and the skew between the clock trees
