@@ -60,8 +60,52 @@ CASES["stopped"] = [
 ]
 
 
+# STOPS NEAR THE START OF A CODE BLOCK
+# Job A on ring 0 is stopped shortly after the first LLR read of its block 0 or 1, and job B, of
+# another shape, follows on ring 1 or behind A on ring 0. Every E of an A job is a multiple of
+# 32 and the test places its inputs on a beat boundary, so no beat holds LLRs of two blocks.
+CASES["stop_next"] = [
+    job(name="a384", z=384, num_cb=3, e=[12800, 12832, 12800], snr_db=3.0),
+    job(name="a36", z=36, num_cb=3, e=[2400, 2432, 2400], snr_db=3.0),
+    job(name="b128", bg=2, z=128, kprime=1200, num_cb=2, qm=4, e=[3000, 3004], snr_db=10.0),
+    job(name="b176", z=176, qm=6, rv=2, e=[6000], harq=1, wr_buf=0, snr_db=10.0),
+    job(name="b64", bg=2, z=64, kprime=600, num_cb=2, qm=8, e=[1600, 1608], snr_db=10.0),
+]
+
+STOP_A = ("a384", "a36")
+STOP_B = ("b128", "b176", "b64")
+
+
+# One line per case: A, B, ring of B, means, block of A and moment. The moment is the beat of
+# the block that meets SLVERR (from 1), or the cycles from the first LLR read of the block to the
+# abort write or to the end of JOB_TIMEOUT. Each A shape first runs unstopped beside B on each
+# ring, which gives the timeout and the early aborts their reference.
+def stop_sweep():
+    lines = []
+    for a in STOP_A:
+        for ring in (1, 0):
+            lines.append((a, STOP_B[ring], ring, "none", 0, 0))
+    for a in STOP_A:
+        for block in (0, 1):
+            for beat in range(1, 9):
+                lines.append((a, STOP_B[beat % 3], 1, "slverr", block, beat))
+            for beat in range(1, 9, 2):
+                lines.append((a, STOP_B[(beat + 1) % 3], 0, "slverr", block, beat))
+            for offset in range(-24, 81, 8):
+                lines.append((a, STOP_B[offset // 8 % 3], 1, "abort", block, offset))
+            for offset in range(-48, 81, 16):
+                lines.append((a, STOP_B[offset // 16 % 3], 1, "timeout", block, offset))
+            for offset in range(-48, 81, 32):
+                lines.append((a, STOP_B[(offset // 32 + 1) % 3], 0, "timeout", block, offset))
+    return lines
+
+
 def main():
-    cases.write_cases(CASES, "Write the inputs of the top-level LDPC fault test.", "build/test/top_faults")
+    args = cases.write_cases(CASES, "Write the inputs of the top-level LDPC fault test.", "build/test/top_faults")
+    if "stop_next" in (args.cases or CASES):
+        lines = [" ".join(str(field) for field in line) for line in stop_sweep()]
+        (pathlib.Path(args.out) / "stop_next" / "stops.txt").write_text("\n".join(lines) + "\n")
+        print(f"stop_next: {len(lines)} stops")
 
 
 if __name__ == "__main__":

@@ -351,6 +351,7 @@ def write_cases(table, description, default_out):
         rng = np.random.default_rng([args.seed, sum(map(ord, name))])
         count = write_case(pathlib.Path(args.out) / name, table[name], rng)
         print(f"{name}: {count} jobs")
+    return args
 
 
 def main():
