@@ -404,3 +404,227 @@
     check(status_seen[StAborted] == 2 && status_seen[StTimeout] == 1 && status_seen[StSlvErr] == 1 &&
           status_seen[StDecErr] == 1, "the stopped jobs did not end with one abort pair, a timeout, SLVERR and DECERR");
   endtask
+
+  // STOPS NEAR THE START OF A CODE BLOCK
+  typedef struct {
+    string a;
+    string b;
+    int    ring;    // ring of job B
+    string means;   // none, slverr, abort or timeout
+    int    block;
+    int    moment;
+  } stop_case_t;
+
+  localparam longint StopHang = 150_000;  // cycles a case may take before it counts as a hang
+
+  stop_case_t stop_cases[$];
+  bit         stop_armed = 1'b0;
+  longint     stop_lo[4];             // first LLR byte of each block of job A, and the end
+  longint     stop_fetch = -1;        // first descriptor read from ring 0
+  longint     stop_first_read = -1;   // first LLR read of job A
+  longint     stop_reads[3];          // first LLR read that starts in each block
+  longint     stop_error = -1;        // first error beat
+  longint     stop_abort = -1;        // abort write accepted
+  longint     stop_next_read = -1;    // first LLR read of job B
+
+  always @(posedge clk) begin
+    if (jobs_on && rst_n[0] && stop_armed) begin
+      if (axi_req[0].ar_valid && axi_rsp[0].ar_ready) begin
+        automatic longint a = longint'(axi_req[0].ar.addr);
+        if (axi_req[0].ar.id == 4'(IdDesc) && a >= RingBase && a < RingBase + 'h1000 && stop_fetch < 0)
+          stop_fetch = cycle;
+        if (axi_req[0].ar.id == 4'(IdLlr) && a >= stop_lo[0] && a < stop_lo[3]) begin
+          if (stop_first_read < 0) stop_first_read = cycle;
+          for (int r = 0; r < 3; r++)
+            if (a >= stop_lo[r] && a < stop_lo[r+1] && stop_reads[r] < 0) stop_reads[r] = cycle;
+        end
+        if (axi_req[0].ar.id == 4'(IdLlr) && (a < stop_lo[0] || a >= stop_lo[3]) && stop_next_read < 0)
+          stop_next_read = cycle;
+      end
+      if (axi_rsp[0].r_valid && axi_req[0].r_ready && axi_rsp[0].r.resp[1] && stop_error < 0) stop_error = cycle;
+      if (axil_req[0].aw_valid && axil_req[0].w_valid && axil_rsp[0].aw_ready && axil_rsp[0].w_ready &&
+          int'(axil_req[0].aw.addr) == qreg(0, QCtrl) && axil_req[0].w.data[8] && stop_abort < 0)
+        stop_abort = cycle;
+    end
+  end
+
+  task automatic read_stops();
+    int fd = $fopen({case_dir, "/stops.txt"}, "r");
+    stop_case_t c;
+    string a, b, means;
+    int ring, block, moment;
+    if (fd == 0) $fatal(1, "FAIL %s: cannot open %s/stops.txt", test_name, case_dir);
+    while ($fscanf(fd, "%s %s %d %s %d %d", a, b, ring, means, block, moment) == 6) begin
+      c.a = a;
+      c.b = b;
+      c.ring = ring;
+      c.means = means;
+      c.block = block;
+      c.moment = moment;
+      stop_cases.push_back(c);
+    end
+    $fclose(fd);
+    if (stop_cases.size() == 0) $fatal(1, "FAIL %s: no stop in %s/stops.txt", test_name, case_dir);
+  endtask
+
+  function automatic ldpc_case_t case_named(string name);
+    foreach (ldpc_cases[n])
+      if (ldpc_cases[n].label == name) return ldpc_cases[n];
+    $fatal(1, "FAIL %s: no job %s in the case file", test_name, name);
+    return ldpc_cases[0];
+  endfunction
+
+  function automatic string shape(ldpc_case_t s);
+    string text = $sformatf("BG%0d Z %0d K' %0d Qm %0d rv %0d HARQ %0d E", s.bg, s.z, s.kprime, s.qm, s.rv, s.harq);
+    for (int r = 0; r < s.num_cb; r++) text = {text, $sformatf(" %0d", s.e[r])};
+    return text;
+  endfunction
+
+  task automatic stop_wait(longint limit, output bit hung);
+    longint t0 = cycle;
+    hung = 1'b0;
+    while (outstanding() != 0) begin
+      if (cycle - t0 > limit) begin
+        hung = 1'b1;
+        return;
+      end
+      wait_cycles(0, 16);
+    end
+  endtask
+
+  task automatic test_ldpc_stop_next();
+    logic [31:0] data;
+    longint reference[string];  // cycles from the descriptor read of A to the first read of each block
+    int passed = 0, failed = 0, hangs = 0;
+    longint nearest[string];
+    longint farthest[string];
+    llr_align = 32;
+    read_stops();
+    start(100, 2, 2, 0);
+    foreach (stop_cases[n]) begin
+      stop_case_t c = stop_cases[n];
+      ldpc_case_t a = case_named(c.a);
+      ldpc_case_t b = case_named(c.b);
+      string label = $sformatf("stop %0d %s %s block %0d at %0d", n, c.means, c.a, c.block, c.moment);
+      int number = jobs.size();
+      int errors_before = errors;
+      int region = -1;
+      int status = c.means == "abort" ? StAborted : (c.means == "timeout" ? StTimeout : StSlvErr);
+      longint limit = 0, landed, block_read, t0;
+      bit hung, late = c.means == "timeout";
+      string ref_key = $sformatf("%s %0d", c.a, c.block);
+
+      submit_ldpc(0, a, label);
+      stop_lo[0] = jobs[number].in_addr;
+      for (int r = 0; r < 3; r++) stop_lo[r+1] = stop_lo[r] + (r < a.num_cb ? longint'(a.e[r]) : 0);
+      if (stop_lo[0] % 32 != 0) $fatal(1, "FAIL %s: the inputs of %s are not on a beat boundary", test_name, label);
+      if (c.means != "none") begin
+        expect_stopped(number, status);
+        jobs[number].entry[58] = a.harq != 0;
+      end
+      if (c.means == "slverr")
+        region = abj_mem_add_region(0, stop_lo[c.block] + 32 * longint'(c.moment - 1),
+                                    stop_lo[c.block] + 32 * longint'(c.moment - 1) + 1, RegionReadResp, RespSlvErr);
+      if (c.means == "timeout") begin
+        if (!reference.exists(ref_key)) $fatal(1, "FAIL %s: no unstopped run of %s before %s", test_name, c.a, label);
+        limit = reference[ref_key] + longint'(c.moment);
+        reg_write(RegJobTimeout, 32'(limit));
+      end
+      if (!late) submit_ldpc(c.ring, b, {label, " next"});
+      stop_fetch = -1;
+      stop_first_read = -1;
+      stop_reads = '{-1, -1, -1};
+      stop_error = -1;
+      stop_abort = -1;
+      stop_next_read = -1;
+      stop_armed = 1'b1;
+      job_doorbell(0);
+      if (!late && c.ring != 0) job_doorbell(c.ring);
+
+      // JOB_TIMEOUT is taken when a job starts, so it is cleared once A reads its inputs and B is
+      // announced only then, to keep B from inheriting the short limit.
+      if (late) begin
+        t0 = cycle;
+        while (stop_first_read < 0) begin
+          if (cycle - t0 > StopHang) break;
+          wait_cycles(0, 1);
+        end
+        reg_write(RegJobTimeout, 0);
+        submit_ldpc(c.ring, b, {label, " next"});
+        job_doorbell(c.ring);
+      end
+
+      // An abort before the first read of the block is timed from the descriptor read instead
+      if (c.means == "abort") begin
+        t0 = cycle;
+        if (c.moment < 0) begin
+          if (!reference.exists(ref_key)) $fatal(1, "FAIL %s: no unstopped run of %s before %s", test_name, c.a, label);
+          while (stop_fetch < 0 && cycle - t0 < StopHang) wait_cycles(0, 1);
+          while (cycle < stop_fetch + reference[ref_key] + longint'(c.moment)) wait_cycles(0, 1);
+        end else begin
+          while (stop_reads[c.block] < 0 && cycle - t0 < StopHang) wait_cycles(0, 1);
+          while (cycle < stop_reads[c.block] + longint'(c.moment)) wait_cycles(0, 1);
+        end
+        reg_write(qreg(0, QCtrl), 32'h100);
+      end
+
+      stop_wait(StopHang, hung);
+      stop_armed = 1'b0;
+
+      // Landing of the stop from the first read of the block. A timeout lands some cycles later
+      // than given, because the job starts after its descriptor read. A block that was never
+      // read takes the time of its first read in the unstopped run.
+      block_read = stop_reads[c.block];
+      if (block_read < 0 && reference.exists(ref_key) && stop_fetch >= 0) block_read = stop_fetch + reference[ref_key];
+      case (c.means)
+        "slverr": landed = stop_error - block_read;
+        "abort": landed = stop_abort - block_read;
+        "timeout": landed = stop_fetch + limit - block_read;
+        default: landed = 0;
+      endcase
+      if (c.means == "none") begin
+        for (int r = 0; r < 2; r++)
+          if (!reference.exists($sformatf("%s %0d", c.a, r)))
+            reference[$sformatf("%s %0d", c.a, r)] = stop_reads[r] - stop_fetch;
+        $display("%s: first reads of blocks 0 and 1 at %0d and %0d cycles after the descriptor read", label,
+                 stop_reads[0] - stop_fetch, stop_reads[1] - stop_fetch);
+      end else begin
+        if (stop_reads[c.block] < 0) $display("%s: job A stopped before its block %0d was read", label, c.block);
+        if (!nearest.exists(c.means) || landed < nearest[c.means]) nearest[c.means] = landed;
+        if (!farthest.exists(c.means) || landed > farthest[c.means]) farthest[c.means] = landed;
+      end
+      if (c.means == "slverr") check(stop_error >= 0, $sformatf("%s: the SLVERR beat was never read", label));
+
+      if (hung) begin
+        hangs++;
+        fail($sformatf("%s: hang, %0d jobs without a completion %0d cycles after the doorbell (A %s, B %s on ring %0d)",
+                       label, outstanding(), StopHang, shape(a), shape(b), c.ring));
+        if (region >= 0) abj_mem_remove_region(region);
+        start(100, 2, 2, 0);
+      end else begin
+        if (region >= 0) abj_mem_remove_region(region);
+        reg_read(RegStatus, data);
+        check(!data[1], $sformatf("%s: STATUS 0x%08h, FATAL set", label, data));
+        reg_read(RegErrStatus, data);
+        check(data[8] == (c.means == "slverr") && data[1] == 1'b0,
+              $sformatf("%s: ERR_STATUS 0x%08h after %s", label, data, c.means));
+        reg_write(RegErrStatus, data);
+        if (c.means == "abort") begin
+          t0 = cycle;
+          do begin
+            reg_read(qreg(0, QStatus), data);
+            if (cycle - t0 > 20_000) $fatal(1, "FAIL watchdog: Q_STATUS.ABORTING did not clear");
+          end while (data[1]);
+          reg_write(qreg(0, QCtrl), ring_prio[0] << 4 | 1);
+        end
+      end
+      if (errors == errors_before) passed++;
+      else failed++;
+      $display("%s: %s, landed %0d cycles after the first read of the block, B read %0d cycles after that (%0d mismatches), A %s, B %s %s on ring %0d",
+               label, errors == errors_before ? "PASS" : "FAIL", landed, stop_next_read - block_read - landed,
+               errors - errors_before, shape(a), c.b, shape(b), c.ring);
+    end
+    foreach (nearest[m])
+      $display("%s stops landed from %0d to %0d cycles after the first read of their block", m, nearest[m], farthest[m]);
+    $display("stops: %0d cases pass, %0d fail, %0d of them hangs", passed, failed, hangs);
+  endtask

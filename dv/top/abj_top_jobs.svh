@@ -115,6 +115,7 @@
   int         over_limit = 0;     // turbo jobs with a half-iteration above K/8 + 80
   longint     harq_buf[int];      // HARQ buffer addresses by number
   longint     harq_wr_open[$];    // HARQ write bursts without their B response, in issue order
+  longint     llr_align = 1;      // alignment of the LLR area of an LDPC job
 
   // BUS MONITORS
   longint     llr_ar_addr = 0;
@@ -502,7 +503,7 @@
     int chunks, lanes, m;
     int loaded;
     for (int r = 0; r < s.num_cb; r++) total_e += longint'(s.e[r]);
-    in_addr = alloc(total_e);
+    in_addr = alloc(total_e, llr_align);
     loaded = abj_mem_load({case_dir, "/", s.llr_file}, in_addr);
     if (longint'(loaded) != total_e)
       $fatal(1, "FAIL %s: %s holds %0d LLRs, the job needs %0d", test_name, s.llr_file, loaded, total_e);

@@ -341,6 +341,7 @@
       "ldpc_faults": test_ldpc_faults();
       "ldpc_stopped": test_ldpc_stopped();
       "soak": test_soak();
+      "ldpc_stop_next": test_ldpc_stop_next();
       default: test_ldpc_directed();
     endcase
   endtask

@@ -156,3 +156,11 @@ top_soak_SEEDS := 1 2
 top_soak_ARGS = +test=soak +cases=$(TEST_DIR)/top_soak/pool +jobs=60 +watchdog=20000000
 top_soak_C = $(TOP_C)
 top_soak_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_soak.lock $(PYTHON) dv/top/soak_cases.py --out $(TEST_DIR)/top_soak
+
+TESTS += top_ldpc_stop_next
+top_ldpc_stop_next_FILES := dv/top/top_tb.f
+top_ldpc_stop_next_TOP := abj_top_tb
+top_ldpc_stop_next_SEEDS := 1
+top_ldpc_stop_next_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +watchdog=8000000
+top_ldpc_stop_next_C = $(TOP_C)
+top_ldpc_stop_next_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults stop_next
