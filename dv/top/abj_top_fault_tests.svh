@@ -523,8 +523,8 @@
         jobs[number].entry[58] = a.harq != 0;
       end
       if (c.means == "slverr")
-        region = abj_mem_add_region(0, stop_lo[c.block] + 32 * longint'(c.moment - 1),
-                                    stop_lo[c.block] + 32 * longint'(c.moment - 1) + 1, RegionReadResp, RespSlvErr);
+        region = abj_mem_add_region(0, stop_lo[c.block] + 32 * (longint'(c.moment) - 1),
+                                    stop_lo[c.block] + 32 * (longint'(c.moment) - 1) + 1, RegionReadResp, RespSlvErr);
       if (c.means == "timeout") begin
         if (!reference.exists(ref_key)) $fatal(1, "FAIL %s: no unstopped run of %s before %s", test_name, c.a, label);
         limit = reference[ref_key] + longint'(c.moment);
