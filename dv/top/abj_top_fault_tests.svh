@@ -508,6 +508,7 @@
       string label = $sformatf("stop %0d %s %s block %0d at %0d", n, c.means, c.a, c.block, c.moment);
       int number = jobs.size();
       int errors_before = errors;
+      longint case_start = cycle;
       int region = -1;
       int status = c.means == "abort" ? StAborted : (c.means == "timeout" ? StTimeout : StSlvErr);
       longint limit = 0, landed, block_read, t0;
@@ -620,9 +621,9 @@
       end
       if (errors == errors_before) passed++;
       else failed++;
-      $display("%s: %s, landed %0d cycles after the first read of the block, B read %0d cycles after that (%0d mismatches), A %s, B %s %s on ring %0d",
+      $display("%s: %s, landed %0d cycles after the first read of the block, B read %0d cycles after that (%0d mismatches, cycles %0d to %0d), A %s, B %s %s on ring %0d",
                label, errors == errors_before ? "PASS" : "FAIL", landed, stop_next_read - block_read - landed,
-               errors - errors_before, shape(a), c.b, shape(b), c.ring);
+               errors - errors_before, case_start, cycle, shape(a), c.b, shape(b), c.ring);
     end
     foreach (nearest[m])
       $display("%s stops landed from %0d to %0d cycles after the first read of their block", m, nearest[m], farthest[m]);

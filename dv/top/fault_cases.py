@@ -78,7 +78,7 @@ STOP_B = ("b128", "b176", "b64")
 
 # One line per case: A, B, ring of B, means, block of A and moment. The moment is the beat of
 # the block that meets SLVERR (from 1), or the cycles from the first LLR read of the block to the
-# abort write or to the end of JOB_TIMEOUT. Each A shape first runs unstopped beside B on each
+# abort write or to the end of JOB_TIMEOUT, negative for a stop before that read. Each A shape first runs unstopped beside B on each
 # ring, which gives the timeout and the early aborts their reference.
 def stop_sweep():
     lines = []
@@ -91,11 +91,11 @@ def stop_sweep():
                 lines.append((a, STOP_B[beat % 3], 1, "slverr", block, beat))
             for beat in range(1, 9, 2):
                 lines.append((a, STOP_B[(beat + 1) % 3], 0, "slverr", block, beat))
-            for offset in range(-24, 81, 8):
-                lines.append((a, STOP_B[offset // 8 % 3], 1, "abort", block, offset))
-            for offset in range(-48, 81, 16):
+            for offset in list(range(-64, 0, 4)) + list(range(0, 81, 8)):
+                lines.append((a, STOP_B[offset // 4 % 3], 1, "abort", block, offset))
+            for offset in range(-64, 81, 16):
                 lines.append((a, STOP_B[offset // 16 % 3], 1, "timeout", block, offset))
-            for offset in range(-48, 81, 32):
+            for offset in range(-64, 81, 32):
                 lines.append((a, STOP_B[(offset // 32 + 1) % 3], 0, "timeout", block, offset))
     return lines
 
