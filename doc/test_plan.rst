@@ -238,6 +238,17 @@ set-up of the test.
        block's inputs are held back, and DECERR on the last output byte. Each
        entry must say CB_DONE 0, with 0 in the flags, iterations and weight
        and HARQ_INCOMPLETE for the HARQ job only. A clean job follows each
+   * - ``top_ldpc_stop_next``
+     - A job of three code blocks (BG1 at Z = 384 or Z = 36) is stopped near
+       the first LLR read of its first or second block, by SLVERR on one of
+       the first eight beats of the block, by an abort from 64 cycles before
+       to 80 cycles after that read, or by a JOB_TIMEOUT set to end from 64
+       cycles before to 80 cycles after it. The job must complete with its
+       status and CB_DONE 0. The job behind it waits on ring 1 or on ring 0
+       and has another lifting size, Qm and E (and BG2 in two of its three
+       shapes). It must match the model in every byte, and a case without its
+       completions within 150,000 cycles counts as a hang. Each case line of the log gives the cycle at
+       which the stop landed, measured from the first read of the block
    * - ``top_ldpc_reset_mid``
      - Reset inside a decode, then NO_CODE_TABLE and a clean rerun
    * - ``top_ldpc_utilization``
