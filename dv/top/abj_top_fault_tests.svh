@@ -542,11 +542,11 @@
       job_doorbell(0);
       if (!late && c.ring != 0) job_doorbell(c.ring);
 
-      // JOB_TIMEOUT is taken when a job starts, so it is cleared once A reads its inputs and B is
-      // announced only then, to keep B from inheriting the short limit.
+      // JOB_TIMEOUT is taken when a job starts, so it is cleared once A reads its inputs or ends,
+      // and B is announced only then, to keep B from inheriting the short limit.
       if (late) begin
         t0 = cycle;
-        while (stop_first_read < 0) begin
+        while (stop_first_read < 0 && outstanding() != 0) begin
           if (cycle - t0 > StopHang) break;
           wait_cycles(0, 1);
         end
