@@ -550,23 +550,21 @@ made it.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one run of ``make pnr BLOCK=NAME`` with the settings above. Five
-units ran on commit ``15f896f``, whose RTL and ``tools/`` are those of this
-build and whose ``syn/`` differs from it only in two comments of the layout
-scripts. Two ran on earlier commits whose inputs for that unit are the
-same as this build's:
+Each row is one run of ``make pnr BLOCK=NAME`` with the settings above, on
+inputs that are those of this build:
 
-* ``abj_cb_ctrl`` ran on ``0511c2e`` with its 5 ps hold margin set as in
-  ``syn/config.mk`` now. Its RTL has not changed since, and the later changes
-  of ``syn/`` touch only the macro placement, which it has no macros for, the
-  settings of the LDPC core, and a second routing pass that does nothing after
-  a clean first pass, as here. Its equivalence check was run again by
-  ``make equivalence`` after the first one was stopped.
-* ``abj_ldpc_core`` went on with ``PNR_RESUME=1`` from the clock tree of an
-  earlier run of the same settings, once the hold margin had been added, and
-  finished with the settings of this build.
+* The first six rows come from one ``make pnr-all`` on commit ``55449e3``,
+  whose RTL differs from this build only in rate recovery, which lies inside
+  ``abj_cb_ctrl``, and whose ``syn/`` and ``tools/`` are those of this build.
+  That run was stopped before its last unit, ``abj_cb_ctrl``, once the
+  rate-recovery abort change was made. Every figure of the five smaller units
+  equals that of their earlier runs on ``15f896f``, and the ``abj_ldpc_core``
+  run from scratch gave the figures of its earlier run resumed from the clock
+  tree, including 6,450 tracks of global-routing overflow.
+* ``abj_cb_ctrl`` ran on ``a3df16b``, the commit of the abort change, with
+  this build's RTL of the unit.
 
-``PNR_CORES`` was 2 to 4. Cells are standard cells after
+``PNR_CORES`` was 4. Cells are standard cells after
 layout, without fill and tap cells, and the area is that of all cells but
 fill, macros included. Slack is the worst over all endpoints after the final
 extraction. The reset columns give the worst removal slack (at BC) and
@@ -633,11 +631,11 @@ report of each run.
      - 0
      - equivalent
    * - ``abj_cb_ctrl``
-     - 383,656, 0
-     - 47,430 um², 48%
-     - 439.7 ps, 696.9 ps
-     - 46.9 ps, 4.5 ps
-     - 76.0 ps, 725.9 ps
+     - 379,231, 0
+     - 46,901 um², 48%
+     - 439.5 ps, 701.5 ps
+     - 41.9 ps, 3.3 ps
+     - 35.2 ps, 921.7 ps
      - 0
      - equivalent
 
