@@ -238,8 +238,9 @@ set-up of the test.
        block's inputs are held back, and DECERR on the last output byte. Each
        entry must say CB_DONE 0, with 0 in the flags, iterations and weight
        and HARQ_INCOMPLETE for the HARQ job only. A clean job follows each
-   * - ``top_ldpc_stop_next``
-     - A job of three code blocks (BG1 at Z = 384 or Z = 36) is stopped near
+   * - ``top_ldpc_stop_next``, ``top_ldpc_stop_next_small``
+     - A job of three code blocks (BG1 at Z = 384, or at Z = 36 in the second
+       test) is stopped near
        the first LLR read of its first or second block, by SLVERR on one of
        the first eight beats of the block, by an abort from 64 cycles before
        to 80 cycles after that read, or by a JOB_TIMEOUT set to end from 64

@@ -449,11 +449,14 @@
   end
 
   task automatic read_stops();
-    int fd = $fopen({case_dir, "/stops.txt"}, "r");
+    string file = "stops.txt";
+    int fd;
     stop_case_t c;
     string a, b, means;
     int ring, block, moment;
-    if (fd == 0) $fatal(1, "FAIL %s: cannot open %s/stops.txt", test_name, case_dir);
+    void'($value$plusargs("stops=%s", file));
+    fd = $fopen({case_dir, "/", file}, "r");
+    if (fd == 0) $fatal(1, "FAIL %s: cannot open %s/%s", test_name, case_dir, file);
     while ($fscanf(fd, "%s %s %d %s %d %d", a, b, ring, means, block, moment) == 6) begin
       c.a = a;
       c.b = b;
@@ -464,7 +467,7 @@
       stop_cases.push_back(c);
     end
     $fclose(fd);
-    if (stop_cases.size() == 0) $fatal(1, "FAIL %s: no stop in %s/stops.txt", test_name, case_dir);
+    if (stop_cases.size() == 0) $fatal(1, "FAIL %s: no stop in %s/%s", test_name, case_dir, file);
   endtask
 
   function automatic ldpc_case_t case_named(string name);

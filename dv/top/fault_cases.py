@@ -103,9 +103,12 @@ def stop_sweep():
 def main():
     args = cases.write_cases(CASES, "Write the inputs of the top-level LDPC fault test.", "build/test/top_faults")
     if "stop_next" in (args.cases or CASES):
-        lines = [" ".join(str(field) for field in line) for line in stop_sweep()]
-        (pathlib.Path(args.out) / "stop_next" / "stops.txt").write_text("\n".join(lines) + "\n")
-        print(f"stop_next: {len(lines)} stops")
+        # The sweep runs as one test per A shape, so that each fits the run limit under Verilator
+        sweep = stop_sweep()
+        for name, shape in (("stops.txt", None), ("stops_a384.txt", "a384"), ("stops_a36.txt", "a36")):
+            lines = [" ".join(str(field) for field in line) for line in sweep if shape in (None, line[0])]
+            (pathlib.Path(args.out) / "stop_next" / name).write_text("\n".join(lines) + "\n")
+            print(f"stop_next: {len(lines)} stops in {name}")
 
 
 if __name__ == "__main__":
