@@ -56,7 +56,7 @@ models.
 | Four submission rings, prefetch, priority then round-robin, 16-bit index wrap | `top_ring_*`, `top_arbitration`, `top_random`, `top_index_wrap` |
 | Descriptor checks, order-table checks (split rows included), K' against L_CB with several code blocks, CODE_LOAD header check, NO_CODE_TABLE | `top_ring_basic`, `top_desc_fields`, `top_desc_kprime_lcb` |
 | Completion ring, coalesced interrupt, performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_cpl_counts`, `top_cpl_decerr` |
-| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_turbo_faults`, `top_drain_timeout` |
+| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job, the job behind a job stopped near the start of a code block | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_ldpc_stop_next*`, `top_turbo_faults`, `top_drain_timeout` |
 | Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
 | Long mixed traffic on four rings: LDPC, HARQ chains, turbo, code loads and failing descriptors with aborts, timeouts, changing memory timing and interrupt-driven acknowledges, every OK job bit-exact against the models | `top_soak` |
 | AXI4 manager: 16 reads and 8 writes outstanding, any byte alignment, 4 KB split, kill, quiesce | `dma_*` |
