@@ -162,6 +162,22 @@ CASES = {
         job(bg=1, kprime=1004, num_cb=2, e=[0, 3002], snr_db=3.0),
         job(bg=2, kprime=2024, num_cb=4, e=[0, 6000, 0, 6000], snr_db=2.0),
     ],
+    # Blocks of a few bytes, so that the bytes of an E = 0 block share an output beat with the
+    # decoded blocks around it. The first two jobs are the soak jobs plain1#48 and plain10#21.
+    # In the job at Z = 3 every block carries 4 bits, and three E = 0 blocks in a row leave
+    # byte 1 to no decoded block.
+    "unscheduled_short": [
+        job(bg=1, z=7, kprime=48, num_cb=3, rv=3, ncb=145, offset=3, stop_syn=0, maxit=7,
+            e=[30, 0, 78], snr_db=6.0),
+        job(bg=1, z=10, kprime=94, num_cb=4, rv=2, qm=6, ncb=649, offset=0, maxit=3,
+            tb_crc16=1, e=[390, 0, 642, 0], snr_db=6.0),
+        job(bg=2, z=3, kprime=28, num_cb=6, e=[90, 0, 0, 0, 90, 90], snr_db=8.0),
+        job(bg=2, z=5, kprime=48, num_cb=4, e=[0, 150, 0, 150], snr_db=6.0),
+        job(bg=2, z=5, kprime=48, num_cb=4, e=[150, 0, 0, 150], tb_crc16=1, snr_db=6.0),
+        job(bg=1, z=10, kprime=120, num_cb=4, e=[600, 600, 0, 600], snr_db=4.0),
+        job(bg=1, z=10, kprime=120, num_cb=4, e=[600, 600, 600, 600], tb_crc16=1, snr_db=4.0),
+        job(bg=2, z=30, kprime=300, num_cb=4, e=[900, 0, 900, 0], snr_db=4.0),
+    ],
     "queues": [
         job(bg=2, kprime=1600, e=[4800], snr_db=3.0),
         job(bg=2, kprime=2000, qm=4, e=[6000], snr_db=3.0),

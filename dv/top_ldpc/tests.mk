@@ -65,6 +65,14 @@ top_ldpc_unscheduled_ARGS = +test=ldpc_unscheduled +cases=$(TEST_DIR)/top_ldpc/u
 top_ldpc_unscheduled_C = $(TOP_C)
 top_ldpc_unscheduled_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc unscheduled
 
+TESTS += top_ldpc_unscheduled_short
+top_ldpc_unscheduled_short_FILES := dv/top/top_tb.f
+top_ldpc_unscheduled_short_TOP := abj_top_tb
+top_ldpc_unscheduled_short_SEEDS := 1
+top_ldpc_unscheduled_short_ARGS = +test=ldpc_unscheduled_short +cases=$(TEST_DIR)/top_ldpc/unscheduled_short
+top_ldpc_unscheduled_short_C = $(TOP_C)
+top_ldpc_unscheduled_short_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc unscheduled_short
+
 TESTS += top_ldpc_queues
 top_ldpc_queues_FILES := dv/top/top_tb.f
 top_ldpc_queues_TOP := abj_top_tb
