@@ -90,16 +90,21 @@ module abj_out_pack
   logic  [ WideBytes-1:0] merged_mask;
   logic  [InBeatBits-1:0] offset;
   logic  [InBeatBits+1:0] end_pos;
+  logic  [   PosBits-1:0] word_end;
   logic  [   PosBits-1:0] skip_end;
+  logic  [   PosBits-4:0] written_bytes_q;  // bytes up to the last decoded bit
   logic                   fifo_full;
   logic                   take_word;
   logic                   beat_ends;
   logic                   skip_ends;
+  logic                   skip_gap;
+  logic                   skip_push;
   logic                   push;
   beat_t                  push_beat;
 
   assign offset   = pos_q[InBeatBits-1:0];
   assign end_pos  = (InBeatBits + 2)'(offset) + (InBeatBits + 2)'(word_bits_i);
+  assign word_end = pos_q + PosBits'(word_bits_i);
   assign skip_end = pos_q + PosBits'(skip_bits_i);
 
   always_comb begin
@@ -119,31 +124,37 @@ module abj_out_pack
   assign beat_ends = 32'(end_pos) >= BeatBits;
   assign skip_ends = skip_end[PosBits-1:InBeatBits] != pos_q[PosBits-1:InBeatBits];
 
+  // A write covers one run of bytes, so a skip that leaves a whole byte without a decoded bit
+  // sends the beat so far, and the next block starts a second write into the same beat.
+  assign skip_gap = skip_end[PosBits-1:3] > written_bytes_q;
+  assign skip_push = skip_ends || skip_gap;
+
+  // Words, skips and the finish never meet in one cycle, so the beat is picked by the word
+  // alone and the skip compare only enables the push.
   always_comb begin
     push = 1'b0;
-    push_beat = '{
-        bits: merged[BeatBits-1:0],
-        mask: merged_mask[BeatBytes-1:0],
-        index: pos_q[PosBits-1:InBeatBits]
-    };
+    push_beat = '{bits: asm_q, mask: mask_q, index: pos_q[PosBits-1:InBeatBits]};
     if (take_word && beat_ends) begin
       push = 1'b1;
-    end else if ((skip_valid_i && skip_ends) || finish_i) begin
+      push_beat.bits = merged[BeatBits-1:0];
+      push_beat.mask = merged_mask[BeatBytes-1:0];
+    end else if ((skip_valid_i && skip_push) || finish_i) begin
       push = mask_q != '0;
-      push_beat.bits = asm_q;
-      push_beat.mask = mask_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_q <= '0;
-      pos_q  <= '0;
+      mask_q          <= '0;
+      pos_q           <= '0;
+      written_bytes_q <= '0;
     end else if (start_i) begin
-      mask_q <= '0;
-      pos_q  <= '0;
+      mask_q          <= '0;
+      pos_q           <= '0;
+      written_bytes_q <= '0;
     end else if (take_word) begin
-      pos_q <= pos_q + PosBits'(word_bits_i);
+      pos_q           <= word_end;
+      written_bytes_q <= word_end[PosBits-1:3] + (PosBits - 3)'(word_end[2:0] != '0);
       if (beat_ends) begin
         mask_q <= BeatBytes'(merged_mask[WideBytes-1:BeatBytes]);
       end else begin
@@ -151,7 +162,7 @@ module abj_out_pack
       end
     end else if (skip_valid_i) begin
       pos_q <= skip_end;
-      if (skip_ends) mask_q <= '0;
+      if (skip_push) mask_q <= '0;
     end else if (finish_i) begin
       mask_q <= '0;
     end
@@ -162,7 +173,7 @@ module abj_out_pack
       asm_q <= '0;
     end else if (take_word) begin
       asm_q <= beat_ends ? BeatBits'(merged[WideBits-1:BeatBits]) : merged[BeatBits-1:0];
-    end else if ((skip_valid_i && skip_ends) || finish_i) begin
+    end else if ((skip_valid_i && skip_push) || finish_i) begin
       asm_q <= '0;
     end
   end
@@ -187,8 +198,8 @@ module abj_out_pack
   );
 
   // ONE WRITE PER BEAT
-  // A beat covers its bytes from the first to the last decoded one, so that bytes of a code
-  // block that is not decoded are not written.
+  // A beat covers its bytes from the first to the last decoded one. They are one run, because
+  // the assembly sends a beat at every gap of whole bytes.
   logic [ByteBits-1:0] first_byte;
   logic [ByteBits-1:0] last_byte;
   logic [BeatBits-1:0] bus_order;
@@ -429,6 +440,11 @@ module abj_out_pack
       req_o
   ))
   else $error("abj_out_pack: request changed while offered");
+
+  beat_one_run_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   push |-> ((push_beat.mask + (push_beat.mask & -push_beat.mask)) & push_beat.mask) == '0)
+  else $error("abj_out_pack: beat mask %h has a gap", push_beat.mask);
 
   no_push_when_full_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> !fifo_full)
