@@ -56,7 +56,7 @@ can run one code block ahead of the decoder, also into the next job.
   of the code block (CRC24B for C > 1, the transport-block CRC for C = 1)
   runs on the same words.
 * ``abj_out_pack`` places the output bits into 32-byte beats of the
-  transport-block bit stream and writes each beat that holds decoded bits
+  transport-block bit stream and writes each run of decoded bytes in a beat
   with one DMA request. The request leaves from registers, because the DMA
   client splits it in the cycle it takes it. The byte range of a beat is
   registered in one cycle and its address added in the next, both while the
@@ -194,9 +194,28 @@ Output bytes
 
 Output bit b goes to byte ``OUT_ADDR + b/8`` at bit 7 − (b mod 8). Because the
 packer works on the transport-block bit stream, a byte shared by two code
-blocks is written once, with the bits of both. A beat covers the bytes from
-its first to its last decoded byte. The bytes of a code block with E = 0 are
-not written, and a byte shared with such a block carries 0 in its bits.
+blocks is written once, with the bits of both. A write covers the bytes from
+the first to the last decoded byte of its beat. The bytes of a code block with
+E = 0 are not written, and a byte shared with such a block carries 0 in its
+bits.
+
+The DMA request has no byte strobes, so a beat must never hold two runs of
+decoded bytes. The packer counts the bytes up to the last decoded bit of the
+job. When a skip ends in a byte past the first one outside that count, at
+least one whole byte holds no decoded bit, and the packer sends the beat
+assembled so far as it takes the skip. The next decoded block then starts a
+second beat with the same beat index. This costs one extra write per such
+skip and nothing for a job without E = 0 blocks. The gap test is a compare on
+the sum that the skip already forms, and it does not reach the shift that
+places the words.
+
+The transport-block CRC takes 256 bits from every beat, so it is wrong after
+such a beat. The job result ignores it, because a job with a skipped block
+reports TB_CRC_OK as 0 in any case.
+
+``top_ldpc_unscheduled_short`` runs E = 0 blocks of a few bytes before,
+between and after decoded blocks, three of them in a row at 4 bits per
+block, with and without the transport-block CRC.
 
 HARQ results
 ------------
@@ -311,8 +330,5 @@ Known limits
 * An LDPC job with an order table waits for the decoder side to check the
   table before its first LLR read, so its first block is not loaded during
   the previous job's last decode.
-* A beat whose decoded bytes are split by a short undecoded code block (less
-  than 32 bytes) is written as one range, so the bytes between them are
-  written as 0.
 * Each output beat is its own write request, which costs a second bus beat
   when OUT_ADDR is not 32-byte aligned.
