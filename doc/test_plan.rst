@@ -219,6 +219,9 @@ set-up of the test.
        partial layers, blocks that do not decode
    * - ``top_ldpc_unscheduled``
      - E = 0 blocks, which read no LLRs and write result word 0
+   * - ``top_ldpc_unscheduled_short``
+     - E = 0 blocks of a few bytes next to decoded blocks in one output beat,
+       whose bytes must keep their values
    * - ``top_ldpc_queues``, ``top_ldpc_random``
      - Jobs on all rings with random priorities and memory timing
    * - ``top_ldpc_faults``
