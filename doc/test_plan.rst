@@ -253,6 +253,14 @@ set-up of the test.
        shapes). It must match the model in every byte, and a case without its
        completions within 150,000 cycles counts as a hang. Each case line of the log gives the cycle at
        which the stop landed, measured from the first read of the block
+   * - ``top_ldpc_abort_small_z``
+     - Six jobs at Z = 4 to 8 on ring 0 (several code blocks, HARQ first
+       transmissions and one combining retransmission, two iterations),
+       repeated with ring 0 aborted 0 to 9,891 cycles after its doorbell in
+       steps of 157, and a clean job on ring 1 announced with each abort.
+       Ring-0 jobs end OK, checked against the model, or ABORTED.
+       Q_STATUS.ABORTING must clear within 20,000 cycles, FATAL must stay 0,
+       and at least one job must end ABORTED
    * - ``top_ldpc_reset_mid``
      - Reset inside a decode, then NO_CODE_TABLE and a clean rerun
    * - ``top_ldpc_utilization``

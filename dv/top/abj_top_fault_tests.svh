@@ -631,4 +631,52 @@
     foreach (nearest[m])
       $display("%s stops landed from %0d to %0d cycles after the first read of their block", m, nearest[m], farthest[m]);
     $display("stops: %0d cases pass, %0d fail, %0d of them hangs", passed, failed, hangs);
+  // ABORTS AMONG SMALL-Z JOBS
+  // Each step puts the abort jobs of the case list on ring 0, aborts ring 0 a swept number of
+  // cycles after its doorbell and then rings ring 1 for the clean job, which runs beside the
+  // stopped jobs. A ring-0 job may end OK, checked against the model, or ABORTED. The delays
+  // start at +abort_first and are +abort_stride apart, +abort_steps of them. Small-Z blocks land
+  // faster than the edge list is read, so the sweep meets aborts during the intake, the loads,
+  // the decodes and the write-back.
+  task automatic test_ldpc_abort_small_z();
+    int first = 0;
+    int stride = 157;
+    int steps = 64;
+    int aborted = 0;
+    int finished = 0;
+    logic [31:0] data;
+    void'($value$plusargs("abort_first=%d", first));
+    void'($value$plusargs("abort_stride=%d", stride));
+    void'($value$plusargs("abort_steps=%d", steps));
+    start(85, 1, 40, 50);
+    for (int k = 0; k < steps; k++) begin
+      int delay = first + k * stride;
+      int aborted_before = status_seen[StAborted];
+      longint t0;
+      foreach (ldpc_cases[n]) begin
+        ldpc_case_t s = ldpc_cases[n];
+        submit_ldpc(s.action == "abort" ? 0 : 1, s, $sformatf("%s@%0d", s.label, delay));
+      end
+      allow_stop(0, StAborted);
+      job_doorbell(0);
+      wait_cycles(0, delay);
+      $display("[%0d] step %0d: ring 0 aborted %0d cycles after its doorbell with %0d jobs pending", cycle, k, delay,
+               pending[0].size());
+      reg_write(qreg(0, QCtrl), 32'h100);
+      job_doorbell(1);
+      t0 = cycle;
+      do begin
+        reg_read(qreg(0, QStatus), data);
+        if (cycle - t0 > 20_000)
+          $fatal(1, "FAIL watchdog: Q_STATUS.ABORTING of ring 0 still set 20000 cycles after the abort at step %0d", k);
+      end while (data[1]);
+      wait_idle(watchdog_limit);
+      reg_read(RegStatus, data);
+      check(!data[1], $sformatf("step %0d: STATUS 0x%08h, FATAL set", k, data));
+      reg_write(qreg(0, QCtrl), ring_prio[0] << 4 | 1);
+      aborted += status_seen[StAborted] - aborted_before;
+      if (status_seen[StAborted] == aborted_before) finished++;
+    end
+    $display("%0d steps, %0d jobs ended ABORTED, %0d steps with no job aborted", steps, aborted, finished);
+    check(aborted > 0, "no job ended ABORTED in the sweep");
   endtask

@@ -340,6 +340,7 @@
       "harq_faults": test_harq_faults();
       "ldpc_faults": test_ldpc_faults();
       "ldpc_stopped": test_ldpc_stopped();
+      "ldpc_abort_small_z": test_ldpc_abort_small_z();
       "soak": test_soak();
       "ldpc_stop_next": test_ldpc_stop_next();
       default: test_ldpc_directed();
