@@ -125,7 +125,8 @@ Ports
        write and its read address
    * - ``core_cb_*``, ``core_crc_*``
      - core
-     - Code-block start, results and CRC stop of the core
+     - Code-block start, results and CRC stop of the core, and the flush
+       flag of a block that is released without a decode
    * - ``core_out_*``
      - core
      - Output port of the core, driven by the output pass
@@ -246,9 +247,20 @@ Kill and AXI errors
 The first SLVERR or DECERR of a job is kept per slot. A killed or failed job
 issues no new request and drains what it issued. The decoder core cannot be
 stopped, so a decode that has started runs to its end. A landing buffer that
-was committed for a stopped job is still copied by a one-iteration decode,
-because the copy is what empties it. The result of a killed job carries
+was committed for a stopped job, or for a job whose intake failed, is
+flushed instead of decoded. ``abj_cb_seq`` raises ``core_cb_flush_o`` with
+the start, and the core releases the landing buffer and reports the block
+done without running the scheduler. The result of a killed job carries
 ABORTED, which the job controller replaces by its own stop status.
+
+We flush rather than decode because the edge list of a job stopped during
+its intake is incomplete. The table reader feeds zeros for the words it no
+longer reads, and the intake accepts them as edges in row 0 and column 0.
+Every edge after the first then waits on pool row 0, whose write needs the
+rest of the sub-layer, and the engine hangs. Small-Z blocks land before the
+intake ends, so a stop there still finds a committed block. The
+``top_ldpc_abort_small_z`` test (``doc/test_plan.rst``) sweeps the abort
+over this window.
 
 Verification
 ------------

@@ -161,6 +161,12 @@ these:
 The syndrome rule is checked before the CRC, so an iteration that stops on
 its syndrome asks for no CRC.
 
+A block started with ``cb_flush_i`` is not decoded. The core waits for the
+landing buffer to be committed, releases it and raises ``cb_done_o`` in that
+cycle, and returns to idle without a copy. The iteration count and the
+statistics keep the values of the previous block. The code-block control
+flushes every block of a stopped job, whose edge list may be incomplete.
+
 Jobs and edge lists
 -------------------
 

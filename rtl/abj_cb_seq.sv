@@ -63,6 +63,7 @@ module abj_cb_seq
     output logic [ 4:0] core_cb_maxit_o,
     output logic        core_cb_stop_syn_o,
     output logic        core_cb_stop_crc_o,
+    output logic        core_cb_flush_o,
     input  logic        core_cb_busy_i,
     input  logic        core_cb_done_i,
     input  logic [ 4:0] core_cb_iterations_i,
@@ -279,7 +280,7 @@ module abj_cb_seq
 
   // CODE BLOCK STATE
   logic [ 7:0] cb_q;
-  logic        flush_q;  // decode run only to empty the landing buffer
+  logic        flush_q;  // block released without a decode
   logic        crc_wait_q;  // output pass for the CRC stop in progress
   logic        final_q;  // final output pass in progress
   logic        ok_q;  // intake passed
@@ -329,6 +330,7 @@ module abj_cb_seq
   assign core_cb_maxit_o = rec_decode ? cb_maxit : cb_maxit_q;
   assign core_cb_stop_syn_o = rec_decode ? cb_stop_syn : cb_stop_syn_q;
   assign core_cb_stop_crc_o = rec_decode ? cb_stop_crc : cb_stop_crc_q;
+  assign core_cb_flush_o = stop || !ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -114,6 +114,7 @@ module abj_ldpc
   logic [      4:0]                   core_cb_maxit;
   logic                               core_cb_stop_syn;
   logic                               core_cb_stop_crc;
+  logic                               core_cb_flush;
   logic                               core_cb_busy;
   logic                               core_cb_done;
   logic [      4:0]                   core_cb_iterations;
@@ -220,6 +221,7 @@ module abj_ldpc
       .core_cb_maxit_o        (core_cb_maxit),
       .core_cb_stop_syn_o     (core_cb_stop_syn),
       .core_cb_stop_crc_o     (core_cb_stop_crc),
+      .core_cb_flush_o        (core_cb_flush),
       .core_cb_busy_i         (core_cb_busy),
       .core_cb_done_i         (core_cb_done),
       .core_cb_iterations_i   (core_cb_iterations),
@@ -273,6 +275,7 @@ module abj_ldpc
       .cb_maxit_i        (core_cb_maxit),
       .cb_stop_syn_i     (core_cb_stop_syn),
       .cb_stop_crc_i     (core_cb_stop_crc),
+      .cb_flush_i        (core_cb_flush),
       .cb_busy_o         (core_cb_busy),
       .cb_done_o         (core_cb_done),
       .cb_iterations_o   (core_cb_iterations),

@@ -47,6 +47,7 @@ module abj_ldpc_core #(
     input  logic [ 4:0] cb_maxit_i,
     input  logic        cb_stop_syn_i,
     input  logic        cb_stop_crc_i,
+    input  logic        cb_flush_i,          // release the landed rows without a decode
     output logic        cb_busy_o,
     output logic        cb_done_o,
     output logic [ 4:0] cb_iterations_o,
@@ -206,11 +207,17 @@ module abj_ldpc_core #(
   logic      sched_start;
   logic      sched_done;
   logic      sched_busy;
+  logic      flush_q;
+  logic      flush_release;
 
-  assign copy_start  = cb_state_q == CbLand && !land_empty_o;
-  assign sched_start = cb_state_q == CbCopy && copy_done;
-  assign cb_busy_o   = cb_state_q != CbIdle;
-  assign cb_done_o   = sched_done;
+  // A stopped job's edge list can be incomplete, because its reads end with the stop, and a
+  // decode over it can wait forever on a pool row. Its blocks are only released, so the loader
+  // can go on.
+  assign copy_start    = cb_state_q == CbLand && !land_empty_o && !flush_q;
+  assign flush_release = cb_state_q == CbLand && !land_empty_o && flush_q;
+  assign sched_start   = cb_state_q == CbCopy && copy_done;
+  assign cb_busy_o     = cb_state_q != CbIdle;
+  assign cb_done_o     = sched_done || flush_release;
 
   // code-block inputs, held from the start
   logic [6:0] landed_q;
@@ -232,10 +239,16 @@ module abj_ldpc_core #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cb_state_q <= CbIdle;
+      flush_q    <= 1'b0;
     end else begin
+      if (cb_start_i && cb_state_q == CbIdle) flush_q <= cb_flush_i;
+
       unique case (cb_state_q)
-        CbIdle:  if (cb_start_i) cb_state_q <= CbLand;
-        CbLand:  if (copy_start) cb_state_q <= CbCopy;
+        CbIdle: if (cb_start_i) cb_state_q <= CbLand;
+        CbLand: begin
+          if (copy_start) cb_state_q <= CbCopy;
+          else if (flush_release) cb_state_q <= CbIdle;
+        end
         CbCopy:  if (copy_done) cb_state_q <= CbDecode;
         default: if (sched_done) cb_state_q <= CbIdle;
       endcase
@@ -423,7 +436,7 @@ module abj_ldpc_core #(
       .land_raddr_i      (land_raddr_i),
       .land_rdata_o      (land_rdata_o),
       .land_four_i       (land_four_i),
-      .land_release_i    (copy_done),
+      .land_release_i    (copy_done || flush_release),
       .copy_start_i      (copy_start),
       .copy_chunks_i     (cur_chunks_q),
       .copy_landed_i     (landed_q),

@@ -149,6 +149,7 @@ module abj_ldpc_core_tb;
       .cb_maxit_i        (cb_maxit),
       .cb_stop_syn_i     (cb_stop_syn),
       .cb_stop_crc_i     (cb_stop_crc),
+      .cb_flush_i        (1'b0),
       .cb_busy_o         (cb_busy),
       .cb_done_o         (cb_done),
       .cb_iterations_o   (cb_iterations),
