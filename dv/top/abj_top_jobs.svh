@@ -696,10 +696,13 @@
   // HARQ reads of a job wait for the B responses of every HARQ write of the jobs started before it.
   // Jobs are numbered in submission order, which is start order on one ring. Across rings a job
   // with a higher number can start first, but then every HARQ read of it has returned before the
-  // other job writes, so the check below still holds.
+  // other job writes, so the check below still holds. A job completes only after the B responses
+  // of its writes, so the writer of an open write is still live. Completed jobs are passed over,
+  // because a later job can write the same buffer again.
   function automatic int harq_writer(longint a);
     foreach (jobs[n])
-      if (jobs[n].harq_bytes > 0 && a >= jobs[n].harq_wr_addr && a < jobs[n].harq_wr_addr + jobs[n].harq_bytes)
+      if (jobs[n].live && jobs[n].harq_bytes > 0 && a >= jobs[n].harq_wr_addr &&
+          a < jobs[n].harq_wr_addr + jobs[n].harq_bytes)
         return n;
     return -1;
   endfunction
