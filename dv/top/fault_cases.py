@@ -65,11 +65,11 @@ CASES["stopped"] = [
 SMALL = dict(maxit=2, stop_syn=0, stop_crc=0, snr_db=2.0, action="abort")
 CASES["abort_small_z"] = [
     job(name="bg1_z4_three", bg=1, z=4, kprime=88, num_cb=3, e=[264, 266, 262], **SMALL),
+    job(name="bg2_z5_four_first", bg=2, z=5, kprime=50, num_cb=4, e=[250, 252, 248, 250],
+        harq=1, wr_buf=2, **SMALL),
     job(name="bg1_z4_first", tb="p", bg=1, z=4, kprime=88, e=[264], harq=1, wr_buf=0, **SMALL),
     job(name="bg1_z4_combine", tb="p", bg=1, z=4, kprime=88, e=[200], rv=2, harq=2, rd_buf=0,
         wr_buf=1, **SMALL),
-    job(name="bg2_z5_four_first", bg=2, z=5, kprime=50, num_cb=4, e=[250, 252, 248, 250],
-        harq=1, wr_buf=2, **SMALL),
     job(name="bg2_z8_two", bg=2, z=8, kprime=80, num_cb=2, qm=4, e=[400, 404], **SMALL),
     job(name="bg1_z6_two_first", bg=1, z=6, kprime=132, num_cb=2, e=[396, 398], harq=1,
         wr_buf=3, **SMALL),
