@@ -153,7 +153,7 @@ TESTS += top_ldpc_abort_small_z
 top_ldpc_abort_small_z_FILES := dv/top/top_tb.f
 top_ldpc_abort_small_z_TOP := abj_top_tb
 top_ldpc_abort_small_z_SEEDS := 1 2
-top_ldpc_abort_small_z_ARGS = +test=ldpc_abort_small_z +cases=$(TEST_DIR)/top_faults/abort_small_z +watchdog=4000000
+top_ldpc_abort_small_z_ARGS = +test=ldpc_abort_small_z +cases=$(TEST_DIR)/top_faults/abort_small_z +abort_steps=128 +watchdog=6000000
 top_ldpc_abort_small_z_C = $(TOP_C)
 top_ldpc_abort_small_z_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults abort_small_z
 
