@@ -631,6 +631,8 @@
     foreach (nearest[m])
       $display("%s stops landed from %0d to %0d cycles after the first read of their block", m, nearest[m], farthest[m]);
     $display("stops: %0d cases pass, %0d fail, %0d of them hangs", passed, failed, hangs);
+  endtask
+
   // ABORTS AMONG SMALL-Z JOBS
   // Each step puts the abort jobs of the case list on ring 0, aborts ring 0 a swept number of
   // cycles after its doorbell and then rings ring 1 for the clean job, which runs beside the
