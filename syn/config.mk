@@ -48,12 +48,13 @@ ABJ_GRT_abj_ldpc_core    = -allow_congestion
 
 # TIMING REPAIR
 # The repair after global routing stops at zero hold slack on its own parasitics, and the extraction
-# after detailed routing can take a few picoseconds of that back at BC: abj_cb_ctrl missed hold by
-# 0.9 ps at two output ports and abj_ldpc_core by 2.5 ps at a pool macro input fed from a port.
-# Their last repair therefore keeps a margin in hand.
+# after detailed routing can take some of that back at BC: abj_cb_ctrl missed hold by 0.9 ps at
+# two output ports, and abj_ldpc_core, repaired to +10.0 ps, ended at -5.5 ps between two flops of
+# one check-node lane on different clock leaves. Their last repair therefore keeps a margin in
+# hand, which the core's setup slack of about 190 ps at WC can afford.
 export HOLD_SLACK_MARGIN = $(ABJ_HOLD_MARGIN_$(DESIGN_NAME))
 ABJ_HOLD_MARGIN_abj_cb_ctrl   = 5
-ABJ_HOLD_MARGIN_abj_ldpc_core = 10
+ABJ_HOLD_MARGIN_abj_ldpc_core = 25
 
 # HOOKS
 # The repair after the clock tree runs in post_cts.tcl, once the port clock follows the tree.
