@@ -56,11 +56,11 @@ models.
 | Four submission rings, prefetch, priority then round-robin, 16-bit index wrap | `top_ring_*`, `top_arbitration`, `top_random`, `top_index_wrap` |
 | Descriptor checks, order-table checks (split rows included), K' against L_CB with several code blocks, CODE_LOAD header check, NO_CODE_TABLE | `top_ring_basic`, `top_desc_fields`, `top_desc_kprime_lcb` |
 | Completion ring, coalesced interrupt, performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_cpl_counts`, `top_cpl_decerr` |
-| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job, the job behind a job stopped near the start of a code block | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_ldpc_stop_next*`, `top_turbo_faults`, `top_drain_timeout` |
+| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job, the job behind a job stopped near the start of a code block, aborts swept over rings of small-Z LDPC and HARQ jobs | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_ldpc_stop_next*`, `top_ldpc_abort_small_z`, `top_turbo_faults`, `top_drain_timeout` |
 | Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
 | Long mixed traffic on four rings: LDPC, HARQ chains, turbo, code loads and failing descriptors with aborts, timeouts, changing memory timing and interrupt-driven acknowledges, every OK job bit-exact against the models | `top_soak` |
 | AXI4 manager: 16 reads and 8 writes outstanding, any byte alignment, 4 KB split, kill, quiesce | `dma_*` |
-| LDPC transport blocks end to end against the C model, every lifting-size class of both base graphs, Qm 1 to 8, rv 0 to 3, filler, limited Ncb, repetition, stop modes | `top_ldpc_*` |
+| LDPC transport blocks end to end against the C model, every lifting-size class of both base graphs, Qm 1 to 8, rv 0 to 3, filler, limited Ncb, repetition, stop modes, unscheduled (E = 0) blocks of a few bytes beside decoded ones | `top_ldpc_*` |
 | Loader one code block ahead of the decoder, judged at Z = 384, 352, 320, 36, 16 and 2 | `top_ldpc_loader*`, `cb_ctrl_loader_*` |
 | HARQ first transmission and combining, interrupted write-back, E = 0 blocks, Z = 320 and 352 | `top_harq_*`, `harq_*` |
 | LDPC core: layered offset min-sum, hazard scoreboard, order tables, four-chunk layout | `ldpc_core_*` |
@@ -103,29 +103,9 @@ all pass on one commit.
 
 ## Known issues
 
-Each entry is a limit of this build with its reason. The first two, found
-by `top_soak`, are a data corruption and a hang. No other entry is either.
+Each entry is a limit of this build with its reason. None is a data
+corruption or a hang.
 
-* An unscheduled code block (E = 0, HARQ off) that lies between decoded
-  blocks of one LDPC job has its output bytes written with 0, which
-  `doc/interface.rst` (Code-block results) forbids. In every case seen the
-  block's bytes and the first byte of the next decoded block lie in one
-  32-byte beat (Z = 7, K' = 48, three blocks with E = 30, 0 and 78, and
-  Z = 10, K' = 94, four blocks with E = 390, 0, 642 and 0).
-  `top_ldpc_unscheduled`, whose blocks are 122 bytes long, passes. The cause
-  in the output pass was not traced. `top_soak` is listed in
-  `dv/known_issues.list` for it.
-* An abort of a ring with two LDPC jobs of it pending can hang the
-  engine. The LDPC scoreboard's own assertion reports a pool row marked for
-  over 4,096 cycles, no AXI transaction stays open and no completion follows,
-  so Q_STATUS.ABORTING never clears. Seed 3 of `top_soak` under Verilator
-  meets it: ring 3 is aborted at cycle 113,601 with `plain25#28` (BG2,
-  Z = 80, K' = 800, one code block) and `harq10_step0#34` (BG2, Z = 5,
-  K' = 50, four code blocks, HARQ first transmission) pending, and the
-  assertion stops the run at cycle 116,569. An earlier version of the test
-  met it under the simulator with a HARQ first transmission and its
-  combining retransmission (BG1, Z = 4, K' = 88) pending on ring 0. It was
-  not traced.
 * The engine is laid out unit by unit, because the top is far past the size
   that the flow lays out whole. The path from the top's reset synchronizer
   and table read share into the units, and the skew between the clock trees
