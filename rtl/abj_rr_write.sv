@@ -81,6 +81,7 @@ module abj_rr_write
   logic [LlrBits-1:0] closing        [ Slots][SpareElements];
   logic [LlrBits-1:0] spare_q        [Spares][SpareElements];
   logic [Entries-1:0] entry_close;
+  logic [LlrBits-1:0] spare_columns  [Spares][Elements];
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     localparam int unsigned RunLanes = run_lanes(s);
@@ -141,10 +142,16 @@ module abj_rr_write
       entry_col_o[Slots+k]  = spill_col;
       entry_base_o[Slots+k] = spill_base;
       for (int unsigned x = 0; x < Elements; x++) begin
-        columns_o[Slots+k][x] = (x < SpareElements) ? spare_q[k][x] : '0;
+        spare_columns[k][x] = (x < SpareElements) ? spare_q[k][x] : '0;
       end
     end
     entry_close = {spill_target_i & {Spares{spill_i != '0}}, close_i & ~spill_i};
+  end
+
+  // The slot instances drive the first entries of columns_o, so the spares join them through
+  // continuous assigns to keep one kind of driver on the array.
+  for (genvar k = 0; k < Spares; k++) begin : g_spare
+    assign columns_o[Slots+k] = spare_columns[k];
   end
 
   assign entry_close_o = entry_close;
