@@ -333,6 +333,17 @@ model's rate recovery over DPI.
      - Four jobs alternating between Z = 384 and Z = 352 at BG1 and at BG2,
        the four-chunk jobs with their buffers 256 MB apart (``+mix``). BG2
        runs with filler, Qm = 8, 20 % stalls and 60-cycle latency
+   * - ``cb_ctrl_skip_bits``
+     - BG2, Z = 3, twelve blocks of 4 output bits, E = 0 first, last, alone
+       and in runs of two and three, so that E = 0 blocks share bytes with
+       decoded blocks and with each other
+   * - ``cb_ctrl_skip_cross``
+     - Two jobs at BG2, Z = 4, 28 blocks of 10 output bits, CRC stop only.
+       E = 0 blocks lie first, last, two in a row around a whole byte and
+       across the first beat boundary with no whole byte of their own
+   * - ``cb_ctrl_skip_beat``
+     - BG2, Z = 6, 20 blocks of 32 output bits, E = 0 blocks ending and
+       starting on beat boundaries, 20 % stalls and 60-cycle latency
 
 Known limits
 ------------

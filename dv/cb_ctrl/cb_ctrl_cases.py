@@ -66,6 +66,15 @@ CASES = {
     "mix_bg2": dict(bg=2, z=384, kprime=3840, num_cb=2, qm=2, e=[19200, 19200], snr_db=-1.0),
     "mix_bg2_four": dict(bg=2, z=352, kprime=3520, num_cb=2, qm=8, rv=1, e=[17600, 9000],
                          snr_db=1.0, place=1),
+    # E = 0 blocks of a few output bits. Four bits per block put two blocks in a byte, ten bits
+    # per block put a block across the first beat boundary, and 32 bits per block end blocks
+    # exactly on the beat boundaries.
+    "skip_bits": dict(bg=2, z=3, kprime=28, num_cb=12, qm=2,
+                      e=[0, 90, 0, 90, 90, 0, 0, 90, 90, 0, 0, 0]),
+    "skip_cross": dict(bg=2, z=4, kprime=34, num_cb=28, qm=2, stop_syn=0, stop_crc=1,
+                       e=[0, 120, 0] + [120] * 2 + [0, 0] + [120] * 18 + [0, 120, 0]),
+    "skip_beat": dict(bg=2, z=6, kprime=56, num_cb=20, qm=2,
+                      e=[180] * 7 + [0, 0] + [180] * 7 + [0, 180, 0, 0]),
 }
 
 # A case at place k keeps its buffers 256 MB on per step, apart from the code tables.

@@ -235,3 +235,26 @@ cb_ctrl_mix_bg2_TOP := abj_cb_ctrl_tb
 cb_ctrl_mix_bg2_SEEDS := 1
 cb_ctrl_mix_bg2_ARGS := +test=mix_bg2 +mix=mix_bg2_four +name=mix_bg2 +jobs=4 +stall=20 +latency=60
 cb_ctrl_mix_bg2_C := dv/model/abj_model_ldpc.c
+
+# E = 0 blocks shorter than a byte, in runs, first and last, across and on the beat boundaries.
+# The cross case runs two jobs, so that the second starts behind a job that ends in an E = 0 block.
+TESTS += cb_ctrl_skip_bits
+cb_ctrl_skip_bits_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_skip_bits_TOP := abj_cb_ctrl_tb
+cb_ctrl_skip_bits_SEEDS := 1
+cb_ctrl_skip_bits_ARGS := +test=skip_bits +name=skip_bits
+cb_ctrl_skip_bits_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_skip_cross
+cb_ctrl_skip_cross_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_skip_cross_TOP := abj_cb_ctrl_tb
+cb_ctrl_skip_cross_SEEDS := 1
+cb_ctrl_skip_cross_ARGS := +test=skip_cross +name=skip_cross +jobs=2
+cb_ctrl_skip_cross_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_skip_beat
+cb_ctrl_skip_beat_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_skip_beat_TOP := abj_cb_ctrl_tb
+cb_ctrl_skip_beat_SEEDS := 1
+cb_ctrl_skip_beat_ARGS := +test=skip_beat +name=skip_beat +stall=20 +latency=60
+cb_ctrl_skip_beat_C := dv/model/abj_model_ldpc.c
