@@ -854,7 +854,8 @@ Code-block results
      - performance count, saturating
 
 A code block with E_r = 0 and HARQ off is not decoded. Its result word 1 is
-0, its output bytes are not written, and it counts as a CRC failure.
+0, its output bytes are not written (see Output for a byte shared with a
+decoded block), and it counts as a CRC failure.
 
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
@@ -975,9 +976,14 @@ The CRC stop is not affected.
 Output
 ~~~~~~
 
-Bits 0 to K' − L_CB − 1 of each decoded code block, in code-block order, form
-the B output bits. Output bit b goes to byte ``OUT_ADDR + b/8`` at bit
-position 7 − (b mod 8). The transport-block CRC is checked over all B bits.
+Bits 0 to K' − L_CB − 1 of each code block, in code-block order, form the B
+output bits. Output bit b goes to byte ``OUT_ADDR + b/8`` at bit position
+7 − (b mod 8). The transport-block CRC is checked over all B bits.
+
+A code block that is not decoded (E_r = 0 and HARQ off) keeps its place in
+the B bits. A byte that holds bits of that block only is not written. A byte
+that it shares with a decoded block is written, with 0 in the bits of the
+block that was not decoded.
 
 Turbo decoding
 ~~~~~~~~~~~~~~
