@@ -113,8 +113,10 @@ Results
 
 The top level holds both decoders, so ``make synth`` synthesizes it whole.
 Cell areas are at the slow corner and include the macros. The synthesis
-figures below come from ``make synth`` with ``JOBS=4`` on commit ``a3df16b``,
-whose RTL is that of this build.
+figures below come from ``make synth`` with ``JOBS=3`` on commit ``b74d864``,
+which has the packer's skip fix and the release of a stopped LDPC job's landed
+block. The netlist's SHA-256 begins ``769022b110a4``. The synthesis took 4.6
+minutes of wall time on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -124,7 +126,7 @@ whose RTL is that of this build.
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 127,582 um², including 128 macros
+     - 127,657 um², of which 40,394 um² are 128 macros
      -
      - ``make synth``
    * - SRAM per instance
@@ -132,15 +134,16 @@ whose RTL is that of this build.
      - the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate of the whole top
-     - +30.2 ps
+     - +4.1 ps
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair (not a sign-off figure)
-     - -87.2 ps at 55 endpoints
+     - -86.1 ps at 6 endpoints
      -
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
-     - 1,285 um² and 56 um² against 935 um², ratio 1.435 (on ``15f896f``)
+     - 1,285 um² and 56 um² against 935 um², ratio 1.435 (on ``15f896f``,
+       not rerun on ``b74d864``)
      - 1.5 or less
      - ``make area``
    * - Layout of each unit
@@ -166,8 +169,12 @@ drives its whole 320-bit shift), and it moves with every change elsewhere,
 because synthesis spends the spare time of each path on area. We add no
 register stage only to move it.
 
-In that run of ``make synth`` the layout estimate is +30.2 ps. The endpoints
-with negative slack before repair are these:
+In that run of ``make synth`` on ``b74d864`` the layout estimate is +4.1 ps,
+on the path from ``z_q`` of the output pass to its ``count_q``. The next
+paths of the estimate end in the HARQ combiner at +37.7 ps and in the SISO
+array at +47.7 ps. The release rule holds, with 4.1 ps in hand against
+30.2 ps in the previous run. All six endpoints with negative slack before
+repair are in the packer:
 
 .. list-table::
    :header-rows: 1
@@ -175,24 +182,25 @@ with negative slack before repair are these:
    * - Endpoints
      - Start point
      - Worst slack before repair
-   * - 46 bits of ``main_q`` in slot 1 of the rate-recovery write stage
-     - ``write_count_q`` of the same stage
-     - -87.2 ps
-   * - ``issue_marked_q`` of the LDPC scoreboard
-     - ``d_fresh_q`` of the fetch D stage
-     - -82.0 ps
-   * - 2 bits of ``head_q`` in the input stage of rate recovery
-     - ``need_q`` of the rate-recovery pass logic
-     - -40.8 ps
-   * - 6 bits of ``hi_q`` and ``lo_q`` in the HARQ issue walker
-     - ``budget_q`` of the HARQ combiner
-     - -34.2 ps
+   * - bits 31, 30 and 28 of ``mask_q`` of the packer
+     - ``pos_q`` of the packer
+     - -86.1 ps (-17.0 ps at bits 30 and 28)
+   * - bits 76, 204 and 28 of ``asm_q`` of the packer
+     - ``pos_q`` of the packer
+     - -78.8 ps (-61.1 ps at bit 28)
 
-The previous run, on ``b51cebc`` before the rate-recovery abort change, had
-+48.0 ps by the layout estimate and -98.6 ps at 31 endpoints before repair,
-most of them at ``head_q``. The change adds a clear to the divider and a gate
-on the abort, none of them on these paths, which shows how far this figure
-moves between runs.
+The total negative slack is -338.7 ps. Each path runs from ``pos_q`` through
+a carry chain of 12 full adders and a few levels of compare gates, then
+through a net with a fan-out of 172 into the mask or beat register. We take
+the chain and the compare to be the skip end and the skip fix's compare of it
+against the bytes written, but the gates of the flat netlist have no names,
+so that reading was not confirmed.
+
+The previous run, on ``a3df16b`` with ``JOBS=4``, had +30.2 ps by the layout
+estimate and -87.2 ps at 55 endpoints before repair, most of them at
+``main_q`` of rate recovery. None of those endpoints misses in this run,
+although rate recovery did not change. This shows how far the figure moves
+between runs, and the thread count also differs.
 
 Paths closed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -239,7 +247,7 @@ closed the paths in the RTL, with the clock and the constraints unchanged:
 
 Synthesis spends spare time on area, so the slack of a path before repair
 also moves when unrelated logic changes. One DMA path moved by 366 ps after a
-change in ``abj_queue_fetch`` alone, and the few lines that this build adds
+change in ``abj_queue_fetch`` alone, and the few lines that ``b51cebc`` added
 to the descriptor check moved the worst endpoint from the packer's byte shift
 (-289.4 ps on the previous RTL) to rate recovery. Two runs
 of the same sources with ``JOBS=2`` and ``JOBS=4`` also gave different slack
