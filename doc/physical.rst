@@ -281,12 +281,12 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - Share
    * - Rate recovery
      - ``u_ldpc.u_ctrl.u_land.u_rate_rec``
-     - 24,364 um²
+     - 24,335 um²
      - 27.9%
    * - HARQ combiner
      - ``u_ldpc.u_ctrl.u_land.u_harq``
-     - 10,036 um²
-     - 11.5%
+     - 10,118 um²
+     - 11.6%
    * - Loader
      - ``u_ldpc.u_ctrl.u_land`` with ``u_load``, without the two above
      - 272 um²
@@ -294,23 +294,23 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
    * - Output pass and packer
      - ``u_ldpc.u_ctrl.u_outpass``, ``u_ldpc.u_ctrl.u_pack``, without their
        CRC
-     - 2,527 um²
+     - 2,538 um²
      - 2.9%
    * - CRC of the output pass and packer
      - ``u_outpass.u_crc``, ``u_pack.u_crc``
-     - 879 um²
+     - 881 um²
      - 1.0%
    * - Code-block sequencer
      - ``u_ldpc.u_ctrl.u_seq``
-     - 573 um²
+     - 574 um²
      - 0.7%
    * - Code-block control glue
      - ``u_ldpc.u_ctrl`` (job and record FIFOs, table read share)
-     - 336 um²
+     - 339 um²
      - 0.4%
    * - LDPC intake
      - ``u_ldpc.u_core.u_intake``
-     - 2,232 um²
+     - 2,235 um²
      - 2.6%
    * - LDPC scheduler
      - ``u_ldpc.u_core.u_sched`` without the scoreboard
@@ -318,39 +318,39 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 7.7%
    * - LDPC scoreboard
      - ``u_ldpc.u_core.u_sched.u_board``
-     - 1,036 um²
+     - 1,031 um²
      - 1.2%
    * - Check-node array
      - ``u_ldpc.u_core.u_cn``
-     - 9,475 um²
-     - 10.9%
+     - 9,461 um²
+     - 10.8%
    * - Shifter
      - ``u_ldpc.u_core.u_shift``
      - no row, see above
      -
    * - LDPC memories glue
      - ``u_ldpc.u_core.u_mem``
-     - 3,592 um²
+     - 3,583 um²
      - 4.1%
    * - LDPC core glue
      - ``u_ldpc.u_core``
-     - 1,430 um²
+     - 1,437 um²
      - 1.6%
    * - LDPC glue
      - ``u_ldpc`` (logic feeding both the code-block control and the core)
-     - 709 um²
+     - 707 um²
      - 0.8%
    * - SISO array
      - ``u_turbo.u_siso``
-     - 6,370 um²
+     - 6,372 um²
      - 7.3%
    * - Turbo control
      - ``u_turbo.u_ctrl``
-     - 1,918 um²
+     - 1,919 um²
      - 2.2%
    * - Turbo interleaver
      - ``u_turbo.u_qpp``
-     - 271 um²
+     - 270 um²
      - 0.3%
    * - Turbo networks
      - ``u_turbo.u_rd_net``, ``u_turbo.u_wr_net``
@@ -358,23 +358,23 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Turbo memories
      - ``u_turbo.u_mem``
-     - 809 um²
+     - 807 um²
      - 0.9%
    * - Turbo core glue
      - ``u_turbo``
-     - 477 um²
-     - 0.5%
+     - 483 um²
+     - 0.6%
    * - DMA
      - ``u_dma``
-     - 8,091 um²
+     - 8,143 um²
      - 9.3%
    * - Queue (fetch, checks, arbitration, job control, completion)
      - ``u_queue``
-     - 4,266 um²
+     - 4,263 um²
      - 4.9%
    * - Registers
      - ``u_regs``
-     - 414 um²
+     - 415 um²
      - 0.5%
    * - Dispatch
      - ``u_dispatch``
@@ -382,11 +382,11 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 0.0%
    * - Top glue
      - ``u_rst_sync``, ``u_table_share`` and logic feeding several units
-     - 404 um²
-     - 0.5%
+     - 372 um²
+     - 0.4%
    * - Standard cells
      -
-     - 87,188 um²
+     - 87,263 um²
      - 100%
    * - Macros
      - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 24
@@ -395,19 +395,21 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Total
      -
-     - 127,582 um²
+     - 127,657 um²
      -
 
-The figures come from ``make synth`` with ``JOBS=4`` on commit ``a3df16b``,
-whose RTL is that of this build, split by ``make area-units``, which fails
-unless the rows and macros add up to the cell area and macro count of the
-synthesis summary. They add up to 127,581.701 um² against 127,581.699 um²
-reported.
+The figures come from ``make synth`` with ``JOBS=3`` on commit ``b74d864``,
+split by ``make area-units`` on the same commit, which fails unless the rows
+and macros add up to the cell area and macro count of the synthesis summary.
+They add up to 127,656.700 um² against 127,656.698 um² reported. The split
+took about a minute.
 
 Rate recovery is the largest unit, with 27.9% of the standard-cell area, and
-together with the HARQ combiner it holds 39.4%. The check-node array, the DMA,
+together with the HARQ combiner it holds 39.5%. The check-node array, the DMA,
 the LDPC scheduler and the SISO array come next, at 7 to 11% each. The macros
-are 31.7% of the total cell area.
+are 31.6% of the total cell area. Against the split of ``a3df16b``, the
+standard cells grew by 75 um², and no row moved by more than 82 um² (the
+HARQ combiner). The packer's row grew by 11 um².
 
 Layout
 ------
