@@ -147,7 +147,8 @@ minutes of wall time on the shared machine.
      - 1.5 or less
      - ``make area``
    * - Layout of each unit
-     - every unit meets every rule, see Layout results
+     - every unit met every rule, ``abj_cb_ctrl`` on the RTL of ``b74d864``
+       and ``abj_ldpc_core`` on older RTL, see Layout results
      - no violation, equivalent
      - ``make pnr BLOCK=NAME``, ``make pnr-all``
 
@@ -414,7 +415,7 @@ HARQ combiner). The packer's row grew by 11 um².
 Layout
 ------
 
-``make synth`` gives ``abj_top`` 622,543 cells, 128 of them macros. That is far
+``make synth`` on ``b74d864`` gives ``abj_top`` 624,641 cells, 128 of them macros. That is far
 past the 40,000 cells up to which we lay out the top whole, so the engine is
 laid out unit by unit, each unit from the same ``syn/config.mk`` and
 ``syn/abj.sdc``. ``make pnr BLOCK=NAME`` synthesizes one unit, places and
@@ -560,21 +561,29 @@ made it.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one run of ``make pnr BLOCK=NAME`` with the settings above, on
-inputs that are those of this build:
+Each row is one run of ``make pnr BLOCK=NAME`` with the settings above:
 
 * The first six rows come from one ``make pnr-all`` on commit ``55449e3``,
-  whose RTL differs from this build only in rate recovery, which lies inside
-  ``abj_cb_ctrl``, and whose ``syn/`` and ``tools/`` are those of this build.
-  That run was stopped before its last unit, ``abj_cb_ctrl``, once the
-  rate-recovery abort change was made. Every figure of the five smaller units
-  equals that of their earlier runs on ``15f896f``, and the ``abj_ldpc_core``
-  run from scratch gave the figures of its earlier run resumed from the clock
-  tree, including 6,450 tracks of global-routing overflow.
-* ``abj_cb_ctrl`` ran on ``a3df16b``, the commit of the abort change, with
-  this build's RTL of the unit.
+  whose ``syn/`` and ``tools/`` settings are those of ``b74d864``. That run
+  was stopped before its last unit, ``abj_cb_ctrl``, once the rate-recovery
+  abort change was made. Every figure of the five smaller units equals that
+  of their earlier runs on ``15f896f``, and the ``abj_ldpc_core`` run from
+  scratch gave the figures of its earlier run resumed from the clock tree,
+  including 6,450 tracks of global-routing overflow.
+* No file in the lists of the five smaller units has changed since
+  ``55449e3``, so their rows hold for ``b74d864``. The RTL of
+  ``abj_ldpc_core`` has changed since, by the release of a stopped job's
+  landed block (``6f5adb1``), and its row was not rerun on ``b74d864``.
+* ``abj_cb_ctrl`` ran on ``2d45852``, whose RTL, ``syn/`` and ``tools/`` are
+  those of ``b74d864``, so it includes the packer's skip fix and the
+  sequencer's side of the release. It took 51 minutes with
+  ``PNR_CORES=3``: 5 minutes of synthesis, 32 of layout and 14 of the
+  equivalence check. The check reached at least 9.0 GB of resident memory in
+  one process. The reference held one unknown value (a constant in
+  ``abj_cb_ctrl``), so the check let any value stand for it, as it does for
+  the DMA (``tools/README.rst``).
 
-``PNR_CORES`` was 4. Cells are standard cells after
+``PNR_CORES`` was 4, except for ``abj_cb_ctrl``. Cells are standard cells after
 layout, without fill and tap cells, and the area is that of all cells but
 fill, macros included. Slack is the worst over all endpoints after the final
 extraction. The reset columns give the worst removal slack (at BC) and
@@ -641,18 +650,22 @@ report of each run.
      - 0
      - equivalent
    * - ``abj_cb_ctrl``
-     - 379,231, 0
-     - 46,901 um², 48%
-     - 439.5 ps, 701.5 ps
-     - 41.9 ps, 3.3 ps
-     - 35.2 ps, 921.7 ps
+     - 382,958, 0
+     - 47,172 um², 48%
+     - 461.6 ps, 706.9 ps
+     - 34.6 ps, 6.0 ps
+     - 37.0 ps, 852.5 ps
      - 0
      - equivalent
 
-Every unit meets every rule: every net is routed, the router leaves no DRC
-violation, no setup or hold slack is negative at WC or BC, and the routed
-netlist is proven equal to the RTL with the macros as black boxes. The hold
-margin at BC is thin in every unit, 1.6 to 5.8 ps.
+Every unit met every rule in its run: every net is routed, the router leaves
+no DRC violation, no setup or hold slack is negative at WC or BC, and the
+routed netlist is proven equal to the RTL with the macros as black boxes. The
+hold margin at BC is thin in every unit, 1.6 to 6.0 ps. Against its run on
+``a3df16b``, ``abj_cb_ctrl`` grew by 3,727 cells and 271 um², its WC setup
+slack rose from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to
+6.0 ps, and its first detailed route ended with no violation, so
+``syn/post_route.tcl`` had nothing to do.
 
 * ``abj_cb_ctrl`` and ``abj_ldpc_core`` keep a hold margin in their last
   repair (5 ps and 10 ps). In ``make pnr`` runs on an earlier commit of the
