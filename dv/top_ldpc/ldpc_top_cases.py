@@ -295,6 +295,121 @@ def random_pool(rng, count):
     return jobs
 
 
+# UNSCHEDULED BLOCKS AT RANDOM
+# Every job has two or more code blocks, so L_CB = 24, and the output of a block is K' - 24 bits.
+# Lengths that are no whole number of bytes need an even count of blocks (a multiple of four for
+# a length of 2 mod 4 bits, of eight for an odd one), and a block then ends inside a byte that its
+# neighbour shares. No block length is a multiple of 32 bytes, so block boundaries fall anywhere in a beat.
+LIFTING_SIZES = sorted({a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if a << j <= 384})
+QM = (1, 2, 4, 6, 8)
+ZERO_PATTERNS = ("first", "last", "middle", "pair", "all_but_one", "subset")
+
+
+def unscheduled_mask(rng, num_cb, pattern):
+    zero = np.zeros(num_cb, dtype=bool)
+    if pattern in ("middle", "pair") and num_cb < 3:
+        pattern = "subset"
+    if pattern == "first":
+        zero[0] = True
+    elif pattern == "last":
+        zero[-1] = True
+    elif pattern == "middle":
+        zero[int(rng.integers(1, num_cb - 1))] = True
+    elif pattern == "pair":
+        first = int(rng.integers(0, num_cb - 1))
+        zero[first:first + 2] = True
+    elif pattern == "all_but_one":
+        zero[:] = True
+        zero[int(rng.integers(0, num_cb))] = False
+    else:
+        while not zero.any() or zero.all():
+            zero = rng.random(num_cb) < 0.4
+    return pattern, zero
+
+
+# Z is mostly below 64, because a Z = 384 block takes thousands of cycles per iteration.
+def unscheduled_shape(rng):
+    for _ in range(1000):
+        bg = int(rng.choice([1, 2]))
+        roll = rng.random()
+        if roll < 0.08:
+            z = int(rng.choice([z for z in LIFTING_SIZES if z >= 208]))
+        elif roll < 0.25:
+            z = int(rng.choice([z for z in LIFTING_SIZES if 64 <= z < 208]))
+        else:
+            z = int(rng.choice([z for z in LIFTING_SIZES if z < 64]))
+        k = SHAPE[bg]["sys"] * z
+        n = (SHAPE[bg]["cols"] - 2) * z
+        num_cb = int(rng.choice([2, 2, 3, 4, 4, 6, 8] if z < 208 else [2, 3, 4]))
+        whole_bytes = num_cb % 2 == 1 or rng.random() < 0.15
+        low = max(2 * z + 1, 25)
+        if low > k:
+            continue
+        for _ in range(200):
+            kprime = int(rng.integers(low, k + 1))
+            bits = kprime - 24
+            total = num_cb * bits
+            if total % 8 == 0 and bits % 256 != 0 and (bits % 8 == 0) == whole_bytes and total >= 48:
+                break
+        else:
+            continue
+        ncb = 0 if rng.random() < 0.6 else int(rng.integers(k - 2 * z, n + 1))
+        return dict(bg=bg, z=z, kprime=kprime, num_cb=num_cb, ncb=ncb,
+                    tb_crc16=int(rng.integers(0, 2)))
+    raise RuntimeError("no code-block shape found")
+
+
+def unscheduled_e(rng, shape, qm, zero):
+    ncb = shape["ncb"] or (SHAPE[shape["bg"]]["cols"] - 2) * shape["z"]
+    low = max(shape["kprime"], 2 * qm)
+    high = max(low + qm, min(int(1.5 * ncb), 20000))
+    return [0 if off else qm * int(rng.integers(low // qm, high // qm + 1)) for off in zero]
+
+
+def unscheduled_decode(rng, shape):
+    stop = int(rng.choice([0, 0, 1, 2, 3]))
+    layers = 0
+    if rng.random() < 0.1:
+        layers = int(rng.integers(4, SHAPE[shape["bg"]]["rows"] + 1))
+    order = None
+    if rng.random() < 0.1:
+        order = shuffled_order(shape["bg"], shape["z"], layers, rng)
+    return dict(offset=int(rng.integers(0, 4)), stop_syn=stop & 1, stop_crc=stop >> 1,
+                maxit=int(rng.integers(1, 7)), layers=layers, order=order)
+
+
+# About a third of the jobs belong to HARQ processes, a first transmission and one or two
+# combining retransmissions of one transport block, each with its own unscheduled blocks. With
+# HARQ on an E = 0 block is decoded from the soft buffer, so the first transmission writes it
+# as zeros and a retransmission combines nothing into it.
+def unscheduled_random(rng):
+    count = int(rng.integers(30, 61))
+    jobs = []
+    process = 0
+    buffers = 0
+    while len(jobs) < count:
+        shape = unscheduled_shape(rng)
+        if rng.random() < 0.15:
+            steps = int(rng.choice([2, 3]))
+            snr = float(rng.uniform(-1.0, 4.0))
+            for step, rv in enumerate((0, 2, 3)[:steps]):
+                qm = int(rng.choice(QM))
+                pattern, zero = unscheduled_mask(rng, shape["num_cb"], str(rng.choice(ZERO_PATTERNS)))
+                jobs.append(job(name=f"harq{process}_step{step}_{pattern}", tb=f"process{process}",
+                                qm=qm, rv=rv, harq=1 if step == 0 else 2, rd_buf=buffers - 1 if step else -1,
+                                wr_buf=buffers, e=unscheduled_e(rng, shape, qm, zero), snr_db=snr,
+                                **shape, **unscheduled_decode(rng, shape)))
+                buffers += 1
+            process += 1
+        else:
+            qm = int(rng.choice(QM))
+            pattern, zero = unscheduled_mask(rng, shape["num_cb"], str(rng.choice(ZERO_PATTERNS)))
+            jobs.append(job(name=f"plain{len(jobs)}_{pattern}", qm=qm, rv=int(rng.integers(0, 4)),
+                            e=unscheduled_e(rng, shape, qm, zero), snr_db=float(rng.uniform(0.0, 6.0)),
+                            **shape, **unscheduled_decode(rng, shape)))
+    return jobs
+
+
 # LLRs of the scheduled code blocks and the transport block that was sent, packed MSB first.
 # Jobs that name the same "tb" send the same transport block, as the transmissions of one HARQ
 # process do.
@@ -377,16 +492,20 @@ def main():
     parser.add_argument("--pool", type=int, default=24, help="jobs in the random pool")
     parser.add_argument("cases", nargs="*", help="case names (and random), all when empty")
     args = parser.parse_args()
-    names = args.cases or list(CASES) + ["random"]
+    names = args.cases or list(CASES) + ["random", "unscheduled_random"]
     for name in names:
         rng = np.random.default_rng([args.seed, sum(map(ord, name))])
+        folder = pathlib.Path(args.out) / name
         if name == "random":
             jobs = random_pool(rng, args.pool)
+        elif name == "unscheduled_random":
+            jobs = unscheduled_random(rng)
+            folder = folder / f"seed{args.seed}"
         elif name in CASES:
             jobs = CASES[name]
         else:
             parser.error(f"unknown case {name}")
-        count = write_case(pathlib.Path(args.out) / name, jobs, rng)
+        count = write_case(folder, jobs, rng)
         print(f"{name}: {count} jobs")
 
 
