@@ -73,6 +73,17 @@ top_ldpc_unscheduled_short_ARGS = +test=ldpc_unscheduled_short +cases=$(TEST_DIR
 top_ldpc_unscheduled_short_C = $(TOP_C)
 top_ldpc_unscheduled_short_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc unscheduled_short
 
+# Each seed has its own case folder, which the preparation writes for every seed of the run.
+TESTS += top_ldpc_unscheduled_random
+top_ldpc_unscheduled_random_FILES := dv/top/top_tb.f
+top_ldpc_unscheduled_random_TOP := abj_top_tb
+top_ldpc_unscheduled_random_SEEDS := 1 2 3
+top_ldpc_unscheduled_random_ARGS = +test=ldpc_unscheduled_random +cases=$(TEST_DIR)/top_ldpc/unscheduled_random/seed$(TB_SEED)
+top_ldpc_unscheduled_random_C = $(TOP_C)
+top_ldpc_unscheduled_random_PREP = mkdir -p $(TEST_DIR) && for seed in $(call test_seeds,top_ldpc_unscheduled_random); do \
+  flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc --seed $$seed \
+  unscheduled_random || exit 1; done
+
 TESTS += top_ldpc_queues
 top_ldpc_queues_FILES := dv/top/top_tb.f
 top_ldpc_queues_TOP := abj_top_tb
