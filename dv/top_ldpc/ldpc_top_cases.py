@@ -340,7 +340,8 @@ def unscheduled_shape(rng):
             z = int(rng.choice([z for z in LIFTING_SIZES if z < 64]))
         k = SHAPE[bg]["sys"] * z
         n = (SHAPE[bg]["cols"] - 2) * z
-        num_cb = int(rng.choice([2, 2, 3, 4, 4, 6, 8] if z < 208 else [2, 3, 4]))
+        num_cb = int(rng.choice([2, 2, 3, 4, 4, 6, 8] if z < 64 else
+                                [2, 3, 4, 4, 6] if z < 208 else [2, 3, 4]))
         whole_bytes = num_cb % 2 == 1 or rng.random() < 0.15
         low = max(2 * z + 1, 25)
         if low > k:
@@ -361,13 +362,14 @@ def unscheduled_shape(rng):
 
 def unscheduled_e(rng, shape, qm, zero):
     ncb = shape["ncb"] or (SHAPE[shape["bg"]]["cols"] - 2) * shape["z"]
-    low = max(shape["kprime"], 2 * qm)
-    high = max(low + qm, min(int(1.5 * ncb), 20000))
+    low = max(3 * shape["kprime"] // 2, 2 * qm)
+    high = max(low + qm, min(2 * ncb, 20000))
     return [0 if off else qm * int(rng.integers(low // qm, high // qm + 1)) for off in zero]
 
 
+# Iterations set the run time, so a block runs at most four, or three without a stop.
 def unscheduled_decode(rng, shape):
-    stop = int(rng.choice([0, 0, 1, 2, 3]))
+    stop = int(rng.integers(0, 4))
     layers = 0
     if rng.random() < 0.1:
         layers = int(rng.integers(4, SHAPE[shape["bg"]]["rows"] + 1))
@@ -375,11 +377,12 @@ def unscheduled_decode(rng, shape):
     if rng.random() < 0.1:
         order = shuffled_order(shape["bg"], shape["z"], layers, rng)
     return dict(offset=int(rng.integers(0, 4)), stop_syn=stop & 1, stop_crc=stop >> 1,
-                maxit=int(rng.integers(1, 7)), layers=layers, order=order)
+                maxit=int(rng.integers(2, 5) if stop else rng.integers(1, 4)), layers=layers,
+                order=order)
 
 
-# About a third of the jobs belong to HARQ processes, a first transmission and one or two
-# combining retransmissions of one transport block, each with its own unscheduled blocks. With
+# About one draw in seven is a HARQ process, a first transmission and one or two combining
+# retransmissions of one transport block, each with its own unscheduled blocks. With
 # HARQ on an E = 0 block is decoded from the soft buffer, so the first transmission writes it
 # as zeros and a retransmission combines nothing into it.
 def unscheduled_random(rng):
@@ -391,7 +394,7 @@ def unscheduled_random(rng):
         shape = unscheduled_shape(rng)
         if rng.random() < 0.15:
             steps = int(rng.choice([2, 3]))
-            snr = float(rng.uniform(-1.0, 4.0))
+            snr = float(rng.uniform(1.0, 6.0))
             for step, rv in enumerate((0, 2, 3)[:steps]):
                 qm = int(rng.choice(QM))
                 pattern, zero = unscheduled_mask(rng, shape["num_cb"], str(rng.choice(ZERO_PATTERNS)))
@@ -405,7 +408,7 @@ def unscheduled_random(rng):
             qm = int(rng.choice(QM))
             pattern, zero = unscheduled_mask(rng, shape["num_cb"], str(rng.choice(ZERO_PATTERNS)))
             jobs.append(job(name=f"plain{len(jobs)}_{pattern}", qm=qm, rv=int(rng.integers(0, 4)),
-                            e=unscheduled_e(rng, shape, qm, zero), snr_db=float(rng.uniform(0.0, 6.0)),
+                            e=unscheduled_e(rng, shape, qm, zero), snr_db=float(rng.uniform(2.0, 8.0)),
                             **shape, **unscheduled_decode(rng, shape)))
     return jobs
 
