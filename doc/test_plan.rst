@@ -222,6 +222,14 @@ set-up of the test.
    * - ``top_ldpc_unscheduled_short``
      - E = 0 blocks of a few bytes next to decoded blocks in one output beat,
        whose bytes must keep their values
+   * - ``top_ldpc_unscheduled_random``
+     - 30 to 60 random jobs per seed, each seed with its own case folder, of
+       two to eight code blocks with E = 0 on the first, the last or a middle
+       block, on two blocks in a row, on all but one or on a random subset.
+       No block output is a multiple of 32 bytes, and most end inside a byte.
+       Both graphs, Z from 2 to 384, every Qm and rv, limited buffers, CRC
+       and syndrome stops. Some jobs form HARQ processes of two or three
+       transmissions, whose E = 0 blocks are decoded from the soft buffer
    * - ``top_ldpc_queues``, ``top_ldpc_random``
      - Jobs on all rings with random priorities and memory timing
    * - ``top_ldpc_faults``
