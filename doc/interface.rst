@@ -563,8 +563,11 @@ Derived values:
 * B = C·(K' − L_CB) output bits, which include the transport-block CRC
 
 The code-block table gives, in word 0 of entry r, E_r, the number of LLRs of
-code block r (38.212 section 5.4.2.1). E_r = 0 marks a code block that is not
-scheduled. The LLRs of code block r start at
+code block r (38.212 section 5.4.2.1). E_r = 0 marks a code block that receives no
+LLRs in this transmission. With HARQ off such a block is not decoded (see
+`Code-block results`_). With HARQ on it is decoded like any other block, from
+the HARQ buffer alone when HARQ = 2 and from soft values of 0 (filler +31)
+when HARQ = 1. The LLRs of code block r start at
 ``IN_ADDR + E_0 + ... + E_(r−1)``. The engine writes words 1 to 3 of every
 entry (see `Code-block results`_) and never writes word 0.
 
@@ -717,7 +720,7 @@ Completion entry
    * - 1
      - 25
      - CB_CRC_ALL
-     - every scheduled code block passed its CRC (LDPC)
+     - every code block was decoded and passed its CRC (LDPC)
    * - 1
      - 26
      - HARQ_INCOMPLETE
