@@ -4,7 +4,7 @@
   // an abort or a timeout may have caught passes either with the model's result or with the
   // stopped entry, and every other job must match the model byte for byte.
   localparam longint SoakStall = 200_000;  // cycles without a completion while jobs are pending
-  localparam int     IrqSlack  = 8;        // cycles irq_o may trail the count and timer rules
+  localparam int     IrqSlack  = 8;        // cycles irq_o may trail the timer rule
 
   typedef struct {
     int first;  // pool number of the first transmission
@@ -30,24 +30,47 @@
   longint    progress_cycle = 0;
 
   // INTERRUPT MODEL
-  // The model counts from the bus handshakes (the B response of an entry, the AXI-Lite write of
-  // CPL_CONS). irq_o follows them 5 to 7 cycles later, because the index registers move after the
-  // handshake, so the model allows IrqSlack cycles either way.
+  // The model counts the bus handshakes (the B response of an entry, the AXI-Lite write of
+  // CPL_CONS) and moves them to the cycles in which CPL_PROD and CPL_CONS change. CPL_PROD takes
+  // a response 3 or 4 cycles after its handshake, CPL_CONS takes a write 2 cycles after it, and
+  // irq_o follows the registers 2 cycles later. So irq_o in cycle t follows the responses up to
+  // t-6 or t-5 and the writes up to t-4, and a write and a response in one cycle can drop it for
+  // a cycle. The timer trigger is allowed IrqSlack cycles either way.
+  localparam int IrqDepth = 8;           // cycles of handshake counts kept
+
   int        irq_threshold = 1;
   int        irq_timer_limit = 0;
   int        irq_prod = 0;
   int        irq_cons = 0;
+  int        prod_seen[$];               // irq_prod and irq_cons of the last cycles, newest last
+  int        cons_seen[$];
   longint    irq_timer = 0;
-  int        irq_want_run = 0;
-  int        irq_quiet_run = 0;
+  int        irq_expired_run = 0;
+  int        irq_running_run = 0;
   int        irq_rises = 0;
   int        irq_errors = 0;
   int        irq_most_unacked = 0;
   bit        irq_last = 1'b0;
 
+  function automatic void irq_model_start();
+    irq_prod = cpl_count & 'hFFFF;
+    irq_cons = cpl_acked & 'hFFFF;
+    irq_timer = 0;
+    prod_seen.delete();
+    cons_seen.delete();
+    repeat (IrqDepth) begin
+      prod_seen.push_back(irq_prod);
+      cons_seen.push_back(irq_cons);
+    end
+  endfunction
+
   always @(posedge clk) begin
     int  unacked;
-    bit  want;
+    int  least;
+    int  most;
+    bit  expired;
+    bit  must;
+    bit  may;
     if (soak_on && rst_n[0]) begin
       unacked = (irq_prod - irq_cons) & 'hFFFF;
       if (axi_rsp[0].b_valid && axi_req[0].b_ready && axi_rsp[0].b.id == 4'(IdCpl) && axi_rsp[0].b.resp == 2'b00) begin
@@ -63,19 +86,29 @@
       unacked = (irq_prod - irq_cons) & 'hFFFF;
       if (unacked > irq_most_unacked) irq_most_unacked = unacked;
       if (unacked != 0) irq_timer++;
-      want = (irq_threshold != 0 && unacked >= irq_threshold) ||
-             (irq_timer_limit != 0 && irq_timer >= longint'(irq_timer_limit));
-      irq_want_run = want ? irq_want_run + 1 : 0;
-      irq_quiet_run = want ? 0 : irq_quiet_run + 1;
+
+      // Count trigger as seen by irq_o now
+      prod_seen.push_back(irq_prod);
+      cons_seen.push_back(irq_cons);
+      void'(prod_seen.pop_front());
+      void'(cons_seen.pop_front());
+      least = (prod_seen[$-6] - cons_seen[$-4]) & 'hFFFF;
+      most = (prod_seen[$-5] - cons_seen[$-4]) & 'hFFFF;
+
+      // Timer trigger
+      expired = irq_timer_limit != 0 && irq_timer >= longint'(irq_timer_limit);
+      irq_expired_run = expired ? irq_expired_run + 1 : 0;
+      irq_running_run = expired ? 0 : irq_running_run + 1;
+
+      must = (irq_threshold != 0 && least >= irq_threshold) || irq_expired_run > IrqSlack;
+      may = (irq_threshold != 0 && most >= irq_threshold) || irq_running_run <= IrqSlack;
       if (irq[0] && !irq_last) irq_rises++;
       irq_last = irq[0];
-      if (irq_want_run > IrqSlack && !irq[0] || irq_quiet_run > IrqSlack && irq[0]) begin
+      if (must && !irq[0] || !may && irq[0]) begin
         irq_errors++;
         if (irq_errors <= 10)
-          fail($sformatf("irq_o %0b with %0d entries unacknowledged (threshold %0d) and the timer at %0d (limit %0d)",
-                         irq[0], unacked, irq_threshold, irq_timer, irq_timer_limit));
-        irq_want_run = 0;
-        irq_quiet_run = 0;
+          fail($sformatf("irq_o %0b with %0d to %0d entries unacknowledged two cycles before (threshold %0d) and the timer at %0d (limit %0d)",
+                         irq[0], least, most, irq_threshold, irq_timer, irq_timer_limit));
       end
     end
   end
@@ -370,9 +403,7 @@
     while (bus_busy) @(negedge clk);
     wait_cycles(0, 20);
     soak_ack(1'b0);
-    irq_prod = cpl_count & 'hFFFF;
-    irq_cons = cpl_acked & 'hFFFF;
-    irq_timer = 0;
+    irq_model_start();
     soak_on = 1'b1;
     timeout_at[0] = draw(count / 5, count / 2);
     timeout_at[1] = draw(count / 2 + 1, 4 * count / 5);
