@@ -405,6 +405,17 @@ IRQ_TIMER (when IRQ_TIMER is not 0), and stays expired until that restart.
 ``|(IRQ_STATUS & IRQ_ENABLE)``, registered. IRQ_STATUS.CPL follows a change of
 CPL_PROD or CPL_CONS one cycle later, and ``irq_o`` two cycles later.
 
+The index registers move a few cycles after their bus handshakes. CPL_PROD
+advances three cycles after the cycle in which ``m_axi`` accepts the B response
+of the entry write. It can take four cycles when the B response of the previous
+entry was accepted one or two cycles earlier. CPL_CONS takes a written value
+two cycles after the AXI4-Lite write is accepted. ``irq_o`` thus follows a B
+response five or six cycles later and a CPL_CONS write four cycles later. When
+a CPL_CONS write is accepted in the same cycle as the B response of an entry,
+the count is one lower for a cycle before the increment arrives. With exactly
+IRQ_THRESHOLD entries left unacknowledged, ``irq_o`` can then fall for one
+cycle.
+
 Descriptors
 -----------
 
