@@ -407,8 +407,9 @@ job, the mix and the events:
 * Acknowledges follow ``irq_o`` with IRQ_THRESHOLD and IRQ_TIMER drawn from
   the seed, sometimes for part of the entries. Bursts of failing descriptors
   while acknowledges are held fill the completion ring. ``irq_o`` must follow
-  the count and timer rules within 8 cycles of the bus events, and no entry
-  may be written into a full ring.
+  the count rule in the cycles that the interrupt section of the interface
+  gives for the B responses and CPL_CONS writes, and the timer rule within 8
+  cycles. No entry may be written into a full ring.
 
 A stopped LDPC job with HARQ on reports HARQ_INCOMPLETE. It may report 0 only
 when it made no input read, HARQ read or data write, or when its whole write
