@@ -69,7 +69,9 @@ module abj_cpl
   logic                     req_valid_q;
   dma_req_t                 req_q;
 
-  assign space = 17'(req_idx_q - cons_i) < (17'd1 << size_i);
+  // The entry count is taken modulo 2^16 before the compare, so that the ring keeps its space
+  // when the index wraps ahead of CPL_CONS.
+  assign space = 17'(16'(req_idx_q - cons_i)) < (17'd1 << size_i);
   assign can_issue  = done_i[req_ptr_q] && enable_i && !stopped_q && !err_mode_q && !fatal_i
                       && 32'(inflight_q) < Slots && space;
   assign req_load = can_issue && (!req_valid_q || wr_req_ready_i);
