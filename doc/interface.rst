@@ -1188,6 +1188,10 @@ Then:
    fetched and completes with ABORTED, in ring order, without decoding.
 5. Q_STATUS.ABORTING clears when the last of these entries has been written.
 
+Completions are written in start order, and the entries of steps 3 and 4
+take their places behind the jobs of other rings that started before them.
+Q_STATUS.ABORTING can therefore stay set for as long as those jobs decode.
+
 The ring stays disabled until software sets Q_CTRL.ENABLE again. Writes to
 Q_CTRL.ENABLE while ABORTING is 1 are ignored, and so is a second ABORT
 (the abort keeps the Q_HEAD value of the first). Q_CTRL.PRIORITY can still be
