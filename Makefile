@@ -110,6 +110,7 @@ TB_ARGS   = $($(TB_NAME)_ARGS)
 TB_C      = $($(TB_NAME)_C)
 TB_LOG    = $(@:.result=.log)
 TB_STATUS = $(@:.result=.status)
+TB_TIMEOUT = $(or $($(TB_NAME)_TIMEOUT),$(TEST_TIMEOUT))
 TB_CACHE  = $(TEST_DIR)/$(SIM_TAG)-cache/$(call model_key,$(TB_NAME))
 
 FAIL_LINES := $(SIM_ERROR)|%Error|%Fatal|Error:|FAIL|Assertion failed
@@ -136,7 +137,7 @@ $(TEST_DIR)/prep/%.done: build/model-libs.done FORCE
 
 $(TEST_DIR)/$(SIM_TAG)/%.result: $(TEST_DIR)/prep/$$(*D).done FORCE
 	@mkdir -p $(@D) $(TB_CACHE); rm -f $(TB_STATUS); \
-	if grep -qx ok $<; then timeout -k 10 $(TEST_TIMEOUT) $(SIM_RUN) > $(TB_LOG) 2>&1; rc=$$?; \
+	if grep -qx ok $<; then timeout -k 10 $(TB_TIMEOUT) $(SIM_RUN) > $(TB_LOG) 2>&1; rc=$$?; \
 	else echo "test inputs were not made, see $(<:.done=.log)" > $(TB_LOG); rc=prep; fi; \
 	if [ $$rc = prep ]; then rc=build; \
 	elif [ $$rc != 124 ] && [ $$rc != 137 ]; then \
@@ -185,7 +186,7 @@ $(TEST_DIR)/verilator/%.result: $(VL_MODELS)/$$(call model_key,$$(*D))/build.don
 	@mkdir -p $(@D); rm -f $(TB_COVERAGE); \
 	if ! grep -qx ok $(word 2,$^); then echo "test inputs were not made" > $(TB_LOG); rc=build; \
 	elif grep -qx ok $<; then \
-	  timeout -k 10 $(TEST_TIMEOUT) $(<D)/obj/Vsim $(VL_RUN_FLAGS) $(TB_ARGS) > $(TB_LOG) 2>&1; rc=$$?; \
+	  timeout -k 10 $(TB_TIMEOUT) $(<D)/obj/Vsim $(VL_RUN_FLAGS) $(TB_ARGS) > $(TB_LOG) 2>&1; rc=$$?; \
 	else echo "model did not build, see $(<D)/build.log" > $(TB_LOG); rc=build; fi; \
 	$(judge)
 

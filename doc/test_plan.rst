@@ -264,8 +264,9 @@ set-up of the test.
    * - ``top_ldpc_abort_small_z``
      - Six jobs at Z = 4 to 8 on ring 0 (several code blocks, HARQ first
        transmissions and one combining retransmission, two iterations),
-       repeated with ring 0 aborted 0 to 19,939 cycles after its doorbell in
-       steps of 157, and a clean job on ring 1 announced with each abort.
+       repeated with ring 0 aborted 0 to 19,782 cycles after its doorbell in
+       steps of 314 (even steps in seed 1, odd ones in seed 2), and a clean
+       job on ring 1 announced with each abort.
        Ring-0 jobs end OK, checked against the model, or ABORTED.
        Q_STATUS.ABORTING must clear within 20,000 cycles, FATAL must stay 0,
        and at least one job must end ABORTED

@@ -57,8 +57,9 @@ to ``build/test/SIM/NAME/SEED.log`` and is sorted into one of these results:
   with ``FAIL``).
 * FAIL when an error line is present. A check, an assertion or the testbench's
   cycle watchdog has fired.
-* BUILD, TIMEOUT (900 s of wall time), CRASH or NOPASS (a clean exit without a
-  PASS line).
+* BUILD, TIMEOUT (900 s of wall time, 1,800 s for the three tests that set
+  ``NAME_TIMEOUT`` in their ``tests.mk``), CRASH or NOPASS (a clean exit
+  without a PASS line).
 
 Only PASS counts as passed. A missing tool ends as BUILD and is counted as a
 failure. The step ends with the line ``N passed, N failed`` over all runs and

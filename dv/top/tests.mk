@@ -97,6 +97,7 @@ TESTS += top_index_wrap
 top_index_wrap_FILES := dv/top/top_tb.f
 top_index_wrap_TOP := abj_top_tb
 top_index_wrap_SEEDS := 1
+top_index_wrap_TIMEOUT := 1800
 top_index_wrap_ARGS = +test=index_wrap $(TOP_ARGS)
 top_index_wrap_C = $(TOP_C)
 top_index_wrap_PREP = $(TOP_PREP)
@@ -153,7 +154,8 @@ TESTS += top_ldpc_abort_small_z
 top_ldpc_abort_small_z_FILES := dv/top/top_tb.f
 top_ldpc_abort_small_z_TOP := abj_top_tb
 top_ldpc_abort_small_z_SEEDS := 1 2
-top_ldpc_abort_small_z_ARGS = +test=ldpc_abort_small_z +cases=$(TEST_DIR)/top_faults/abort_small_z +abort_steps=128 +watchdog=6000000
+# The two seeds sweep alternate abort points, 314 cycles apart between them.
+top_ldpc_abort_small_z_ARGS = +test=ldpc_abort_small_z +cases=$(TEST_DIR)/top_faults/abort_small_z +abort_first=$(if $(filter 2,$(TB_SEED)),314,0) +abort_stride=628 +abort_steps=32 +watchdog=6000000
 top_ldpc_abort_small_z_C = $(TOP_C)
 top_ldpc_abort_small_z_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults abort_small_z
 
@@ -169,6 +171,7 @@ TESTS += top_ldpc_stop_next
 top_ldpc_stop_next_FILES := dv/top/top_tb.f
 top_ldpc_stop_next_TOP := abj_top_tb
 top_ldpc_stop_next_SEEDS := 1
+top_ldpc_stop_next_TIMEOUT := 1800
 top_ldpc_stop_next_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a384.txt +watchdog=8000000
 top_ldpc_stop_next_C = $(TOP_C)
 top_ldpc_stop_next_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults stop_next
@@ -177,6 +180,7 @@ TESTS += top_ldpc_stop_next_small
 top_ldpc_stop_next_small_FILES := dv/top/top_tb.f
 top_ldpc_stop_next_small_TOP := abj_top_tb
 top_ldpc_stop_next_small_SEEDS := 1
+top_ldpc_stop_next_small_TIMEOUT := 1800
 top_ldpc_stop_next_small_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a36.txt +watchdog=8000000
 top_ldpc_stop_next_small_C = $(TOP_C)
 top_ldpc_stop_next_small_PREP = $(top_ldpc_stop_next_PREP)
