@@ -43,6 +43,15 @@ prove task took 62 s of process time for its 247 s of wall clock in an
 earlier run at a load average near 50. In ``make ci`` the tasks share the
 job pool with the other steps.
 
+We ran ``make -j3 formal`` again on commit ``b74d864``, which holds the
+output-packer and LDPC-core changes. No harness reads the changed files. The
+run took 936 s at a load average of 33 to 48, and 20 of the 21 tasks passed.
+``abj_dma_slots`` ``prove_induction`` hit the 600 s limit with bitwuzla still
+in the induction step at k = 1, so the step failed. Its harness and the files
+it reads are unchanged since ``3d8e52f``, and it took 330 s in the run of the
+table, so the load is the likely cause, but we did not show it. The times of the other tasks in that
+run are not entered in the table, because three tasks ran at once.
+
 .. list-table::
    :header-rows: 1
 
