@@ -170,9 +170,13 @@ lines leave both counts. A rule that excludes no measured line fails the
 step, so that a stale rule is removed. Every rule must give its reason after
 ``#``, and ``scripts/coverage.py`` fails the step on a rule without one.
 
-``make coverage`` measured the figures below in a CI run (``.ci/run``) on
-commit ``3edb6eb``, whose RTL and testbench are those of this build.
-A file below 95 % in either count is listed, and every other file is at or
+``make coverage`` measured the figures below on commit ``a27be44``, run on
+its own with ``-j3`` while other work shared the machine. Four of its 236
+Verilator runs left no data, so the step failed and the figures leave them
+out. ``top_ldpc_abort_small_z`` (seeds 1 and 2) and ``top_ldpc_stop_next``
+reached the 900 s run limit with no failure logged, after 77 of 128 abort
+steps and after 78 stop cases, and ``rate_rec_rate_small`` failed as a listed known
+issue. A file below 95 % in either count is listed, and every other file is at or
 above it. The step judges the total, and each listed file is
 above 90 % in at least one count.
 
@@ -183,19 +187,19 @@ above 90 % in at least one count.
      - Lines
      - Branches
    * - All RTL files
-     - 4,809 of 4,854 (99.1 %)
-     - 1,985 of 2,018 (98.4 %)
+     - 4,818 of 4,858 (99.2 %)
+     - 1,988 of 2,018 (98.5 %)
    * - ``abj_cb_ctrl.sv``
      - 25 of 29 (86.2 %)
      - 8 of 8 (100 %)
    * - ``abj_cb_load.sv``
-     - 125 of 133 (94.0 %)
-     - 43 of 48 (89.6 %)
+     - 127 of 133 (95.5 %)
+     - 44 of 48 (91.7 %)
    * - ``abj_desc_check.sv``
      - 40 of 50 (80.0 %), returning arms
      - 21 of 22 (95.5 %)
    * - ``abj_rr_input.sv``
-     - 91 of 92 (98.9 %)
+     - 91 of 91 (100 %)
      - 46 of 52 (88.5 %)
    * - ``abj_rr_pass.sv``
      - 194 of 200 (97.0 %)
@@ -207,7 +211,7 @@ above 90 % in at least one count.
      - 159 of 159 (100 %)
      - 53 of 56 (94.6 %)
 
-All 175 cover bins were hit. The unit cover points are listed in
+All 191 cover bins were hit. The unit cover points are listed in
 ``doc/test_plan.rst``. The missed lines and branches of the rate-recovery
 stages are listed with their reasons in ``doc/rate_rec.rst`` (Coverage). ``top_desc_fields`` runs every illegal descriptor field value, and
 ``abj_desc_check.sv`` kept the same line count with it.
@@ -273,14 +277,16 @@ around them.
 
 With all seven steps, ``.ci/run`` measured ``make ci`` at 1,175 s on eight
 idle cores on commit ``9c3bc7c``, against the aim of half an hour. The run
-of the coverage figures above, on ``3edb6eb``, took 3,305 s with ``JOBS=4``
+of the earlier coverage figures, on ``3edb6eb``, took 3,305 s with ``JOBS=4``
 while layout and gate-level runs shared the machine, so its
 time is not a CI figure. It had 452 runs passing, the two runs of
 ``rate_rec_rate_small`` failing as a listed known issue, 19 formal tasks
 passing and 29 mutants killed and one waived of 30. An earlier run of
 1,405 s lost two code-block control runs under Verilator, because
 testbenches running at the same time regenerated and read the same vector
-files. The vector files are now written through a rename.
+files. The vector files are now written through a rename. The run of the
+coverage figures above, ``make -j3 coverage`` on ``a27be44`` at a load
+average of 12 to 48, took 6,304 s with every model built in it.
 
 Flow measurements on earlier trees
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
