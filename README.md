@@ -84,7 +84,7 @@ models.
 | 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +4.1 ps (on commit b74d864), and every unit met setup and hold at WC and BC after routing, on the commits that `doc/physical.rst` names (`abj_ldpc_core` not rerun on the RTL of b74d864) | `make synth`, `make pnr BLOCK=NAME` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, each on the commit that `doc/physical.rst` names for it (`abj_cb_ctrl` on the RTL of b74d864, `abj_ldpc_core` on commit 55449e3, before its latest RTL change) | `make pnr BLOCK=NAME` |
 | Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops on the netlist of commit b74d864, and both jobs passed from a random two-state start on commit b51cebc (not rerun since), every completion at the cycle of the RTL run | `make gate` |
-| Coverage (90 % of lines and of branches, every cover point hit) | 99.1 % of lines (4,809 of 4,854), 98.4 % of branches (1,985 of 2,018), 175 of 175 cover points hit | `make coverage` |
+| Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.5 % of branches (1,988 of 2,018), 191 of 191 cover points hit, on commit a27be44 without four runs that left no data, so the step failed (`doc/verification.rst`, Coverage) | `make coverage` |
 
 The clock is signed off by two figures: the layout estimate of `make synth`
 for the whole top at WC is 0 ps or more, and every unit laid out by
