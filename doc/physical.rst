@@ -113,10 +113,12 @@ Results
 
 The top level holds both decoders, so ``make synth`` synthesizes it whole.
 Cell areas are at the slow corner and include the macros. The synthesis
-figures below come from ``make synth`` with ``JOBS=3`` on commit ``b74d864``,
-which has the packer's skip fix and the release of a stopped LDPC job's landed
-block. The netlist's SHA-256 begins ``769022b110a4``. The synthesis took 4.6
-minutes of wall time on the shared machine.
+figures below come from ``make synth`` with ``JOBS=3`` on commit ``3786cf2``.
+Since ``b74d864`` its RTL changed in ``abj_rr_write`` alone, where the spare
+entries of ``columns_o`` are now driven by continuous assigns with no change of
+function. The netlist's SHA-256 begins ``769022b110a4``, as on ``b74d864``, so
+synthesis wrote the same netlist byte for byte. The synthesis took 3.9 minutes
+of wall time on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -143,7 +145,7 @@ minutes of wall time on the shared machine.
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
      - 1,285 um² and 56 um² against 935 um², ratio 1.435 (on ``15f896f``,
-       not rerun on ``b74d864``)
+       not rerun on ``3786cf2``)
      - 1.5 or less
      - ``make area``
    * - Layout of each unit
@@ -170,12 +172,13 @@ drives its whole 320-bit shift), and it moves with every change elsewhere,
 because synthesis spends the spare time of each path on area. We add no
 register stage only to move it.
 
-In that run of ``make synth`` on ``b74d864`` the layout estimate is +4.1 ps,
+In that run of ``make synth`` on ``3786cf2`` the layout estimate is +4.1 ps,
 on the path from ``z_q`` of the output pass to its ``count_q``. The next
 paths of the estimate end in the HARQ combiner at +37.7 ps and in the SISO
-array at +47.7 ps. The release rule holds, with 4.1 ps in hand against
-30.2 ps in the previous run. All six endpoints with negative slack before
-repair are in the packer:
+array at +47.7 ps. The release rule holds, with 4.1 ps in hand. Because the
+netlist is that of ``b74d864``, every figure of this section equals that of
+the run on ``b74d864``. All six endpoints with negative slack before repair
+are in the packer:
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +200,7 @@ the chain and the compare to be the skip end and the skip fix's compare of it
 against the bytes written, but the gates of the flat netlist have no names,
 so that reading was not confirmed.
 
-The previous run, on ``a3df16b`` with ``JOBS=4``, had +30.2 ps by the layout
+The run on ``a3df16b`` with ``JOBS=4`` had +30.2 ps by the layout
 estimate and -87.2 ps at 55 endpoints before repair, most of them at
 ``main_q`` of rate recovery. None of those endpoints misses in this run,
 although rate recovery did not change. This shows how far the figure moves
@@ -399,11 +402,12 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 127,657 um²
      -
 
-The figures come from ``make synth`` with ``JOBS=3`` on commit ``b74d864``,
+The figures come from ``make synth`` with ``JOBS=3`` on commit ``3786cf2``,
 split by ``make area-units`` on the same commit, which fails unless the rows
 and macros add up to the cell area and macro count of the synthesis summary.
 They add up to 127,656.700 um² against 127,656.698 um² reported. The split
-took about a minute.
+took 99 s. The netlist is that of ``b74d864``, so every row equals the split
+of that commit.
 
 Rate recovery is the largest unit, with 27.9% of the standard-cell area, and
 together with the HARQ combiner it holds 39.5%. The check-node array, the DMA,
@@ -415,7 +419,7 @@ HARQ combiner). The packer's row grew by 11 um².
 Layout
 ------
 
-``make synth`` on ``b74d864`` gives ``abj_top`` 624,641 cells, 128 of them macros. That is far
+``make synth`` on ``3786cf2`` gives ``abj_top`` 624,641 cells, 128 of them macros. That is far
 past the 40,000 cells up to which we lay out the top whole, so the engine is
 laid out unit by unit, each unit from the same ``syn/config.mk`` and
 ``syn/abj.sdc``. ``make pnr BLOCK=NAME`` synthesizes one unit, places and
