@@ -510,7 +510,7 @@ Tcl hooks beside it.
   violation that the first detailed route left and runs the detailed router
   again over the block, so that it routes those nets afresh. It does nothing
   when the first run ends clean.
-* ``HOLD_SLACK_MARGIN`` is 5 ps for ``abj_cb_ctrl`` and 10 ps for
+* ``HOLD_SLACK_MARGIN`` is 5 ps for ``abj_cb_ctrl`` and 25 ps for
   ``abj_ldpc_core``, so that the hold repair after global routing leaves room
   for the extraction after detailed routing. The other units repair to 0 ps.
 * ``syn/final_figures.tcl`` writes the worst setup and hold slack of each
@@ -567,17 +567,19 @@ Layout results
 
 Each row is one run of ``make pnr BLOCK=NAME`` with the settings above:
 
-* The first six rows come from one ``make pnr-all`` on commit ``55449e3``,
-  whose ``syn/`` and ``tools/`` settings are those of ``b74d864``. That run
-  was stopped before its last unit, ``abj_cb_ctrl``, once the rate-recovery
-  abort change was made. Every figure of the five smaller units equals that
-  of their earlier runs on ``15f896f``, and the ``abj_ldpc_core`` run from
-  scratch gave the figures of its earlier run resumed from the clock tree,
-  including 6,450 tracks of global-routing overflow.
+* The first five rows come from one ``make pnr-all`` on commit ``55449e3``.
+  That run was stopped before its last unit, ``abj_cb_ctrl``, once the
+  rate-recovery abort change was made. Every figure of the five smaller units
+  equals that of their earlier runs on ``15f896f``.
 * No file in the lists of the five smaller units has changed since
-  ``55449e3``, so their rows hold for ``b74d864``. The RTL of
-  ``abj_ldpc_core`` has changed since, by the release of a stopped job's
-  landed block (``6f5adb1``), and its row was not rerun on ``b74d864``.
+  ``55449e3``, and of ``syn/`` only the hold margin of ``abj_ldpc_core``, so
+  their rows hold for ``3786cf2``. They were not rerun on it.
+* ``abj_ldpc_core`` ran on ``16e09aa``, with the hold margin of 25 ps (see
+  LDPC core hold margin below). Its file list, its sources and ``syn/`` are
+  the same on ``3786cf2`` (``git diff 16e09aa 3786cf2`` over them is empty),
+  so its row holds for ``3786cf2`` and was not rerun on it. The run took
+  33 minutes of layout by the flow's log and about 4 minutes of
+  equivalence check.
 * ``abj_cb_ctrl`` ran on ``2d45852``, whose RTL, ``syn/`` and ``tools/`` are
   those of ``b74d864``, so it includes the packer's skip fix and the
   sequencer's side of the release. It took 51 minutes with
@@ -646,11 +648,11 @@ report of each run.
      - 0
      - equivalent
    * - ``abj_ldpc_core``
-     - 269,632, 124
-     - 74,712 um², 32%
-     - 233.0 ps, 782.4 ps
-     - 40.8 ps, 1.6 ps
-     - 53.8 ps, 904.8 ps
+     - 293,262, 124
+     - 76,854 um², 33%
+     - 189.5 ps, 841.0 ps
+     - 48.4 ps, 1.1 ps
+     - 46.5 ps, 928.8 ps
      - 0
      - equivalent
    * - ``abj_cb_ctrl``
@@ -672,10 +674,11 @@ slack rose from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to
 ``syn/post_route.tcl`` had nothing to do.
 
 * ``abj_cb_ctrl`` and ``abj_ldpc_core`` keep a hold margin in their last
-  repair (5 ps and 10 ps). In ``make pnr`` runs on an earlier commit of the
+  repair (5 ps and 25 ps). In ``make pnr`` runs on an earlier commit of the
   settings, without it, ``abj_cb_ctrl`` missed hold at BC by 0.9 ps at two
   output ports and ``abj_ldpc_core`` by 2.5 ps at a pool macro input fed from
-  a port, both after an otherwise clean layout.
+  a port, both after an otherwise clean layout. A margin of 10 ps was not
+  enough for the core either (see LDPC core hold margin).
 * In ``make pnr BLOCK=abj_dma`` the unit met every rule only on its fifth
   macro placement. The flow's macro placer turned two of the four
   ``fakeregfile_128x64`` by R180, and the router left 514 violations at their
@@ -722,8 +725,7 @@ removes the wires of the nets involved and runs the detailed router again
 over the block. It was added after one run ended with a short between two port
 wires, and every run since has ended clean, so it has not yet had a violation
 to work on. The last hold repair of the unit, after global routing, keeps
-10 ps of margin, because the extraction after detailed routing took 2.5 ps of
-hold slack back at BC at a pool macro input fed from a port.
+25 ps of margin (see LDPC core hold margin).
 
 These floorplans were run with ``make pnr BLOCK=abj_ldpc_core``:
 
@@ -751,6 +753,55 @@ These floorplans were run with ``make pnr BLOCK=abj_ldpc_core``:
        the bottom edge, and once, from the same global routing, with no
        violation, all nets routed, equivalent, and hold at BC missed by
        2.5 ps. With the hold margin it meets every rule (see Layout results)
+
+LDPC core hold margin
+~~~~~~~~~~~~~~~~~~~~~
+
+The last hold repair of the core runs after global routing, on parasitics
+estimated from the routing guides, and the extraction after detailed routing
+takes part of that slack back at BC. Without a margin the core missed hold at
+BC by 2.5 ps at a pool macro input fed from a port, so the margin was set to
+10 ps. The next two runs of ``make pnr BLOCK=abj_ldpc_core``, both from
+scratch with ``PNR_CORES=4``, are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Margin
+     - Hold repair after global routing
+     - Hold at BC after extraction
+     - Result
+   * - ``b74d864``
+     - 10 ps
+     - from -44.7 ps to +10.0 ps, 10,859 hold buffers
+     - -5.5 ps, from ``u_cn.gen_lane[105].u_lane.post_q[0]`` to ``q_o[0]``
+     - missed hold at BC. 272,318 cells, 74,929 um², setup 193.5 ps and
+       835.9 ps, hold 35.2 ps at WC, 0 DRC, equivalent. Layout took
+       40 minutes.
+   * - ``16e09aa``
+     - 25 ps
+     - from -44.7 ps to +25.0 ps, 31,803 hold buffers
+     - +1.1 ps, from ``u_cn.gen_lane[46].u_lane.post_q[2]`` to ``q_o[2]``
+     - met every rule (see Layout results). Layout took 33 minutes.
+
+In both runs the worst hold path joins two flops of one check-node lane that
+hang on different leaves of the clock tree (leaves 208 and 1180 in the first
+run, 216 and 1172 in the second), with two gates between them. The capturing
+flop is clocked 12 to 15 ps after the launching one. The first run lost
+15.5 ps of the repaired slack after the repair, and the second lost 23.9 ps,
+so the margin of 25 ps covered the loss by 1.1 ps only. The second repair
+inserted 20,944 more hold buffers, which is the growth in cells, and the area
+grew by 1,925 um² while the WC setup slack fell by 4.0 ps. Why the loss grew
+with the margin was not looked into.
+
+The floorplan, placement and clock tree reports of the two runs are the same
+file for file, and so is the congestion report of global routing. Global
+routing stopped in the 18th of its 30 congestion rounds with 2,704 tracks of
+overflow on 2,645 gcell edges, all with free tracks left, and the detailed
+router ended with no violation in both runs. The removal and recovery slack
+of the paths from ``rst_ni`` was 43.9 ps and 932.2 ps in the first run and
+46.5 ps and 928.8 ps in the second.
 
 Gate level
 ----------
