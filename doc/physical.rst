@@ -817,7 +817,7 @@ their timing.
   files, the netlist and ``dv/gate/abj_top.sv``, which gives the netlist the
   parameter list of the RTL top. Every flop starts at X. The watchdog is set
   to 100,000 cycles, about four times the 23,043 and 28,602 cycles of the RTL
-  runs on ``2d45852``.
+  runs on ``3786cf2``.
 * ``gate_ldpc_single_cb_2state`` and ``gate_turbo_k40_k6144_2state`` run the
   same jobs with the netlist in the simulator's two-state mode, where every
   flop and every macro word starts at a random 0 or 1 drawn from the run seed.
@@ -826,28 +826,25 @@ their timing.
   and response valid outputs in each of the 400 cycles after reset.
 
 The runs from unknown flops took the netlist of ``make synth`` of commit
-``b74d864`` and ran one at a time as
-``make build/test/poppy/NAME/1.result``, which are three of the five runs of
-``make gate``. ``gate_reset`` ran on ``b74d864``. The two job tests ran on
-``2d45852``, because the top testbench of ``b74d864`` does not build. The stop
-test's task in ``dv/top/abj_top_fault_tests.svh`` had lost its ``endtask``
-when the small-Z abort test was added (``4246efa``), and the simulator
-stopped at the next task declaration. ``2d45852`` adds that line alone and
-leaves the netlist as it was. The RTL runs of
-``top_ldpc_single_cb`` and ``top_turbo_k40_k6144`` at seed 1 on ``2d45852``
-gave every completion at the same cycle as the gate-level run (166, 195,
-11,109, 15,996 and 22,834 for the LDPC test, and 420, 613, 772, 2,538,
-15,474, 23,593 and 28,399 for the turbo test) and ended at the same cycle.
+``3786cf2``, which is that of ``b74d864``, and ran one at a time on
+``3786cf2`` as ``make build/test/poppy/NAME/1.result``, which are three of the
+five runs of ``make gate``. The RTL runs of ``top_ldpc_single_cb`` and
+``top_turbo_k40_k6144`` at seed 1 on ``3786cf2`` gave every completion at the
+same cycle as the gate-level run (166, 195, 11,109, 15,996 and 22,834 for the
+LDPC test, and 420, 613, 772, 2,538, 15,474, 23,593 and 28,399 for the turbo
+test) and ended at the same cycle. They took 39 s and 23 s.
 
 The two-state rows are runs of ``make gate`` on the netlist of commit
-``b51cebc`` and were not repeated on ``b74d864``. In them, too, every
+``b51cebc`` and were not repeated on ``3786cf2``, because a two-state run
+needs more memory than the machine had free beside the layout runs. In them, too, every
 completion came at the cycle of the RTL run of that commit (183, 184, 11,141,
 16,054 and 22,893 for the LDPC test). A two-state run peaked at 12.4 GB
 (LDPC) and 15.0 GB (turbo) of resident memory, so it needs about 15 GB free.
 
 Run time is wall time, simulator build included, on a machine of eight cores
 shared with layout and CI jobs, so the runs took longer than on an idle
-machine.
+machine. The three runs from unknown flops ran beside ``make pnr
+BLOCK=abj_cb_ctrl``.
 
 .. list-table::
    :header-rows: 1
@@ -861,17 +858,17 @@ machine.
      - X
      - passes, every control output known in each cycle
      - 16 in reset, 400 after
-     - 23 s
+     - 20 s
    * - ``gate_ldpc_single_cb``
      - X
      - passes, 5 completions and 2,298 written bytes equal to the C model
      - 23,043
-     - 201 s
+     - 226 s
    * - ``gate_turbo_k40_k6144``
      - X
      - passes, 7 completions and 2,324 written bytes equal to the C model
      - 28,602
-     - 254 s
+     - 300 s
    * - ``gate_ldpc_single_cb_2state`` (``b51cebc``)
      - random, seed 1
      - passes, 5 completions and 2,298 written bytes equal to the C model
