@@ -79,18 +79,18 @@ models.
 | Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320 with and without HARQ combining, for Z = 352 and 384 jobs mixed, and at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
-| SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit b74d864) | `make synth` |
+| SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit 3786cf2) | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before the LDPC and turbo sweeps were merged into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
 | 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +4.1 ps (on commit b74d864), and every unit met setup and hold at WC and BC after routing, on the commits that `doc/physical.rst` names (`abj_ldpc_core` not rerun on the RTL of b74d864) | `make synth`, `make pnr BLOCK=NAME` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, each on the commit that `doc/physical.rst` names for it (`abj_cb_ctrl` on the RTL of b74d864, `abj_ldpc_core` on commit 55449e3, before its latest RTL change) | `make pnr BLOCK=NAME` |
-| Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops on the netlist of commit b74d864, and both jobs passed from a random two-state start on commit b51cebc (not rerun since), every completion at the cycle of the RTL run | `make gate` |
+| Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops on the netlist of commit 3786cf2, and both jobs passed from a random two-state start on commit b51cebc (not rerun since), every completion at the cycle of the RTL run | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.5 % of branches (1,988 of 2,018), 191 of 191 cover points hit, on commit a27be44 without four runs that left no data, so the step failed (`doc/verification.rst`, Coverage) | `make coverage` |
 
 The clock is signed off by two figures: the layout estimate of `make synth`
 for the whole top at WC is 0 ps or more, and every unit laid out by
 `make pnr` has no negative setup or hold slack at WC and BC after routing.
 The slack before repair that `make synth` reports (-86.1 ps at 6 endpoints
-in the output packer on commit b74d864) is kept in `doc/physical.rst` with its worst
+in the output packer on commit 3786cf2) is kept in `doc/physical.rst` with its worst
 paths, because it shows where logic depth sits. It is not a release check,
 because it is taken before any buffering and moves with every change
 elsewhere.
@@ -99,7 +99,16 @@ elsewhere.
 
 This build is not named a release. Release 1.0 is named when CI,
 `make synth`, `make pnr-all`, `make formal`, `make coverage` and `make gate`
-all pass on one commit.
+all pass on one commit. Two of these runs have not been made on one commit
+with the current RTL:
+
+* the two-state runs of `make gate` last ran on the netlist of commit
+  b51cebc, and only the three runs from unknown flops ran on the current
+  netlist, and
+* no `make pnr-all` covers the current sources. The five smaller units come
+  from one on commit 55449e3 that was stopped before its last unit, and
+  `abj_ldpc_core` and `abj_cb_ctrl` from `make pnr BLOCK=NAME` on the commits
+  that `doc/physical.rst` names.
 
 ## Known issues
 
