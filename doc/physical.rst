@@ -717,10 +717,10 @@ The macros block M1 to M4, so a wire crosses a macro on M5 and M7 vertically
 but only on M6 horizontally. With the bands, every pin wire leaves its macro
 through a channel that opens onto the logic region, and reaches it vertically.
 
-Global routing still ends its 30 congestion rounds with some overflow along
-the band edges, so for this unit it hands its guides on with the overflow
-left (``GLOBAL_ROUTE_ARGS`` in ``syn/config.mk``), and the detailed router
-clears it. If the detailed router ends with a violation, ``syn/post_route.tcl``
+Global routing still ends with some overflow along the band edges (2,704
+tracks in the last two runs), so for this unit it hands its guides on with
+the overflow left (``GLOBAL_ROUTE_ARGS`` in ``syn/config.mk``), and the
+detailed router clears it. If the detailed router ends with a violation, ``syn/post_route.tcl``
 removes the wires of the nets involved and runs the detailed router again
 over the block. It was added after one run ended with a short between two port
 wires, and every run since has ended clean, so it has not yet had a violation
