@@ -149,8 +149,9 @@ of wall time on the shared machine.
      - 1.5 or less
      - ``make area``
    * - Layout of each unit
-     - every unit met every rule, ``abj_cb_ctrl`` on the RTL of ``b74d864``
-       and ``abj_ldpc_core`` on older RTL, see Layout results
+     - every unit met every rule with the sources of ``3786cf2``,
+       ``abj_cb_ctrl`` on ``3786cf2``, ``abj_ldpc_core`` on ``16e09aa`` and
+       the five smaller units on ``55449e3``, see Layout results
      - no violation, equivalent
      - ``make pnr BLOCK=NAME``, ``make pnr-all``
 
@@ -580,14 +581,14 @@ Each row is one run of ``make pnr BLOCK=NAME`` with the settings above:
   so its row holds for ``3786cf2`` and was not rerun on it. The run took
   33 minutes of layout by the flow's log and about 4 minutes of
   equivalence check.
-* ``abj_cb_ctrl`` ran on ``2d45852``, whose RTL, ``syn/`` and ``tools/`` are
-  those of ``b74d864``, so it includes the packer's skip fix and the
-  sequencer's side of the release. It took 51 minutes with
-  ``PNR_CORES=3``: 5 minutes of synthesis, 32 of layout and 14 of the
-  equivalence check. The check reached at least 9.0 GB of resident memory in
-  one process. The reference held one unknown value (a constant in
-  ``abj_cb_ctrl``), so the check let any value stand for it, as it does for
-  the DMA (``tools/README.rst``).
+* ``abj_cb_ctrl`` ran on ``3786cf2``. Every figure of its row equals that of
+  its run on ``2d45852`` (the RTL of ``b74d864``), before the change to
+  ``abj_rr_write``. It took 40 minutes with ``PNR_CORES=3``: 3 minutes of
+  synthesis, 26 of layout and 10 of the equivalence check. The check reached
+  9,309,668 KiB (8.9 GiB) of resident memory in one process, by samples every
+  15 s. The reference held one unknown value (a constant in ``abj_cb_ctrl``),
+  so the check let any value stand for it, as it does for the DMA
+  (``tools/README.rst``).
 
 ``PNR_CORES`` was 4, except for ``abj_cb_ctrl``. Cells are standard cells after
 layout, without fill and tap cells, and the area is that of all cells but
@@ -667,7 +668,7 @@ report of each run.
 Every unit met every rule in its run: every net is routed, the router leaves
 no DRC violation, no setup or hold slack is negative at WC or BC, and the
 routed netlist is proven equal to the RTL with the macros as black boxes. The
-hold margin at BC is thin in every unit, 1.6 to 6.0 ps. Against its run on
+hold margin at BC is thin in every unit, 1.1 to 6.0 ps. Against its run on
 ``a3df16b``, ``abj_cb_ctrl`` grew by 3,727 cells and 271 um², its WC setup
 slack rose from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to
 6.0 ps, and its first detailed route ended with no violation, so
