@@ -81,8 +81,8 @@ models.
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit 3786cf2) | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before the LDPC and turbo sweeps were merged into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +4.1 ps (on commit b74d864), and every unit met setup and hold at WC and BC after routing, on the commits that `doc/physical.rst` names (`abj_ldpc_core` not rerun on the RTL of b74d864) | `make synth`, `make pnr BLOCK=NAME` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, each on the commit that `doc/physical.rst` names for it (`abj_cb_ctrl` on the RTL of b74d864, `abj_ldpc_core` on commit 55449e3, before its latest RTL change) | `make pnr BLOCK=NAME` |
+| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +4.1 ps (on commit 3786cf2), and every unit met setup and hold at WC and BC after routing with the sources of 3786cf2: `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa and the five smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make synth`, `make pnr BLOCK=NAME` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, with the sources of 3786cf2: `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa (hold at BC +1.1 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps on commit b74d864) and the five smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make pnr BLOCK=NAME` |
 | Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops on the netlist of commit 3786cf2, and both jobs passed from a random two-state start on commit b51cebc (not rerun since), every completion at the cycle of the RTL run | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.5 % of branches (1,988 of 2,018), 191 of 191 cover points hit, on commit a27be44 without four runs that left no data, so the step failed (`doc/verification.rst`, Coverage) | `make coverage` |
 
@@ -121,12 +121,16 @@ corruption or a hang.
   of the units, are therefore covered only by the port delays of
   `syn/abj.sdc` and the 50 ps of clock uncertainty. Inside every unit the
   removal and recovery checks of the reset are made at every flop. Hold
-  margins at BC after routing by `make pnr` are thin, 1.6 to 6.0 ps
-  (`doc/physical.rst`).
-* In `make pnr BLOCK=abj_ldpc_core` global routing is left with 6,450
-  tracks of overflow after its 30 rounds and hands it to the detailed
-  router, which clears it (`doc/physical.rst`, LDPC core floorplan). The
-  core sits at 28 % utilization, which its macro bands set.
+  margins at BC after routing by `make pnr` are thin, 1.1 to 6.0 ps
+  (`doc/physical.rst`). In `abj_ldpc_core` the extraction after detailed
+  routing took back 23.9 ps of the 25 ps that its last hold repair keeps in
+  hand, at two flops of one check-node lane on different clock leaves, and
+  why that loss grows with the margin is not known.
+* In `make pnr BLOCK=abj_ldpc_core` global routing is left with 2,704
+  tracks of overflow when it stops, in the 18th of its 30 rounds, and hands
+  it to the detailed router, which clears it (`doc/physical.rst`, LDPC core
+  floorplan). The core is placed at 28 % utilization, which its macro bands
+  set.
 * Below Z = 32 rate recovery takes less than one input beat per cycle,
   about Z/32 once its input FIFO is full, because such a block has more
   landing rows than beats. One block at Z = 36 also fell just below (0.982).
