@@ -113,12 +113,13 @@ Results
 
 The top level holds both decoders, so ``make synth`` synthesizes it whole.
 Cell areas are at the slow corner and include the macros. The synthesis
-figures below come from ``make synth`` with ``JOBS=3`` on commit ``3786cf2``.
-Since ``b74d864`` its RTL changed in ``abj_rr_write`` alone, where the spare
-entries of ``columns_o`` are now driven by continuous assigns with no change of
-function. The netlist's SHA-256 begins ``769022b110a4``, as on ``b74d864``, so
-synthesis wrote the same netlist byte for byte. The synthesis took 3.9 minutes
-of wall time on the shared machine.
+figures below come from ``make synth`` with ``JOBS=3`` on commit ``fef0fa6``.
+Its ``rtl/`` and ``syn/`` have not changed since. Since ``3786cf2`` the RTL
+changed in ``abj_cpl`` alone, where the completion ring takes its entry count
+modulo 2^16 before the space compare. The netlist's SHA-256 begins
+``a9eb5f32332e``, so it differs from that of ``3786cf2`` (``769022b110a4``).
+The synthesis took about 4 minutes of wall time on the shared machine, by the
+times of its output files, and 297 s of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +129,7 @@ of wall time on the shared machine.
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 127,657 um², of which 40,394 um² are 128 macros
+     - 127,601 um², of which 40,394 um² are 128 macros
      -
      - ``make synth``
    * - SRAM per instance
@@ -136,16 +137,16 @@ of wall time on the shared machine.
      - the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate of the whole top
-     - +4.1 ps
+     - +6.4 ps
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair (not a sign-off figure)
-     - -86.1 ps at 6 endpoints
+     - -106.2 ps at 32 endpoints
      -
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
      - 1,285 um² and 56 um² against 935 um², ratio 1.435 (on ``15f896f``,
-       not rerun on ``3786cf2``)
+       not rerun on ``fef0fa6``)
      - 1.5 or less
      - ``make area``
    * - Layout of each unit
@@ -168,18 +169,18 @@ The 400 MHz target is signed off by two figures, and a release needs both:
 The slack before repair is kept here as a figure of each build, with its worst
 paths, because it shows where logic depth sits. It is not a release check.
 It is taken with ideal clocks and wires by fan-out and before any buffering,
-so it is set by nets that have no buffers yet (the packer's byte position
-drives its whole 320-bit shift), and it moves with every change elsewhere,
+so it is set by nets that have no buffers yet (fan-outs of 22 to 52 on the
+worst path below), and it moves with every change elsewhere,
 because synthesis spends the spare time of each path on area. We add no
 register stage only to move it.
 
-In that run of ``make synth`` on ``3786cf2`` the layout estimate is +4.1 ps,
-on the path from ``z_q`` of the output pass to its ``count_q``. The next
-paths of the estimate end in the HARQ combiner at +37.7 ps and in the SISO
-array at +47.7 ps. The release rule holds, with 4.1 ps in hand. Because the
-netlist is that of ``b74d864``, every figure of this section equals that of
-the run on ``b74d864``. All six endpoints with negative slack before repair
-are in the packer:
+In that run of ``make synth`` on ``fef0fa6`` the layout estimate is
++6.4 ps, on the path from ``cb_q[142]`` of the HARQ combiner to
+``old_row_q[66]`` of its combining stage (``u_comb``). The other register
+paths that the estimate lists start at the same flop and end at
+``old_row_q`` too, at +8.5 ps, +21.2 ps and +21.6 ps. The release rule
+holds, with 6.4 ps in hand. The 32 endpoints with negative slack before repair
+are these:
 
 .. list-table::
    :header-rows: 1
@@ -187,25 +188,34 @@ are in the packer:
    * - Endpoints
      - Start point
      - Worst slack before repair
-   * - bits 31, 30 and 28 of ``mask_q`` of the packer
-     - ``pos_q`` of the packer
-     - -86.1 ps (-17.0 ps at bits 30 and 28)
-   * - bits 76, 204 and 28 of ``asm_q`` of the packer
-     - ``pos_q`` of the packer
-     - -78.8 ps (-61.1 ps at bit 28)
+   * - 30 bits of ``head_q`` of ``abj_rr_input`` (rate recovery's input)
+     - ``head_q[1]`` of ``abj_rr_input``
+     - -106.2 ps at bit 45, -97.4 ps at bits 43 and 44, -97.3 ps at 18
+       bits, -84.0 ps at 6 bits and -50.6 to -49.7 ps at bits 1, 19 and 20
+   * - ``issue_marked_q`` of the LDPC scoreboard
+     - ``d_fresh_q`` of the scheduler's fetch (``u_sched.u_fetch``)
+     - -102.0 ps
+   * - ``left_q[4][9]`` of ``abj_rr_pass``
+     - ``head_q[1]`` of ``abj_rr_input``
+     - -25.9 ps
 
-The total negative slack is -338.7 ps. Each path runs from ``pos_q`` through
-a carry chain of 12 full adders and a few levels of compare gates, then
-through a net with a fan-out of 172 into the mask or beat register. We take
-the chain and the compare to be the skip end and the skip fix's compare of it
-against the bytes written, but the gates of the flat netlist have no names,
-so that reading was not confirmed.
+The total negative slack is -2,835.1 ps. The worst path runs from
+``head_q[1]`` through a carry chain of five full adders and a few levels of
+OR gates, then through six nets with fan-outs of 22 to 52 and no buffers,
+with slews near 300 ps, into ``head_q[45]``. The scoreboard path leaves
+``d_fresh_q`` on a net with a fan-out of 29 and runs through two short carry
+chains and a tree of AND and OR gates. The gates of the flat netlist have no
+names, so neither path was matched to lines of the RTL.
 
-The run on ``a3df16b`` with ``JOBS=4`` had +30.2 ps by the layout
-estimate and -87.2 ps at 55 endpoints before repair, most of them at
-``main_q`` of rate recovery. None of those endpoints misses in this run,
-although rate recovery did not change. This shows how far the figure moves
-between runs, and the thread count also differs.
+On ``3786cf2`` all six endpoints with negative slack before repair were in
+the packer, at -86.1 ps from its byte position ``pos_q`` and -338.7 ps in
+total, and the layout estimate of +4.1 ps was on the path from ``z_q`` of
+the output pass to its ``count_q``. Between the two netlists the RTL changed
+only in the completion ring of ``abj_queue``, yet none of the packer's
+endpoints misses on ``fef0fa6``, and the worst slack before repair moved from
+the packer to rate recovery's input, neither of which changed. This is the
+movement described above. The run on ``a3df16b`` with ``JOBS=4`` had its
+misses at ``main_q`` of rate recovery instead (-87.2 ps at 55 endpoints).
 
 Paths closed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -254,7 +264,9 @@ Synthesis spends spare time on area, so the slack of a path before repair
 also moves when unrelated logic changes. One DMA path moved by 366 ps after a
 change in ``abj_queue_fetch`` alone, and the few lines that ``b51cebc`` added
 to the descriptor check moved the worst endpoint from the packer's byte shift
-(-289.4 ps on the previous RTL) to rate recovery. Two runs
+(-289.4 ps on the previous RTL) to rate recovery. The change of ``fef0fa6`` to
+the completion ring moved it from the packer (-86.1 ps on ``3786cf2``) to
+rate recovery's input (-106.2 ps). Two runs
 of the same sources with ``JOBS=2`` and ``JOBS=4`` also gave different slack
 before repair. What makes them differ was not checked, so the figures above
 name the thread count. The layout estimate of the top level stayed positive
