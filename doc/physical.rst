@@ -298,15 +298,15 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - Share
    * - Rate recovery
      - ``u_ldpc.u_ctrl.u_land.u_rate_rec``
-     - 24,335 um²
+     - 24,323 um²
      - 27.9%
    * - HARQ combiner
      - ``u_ldpc.u_ctrl.u_land.u_harq``
-     - 10,118 um²
-     - 11.6%
+     - 10,053 um²
+     - 11.5%
    * - Loader
      - ``u_ldpc.u_ctrl.u_land`` with ``u_load``, without the two above
-     - 272 um²
+     - 273 um²
      - 0.3%
    * - Output pass and packer
      - ``u_ldpc.u_ctrl.u_outpass``, ``u_ldpc.u_ctrl.u_pack``, without their
@@ -315,55 +315,55 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 2.9%
    * - CRC of the output pass and packer
      - ``u_outpass.u_crc``, ``u_pack.u_crc``
-     - 881 um²
+     - 880 um²
      - 1.0%
    * - Code-block sequencer
      - ``u_ldpc.u_ctrl.u_seq``
-     - 574 um²
+     - 572 um²
      - 0.7%
    * - Code-block control glue
      - ``u_ldpc.u_ctrl`` (job and record FIFOs, table read share)
-     - 339 um²
+     - 337 um²
      - 0.4%
    * - LDPC intake
      - ``u_ldpc.u_core.u_intake``
-     - 2,235 um²
+     - 2,224 um²
      - 2.6%
    * - LDPC scheduler
      - ``u_ldpc.u_core.u_sched`` without the scoreboard
-     - 6,705 um²
+     - 6,708 um²
      - 7.7%
    * - LDPC scoreboard
      - ``u_ldpc.u_core.u_sched.u_board``
-     - 1,031 um²
+     - 1,043 um²
      - 1.2%
    * - Check-node array
      - ``u_ldpc.u_core.u_cn``
-     - 9,461 um²
-     - 10.8%
+     - 9,468 um²
+     - 10.9%
    * - Shifter
      - ``u_ldpc.u_core.u_shift``
      - no row, see above
      -
    * - LDPC memories glue
      - ``u_ldpc.u_core.u_mem``
-     - 3,583 um²
+     - 3,588 um²
      - 4.1%
    * - LDPC core glue
      - ``u_ldpc.u_core``
-     - 1,437 um²
+     - 1,434 um²
      - 1.6%
    * - LDPC glue
      - ``u_ldpc`` (logic feeding both the code-block control and the core)
-     - 707 um²
+     - 711 um²
      - 0.8%
    * - SISO array
      - ``u_turbo.u_siso``
-     - 6,372 um²
+     - 6,374 um²
      - 7.3%
    * - Turbo control
      - ``u_turbo.u_ctrl``
-     - 1,919 um²
+     - 1,922 um²
      - 2.2%
    * - Turbo interleaver
      - ``u_turbo.u_qpp``
@@ -375,35 +375,35 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Turbo memories
      - ``u_turbo.u_mem``
-     - 807 um²
+     - 806 um²
      - 0.9%
    * - Turbo core glue
      - ``u_turbo``
-     - 483 um²
+     - 481 um²
      - 0.6%
    * - DMA
      - ``u_dma``
-     - 8,143 um²
+     - 8,097 um²
      - 9.3%
    * - Queue (fetch, checks, arbitration, job control, completion)
      - ``u_queue``
-     - 4,263 um²
+     - 4,273 um²
      - 4.9%
    * - Registers
      - ``u_regs``
-     - 415 um²
+     - 417 um²
      - 0.5%
    * - Dispatch
      - ``u_dispatch``
-     - 2 um²
+     - 3 um²
      - 0.0%
    * - Top glue
      - ``u_rst_sync``, ``u_table_share`` and logic feeding several units
-     - 372 um²
-     - 0.4%
+     - 417 um²
+     - 0.5%
    * - Standard cells
      -
-     - 87,263 um²
+     - 87,207 um²
      - 100%
    * - Macros
      - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 24
@@ -412,22 +412,22 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Total
      -
-     - 127,657 um²
+     - 127,601 um²
      -
 
-The figures come from ``make synth`` with ``JOBS=3`` on commit ``3786cf2``,
+The figures come from ``make synth`` with ``JOBS=3`` on commit ``fef0fa6``,
 split by ``make area-units`` on the same commit, which fails unless the rows
 and macros add up to the cell area and macro count of the synthesis summary.
-They add up to 127,656.700 um² against 127,656.698 um² reported. The split
-took 99 s. The netlist is that of ``b74d864``, so every row equals the split
-of that commit.
+They add up to 127,601.019 um² against 127,601.017 um² reported. The split
+took about a minute.
 
 Rate recovery is the largest unit, with 27.9% of the standard-cell area, and
-together with the HARQ combiner it holds 39.5%. The check-node array, the DMA,
+together with the HARQ combiner it holds 39.4%. The check-node array, the DMA,
 the LDPC scheduler and the SISO array come next, at 7 to 11% each. The macros
-are 31.6% of the total cell area. Against the split of ``a3df16b``, the
-standard cells grew by 75 um², and no row moved by more than 82 um² (the
-HARQ combiner). The packer's row grew by 11 um².
+are 31.7% of the total cell area. Against the split of ``3786cf2``, the
+standard cells shrank by 56 um², and no row moved by more than 65 um² (the
+HARQ combiner, which did not change). The queue's row, which holds the changed
+completion ring, grew by 10 um².
 
 Layout
 ------
