@@ -150,9 +150,10 @@ times of its output files, and 297 s of CPU time.
      - 1.5 or less
      - ``make area``
    * - Layout of each unit
-     - every unit met every rule with the sources of ``3786cf2``,
-       ``abj_cb_ctrl`` on ``3786cf2``, ``abj_ldpc_core`` on ``16e09aa`` and
-       the five smaller units on ``55449e3``, see Layout results
+     - every unit met every rule with the sources of ``fef0fa6``,
+       ``abj_queue`` on ``fef0fa6``, ``abj_cb_ctrl`` on ``3786cf2``,
+       ``abj_ldpc_core`` on ``16e09aa`` and the four other smaller units on
+       ``55449e3``, see Layout results
      - no violation, equivalent
      - ``make pnr BLOCK=NAME``, ``make pnr-all``
 
@@ -432,7 +433,7 @@ completion ring, grew by 10 um².
 Layout
 ------
 
-``make synth`` on ``3786cf2`` gives ``abj_top`` 624,641 cells, 128 of them macros. That is far
+``make synth`` on ``fef0fa6`` gives ``abj_top`` 624,851 cells, 128 of them macros. That is far
 past the 40,000 cells up to which we lay out the top whole, so the engine is
 laid out unit by unit, each unit from the same ``syn/config.mk`` and
 ``syn/abj.sdc``. ``make pnr BLOCK=NAME`` synthesizes one unit, places and
@@ -555,8 +556,8 @@ two runs of ``make pnr BLOCK=abj_ldpc_core`` on one placement.
 
 Most hold repair comes from the 50 ps of clock uncertainty, which the top's
 constraints apply to hold as well as setup. Every short path between flops
-needs that much delay, and ``abj_queue`` had 7,776 such endpoints after the
-clock tree in ``make pnr BLOCK=abj_queue``. The flow's hold repair stops at a buffer count of 20% of the
+needs that much delay, and ``abj_queue`` had 8,139 such endpoints after the
+clock tree in ``make pnr BLOCK=abj_queue`` on ``fef0fa6``. The flow's hold repair stops at a buffer count of 20% of the
 instances, which left endpoints failing, so the repair in
 ``syn/post_cts.tcl`` allows 60%.
 
@@ -566,7 +567,7 @@ the unit, against the port delays of ``rst_ni`` like those of any other input.
 After the clock tree, the release of the reset therefore arrives between 50 ps
 and 30% of the period after the clock at the unit's median register clock pin,
 and every flop of the unit must meet removal and recovery against that
-window. Every unit meets both, by 10.2 ps or more for removal (see Layout
+window. Every unit meets both, by 11.1 ps or more for removal (see Layout
 results). These checks rest on the top's part of the path. The
 synchronizer must release the reset inside that window at every unit, as every
 signal between units must meet its port delays. The top is not laid out whole,
@@ -580,29 +581,38 @@ Layout results
 
 Each row is one run of ``make pnr BLOCK=NAME`` with the settings above:
 
-* The first five rows come from one ``make pnr-all`` on commit ``55449e3``.
-  That run was stopped before its last unit, ``abj_cb_ctrl``, once the
-  rate-recovery abort change was made. Every figure of the five smaller units
-  equals that of their earlier runs on ``15f896f``.
-* No file in the lists of the five smaller units has changed since
-  ``55449e3``, and of ``syn/`` only the hold margin of ``abj_ldpc_core``, so
-  their rows hold for ``3786cf2``. They were not rerun on it.
+* ``abj_regs``, ``abj_dispatch``, ``abj_dma`` and ``abj_turbo_core`` come
+  from one ``make pnr-all`` on commit ``55449e3``. That run was stopped before
+  its last unit, ``abj_cb_ctrl``, once the rate-recovery abort change was
+  made. Every figure of these units equals that of their earlier runs on
+  ``15f896f``. No file in their lists has changed since ``55449e3``, and of
+  ``syn/`` only the hold margin of ``abj_ldpc_core``, so their rows hold for
+  ``fef0fa6``. They were not rerun on it.
+* ``abj_queue`` ran on ``fef0fa6`` with ``PNR_CORES=2``, because its file list
+  holds ``abj_cpl``, which changed there. The layout took 144 s by the flow's
+  log and the equivalence check about 30 s. Against its run on ``55449e3``,
+  the unit has 283 cells fewer, its WC setup slack fell from 468.6 ps to
+  460.8 ps, its BC hold slack rose from 5.8 ps to 6.1 ps and its removal slack
+  from 10.2 ps to 15.7 ps.
 * ``abj_ldpc_core`` ran on ``16e09aa``, with the hold margin of 25 ps (see
   LDPC core hold margin below). Its file list, its sources and ``syn/`` are
-  the same on ``3786cf2`` (``git diff 16e09aa 3786cf2`` over them is empty),
-  so its row holds for ``3786cf2`` and was not rerun on it. The run took
+  the same on ``fef0fa6`` (``git diff 16e09aa fef0fa6`` over them is empty),
+  so its row holds for ``fef0fa6`` and was not rerun on it. The run took
   33 minutes of layout by the flow's log and about 4 minutes of
   equivalence check.
-* ``abj_cb_ctrl`` ran on ``3786cf2``. Every figure of its row equals that of
-  its run on ``2d45852`` (the RTL of ``b74d864``), before the change to
-  ``abj_rr_write``. It took 40 minutes with ``PNR_CORES=3``: 3 minutes of
+* ``abj_cb_ctrl`` ran on ``3786cf2``. Its file list, its sources and ``syn/``
+  are the same on ``fef0fa6`` (``git diff 3786cf2 fef0fa6`` over them is
+  empty), so its row holds for ``fef0fa6`` and was not rerun on it. Every
+  figure of its row equals that of its run on ``2d45852`` (the RTL of
+  ``b74d864``), before the change to ``abj_rr_write``. It took 40 minutes
+  with ``PNR_CORES=3``: 3 minutes of
   synthesis, 26 of layout and 10 of the equivalence check. The check reached
   9,309,668 KiB (8.9 GiB) of resident memory in one process, by samples every
   15 s. The reference held one unknown value (a constant in ``abj_cb_ctrl``),
   so the check let any value stand for it, as it does for the DMA
   (``tools/README.rst``).
 
-``PNR_CORES`` was 4, except for ``abj_cb_ctrl``. Cells are standard cells after
+``PNR_CORES`` was 4, except for ``abj_queue`` and ``abj_cb_ctrl``. Cells are standard cells after
 layout, without fill and tap cells, and the area is that of all cells but
 fill, macros included. Slack is the worst over all endpoints after the final
 extraction. The reset columns give the worst removal slack (at BC) and
@@ -629,11 +639,11 @@ report of each run.
      - 0
      - equivalent
    * - ``abj_queue``
-     - 51,226, 0
-     - 6,542 um², 51%
-     - 468.6 ps, 893.7 ps
-     - 20.8 ps, 5.8 ps
-     - 10.2 ps, 1,269.3 ps
+     - 50,943, 0
+     - 6,541 um², 51%
+     - 460.8 ps, 894.0 ps
+     - 16.5 ps, 6.1 ps
+     - 15.7 ps, 1,201.1 ps
      - 0
      - equivalent
    * - ``abj_dispatch``
@@ -680,7 +690,7 @@ report of each run.
 Every unit met every rule in its run: every net is routed, the router leaves
 no DRC violation, no setup or hold slack is negative at WC or BC, and the
 routed netlist is proven equal to the RTL with the macros as black boxes. The
-hold margin at BC is thin in every unit, 1.1 to 6.0 ps. Against its run on
+hold margin at BC is thin in every unit, 1.1 to 6.1 ps. Against its run on
 ``a3df16b``, ``abj_cb_ctrl`` grew by 3,727 cells and 271 um², its WC setup
 slack rose from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to
 6.0 ps, and its first detailed route ended with no violation, so
