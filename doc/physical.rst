@@ -840,7 +840,7 @@ their timing.
   files, the netlist and ``dv/gate/abj_top.sv``, which gives the netlist the
   parameter list of the RTL top. Every flop starts at X. The watchdog is set
   to 100,000 cycles, about four times the 23,043 and 28,602 cycles of the RTL
-  runs on ``3786cf2``.
+  runs on ``fef0fa6``.
 * ``gate_ldpc_single_cb_2state`` and ``gate_turbo_k40_k6144_2state`` run the
   same jobs with the netlist in the simulator's two-state mode, where every
   flop and every macro word starts at a random 0 or 1 drawn from the run seed.
@@ -849,25 +849,28 @@ their timing.
   and response valid outputs in each of the 400 cycles after reset.
 
 The runs from unknown flops took the netlist of ``make synth`` of commit
-``3786cf2``, which is that of ``b74d864``, and ran one at a time on
-``3786cf2`` as ``make build/test/poppy/NAME/1.result``, which are three of the
-five runs of ``make gate``. The RTL runs of ``top_ldpc_single_cb`` and
-``top_turbo_k40_k6144`` at seed 1 on ``3786cf2`` gave every completion at the
-same cycle as the gate-level run (166, 195, 11,109, 15,996 and 22,834 for the
-LDPC test, and 420, 613, 772, 2,538, 15,474, 23,593 and 28,399 for the turbo
-test) and ended at the same cycle. They took 39 s and 23 s.
+``fef0fa6`` (SHA-256 ``a9eb5f32332e...``) and ran one at a time on
+``fef0fa6`` as ``make build/test/poppy/NAME/1.result``, which are three of the
+five runs of ``make gate``. After them the RTL runs of ``top_ldpc_single_cb``
+and ``top_turbo_k40_k6144`` at seed 1 on ``fef0fa6``, made the same way, gave
+every completion at the same cycle as the gate-level run (166, 195, 11,109,
+15,996 and 22,834 for the LDPC test, and 420, 613, 772, 2,538, 15,474, 23,593
+and 28,399 for the turbo test) and ended at the same cycle. These cycles are
+also those of the runs on ``3786cf2``. The RTL runs took 23 s and 28 s.
 
 The two-state rows are runs of ``make gate`` on the netlist of commit
-``b51cebc`` and were not repeated on ``3786cf2``, because a two-state run
-needs more memory than the machine had free beside the layout runs. In them, too, every
+``b51cebc`` and were not repeated on ``3786cf2`` or ``fef0fa6``, because a
+two-state run needs more memory than the machine had free beside the layout
+and CI runs. In them, too, every
 completion came at the cycle of the RTL run of that commit (183, 184, 11,141,
 16,054 and 22,893 for the LDPC test). A two-state run peaked at 12.4 GB
 (LDPC) and 15.0 GB (turbo) of resident memory, so it needs about 15 GB free.
 
 Run time is wall time, simulator build included, on a machine of eight cores
 shared with layout and CI jobs, so the runs took longer than on an idle
-machine. The three runs from unknown flops ran beside ``make pnr
-BLOCK=abj_cb_ctrl``.
+machine. The three runs from unknown flops on ``fef0fa6`` ran while CI jobs
+used the machine, and their run times are taken from the times of their
+output files.
 
 .. list-table::
    :header-rows: 1
@@ -881,17 +884,17 @@ BLOCK=abj_cb_ctrl``.
      - X
      - passes, every control output known in each cycle
      - 16 in reset, 400 after
-     - 20 s
+     - 10 s
    * - ``gate_ldpc_single_cb``
      - X
      - passes, 5 completions and 2,298 written bytes equal to the C model
      - 23,043
-     - 226 s
+     - 263 s
    * - ``gate_turbo_k40_k6144``
      - X
      - passes, 7 completions and 2,324 written bytes equal to the C model
      - 28,602
-     - 300 s
+     - 455 s
    * - ``gate_ldpc_single_cb_2state`` (``b51cebc``)
      - random, seed 1
      - passes, 5 completions and 2,298 written bytes equal to the C model
