@@ -79,21 +79,22 @@ models.
 | Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320 with and without HARQ combining, for Z = 352 and 384 jobs mixed, and at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
-| SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit 3786cf2) | `make synth` |
+| SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit fef0fa6) | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before the LDPC and turbo sweeps were merged into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +4.1 ps (on commit 3786cf2), and every unit met setup and hold at WC and BC after routing with the sources of 3786cf2: `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa and the five smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make synth`, `make pnr BLOCK=NAME` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, with the sources of 3786cf2: `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa (hold at BC +1.1 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps on commit b74d864) and the five smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make pnr BLOCK=NAME` |
-| Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops on the netlist of commit 3786cf2, and both jobs passed from a random two-state start on commit b51cebc (not rerun since), every completion at the cycle of the RTL run | `make gate` |
+| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +6.4 ps (on commit fef0fa6), and every unit met setup and hold at WC and BC after routing with the sources of fef0fa6: `abj_queue` on commit fef0fa6, `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa and the four other smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make synth`, `make pnr BLOCK=NAME` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, with the sources of fef0fa6: `abj_queue` on commit fef0fa6, `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa (hold at BC +1.1 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps on commit b74d864) and the four other smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make pnr BLOCK=NAME` |
+| Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops on the netlist of commit fef0fa6, and both jobs passed from a random two-state start on commit b51cebc (not rerun since), every completion at the cycle of the RTL run | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.5 % of branches (1,988 of 2,018), 191 of 191 cover points hit, on commit a27be44 without four runs that left no data, so the step failed (`doc/verification.rst`, Coverage) | `make coverage` |
 
 The clock is signed off by two figures: the layout estimate of `make synth`
 for the whole top at WC is 0 ps or more, and every unit laid out by
 `make pnr` has no negative setup or hold slack at WC and BC after routing.
-The slack before repair that `make synth` reports (-86.1 ps at 6 endpoints
-in the output packer on commit 3786cf2) is kept in `doc/physical.rst` with its worst
-paths, because it shows where logic depth sits. It is not a release check,
-because it is taken before any buffering and moves with every change
-elsewhere.
+The slack before repair that `make synth` reports (-106.2 ps at 32
+endpoints on commit fef0fa6, the worst of them in rate recovery's input) is kept in
+`doc/physical.rst` with its worst paths, because it shows where logic depth
+sits. It is not a release check, because it is taken before any buffering and
+moves with every change elsewhere. On commit 3786cf2 it was -86.1 ps at 6
+endpoints in the output packer, and fef0fa6 changed only the completion ring.
 
 ## Release status
 
@@ -121,7 +122,7 @@ corruption or a hang.
   of the units, are therefore covered only by the port delays of
   `syn/abj.sdc` and the 50 ps of clock uncertainty. Inside every unit the
   removal and recovery checks of the reset are made at every flop. Hold
-  margins at BC after routing by `make pnr` are thin, 1.1 to 6.0 ps
+  margins at BC after routing by `make pnr` are thin, 1.1 to 6.1 ps
   (`doc/physical.rst`). In `abj_ldpc_core` the extraction after detailed
   routing took back 23.9 ps of the 25 ps that its last hold repair keeps in
   hand, at two flops of one check-node lane on different clock leaves, and
