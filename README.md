@@ -100,16 +100,20 @@ endpoints in the output packer, and fef0fa6 changed only the completion ring.
 
 This build is not named a release. Release 1.0 is named when CI,
 `make synth`, `make pnr-all`, `make formal`, `make coverage` and `make gate`
-all pass on one commit. Two of these runs have not been made on one commit
-with the current RTL:
+all pass on one commit. These runs have not been made on one commit with
+the current RTL, that of commit fef0fa6:
 
 * the two-state runs of `make gate` last ran on the netlist of commit
-  b51cebc, and only the three runs from unknown flops ran on the current
-  netlist, and
-* no `make pnr-all` covers the current sources. The five smaller units come
-  from one on commit 55449e3 that was stopped before its last unit, and
-  `abj_ldpc_core` and `abj_cb_ctrl` from `make pnr BLOCK=NAME` on the commits
-  that `doc/physical.rst` names.
+  b51cebc, and only the three runs from unknown flops ran on the netlist of
+  fef0fa6,
+* no `make pnr-all` covers the current sources. Four of the smaller units
+  come from one on commit 55449e3 that was stopped before its last unit, and
+  `abj_queue`, `abj_ldpc_core` and `abj_cb_ctrl` from `make pnr BLOCK=NAME`
+  on the commits that `doc/physical.rst` names, and
+* `make formal` last ran on commit b74d864 and `make coverage` on commit
+  a27be44, both before the RTL changes of 8c6b20d (rate recovery's write
+  stage, no change of function) and fef0fa6 (the completion ring), and that
+  coverage step failed (see Measured results).
 
 ## Known issues
 
