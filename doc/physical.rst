@@ -612,9 +612,9 @@ Each row is one run of ``make pnr BLOCK=NAME`` with the settings above:
   so the check let any value stand for it, as it does for the DMA
   (``tools/README.rst``).
 
-``PNR_CORES`` was 4, except for ``abj_queue`` and ``abj_cb_ctrl``. Cells are standard cells after
-layout, without fill and tap cells, and the area is that of all cells but
-fill, macros included. Slack is the worst over all endpoints after the final
+``PNR_CORES`` was 4, except for ``abj_queue`` and ``abj_cb_ctrl``. Cells are
+standard cells after layout, without fill and tap cells, and the area is that
+of all cells but fill, macros included. Slack is the worst over all endpoints after the final
 extraction. The reset columns give the worst removal slack (at BC) and
 recovery slack (at WC) of the paths from ``rst_ni``, from the final timing
 report of each run.
