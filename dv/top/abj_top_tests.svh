@@ -878,11 +878,44 @@
 
   // 16-BIT INDEX WRAP
   // 65,536 descriptors and more go through ring 0 and the completion ring, both of 4,096 entries.
-  // Decoded jobs and code loads sit around the wrap of the indices.
+  // Decoded jobs and code loads sit around the wrap of the indices. From 16 entries before the
+  // wrap, software leaves eight entries unacknowledged across it, and then stops acknowledging
+  // with IRQ_THRESHOLD above the entries pending.
+  function automatic desc_t index_wrap_descriptor(int posted, int tag);
+    int distance = posted - 65536;
+    if (distance >= -6 && distance <= 6 && posted % 3 == 0)
+      return d_code_load(distance[0], tag, table_addr(0, distance[0] ? 1 : 0));
+    if (distance >= -12 && distance <= 12 && posted % 4 == 1) return d_ldpc_good(distance[1], tag, 0);
+    return d_opcode(0, tag);
+  endfunction
+
+  // Entries from the wrap up to written are checked in memory against their tags and ring 0 indices
+  task automatic check_wrap_entries(int first, int written, int tags[64]);
+    for (int k = first; k < written; k++) begin
+      int offset = 32 * (k % ring_entries(cpl_log2[0]));
+      longint addr = cpl_base[0] + longint'(offset);
+      int tag = abj_mem_read32(addr);
+      int index = abj_mem_read32(addr + 8);
+      check(tag == tags[k] && index[15:0] == 16'(k),
+            $sformatf("entry 0x%04h past the wrap holds tag 0x%08h index 0x%04h, expected 0x%08h 0x%04h", k,
+                      tag, index[15:0], tags[k], k));
+    end
+  endtask
+
   task automatic test_index_wrap();
     int total = 65536 + 700;
+    int hold_from = 65536 - 16;
+    int held = 8;
+    int quiet = 24;
+    longint wrap_limit = 200_000;
     int posted = 0;
+    int written;
+    int tags[64];
+    int irq_cycles = 0;
     longint start = cycle;
+    longint phase;
+    logic [31:0] prod;
+    logic [31:0] cons;
     watchdog_limit = 6_000_000;
     mem_traffic(0, 100, 1, 2);
     setup_cpl(0, 12);
@@ -893,23 +926,82 @@
     while (posted < total) begin
       int space;
       int n;
+
+      // Hold around the wrap
+      if (posted == hold_from) begin
+        wait_done(0, 400_000);
+
+        // Eight entries left unacknowledged across the wrap
+        for (int k = 0; k < 16 + held; k++) begin
+          int tag = new_tag(0);
+          if (posted >= 65536) tags[posted - 65536] = tag;
+          post(0, 0, index_wrap_descriptor(posted, tag));
+          posted++;
+        end
+        doorbell(0, 0);
+        phase = cycle;
+        written = hold_from;
+        while (written < 65536 + held && cycle - phase < wrap_limit) begin
+          int acked;
+          int target;
+          wait_cycles(0, 20);
+          rd_value(0, RegCplProd, prod);
+          written = hold_from + ((int'(prod[15:0]) - hold_from) & 'hFFFF);
+          acked = hold_from + ((sw_cons[0] - hold_from) & 'hFFFF);
+          target = written - held < 65536 - held ? written - held : 65536 - held;
+          if (target > acked) ack(0, target - acked);
+        end
+        rd_value(0, RegCplCons, cons);
+        check(written >= 65536 + held,
+              $sformatf("no entry past the wrap %0d cycles after the doorbell, CPL_PROD 0x%04h, CPL_CONS 0x%04h",
+                        cycle - phase, prod[15:0], cons[15:0]));
+        check(cons[15:0] == 16'(65536 - held), $sformatf("CPL_CONS 0x%04h during the hold", cons[15:0]));
+        check_wrap_entries(0, held, tags);
+        $display("index wrap: %0d entries past the wrap written %0d cycles after the doorbell, CPL_CONS 0x%04h",
+                 held, cycle - phase, cons[15:0]);
+
+        // No acknowledge, count trigger above the entries pending, timer off
+        wr(0, RegIrqThreshold, 2 * held + quiet + 1);
+        wr(0, RegIrqTimer, 0);
+        wr(0, RegIrqEnable, 1);
+        check_irq_line(0);
+        for (int k = 0; k < quiet; k++) begin
+          int tag = new_tag(0);
+          tags[posted - 65536] = tag;
+          post(0, 0, index_wrap_descriptor(posted, tag));
+          posted++;
+        end
+        doorbell(0, 0);
+        phase = cycle;
+        while (written < posted && cycle - phase < wrap_limit) begin
+          @(posedge clk);
+          if (irq[0]) irq_cycles++;
+          written = 65536 + abj_model_prod(0);
+        end
+        check(written == posted, $sformatf("0x%04h entries written %0d cycles after the doorbell, 0x%04h expected",
+                                           16'(written), cycle - phase, 16'(posted)));
+        check(irq_cycles == 0, $sformatf("irq_o high for %0d cycles below IRQ_THRESHOLD", irq_cycles));
+        poll(0, RegCplProd, 32'hFFFF, 32'(abj_model_prod(0)), 200, "CPL_PROD reaching the entries written");
+        rd_check(0, RegCplCons);
+        rd_check(0, RegIrqStatus);
+        check_irq_line(0);
+        check_wrap_entries(held, posted - 65536, tags);
+        $display("index wrap: %0d entries written without an acknowledge in %0d cycles", quiet, cycle - phase);
+        wr(0, RegIrqEnable, 0);
+        wr(0, RegIrqThreshold, 1);
+      end
       ring_space(0, 0, space);
       n = space < 700 ? space : 700;
       if (n > total - posted) n = total - posted;
+      if (posted < hold_from && n > hold_from - posted) n = hold_from - posted;
       for (int k = 0; k < n; k++) begin
-        int distance = posted - 65536;
-        if (distance >= -6 && distance <= 6 && posted % 3 == 0)
-          post(0, 0, d_code_load(distance[0], new_tag(0), table_addr(0, distance[0] ? 1 : 0)));
-        else if (distance >= -12 && distance <= 12 && posted % 4 == 1)
-          post(0, 0, d_ldpc_good(distance[1], new_tag(0), 0));
-        else post(0, 0, d_opcode(0, new_tag(0)));
+        post(0, 0, index_wrap_descriptor(posted, new_tag(0)));
         posted++;
       end
       if (n > 0) doorbell(0, 0);
       ack(0);
       // CPL_PROD moves while it is read, so around the wrap it is compared with a window
       if (posted > 65536 - 1400 && posted < 65536 + 1400) begin
-        logic [31:0] prod;
         rd_check(0, qreg(0, QHead));
         rd_check(0, RegCplCons);
         rd_value(0, RegCplProd, prod);
