@@ -186,7 +186,12 @@ Front-end tests
    * - ``top_index_wrap``
      - 66,236 descriptors through one ring of 4,096 entries, so that Q_HEAD,
        Q_TAIL, CPL_PROD and CPL_CONS wrap past 65,535, with code loads and
-       decoded jobs at the wrap
+       decoded jobs at the wrap. Software keeps eight entries unacknowledged
+       across the wrap, and the first eight entries past it must be in memory
+       and counted by CPL_PROD within 200,000 cycles while CPL_CONS is 0xFFF8.
+       Then 24 more entries must be written without an acknowledge and with
+       ``irq_o`` low, with IRQ_THRESHOLD one above the 40 entries pending and
+       IRQ_TIMER 0
    * - ``top_cpl_decerr``
      - DECERR on a completion write, then RESTART
    * - ``top_drain_timeout``
@@ -452,6 +457,8 @@ their bins that no Verilator run hits (``doc/verification.rst``).
      - ``top_ring_wrap_full``, ``top_index_wrap``
    * - Completion ring full with jobs waiting
      - ``top_ring_wrap_full``, ``top_abort_timeout``
+   * - Entries written past 65,535 while CPL_CONS is below it
+     - ``top_index_wrap``
    * - Reset with transactions open, and access in the first cycle after
      - ``top_quiesce_reset``, ``top_two_instances``, ``top_reg_reset``,
        ``top_drain_timeout``
