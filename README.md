@@ -197,6 +197,11 @@ corruption or a hang.
   10,230 to 22,530 with Qm = 8 (`top_ldpc_loader_repetition`). The
   specification gives a loader figure for E = Ncb only, and there the
   decoder did not wait, at Qm = 8 as well.
+* `irq_o` can fall for one cycle while IRQ_THRESHOLD entries stay
+  unacknowledged, when a CPL_CONS write and the B response of an entry are
+  accepted in the same cycle, because CPL_CONS moves one cycle before
+  CPL_PROD (`doc/interface.rst`, Interrupt). A level-sensitive controller
+  sees no change, and an edge-detecting one sees a second edge.
 
 The tests listed in `dv/known_issues.list` run in every CI pass and are
 reported apart, and so are the formal tasks in `formal/known_issues.list`.
