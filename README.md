@@ -110,10 +110,13 @@ the current RTL, that of commit fef0fa6:
   come from one on commit 55449e3 that was stopped before its last unit, and
   `abj_queue`, `abj_ldpc_core` and `abj_cb_ctrl` from `make pnr BLOCK=NAME`
   on the commits that `doc/physical.rst` names, and
-* `make formal` last ran on commit b74d864 and `make coverage` on commit
-  a27be44, both before the RTL changes of 8c6b20d (rate recovery's write
-  stage, no change of function) and fef0fa6 (the completion ring), and that
-  coverage step failed (see Measured results).
+* `make formal` passed all 21 tasks on commit 2bbfb56, which carries the
+  current RTL, inside a run of `.ci/run` on a fresh clone. That CI run had
+  not finished when this README was written, so the test, coverage and
+  mutant steps have no complete result on the current RTL. The coverage figures above are
+  from commit a27be44, whose step failed, and the mutant table's row m034
+  still named the divider's old line on 2bbfb56 (it is fixed in 3094ddd,
+  where m034 is killed by `rate_rec_all`).
 
 ## Known issues
 
