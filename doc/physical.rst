@@ -850,7 +850,7 @@ their timing.
 
 The runs from unknown flops took the netlist of ``make synth`` of commit
 ``fef0fa6`` (SHA-256 ``a9eb5f32332e...``) and ran one at a time on
-``fef0fa6`` as ``make build/test/poppy/NAME/1.result``, which are three of the
+``fef0fa6`` as ``make build/test/$(SIM_TAG)/NAME/1.result``, which are three of the
 five runs of ``make gate``. After them the RTL runs of ``top_ldpc_single_cb``
 and ``top_turbo_k40_k6144`` at seed 1 on ``fef0fa6``, made the same way, gave
 every completion at the same cycle as the gate-level run (166, 195, 11,109,
@@ -1043,7 +1043,7 @@ qualifier cycles on which the value was taken and the number of cycles with
 the qualifier deasserted and the value X, both summed over lanes, streams and
 clients. A check can fail only in the simulator, because Verilator runs two
 states, where ``$isunknown`` is never true. These runs of
-``make build/test/poppy/NAME/1.result`` passed with the checks in:
+``make build/test/$(SIM_TAG)/NAME/1.result`` passed with the checks in:
 
 .. list-table::
    :header-rows: 1
