@@ -84,7 +84,7 @@ models.
 | 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +6.4 ps (on commit fef0fa6), and every unit met setup and hold at WC and BC after routing with the sources of fef0fa6: `abj_queue` on commit fef0fa6, `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa and the four other smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make synth`, `make pnr BLOCK=NAME` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, with the sources of fef0fa6: `abj_queue` on commit fef0fa6, `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa (hold at BC +1.1 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps on commit b74d864) and the four other smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make pnr BLOCK=NAME` |
 | Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops on the netlist of commit fef0fa6, and both jobs passed from a random two-state start on commit b51cebc (not rerun since), every completion at the cycle of the RTL run | `make gate` |
-| Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.5 % of branches (1,988 of 2,018), 191 of 191 cover points hit, on commit a27be44 without four runs that left no data, so the step failed (`doc/verification.rst`, Coverage) | `make coverage` |
+| Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.6 % of branches (1,989 of 2,018), 191 of 191 cover points hit, on commit 2bbfb56 in `.ci/run` | `make coverage` |
 
 The clock is signed off by two figures: the layout estimate of `make synth`
 for the whole top at WC is 0 ps or more, and every unit laid out by
@@ -110,13 +110,17 @@ the current RTL, that of commit fef0fa6:
   come from one on commit 55449e3 that was stopped before its last unit, and
   `abj_queue`, `abj_ldpc_core` and `abj_cb_ctrl` from `make pnr BLOCK=NAME`
   on the commits that `doc/physical.rst` names, and
-* `make formal` passed all 21 tasks on commit 2bbfb56, which carries the
-  current RTL, inside a run of `.ci/run` on a fresh clone. That CI run had
-  not finished when this README was written, so the test, coverage and
-  mutant steps have no complete result on the current RTL. The coverage figures above are
-  from commit a27be44, whose step failed, and the mutant table's row m034
-  still named the divider's old line on 2bbfb56 (it is fixed in 3094ddd,
-  where m034 is killed by `rate_rec_all`).
+* `.ci/run` on a fresh clone of commit 2bbfb56, which carries the current
+  RTL, failed in one step. Lint, elaboration, the model checks, the tests
+  (482 passed, 0 failed, and the two runs of `rate_rec_rate_small` failing as
+  a listed known issue), coverage and `make formal` (21 of 21 tasks) passed.
+  The mutant step failed, 28 killed, 1 waived and m034 with its line gone,
+  because the table still named the divider's old line. Commit 3094ddd fixes
+  the row, and `make build/mutants/m034.result` then kills it with
+  `rate_rec_all`. `make ci` took 1,981 s on eight cores, after a first start
+  with `JOBS=4` had been stopped, in the same clone, at 52 minutes. The
+  commits after 2bbfb56 change only documents, the mutant row and
+  `top_index_wrap`, which passed under both simulators on its own.
 
 ## Known issues
 
