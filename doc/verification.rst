@@ -122,7 +122,7 @@ The copy takes the test's generated inputs from the main test folder, since
 they come from scripts that never read the RTL, so it runs the simulator alone.
 The unchanged result of each named test is its seed-1 run under the simulator
 in ``make test``, and a row whose test does not pass there is reported as
-NO-BASELINE. ``make mutants MUTANT_IDS="m003 m007"`` runs some rows only, and
+NO-BASELINE. ``make mutants MUTANT_IDS="m003 m008"`` runs some rows only, and
 ``scripts/mutants.py run`` calls the same target. A mutant is killed only
 when the test fails through a check, an assertion or the cycle watchdog. A
 build error, a wall-clock timeout or a crash is no kill and fails the step, as
@@ -213,25 +213,35 @@ above 90 % in at least one count.
 
 All 191 cover bins were hit. The unit cover points are listed in
 ``doc/test_plan.rst``. The missed lines and branches of the rate-recovery
-stages are listed with their reasons in ``doc/rate_rec.rst`` (Coverage). ``top_desc_fields`` runs every illegal descriptor field value, and
+stages are listed with their reasons in ``doc/rate_rec.rst`` (Coverage).
+``top_desc_fields`` runs every illegal descriptor field value, and
 ``abj_desc_check.sv`` kept the same line count with it.
+
+The table is older than the CI run of commit ``2bbfb56``, in which the
+coverage step passed. ``README.md`` (Measured results) gives the totals of
+that run, and its per-file figures were not copied here.
 
 Formal
 ------
 
 ``make formal`` runs every task of ``formal/*.sby``. The properties, engines
 and depths are listed in ``doc/formal.rst``. Each property is also written
-as a concurrent assertion and run in simulation by the ``formal_sva_*``
-tests. Each task has 600 s of wall time (``FORMAL_TIMEOUT`` in the
-Makefile). Tasks named in ``formal/known_issues.list`` still run, and their
-failures are listed apart.
+as a concurrent assertion and run in simulation, by the ``formal_sva_*``
+tests and, for the DMA read-buffer slots, by ``dma_slots`` and
+``dma_slots_kill``. The cycle bound of the LDPC hazard task
+(``prove_cycles``) is the exception, because it rests on a fairness
+assumption that random traffic does not keep (``doc/formal.rst``). Each
+task has 600 s of wall time (``FORMAL_TIMEOUT`` in the Makefile). Tasks named
+in ``formal/known_issues.list`` still run, and their failures are listed
+apart.
 
 CI time
 -------
 
 The aim is half an hour for ``make ci`` on eight cores, all seven steps
 included. The Verilator builds take most of the time, so the flow is arranged
-around them.
+around them. The last measured run is above the aim (see the end of this
+section).
 
 * All steps run in one make run with one pool of jobs (``make ci`` calls
   ``make -k -j$(JOBS) ci-steps``). The C++ build of each model is a sub-make
@@ -286,7 +296,10 @@ passing and 29 mutants killed and one waived of 30. An earlier run of
 testbenches running at the same time regenerated and read the same vector
 files. The vector files are now written through a rename. The run of the
 coverage figures above, ``make -j3 coverage`` on ``a27be44`` at a load
-average of 12 to 48, took 6,304 s with every model built in it.
+average of 12 to 48, took 6,304 s with every model built in it. On commit
+``2bbfb56``, ``make ci`` in ``.ci/run`` on eight cores took 1,981 s, above
+the aim, in a clone of that commit in which a first start with ``JOBS=4``
+had been stopped at 52 minutes.
 
 Flow measurements on earlier trees
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
