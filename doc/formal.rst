@@ -10,11 +10,13 @@ records of what went in and what came out. Yosys reads the RTL through
 assertions are left out of the proofs.
 
 The proof engines take immediate assertions and single-expression clocked
-properties only. Every property is therefore written twice. The harness holds
-the immediate form, and ``dv/formal_sva/`` holds the same property as
-concurrent SVA in a checker module, run by ``make test`` under the simulator
-and Verilator on random traffic. In simulation the environment assumptions
-become ``assume property`` checks on the testbench.
+properties only. Every property but one is therefore written twice. The
+harness holds the immediate form, and ``dv/formal_sva/`` (``dv/dma/`` for
+the DMA slots) holds the same property as concurrent SVA in a checker
+module, run by ``make test`` under the simulator and Verilator on random
+traffic. The exception is the cycle bound of ``abj_ldpc_hazard``
+``prove_cycles`` (see LDPC pool hazards). In simulation the environment
+assumptions become ``assume property`` checks on the testbench.
 
 Running
 -------
@@ -231,6 +233,10 @@ run are not entered in the table, because three tasks ran at once.
      - the traffic of ``dma_errors`` and ``dma_kill``
      - PASS
 
+The concurrent forms of the turbo network properties run in the test
+``formal_sva_turbo_net`` (seeds 1 and 2, ``doc/turbo_il.rst``), which has no
+row in the table.
+
 Queue order at four entries
 ---------------------------
 
@@ -398,7 +404,7 @@ A bound in cycles does not follow from the unit's ports. ``busy_i`` may claim
 the bank of a held row in every cycle, and the cover ``starved_k`` reaches a
 row that has been held for 13 cycles without a single chance. The scheduler
 does not rule this out either. In ``abj_ldpc_sched`` the reads always win a
-bank: the issued edge or an output-pass read, and the record prefetch, claim
+bank. The issued edge or an output-pass read, and the record prefetch, claim
 at most two of the four banks in a cycle, the write buffer drains only into
 the others, and an awaited row drains first. Which banks the reads claim
 depends on the edges being decoded, so the arbitration gives no cycle count
@@ -515,9 +521,10 @@ writes of its own job open and a read held on offer.
 Sanity checks
 -------------
 
-To confirm that the properties can fail, we applied deliberate test bugs by
-hand to copies of the RTL under ``build/`` and ran the task named
-below. They are not part of ``make formal``, and the RTL was not changed.
+To confirm that the properties can fail, deliberate test bugs were applied
+to copies of the RTL under ``build/``, and the task named below was run on
+each copy. The copies are not kept, they are not part of ``make formal``, and
+the RTL was not changed.
 
 .. list-table::
    :header-rows: 1
