@@ -1,10 +1,10 @@
-Design review
-=============
+Architecture cases
+==================
 
-Before design work, concrete cases were worked through the architecture by
-hand. The table keeps each fault that such a case showed, the fix taken into
-the design, and the test or run that checks the fix. A test name refers to
-``make test``.
+Before design work, concrete cases were worked through the architecture. The
+table keeps each fault that such a case showed, the fix taken into the
+design, and the test or run that checks the fix. A test name runs with
+``make test TESTS=NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -69,14 +69,15 @@ the design, and the test or run that checks the fix. A test name refers to
        values reach the SISOs through an interleaved copy, so the networks
        carry only extrinsic values.
      - ``make area``, with the shifter and both turbo networks against a
-       plain rotator in one synthesis run, ratio 1.435.
+       plain rotator in one synthesis run, ratio 1.435 on commit
+       ``15f896f``.
    * - 7
      - At one or two iterations a BG1 Z = 384 block with E = Ncb needs 1,386
        read beats per load, and a 64-beat read buffer covers only 160 ns of
        memory latency.
      - medium
-     - The DMA read buffer holds 128 beats. The loader floor is stated as
-       follows. The decoder never waits for the loader at two or more iterations.
+     - The DMA read buffer holds 128 beats. The loader floor is the rule
+       that the decoder never waits for the loader at two or more iterations.
      - ``dma_perf`` (one beat per cycle at 40 and 100 cycles of latency) and
        ``top_ldpc_loader`` (back-to-back BG1 Z = 384 code blocks at two
        iterations and 100 cycles of latency, LOADER_WAIT 0).
