@@ -73,6 +73,9 @@ models.
 
 ## Measured results
 
+A test name in the last column runs with `make test TESTS=NAME` (a pattern
+such as `turbo_core_*` stands for every test it matches).
+
 | Target (requirement) | Figure | Measured by |
 |---|---|---|
 | LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level (on commit 0d86e8c), 87.8 % at core level in row order and 90.0 % with a computed order table | `top_ldpc_utilization`, `ldpc_core_util`, `ldpc_core_util_order` |
@@ -80,7 +83,7 @@ models.
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit fef0fa6) | `make synth` |
-| Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from the full sweep before the LDPC and turbo sweeps were merged into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
+| Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from full sweeps of the LDPC and turbo scripts that `make accuracy` ran before commit 5019a28 merged them into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
 | 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +6.4 ps (on commit fef0fa6), and every unit met setup and hold at WC and BC after routing with the sources of fef0fa6: `abj_queue` on commit fef0fa6, `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa and the four other smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make synth`, `make pnr BLOCK=NAME` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, with the sources of fef0fa6: `abj_queue` on commit fef0fa6, `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa (hold at BC +1.1 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps on commit b74d864) and the four other smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make pnr BLOCK=NAME` |
 | Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops on the netlist of commit fef0fa6, and both jobs passed from a random two-state start on commit b51cebc (not rerun since), every completion at the cycle of the RTL run | `make gate` |
@@ -139,10 +142,10 @@ corruption or a hang.
   hand, at two flops of one check-node lane on different clock leaves, and
   why that loss grows with the margin is not known.
 * In `make pnr BLOCK=abj_ldpc_core` global routing is left with 2,704
-  tracks of overflow when it stops, in the 18th of its 30 rounds, and hands
-  it to the detailed router, which clears it (`doc/physical.rst`, LDPC core
-  floorplan). The core is placed at 28 % utilization, which its macro bands
-  set.
+  tracks of overflow along the edges of the macro bands when it stops, in
+  the 18th of its 30 rounds, and hands it to the detailed router, which
+  clears it (`doc/physical.rst`, LDPC core floorplan). The core is placed at
+  28 % utilization, which its macro bands set.
 * Below Z = 32 rate recovery takes less than one input beat per cycle,
   about Z/32 once its input FIFO is full, because such a block has more
   landing rows than beats. One block at Z = 36 also fell just below (0.982).
