@@ -379,31 +379,35 @@ the k0 numerator before its divide starts, and the main sequence reads the
 end of a pass and of the flush from registers (see Datapath). Neither adds a
 cycle per beat.
 
-In the ``make synth`` run of the physical design notes, on the RTL of this
-build, 48 of the top's 55 endpoints with negative slack before repair are in
-this unit. Forty-six are bits of ``main_q`` in slot 1 of the write stage,
-reached from ``write_count_q`` (worst −87.2 ps), and two are bits of
-``head_q`` in the input stage, reached from ``need_q`` of the pass logic
-(−40.8 ps). The layout estimate of the top is +30.2 ps. The run before the
-abort change had 30 endpoints here, 29 of them at
-``head_q`` (worst −98.6 ps).
+The ``make synth`` run of ``doc/physical.rst`` (Clock sign-off) gives the
+endpoints of this build with negative slack before repair, with the commit
+of the run. Earlier runs of the same target gave other pictures:
 
-Earlier runs of the same target gave other pictures. Right after the two
-stages were added, no endpoint of ``u_ldpc.u_ctrl.u_land.u_rate_rec`` had
-negative slack before repair, and the top had 79 such endpoints in other
-units (worst −76.4 ps, in the LDPC scheduler) and +52.6 ps by the layout
-estimate. The run before the two stages had no endpoint with negative slack
-in the whole top (worst +41.0 ps). Earlier versions of the unit failed in
-the pass loop, the input FIFO and the divider (742 endpoints, worst
-−271.6 ps). The failing endpoints move between runs whenever any unit
-changes, so each result holds for the design it was measured on, not as a
-margin.
+* On ``a3df16b`` (``JOBS=4``), 48 of the top's 55 such endpoints were in this
+  unit. Forty-six were bits of ``main_q`` in slot 1 of the write stage,
+  reached from ``write_count_q`` (worst −87.2 ps), and two were bits of
+  ``head_q`` in the input stage, reached from ``need_q`` of the pass logic
+  (−40.8 ps). The layout estimate of the top was +30.2 ps.
+* On ``b51cebc`` (``JOBS=4``), before the abort change, 30 endpoints were in
+  this unit, 29 of them at ``head_q`` (worst −98.6 ps).
+* With the RTL of ``5b86682``, which added the two stages, no endpoint of
+  ``u_ldpc.u_ctrl.u_land.u_rate_rec`` had negative slack before repair, and
+  the top had 79 such endpoints in other units (worst −76.4 ps, in the LDPC
+  scheduler) and +52.6 ps by the layout estimate. The run just before that
+  commit had no endpoint with negative slack in the whole top (worst
+  +41.0 ps).
+* Versions of the unit older than ``df9cdc3`` failed in the pass loop, the
+  input FIFO and the divider (742 endpoints, worst −271.6 ps).
+
+The failing endpoints move between runs whenever any unit changes, so each
+result holds for the design it was measured on, not as a margin.
 
 The column buffers, saves and spares hold 27,024 bits (8 × 384 + 1,112 + 2
 × 160 elements of 6 bits). The input FIFO holds four entries of 577 bits,
-and the write stage one more run of 528 bits. The full top has 127,582 um²
-of cells in the ``make synth`` run of this build's RTL. It had 127,250 um²
-right after the two stages were added and 127,293 um² before them.
+and the write stage one more run of 528 bits. The full top had 127,582 um²
+of cells on ``a3df16b``, 127,250 um² with the RTL of ``5b86682`` and
+127,293 um² just before it. ``doc/physical.rst`` gives the area of this
+build.
 
 CRC
 ---
