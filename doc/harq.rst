@@ -291,10 +291,10 @@ Known limits
 ------------
 
 * The unit holds four column registers (read beats, stored values, combined
-  values and the write string) of about 2,300 to 2,600 bits each. In
-  ``make area-units`` on the synthesis of this build's RTL the combiner
-  holds 10,017 um² of standard cells (``doc/physical.rst``, Area by unit).
-  Synthesized alone at the ASAP7 slow corner with the project constraints,
+  values and the write string) of about 2,300 to 2,600 bits each. Its share
+  of the standard cells in the synthesis of this build is in
+  ``doc/physical.rst`` (Area by unit, by ``make area-units``). Synthesized
+  alone at the ASAP7 slow corner with the project constraints,
   on the commit that added the unit (``f77b439``), it took about 10,090 um²
   in 77,000 cells, 12,660 of them registers. That run used the Makefile's
   pattern rule ``$(SYN_DIR)/%.stat`` for ``abj_harq``, with ``SYN_DIR`` in a

@@ -216,9 +216,9 @@ rule ``make SYN_DIR=DIR DIR/abj_turbo_siso.stat`` with a copy of
      - 131 ps
 
 The worst path was the extrinsic multiply, from the shared scale register to
-the product register, and the recursion loops had more slack. In
-``make area-units`` on the synthesis of this build's RTL the SISO array holds
-6,377 um² of standard cells (``doc/physical.rst``, Area by unit).
+the product register, and the recursion loops had more slack. The SISO
+array's share of the standard cells in the synthesis of this build is in
+``doc/physical.rst`` (Area by unit, by ``make area-units``).
 
 Ports
 -----
