@@ -287,34 +287,24 @@ newest stamp the list tail. Each client's ``quota_q`` plus the beats it holds,
 is owed by the memory or has on an AR entry must equal its share. These name
 registers inside ``abj_dma_rd`` and are not part of the unit's contract.
 
-Measured by ``make formal`` (targets ``build/formal/abj_dma_slots-TASK.proof``)
-on a shared and heavily loaded machine:
+``make formal`` runs three tasks on this harness (targets
+``build/formal/abj_dma_slots-TASK.proof``). Their results and run times are
+in ``doc/formal.rst``.
 
-.. list-table::
-   :header-rows: 1
+* ``cover`` (16 cycles) reaches a cut burst after 3 cycles, both clients
+  popping after 10, a freed slot given again after 12 and a full 8-slot
+  share after 15.
+* ``bmc`` checks every input sequence of 12 cycles from reset under
+  bitwuzla. That depth reaches cut bursts, pops of both clients and a freed
+  slot given again, but not a full share or a full buffer.
+* ``prove_induction`` is the unbounded proof by k-induction at k = 1 and
+  covers those too. It maps the memories to flops and runs under bitwuzla.
+  Its step takes a large part of the 600 s allowed per task
+  (``FORMAL_TIMEOUT``), and on a loaded machine it has reached that limit
+  (``doc/formal.rst``).
 
-   * - Task
-     - Depth
-     - Result
-   * - ``cover``
-     - 16 cycles
-     - PASS, 13 s. A cut burst after 3 cycles, both clients popping after
-       10, a freed slot given again after 12, a full 8-slot share after 15
-   * - ``bmc``
-     - 12 cycles
-     - PASS, 108 s under bitwuzla
-   * - ``prove_induction``
-     - k = 1
-     - PASS, 251 s under bitwuzla
-
-The bounded task checks every input sequence of 12 cycles from reset. That
-depth reaches cut bursts, pops of both clients and a freed slot given again,
-but not a full share or a full buffer. The k-induction task is the unbounded
-proof and covers those too. It maps the memories to flops and runs under
-bitwuzla, and its step took 251 s of the 600 s allowed per task
-(``FORMAL_TIMEOUT``), so a slower or busier machine may still stop it. The
-concurrent forms pass on seeds 1 to 3 of ``dma_slots`` and ``dma_slots_kill``
-in ``make test``.
+The concurrent forms pass on seeds 1 to 3 of ``dma_slots`` and
+``dma_slots_kill`` in ``make test``.
 
 Before the head, tail and share invariants were added, the step did not end
 under yices (13 minutes) or bitwuzla (8 minutes), and abc pdr had not
@@ -347,9 +337,9 @@ to about 100 cycles of latency. Above that, its 112-beat share of the read
 buffer and the 8 outstanding writes of 16 beats set the limit.
 
 The DMA is timed with the top level by ``make synth`` at the slow corner and
-the 2,500 ps clock. In the run of the physical design notes, on the RTL of
-this build, no DMA endpoint has negative slack before repair, and the
-remaining top-level figures are there as well.
+the 2,500 ps clock. In the run of ``doc/physical.rst`` on commit ``fef0fa6``,
+no DMA endpoint has negative slack before repair, and the remaining
+top-level figures are there as well.
 
 Limits
 ------
