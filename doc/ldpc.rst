@@ -245,7 +245,7 @@ degree-1 rows share the first 168 records. The sign memory needs
 The decoder never writes macros 6 to 15 of a second record row at four
 chunks. The write buffer marks those rows when the record arrives, and the
 pool mux drops the write enable of the upper macros for them. A degree-1 edge
-is issued like a core edge: it reads the record row of its slot, claims that
+is issued like a core edge. It reads the record row of its slot, claims that
 bank, and waits on the scoreboard if the record row is still marked. The B
 stage sign-extends the six-bit values before the rotator. An output-pass read
 of a degree-1 column works the same way.
@@ -400,6 +400,7 @@ Limits
 * ``out_valid_o`` is a one-cycle answer without backpressure, and the
   output pass is held to the request rate given under Banks.
 * At four chunks a degree-1 edge claims a pool bank and can wait for the
-  record write of its slot. The blocks of ``make test TESTS=ldpc_core_four``
-  take 0.1 to 0.5 % more decode cycles than with degree-1 reads from the
-  landing buffer, and reach 79.4 to 89.7 % utilization.
+  record write of its slot. When the degree-1 rows moved from the landing
+  buffer into the record rows (the notes of commit ``a7e8c3d``), the blocks
+  of ``make test TESTS=ldpc_core_four`` took 0.1 to 0.5 % more decode cycles
+  than before and reached 79.4 to 89.7 % utilization.
