@@ -176,7 +176,7 @@ figure was taken with 100 cycles of read latency.
    * - Z = 384
      - 636 to 736
      - 0
-     - the ``cb_ctrl_loader_*`` tests
+     - ``make test`` of the Z = 384 ``cb_ctrl_loader_*`` tests
    * - Z = 352, every column landed
      - 603
      - 0
