@@ -51,6 +51,20 @@ predicted.
 * ``ldpc_check_decode.py`` and ``ldpc_check_job.py`` check decoding, the
   descriptor checks and every opcode.
 
+py3gpp has no LTE turbo functions, so the turbo checks of the same target
+use references written in the scripts. ``lte_qpp.py`` checks that every π of
+the size table is a permutation, ``turbo_check_encoder.py`` checks the
+model's QPP tables against it, its encoder at every size against a NumPy
+encoder and its CRC attachment against py3gpp, and
+``turbo_check_decode.py`` checks the decoder against a brute-force max-log
+search at K = 40 and a second implementation of the segments and windows.
+
+``model_ldpc_dpi_bg1`` and ``model_ldpc_dpi_bg2`` (``dv/model``) call the C
+LDPC model over DPI from a small testbench on one case each, written by
+``dv/scripts/ldpc_vectors.py``, and compare its rate recovery, landing image,
+decoding and CRC with the case files. They also check its lane layout at 14
+lifting sizes against a rule written in the testbench.
+
 Testbench
 ---------
 
