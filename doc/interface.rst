@@ -180,8 +180,8 @@ Registers
 ---------
 
 All registers are 32 bits wide. Reserved bits read 0 and ignore writes.
-Access types: RW read-write, RO read-only, W1C write 1 to clear, W1S write 1
-to trigger (reads 0).
+Access types: RW read-write, RO read-only, WO write-only, W1C write 1 to
+clear, W1S write 1 to trigger (reads 0).
 
 .. list-table:: Global registers
    :header-rows: 1
