@@ -1094,8 +1094,10 @@ states, where ``$isunknown`` is never true. These runs of
      - 78,758 taken, 1,987 X
      - 18,034 taken, 1,666 X
 
-All 60 top-level tests also passed at seed 1 under the simulator with the
-checks in, and the qualifier of every check was asserted in them.
+On commit ``77772f8``, 60 top-level tests also passed at seed 1 under the
+simulator with the checks in, and the qualifier of every check was asserted
+in them. The top-level tests added after that commit run the checks in every
+``make test``, but their qualifier counts were not read.
 
 The four tests above pass under Verilator with the checks built in
 (``make build/test/verilator/NAME/1.result``), which shows only that they
