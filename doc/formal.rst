@@ -38,7 +38,7 @@ by ``make test`` runs of the named tests under the simulator and Verilator.
 Times are the wall clock of each task as printed by ``make formal``, on an
 eight-core machine shared with other work at a load average of 25 to 40.
 The target ran the 21 tasks one after the other, which took 16 min 50 s in
-all, and all 21 passed. The longest task is the DMA slot induction at 330 s.
+all, and all 21 passed. The table was recorded with commit ``c875c63``. The longest task is the DMA slot induction at 330 s.
 The task limit was raised from 300 s to 600 s for that task, so that a
 loaded machine does not end a proof that finishes on a quiet one. The hazard
 prove task took 62 s of process time for its 247 s of wall clock in an
