@@ -484,8 +484,9 @@ repeats differed by up to a third on short runs.
 
 Most of the cost of counters everywhere sat in the testbench processes of
 ``abj_top_turbo_tb`` and ``abj_harq_tb``, so the counters now stay in the
-RTL. With them the build of ``abj_top_turbo_tb`` takes about a quarter more
-CPU than without coverage and its runs about 5 % more. ``abj_top_tb`` gained
+RTL. With them the build of ``abj_top_turbo_tb``, the turbo testbench of
+that tree, took about a quarter more CPU than without coverage and its runs
+about 5 % more. ``abj_top_tb`` gained
 nothing from keeping the counters out of its testbench. We did not build it
 without coverage on this tree, and the run figures earlier in this section
 date from before its jobs decoded, so they cannot be compared. The runs of
