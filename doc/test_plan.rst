@@ -442,10 +442,11 @@ Cover points
 ------------
 
 The top-level testbench prints ``cover`` lines at the end of every test, and
-no make target sums them over the suite. The testbenches of the SISO array, the turbo
-core, the LDPC core and the HARQ combiner hold covergroups, as does the port
-collector of the top-level testbench, and ``make coverage`` fails on any of
-their bins that no Verilator run hits (``doc/verification.rst``).
+no make target sums them over the suite. The testbenches of the SISO array,
+the turbo core, the LDPC core, the HARQ combiner and rate recovery hold
+covergroups or cover properties, as does the port collector of the top-level
+testbench, and ``make coverage`` fails on any of their bins that no Verilator
+run hits (``doc/verification.rst``).
 
 .. list-table::
    :header-rows: 1
