@@ -20,9 +20,13 @@ model per instance and the DPI binding to the C models, all from
 
 The tests are registered in ``dv/top*/tests.mk`` under names that start
 with ``top_``, and each names its testbench test with ``+test=``
-(``top_reg_reset`` runs ``reg_reset``, and every top-level HARQ test runs
-``harq`` or ``harq_faults`` on a case folder of its own). The tables below
-give the registered names.
+(``top_reg_reset`` runs ``reg_reset``). Some tests share one testbench test
+and differ in their arguments. Every top-level HARQ test runs ``harq`` or
+``harq_faults`` on a case folder of its own, the ``top_ldpc_loader_*`` tests
+run ``ldpc_loader`` on theirs, ``top_turbo_sizes_0`` to ``top_turbo_sizes_3``
+run one group each of ``turbo_sizes``, and ``top_ldpc_stop_next_small`` runs
+``ldpc_stop_next`` with its own stop list. The tables below give the
+registered names.
 
 Expected values come from the models, never from the design.
 
