@@ -523,7 +523,7 @@ Sanity checks
 
 To confirm that the properties can fail, deliberate test bugs were applied
 to copies of the RTL under ``build/``, and the task named below was run on
-each copy. The copies are not kept, they are not part of ``make formal``, and
+each copy. The copies are not kept and are not part of ``make formal``, and
 the RTL was not changed.
 
 .. list-table::
