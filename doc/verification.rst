@@ -240,8 +240,8 @@ CI time
 
 The aim is half an hour for ``make ci`` on eight cores, all seven steps
 included. The Verilator builds take most of the time, so the flow is arranged
-around them. The last measured run is above the aim (see the end of this
-section).
+around them. The last run measured, on commit ``2bbfb56``, is above the aim,
+as given after the list below.
 
 * All steps run in one make run with one pool of jobs (``make ci`` calls
   ``make -k -j$(JOBS) ci-steps``). The C++ build of each model is a sub-make
