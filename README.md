@@ -73,8 +73,9 @@ models.
 
 ## Measured results
 
-A test name in the last column runs with `make test TESTS=NAME` (a pattern
-such as `turbo_core_*` stands for every test it matches).
+A test name in the last column runs with `make test TESTS=NAME`. A name
+with `*` stands for the registered tests it matches, which `TESTS` takes as
+a list of names in quotes.
 
 | Target (requirement) | Figure | Measured by |
 |---|---|---|
