@@ -782,7 +782,7 @@ LDPC core hold margin
 
 The last hold repair of the core runs after global routing, on parasitics
 estimated from the routing guides, and the extraction after detailed routing
-takes part of that slack back at BC. Without a margin the core missed hold at
+gives lower hold slack at BC. Without a margin the core missed hold at
 BC by 2.5 ps at a pool macro input fed from a port, so the margin was set to
 10 ps. The next two runs of ``make pnr BLOCK=abj_ldpc_core``, both from
 scratch with ``PNR_CORES=4``, are these:
@@ -808,15 +808,152 @@ scratch with ``PNR_CORES=4``, are these:
      - +1.1 ps, from ``u_cn.gen_lane[46].u_lane.post_q[2]`` to ``q_o[2]``
      - met every rule (see Layout results). Layout took 33 minutes.
 
-In both runs the worst hold path joins two flops of one check-node lane that
-hang on different leaves of the clock tree (leaves 208 and 1180 in the first
-run, 216 and 1172 in the second), with two gates between them. The capturing
-flop is clocked 12 to 15 ps after the launching one. The first run lost
-15.5 ps of the repaired slack after the repair, and the second lost 23.9 ps,
-so the margin of 25 ps covered the loss by 1.1 ps only. The second repair
-inserted 20,944 more hold buffers, which is the growth in cells, and the area
-grew by 1,925 um² while the WC setup slack fell by 4.0 ps. Why the loss grew
-with the margin was not looked into.
+The second repair inserted 20,944 more hold buffers, which is the growth in
+cells, and the area grew by 1,925 um² while the WC setup slack fell by
+4.0 ps.
+
+We read the stored reports of both runs to find where the slack goes. Every
+figure below comes from ``make pnr BLOCK=abj_ldpc_core``, on ``b74d864``
+with 10 ps and on ``16e09aa`` with 25 ps. The flow log of the repair was not
+stored with the reports, so the repair figures above were not read again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Corner and parasitics
+     - ``b74d864`` (10 ps)
+     - ``16e09aa`` (25 ps)
+   * - End of the hold repair (flow log)
+     - estimated from the global routes, corner not stored
+     - +10.0 ps
+     - +25.0 ps
+   * - End of global routing (``5_global_route.rpt``)
+     - BC, estimated from the global routes
+     - +9.8 ps, ``u_sched.u_recfetch.rec_o[1588]`` to
+       ``u_cn.gen_lane[99].u_lane.old_rec_q[4]``
+     - +23.4 ps, ``u_sched.u_wbuf.data_q[334]`` to itself
+   * - Final report (``6_finish.rpt``, ``6_figures.rpt``)
+     - BC, extracted after detailed routing
+     - -5.5 ps, ``u_cn.gen_lane[105].u_lane.post_q[0]`` to ``q_o[0]``,
+       5 endpoints below zero
+     - +1.1 ps, ``u_cn.gen_lane[46].u_lane.post_q[2]`` to ``q_o[2]``
+
+What the reports show:
+
+* The worst endpoints before and after detailed routing are different. At
+  the end of global routing the worst path of each run stays on one clock
+  leaf (leaf 491, and leaf 653 where the flop feeds itself) and passes
+  through one hold buffer. After extraction the worst path of each run joins
+  two flops of one check-node lane with two gates between them, and neither
+  passes through a hold buffer.
+* The end of global routing gives +9.8 ps and +23.4 ps as the worst BC hold
+  slack over all endpoints. The two paths that end worst therefore stood at
+  those figures or higher on the estimate, and lost at least 15.4 ps and
+  22.2 ps to extraction. The repair added no delay to either path. The
+  margin minus the final slack (15.5 ps and 23.9 ps) is only a lower bound
+  on their loss, not slack that extraction took back from repaired paths.
+* The reports give no sign that the margin makes the loss larger. With
+  25 ps the repair buffered every endpoint that stood below 25 ps on the
+  estimate, and the lane 105 path that ended worst with 10 ps is no longer
+  the worst, probably because it received a buffer this time. The worst
+  endpoint after extraction is then one that stood higher on the estimate
+  and lost more. As far as the reports show, the margin decides only which
+  endpoint ends worst.
+* The data path holds little of the loss. Each worst path has three cells
+  and 0.25 ps and 0.56 ps of wire delay, out of 71.3 ps and 74.2 ps, and its
+  nets carry 0.5 to 2.4 fF. The flop's clock-to-output delay at BC moves by
+  about 4 ps per fF (36.9 ps at 0.53 fF and 42.9 ps at 1.96 fF at the end of
+  global routing). A loss of 15 ps in the data path would need more load to
+  vanish than the three nets carry together, so we put a few ps at most
+  there. This is an estimate, not a measurement of these paths.
+* The clock moves far more. From the estimate to extraction the BC clock
+  arrival at ``u_sched.b_hold_q[532]`` falls from 393.9 ps to 290.3 ps
+  (293.5 ps on ``16e09aa``), and the two halves of the tree below
+  ``clkbuf_1_0_0_clk_i`` fall by different amounts (table below). In both
+  runs the worst path launches under ``clkbuf_2_0_0_clk_i`` (9 buffer
+  levels, leaves 208 and 216) and captures under ``clkbuf_2_1_0_clk_i`` (10
+  levels, leaves 1180 and 1172). The launching half has long wires at its
+  top, 25.8 ps and 25.9 ps on the estimate against 13.4 ps and 14.1 ps
+  extracted. The capturing half has short ones, 12.8 ps and 0.7 ps against
+  7.5 ps and 0.7 ps. After extraction the launching half has therefore
+  gained time on the capturing half, which takes hold slack from every path
+  that runs from the first to the second. Over the top two levels the gain
+  is 25.7 to 26.5 ps, of the size of the losses above.
+* After extraction the capturing flop is clocked 15.3 ps and 11.8 ps after
+  the launching one, and the reconvergence credit above the split gives back
+  2.0 ps. Part of that skew is the timer's spread between early and late
+  clock, because the platform's Liberty files give pin capacitances as
+  ranges. It is present at both steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Two levels below ``clkbuf_1_0_0_clk_i``, BC
+     - Estimate, both runs
+     - Extracted, ``b74d864``
+     - Extracted, ``16e09aa``
+   * - Launching half, through ``clkbuf_2_0_0_clk_i`` and
+       ``clkbuf_3_1_0_clk_i`` (early clock)
+     - 102.8 ps
+     - 68.0 ps
+     - 70.0 ps
+   * - Capturing half, through ``clkbuf_2_1_0_clk_i`` and
+       ``clkbuf_3_2_0_clk_i`` (late clock)
+     - 47.9 ps
+     - 39.6 ps
+     - 40.8 ps
+
+The third-level buffer of the worst paths is ``clkbuf_3_0_0_clk_i``, which
+hangs on the same net as ``clkbuf_3_1_0_clk_i`` with about the same
+extracted wire (14.1 ps), but it is not in the global-route reports. The five and six
+lower levels of the two branches are in none of them, so the shift at the
+two flops themselves cannot be summed from the stored files. Whether the
+estimate errs in the length of the global routes or in the resistance and
+capacitance per unit length cannot be read from them either.
+
+The hold buffers are not what moves:
+
+* None was removed. The finished cell counts differ by 20,944, exactly the
+  difference in hold buffers, and no step after global routing removes
+  cells.
+* None was resized by a later step. Power recovery after the repair is
+  off (``RECOVER_POWER`` is not set and the flow's default is 0), the
+  detailed router does not resize cells, and ``syn/post_route.tcl`` had no
+  violation to work on in either run. The only hold buffer whose cell both
+  reports print (``hold79817`` on ``rst_ni``) stays a ``BUFx2``.
+* Their nets are routed differently from the estimate. The input slew of the
+  hold buffers listed over the slew limit at both steps moves by -77 to
+  +85 ps. No hold buffer sits on either worst path, so their wire delay does
+  not set the worst figure, and the extra buffers of the second run do not
+  explain its loss.
+* The extra buffers changed the routed clock only a little. At the clock pins
+  that both final reports show, the two runs differ by -1.6 to +4.7 ps,
+  while on the estimate they agree to 0.1 ps.
+
+Both runs also end with 23 and 20 hold-buffer inputs over the 320 ps slew
+limit after extraction (29 and 25 at the end of global routing).
+``scripts/pnr_report.py`` does not check slew, so ``make pnr`` passes with
+them.
+
+The cause is therefore not settled, although the stored reports point to the
+clock tree. Two reports would decide it, and both can be made from the result
+files of one run without a new layout:
+
+* the worst BC hold paths of the two final reports, with the full clock, on
+  the database at the end of global routing with its estimate and on the
+  final database with its extracted parasitics, which splits the loss of the
+  same path into launch clock, capture clock and data, and
+* a list of the worst few hundred BC hold endpoints at both steps, which
+  shows whether every large loss lies between the two halves of the tree.
+
+Neither was made. The setting we would try next, also not run, is a hold
+repair on the extracted parasitics after detailed routing in
+``syn/post_route.tcl``, with a small margin, followed by legalization and a
+detailed route of the changed nets. Only that repair sees the routed clock,
+so it would buffer the paths between the two halves that the estimate shows
+as safe. Until then the 25 ps margin covers the core by 1.1 ps, and any
+change that moves the clock tree can break it.
 
 The floorplan, placement and clock tree reports of the two runs are the same
 file for file, and so is the congestion report of global routing. Global

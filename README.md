@@ -138,10 +138,19 @@ corruption or a hang.
   `syn/abj.sdc` and the 50 ps of clock uncertainty. Inside every unit the
   removal and recovery checks of the reset are made at every flop. Hold
   margins at BC after routing by `make pnr` are thin, 1.1 to 6.1 ps
-  (`doc/physical.rst`). In `abj_ldpc_core` the extraction after detailed
-  routing took back 23.9 ps of the 25 ps that its last hold repair keeps in
-  hand, at two flops of one check-node lane on different clock leaves, and
-  why that loss grows with the margin is not known.
+  (`doc/physical.rst`). In `abj_ldpc_core` the worst BC hold path after
+  routing (+1.1 ps with the 25 ps margin, `make pnr BLOCK=abj_ldpc_core` on
+  commit 16e09aa, and -5.5 ps with 10 ps on commit b74d864) has no hold
+  buffer in either run, and it stood at or above the worst slack at the end
+  of global routing (+23.4 ps and +9.8 ps on the estimate). Its two flops
+  hang under the two halves of the clock tree, and in the stored reports of
+  those runs the top two levels of the launching half lose about 26 ps more
+  delay than those of the capturing half when the estimate gives way to
+  extraction. The reports give no sign that the margin makes the loss
+  larger, it decides which endpoint ends worst. Whether the clock carries the whole loss, and why its estimate
+  differs from the extraction, is not known, because no stored report times
+  the same path at both steps. A hold repair on the extracted parasitics
+  after detailed routing is the next setting to try (not run).
 * In `make pnr BLOCK=abj_ldpc_core` global routing is left with 2,704
   tracks of overflow along the edges of the macro bands when it stops, in
   the 18th of its 30 rounds, and hands it to the detailed router, which
