@@ -147,10 +147,11 @@ corruption or a hang.
   those runs the top two levels of the launching half lose about 26 ps more
   delay than those of the capturing half when the estimate gives way to
   extraction. The reports give no sign that the margin makes the loss
-  larger, it decides which endpoint ends worst. Whether the clock carries the whole loss, and why its estimate
-  differs from the extraction, is not known, because no stored report times
-  the same path at both steps. A hold repair on the extracted parasitics
-  after detailed routing is the next setting to try (not run).
+  larger, only that it decides which endpoint ends worst. Whether the clock
+  carries the whole loss, and why its estimate differs from the extraction,
+  is not known, because no stored report times the same path at both steps.
+  A hold repair on the extracted parasitics after detailed routing is the
+  next setting to try (not run).
 * In `make pnr BLOCK=abj_ldpc_core` global routing is left with 2,704
   tracks of overflow along the edges of the macro bands when it stops, in
   the 18th of its 30 rounds, and hands it to the detailed router, which
