@@ -11,6 +11,7 @@ import ldpc_top_cases as cases  # noqa: E402
 SHAPE = cases.SHAPE
 LIFTING_SIZES = sorted({a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if a << j <= 384})
 QM = (1, 2, 4, 6, 8)
+DECODE = dict(odds=0.15, maxit=(1, 9))
 
 
 # Small sizes are drawn more often, because a Z = 384 block takes several thousand cycles per
@@ -54,18 +55,6 @@ def draw_e(rng, shape, qm, allow_zero):
     return e
 
 
-def draw_decode(rng, shape):
-    stop = int(rng.integers(0, 4))
-    layers = 0
-    if rng.random() < 0.15:
-        layers = int(rng.integers(4, SHAPE[shape["bg"]]["rows"] + 1))
-    order = None
-    if rng.random() < 0.15:
-        order = cases.shuffled_order(shape["bg"], shape["z"], layers, rng)
-    return dict(offset=int(rng.integers(0, 4)), stop_syn=stop & 1, stop_crc=stop >> 1,
-                maxit=int(rng.integers(1, 9)), layers=layers, order=order)
-
-
 def plain_jobs(rng, count):
     jobs = []
     while len(jobs) < count:
@@ -75,7 +64,7 @@ def plain_jobs(rng, count):
         qm = int(rng.choice(QM))
         jobs.append(cases.job(name=f"plain{len(jobs)}", qm=qm, rv=int(rng.integers(0, 4)),
                               e=draw_e(rng, shape, qm, True), snr_db=float(rng.uniform(-1.0, 6.0)),
-                              **shape, **draw_decode(rng, shape)))
+                              **shape, **cases.draw_decode(rng, shape, **DECODE)))
     return jobs
 
 
@@ -97,7 +86,7 @@ def harq_processes(rng, count):
             jobs.append(cases.job(name=f"harq{process}_step{step}", tb=f"process{process}", qm=qm, rv=rv,
                                   rd_buf=-1 if step == 0 else 0, wr_buf=0,
                                   e=draw_e(rng, shape, qm, step > 0), snr_db=snr,
-                                  **shape, **draw_decode(rng, shape)))
+                                  **shape, **cases.draw_decode(rng, shape, **DECODE)))
         process += 1
     return jobs
 

@@ -46,6 +46,24 @@ def shuffled_order(bg, z, layers, rng):
     return [int(i) for i in order]
 
 
+# Decoder settings of a random job. Partial layers and a shuffled order table each come with
+# probability odds, and MAXIT is drawn from the range [low, high) of maxit, or of maxit_no_stop
+# when neither stop rule is on. The draws must stay in this order, because the case files of
+# every seed depend on it.
+def draw_decode(rng, shape, odds, maxit, maxit_no_stop=None):
+    stop = int(rng.integers(0, 4))
+    layers = 0
+    if rng.random() < odds:
+        layers = int(rng.integers(4, SHAPE[shape["bg"]]["rows"] + 1))
+    order = None
+    if rng.random() < odds:
+        order = shuffled_order(shape["bg"], shape["z"], layers, rng)
+    offset = int(rng.integers(0, 4))
+    low, high = maxit if stop or maxit_no_stop is None else maxit_no_stop
+    return dict(offset=offset, stop_syn=stop & 1, stop_crc=stop >> 1,
+                maxit=int(rng.integers(low, high)), layers=layers, order=order)
+
+
 # A warm-up job and three jobs behind it, BG1 with no filler and E = Ncb
 def loader_floor(group, z, blocks=(1, 3, 2, 3), qm=2):
     return [job(name=f"{group}_{part}", z=z, qm=qm, num_cb=count, e=[66 * z] * count, **FIXED2)
@@ -368,17 +386,7 @@ def unscheduled_e(rng, shape, qm, zero):
 
 
 # Iterations set the run time, so a block runs at most four, or three without a stop.
-def unscheduled_decode(rng, shape):
-    stop = int(rng.integers(0, 4))
-    layers = 0
-    if rng.random() < 0.1:
-        layers = int(rng.integers(4, SHAPE[shape["bg"]]["rows"] + 1))
-    order = None
-    if rng.random() < 0.1:
-        order = shuffled_order(shape["bg"], shape["z"], layers, rng)
-    return dict(offset=int(rng.integers(0, 4)), stop_syn=stop & 1, stop_crc=stop >> 1,
-                maxit=int(rng.integers(2, 5) if stop else rng.integers(1, 4)), layers=layers,
-                order=order)
+UNSCHEDULED_DECODE = dict(odds=0.1, maxit=(2, 5), maxit_no_stop=(1, 4))
 
 
 # About one draw in seven is a HARQ process, a first transmission and one or two combining
@@ -401,7 +409,7 @@ def unscheduled_random(rng):
                 jobs.append(job(name=f"harq{process}_step{step}_{pattern}", tb=f"process{process}",
                                 qm=qm, rv=rv, harq=1 if step == 0 else 2, rd_buf=buffers - 1 if step else -1,
                                 wr_buf=buffers, e=unscheduled_e(rng, shape, qm, zero), snr_db=snr,
-                                **shape, **unscheduled_decode(rng, shape)))
+                                **shape, **draw_decode(rng, shape, **UNSCHEDULED_DECODE)))
                 buffers += 1
             process += 1
         else:
@@ -409,7 +417,7 @@ def unscheduled_random(rng):
             pattern, zero = unscheduled_mask(rng, shape["num_cb"], str(rng.choice(ZERO_PATTERNS)))
             jobs.append(job(name=f"plain{len(jobs)}_{pattern}", qm=qm, rv=int(rng.integers(0, 4)),
                             e=unscheduled_e(rng, shape, qm, zero), snr_db=float(rng.uniform(2.0, 8.0)),
-                            **shape, **unscheduled_decode(rng, shape)))
+                            **shape, **draw_decode(rng, shape, **UNSCHEDULED_DECODE)))
     return jobs
 
 
