@@ -30,6 +30,12 @@ def draw_shape(rng, harq):
     num_cb = int(rng.choice([1, 1, 2, 3, 4]))
     l_cb = 24 if num_cb > 1 else 0
     low = 2 * z + 1 + l_cb
+    # BG2 at Z = 2 and 3 leaves no K' between 2Z + 25 and K for two or more blocks, so the shape
+    # is drawn again. The test must stay ahead of the K' draws, because the pools of the seeds
+    # that never draw such a shape depend on it.
+    if low > k:
+        return None
+
     for _ in range(1000):
         kprime = k if rng.random() < 0.3 else int(rng.integers(low, k + 1))
         total = num_cb * (kprime - l_cb)
