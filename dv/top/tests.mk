@@ -159,13 +159,17 @@ top_ldpc_abort_small_z_ARGS = +test=ldpc_abort_small_z +cases=$(TEST_DIR)/top_fa
 top_ldpc_abort_small_z_C = $(TOP_C)
 top_ldpc_abort_small_z_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults abort_small_z
 
+# Each seed draws its own pool. The preparation runs once per test and cannot use TB_SEED, so it
+# writes the pools of all seeds of the run.
 TESTS += top_soak
 top_soak_FILES := dv/top/top_tb.f
 top_soak_TOP := abj_top_tb
 top_soak_SEEDS := 1 2
-top_soak_ARGS = +test=soak +cases=$(TEST_DIR)/top_soak/pool +jobs=60 +watchdog=20000000
+top_soak_ARGS = +test=soak +cases=$(TEST_DIR)/top_soak/seed$(TB_SEED)/pool +jobs=60 +watchdog=20000000
 top_soak_C = $(TOP_C)
-top_soak_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_soak.lock $(PYTHON) dv/top/soak_cases.py --out $(TEST_DIR)/top_soak
+top_soak_PREP = mkdir -p $(TEST_DIR) && for seed in $(call test_seeds,top_soak); do \
+  flock $(TEST_DIR)/top_soak.lock $(PYTHON) dv/top/soak_cases.py --out $(TEST_DIR)/top_soak/seed$$seed \
+  --seed $$seed || exit 1; done
 
 TESTS += top_ldpc_stop_next
 top_ldpc_stop_next_FILES := dv/top/top_tb.f
