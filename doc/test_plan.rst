@@ -409,12 +409,13 @@ Soak test
 ---------
 
 ``top_soak`` draws its stream from a pool of LDPC jobs that
-``dv/top/soak_cases.py`` writes: 48 jobs without HARQ and 12 HARQ processes of
-two or three transmissions, at lifting sizes from the whole table (Z of 208
-and above for a fifth of the jobs), both graphs, one to four code blocks,
-filler, limited buffers, every modulation order and rv, E = 0 blocks,
-partial layers and shuffled order tables. The seed then sets the ring of each
-job, the mix and the events:
+``dv/top/soak_cases.py`` writes from the run seed: 48 jobs without HARQ and 12
+HARQ processes of two or three transmissions, at lifting sizes from the whole
+table (Z of 208 and above for a fifth of the jobs), both graphs, one to four
+code blocks, filler, limited buffers, every modulation order and rv, E = 0
+blocks, partial layers and shuffled order tables. B is kept at 40 bits or
+more, so the pool holds no BG2 job at Z = 2 or 3. The seed also sets the ring
+of each job, the mix and the events:
 
 * LDPC jobs from the pool, HARQ transmissions, turbo blocks of any K,
   failing descriptors and CODE_LOAD of identical table copies or of headers
