@@ -522,7 +522,7 @@ pnr: FORCE
 	$(PYTHON) scripts/pnr_report.py $(BLOCK)
 
 pnr-all: FORCE
-	@status=0; for block in $(PNR_BLOCKS); do \
+	@mkdir -p build; status=0; for block in $(PNR_BLOCKS); do \
 	  $(MAKE) --no-print-directory pnr BLOCK=$$block > build/pnr-$$block.log 2>&1 || status=1; \
 	done; \
 	$(PYTHON) scripts/pnr_report.py $(PNR_BLOCKS) || status=1; \
