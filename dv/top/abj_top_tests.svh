@@ -902,12 +902,111 @@
     end
   endtask
 
+  // PER-JOB BOUND
+  // Cycles from the later of the doorbell and the previous entry's B response to this entry's B
+  // response. Every job needs 16: the doorbell write and the Q_HEAD update (3), the descriptor
+  // fetch as AR, at most 2 cycles of memory latency and 2 R beats (5), readiness 2 cycles after the
+  // data and the start (3), and the entry write as AW, W, 2 cycles and B (5). A CODE_LOAD adds its
+  // header read of up to 2 beats (5). A decoded LDPC job (BG1, Z = 64, one block of E = 3000) adds
+  // its landing, its decode and its output and result writes of 5 and 1 beats (14). The loader
+  // lands a block of E = Ncb within two iterations of decode at 100 cycles of latency, so landing
+  // is taken as two of the job's own iterations of DECODE_CYCLES, which also hold its edge-list and
+  // LLR reads (40 and 94 beats). Stages inside the engine are not given, so a job is allowed
+  // WrapSlack cycles for the queue and the DMA, and a decoded job as much again for each of its
+  // loader, decoder and output pass. A stall of 125 cycles then fails at any entry that decodes
+  // nothing.
+  localparam int WrapJob = 16, WrapCodeLoad = 5, WrapLdpcWrites = 14, WrapSlack = 100;
+
+  // Steps of the test, and kinds of job by their bound
+  localparam int WrapSteps = 4, WrapKinds = 3;
+  string wrap_step_names[WrapSteps] = '{"before the hold", "held across the wrap", "without an acknowledge",
+                                        "after the hold"};
+  string wrap_kind_names[WrapKinds] = '{"no transfer", "CODE_LOAD", "decoded LDPC"};
+
+  longint wrap_doorbell_cycle[$];   // oldest first
+  int     wrap_doorbell_posted[$];  // descriptors posted at that doorbell
+  int     wrap_entries_seen = 0;
+  int     wrap_late_entries = 0;
+  int     wrap_jobs         [WrapSteps][WrapKinds] = '{default: 0};
+  int     wrap_largest      [WrapSteps][WrapKinds] = '{default: 0};
+  int     wrap_largest_entry[WrapSteps][WrapKinds] = '{default: 0};
+  int     wrap_largest_bound[WrapSteps][WrapKinds] = '{default: 0};
+
+  task automatic wrap_doorbell(int posted);
+    wrap_doorbell_cycle.push_back(cycle);
+    wrap_doorbell_posted.push_back(posted);
+    doorbell(0, 0);
+  endtask
+
+  function automatic int wrap_bound(int entry, output int kind, output string text);
+    int offset = 32 * (entry % ring_entries(cpl_log2[0]));
+    longint addr = cpl_base[0] + longint'(offset);
+    int info = abj_mem_read32(addr + 4);
+    int iterations = abj_mem_read32(addr + 12) & 'hFFFF;
+    int decode = abj_mem_read32(addr + 20);
+    if (info[23:16] == 8'(OpLdpc) && info[7:0] == 8'(StOk) && iterations > 0) begin
+      kind = 2;
+      text = $sformatf("LDPC, %0d iterations in %0d cycles", iterations, decode);
+      return WrapJob + 2 * decode / iterations + decode + WrapLdpcWrites + 4 * WrapSlack;
+    end
+    if (info[23:16] == 8'(OpCodeLoad)) begin
+      kind = 1;
+      text = $sformatf("CODE_LOAD, status %0d", info[7:0]);
+      return WrapJob + WrapCodeLoad + WrapSlack;
+    end
+    kind = 0;
+    text = $sformatf("opcode %0d, status %0d", info[23:16], info[7:0]);
+    return WrapJob + WrapSlack;
+  endfunction
+
+  // Follows the model's count of entries, which moves at the B response, and times each entry
+  task automatic watch_wrap_entries(int total, int step_ends[WrapSteps]);
+    longint last = cycle;
+    while (wrap_entries_seen < total) begin
+      @(posedge clk);
+      while (wrap_entries_seen < total && ((abj_model_prod(0) - wrap_entries_seen) & 'hFFFF) != 0) begin
+        int entry = wrap_entries_seen;
+        int step = 0;
+        int kind;
+        int gap;
+        int bound;
+        string text;
+        longint reference = last;
+        while (step < WrapSteps - 1 && entry >= step_ends[step]) step++;
+        while (wrap_doorbell_posted.size() != 0 && wrap_doorbell_posted[0] <= entry) begin
+          void'(wrap_doorbell_posted.pop_front());
+          void'(wrap_doorbell_cycle.pop_front());
+        end
+        if (wrap_doorbell_posted.size() == 0)
+          fail($sformatf("index wrap: entry 0x%04h written before its doorbell", 16'(entry)));
+        else if (wrap_doorbell_cycle[0] > reference) reference = wrap_doorbell_cycle[0];
+        gap = int'(cycle - reference);
+        bound = wrap_bound(entry, kind, text);
+        if (gap > bound) begin
+          wrap_late_entries++;
+          if (wrap_late_entries <= 20)
+            fail($sformatf("index wrap: entry 0x%04h (%s) %0d cycles after its doorbell or the one before, bound %0d",
+                           16'(entry), text, gap, bound));
+        end
+        wrap_jobs[step][kind]++;
+        if (gap > wrap_largest[step][kind]) begin
+          wrap_largest[step][kind] = gap;
+          wrap_largest_entry[step][kind] = entry;
+          wrap_largest_bound[step][kind] = bound;
+        end
+        last = cycle;
+        wrap_entries_seen++;
+      end
+    end
+  endtask
+
   task automatic test_index_wrap();
     int total = 65536 + 700;
     int hold_from = 65536 - 16;
     int held = 8;
     int quiet = 24;
-    longint wrap_limit = 200_000;
+    longint wrap_limit = 200_000;  // ends a step's loop on a hang
+    int step_ends[WrapSteps];
     int posted = 0;
     int written;
     int tags[64];
@@ -923,6 +1022,11 @@
     write_table(table_addr(0, 0), 1'b0, 0);
     write_table(table_addr(0, 1), 1'b1, 0);
     enable_ring(0, 0, 0);
+    step_ends = '{hold_from, hold_from + 16 + held, hold_from + 16 + held + quiet, total};
+    fork
+      watch_wrap_entries(total, step_ends);
+    join_none
+
     while (posted < total) begin
       int space;
       int n;
@@ -938,7 +1042,7 @@
           post(0, 0, index_wrap_descriptor(posted, tag));
           posted++;
         end
-        doorbell(0, 0);
+        wrap_doorbell(posted);
         phase = cycle;
         written = hold_from;
         while (written < 65536 + held && cycle - phase < wrap_limit) begin
@@ -971,7 +1075,7 @@
           post(0, 0, index_wrap_descriptor(posted, tag));
           posted++;
         end
-        doorbell(0, 0);
+        wrap_doorbell(posted);
         phase = cycle;
         while (written < posted && cycle - phase < wrap_limit) begin
           @(posedge clk);
@@ -998,7 +1102,7 @@
         post(0, 0, index_wrap_descriptor(posted, new_tag(0)));
         posted++;
       end
-      if (n > 0) doorbell(0, 0);
+      if (n > 0) wrap_doorbell(posted);
       ack(0);
       // CPL_PROD moves while it is read, so around the wrap it is compared with a window
       if (posted > 65536 - 1400 && posted < 65536 + 1400) begin
@@ -1020,6 +1124,16 @@
     rd_check(0, RegCplCons);
     check(abj_model_completed(0) == total, $sformatf("%0d completions, expected %0d", abj_model_completed(0), total));
     $display("index wrap: %0d descriptors in %0d cycles", total, cycle - start);
+
+    // Per-job figures
+    check(wrap_entries_seen == total, $sformatf("index wrap: %0d of %0d entries timed", wrap_entries_seen, total));
+    check(wrap_late_entries == 0, $sformatf("index wrap: %0d entries past their bound", wrap_late_entries));
+    for (int s = 0; s < WrapSteps; s++)
+      for (int k = 0; k < WrapKinds; k++)
+        if (wrap_jobs[s][k] != 0)
+          $display("index wrap: %s, %0d jobs of %s, largest gap %0d cycles at entry 0x%04h, bound %0d",
+                   wrap_step_names[s], wrap_jobs[s][k], wrap_kind_names[k], wrap_largest[s][k],
+                   16'(wrap_largest_entry[s][k]), wrap_largest_bound[s][k]);
     finish_test(2'b01);
   endtask
 
