@@ -206,10 +206,14 @@ Front-end tests
        Q_TAIL, CPL_PROD and CPL_CONS wrap past 65,535, with code loads and
        decoded jobs at the wrap. Software keeps eight entries unacknowledged
        across the wrap, and the first eight entries past it must be in memory
-       and counted by CPL_PROD within 200,000 cycles while CPL_CONS is 0xFFF8.
-       Then 24 more entries must be written without an acknowledge and with
-       ``irq_o`` low, with IRQ_THRESHOLD one above the 40 entries pending and
-       IRQ_TIMER 0
+       and counted by CPL_PROD while CPL_CONS is 0xFFF8. Then 24 more entries
+       must be written without an acknowledge and with ``irq_o`` low, with
+       IRQ_THRESHOLD one above the 40 entries pending and IRQ_TIMER 0. Every
+       entry's B response must come within a bound of the later of its
+       doorbell and the entry before: 116 cycles for a job that makes no
+       transfer, 121 for a CODE_LOAD and, for a decoded LDPC job,
+       430 + DECODE_CYCLES · (1 + 2 / ITERATIONS). The bounds are derived in
+       the test
    * - ``top_cpl_decerr``
      - DECERR on a completion write, then RESTART
    * - ``top_drain_timeout``
