@@ -5,7 +5,7 @@ module abj_harq_check
 #(
     parameter int unsigned OpenWrites = 4,
     parameter bit HeldRequests = 1'b1,  // also check requests held on offer
-    parameter int unsigned ReadLimit = 0,  // HARQ reads the DMA holds open, 0 for no limit
+    parameter bit PositionAids = 1'b0,  // walker position aids, with Z and Ncb in range
     localparam int unsigned Slots = AbjDefaultCfg.JobSlots,
     localparam int unsigned Lanes = AbjDefaultCfg.Lanes,
     localparam int unsigned LlrBits = AbjDefaultCfg.LlrWidth,
@@ -279,7 +279,7 @@ module abj_harq_check
   // the issuing walker still has a column. They count the reads in flight as Z elements each
   // between the first column not yet collected and the next column to issue, so both walkers
   // are followed as positions, with the remainder past the last column decoded as negative.
-  if (HeldRequests && ReadLimit != 0) begin : g_order
+  if (HeldRequests && PositionAids) begin : g_order
     typedef logic signed [17:0] pos_t;
 
     function automatic pos_t decode(input logic [PosBits-1:0] rem);
@@ -287,14 +287,11 @@ module abj_harq_check
                                     : $signed({3'b000, rem});
     endfunction
 
-    // Lifting sizes and Ncb as the descriptor checks allow, and a limit on the reads open
+    // Lifting sizes and Ncb as the descriptor checks allow
     always_comb begin
       if (rst_ni && cb_valid_i && cb_ready) begin
         assume (cb_i.z >= 9'd2 && cb_i.z <= 9'd384);
         assume (32'(cb_i.ncb) <= 66 * 32'(cb_i.z));
-      end
-      if (rst_ni) begin
-        assume (!rd_req_fire || 32'(reads_open_q) < ReadLimit);
       end
     end
 
@@ -310,7 +307,8 @@ module abj_harq_check
     pos_t walk_rem;
     pos_t issue_first;  // first column not yet issued
     pos_t frontier;  // first column whose read has not fully returned
-    pos_t in_flight;
+    logic rd_last_beat;
+    pos_t span_q;  // Z for every read open
 
     assign running       = u_harq.state_q == StRun;
     assign combining     = u_harq.cb_q.mode == HarqCombine;
@@ -325,13 +323,14 @@ module abj_harq_check
     assign issue_first   = issue_rem + (issue_valid ? z : pos_t'(0));
     assign frontier      = walk_rem + (walk_valid ? z : pos_t'(0)) + (collecting ? z : pos_t'(0));
 
-    // The reads in flight are summed from a table of constant multiples of Z, because the
-    // solver did not close the induction step on a product of two variables.
-    always_comb begin
-      in_flight = '0;
-      for (int k = 1; k <= ReadLimit; k++) begin
-        if (32'(reads_open_q) == k) in_flight = pos_t'(k) * z;
-      end
+    // The reads in flight are summed in Z elements each as well as counted. Only span_c ties
+    // the two by a product, so that the position aid stays linear, because the induction step
+    // did not finish with the product inside the position aid.
+    assign rd_last_beat = rd_valid_i && rd_ready && rd_i.last;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) span_q <= '0;
+      else span_q <= span_q + (rd_req_fire ? z : pos_t'(0)) - (rd_last_beat ? z : pos_t'(0));
     end
 
     always_comb begin
@@ -351,7 +350,9 @@ module abj_harq_check
         ncb_c :
         assert (!(u_harq.state_q inside {StStride, StOffset, StBase, StRun})
                 || (ncb >= 1 && ncb <= 66 * z));
-        reads_bound_c : assert (32'(reads_open_q) <= ReadLimit);
+        span_c : assert (span_q == pos_t'(reads_open_q) * z);
+        // A block has at most 66 columns, and an abort can still take the request on offer.
+        reads_bound_c : assert (reads_open_q <= 8'd67 && (!offered_q || reads_open_q <= 8'd66));
       end
 
       if (rst_ni && running) begin
@@ -374,7 +375,7 @@ module abj_harq_check
         collect_col_c :
         assert (!collecting || (frontier >= 1 && frontier <= ncb
                                 && u_harq.u_gather.col_q.last == (frontier <= z)));
-        in_flight_c : assert (frontier - issue_first == in_flight);
+        in_flight_c : assert (frontier - issue_first == span_q);
         full_last_c :
         assert (!(u_harq.u_gather.hold_q && u_harq.u_gather.full_q && u_harq.u_gather.col_q.last)
                 || (!issue_valid && !issue_pending));
