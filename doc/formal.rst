@@ -54,6 +54,11 @@ it reads are unchanged since ``3d8e52f``, and it took 330 s in the run of the
 table, so the load is the likely cause, but we did not show it. The times of the other tasks in that
 run are not entered in the table, because three tasks ran at once.
 
+The four ``abj_harq_order`` rows were measured again after the held-request
+aids changed on commit ``bb45421``. Each task ran by ``make
+build/formal/abj_harq_order-TASK.proof``, two at a time, at a load average
+of 20 to 33.
+
 .. list-table::
    :header-rows: 1
 
@@ -159,24 +164,24 @@ run are not entered in the table, because three tasks ran at once.
      - ``abj_harq``, four slots, four open writes
      - ``abj_harq_order`` ``prove``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 14 s
+     - PASS, 13 s
    * - The same, and no HARQ read request is taken while a job other than its
        own has a HARQ write without its response, counting requests held on
-       offer, while the DMA holds at most eight HARQ reads open (see below)
+       offer, for Z of 2 to 384 and Ncb up to 66 Z (see below)
      - same
      - ``abj_harq_order`` ``prove_held``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 102 s
-   * - The same rule with no limit on the reads open
+     - PASS, 227 s
+   * - The same rule for every Z and Ncb
      - same
      - ``abj_harq_order`` ``bmc``, smtbmc bitwuzla
      - bounded, 32 cycles
-     - PASS, 116 s
+     - PASS, 119 s
    * - Reachability of the HARQ check (see below)
      - same
      - ``abj_harq_order`` ``cover``, smtbmc yices
      - 28 cycles
-     - PASS, 36 s
+     - PASS, 30 s
    * - A read-buffer slot is given only while free, every landed beat is
        popped once, by its own client and in landing order, and the used
        slots equal the listed beats (see the DMA notes)
@@ -474,49 +479,49 @@ The argument follows both walkers as positions in the soft buffer. The
 harness takes the start of the next column to issue from the issue walker
 (``issue_first``) and the start of the first column whose read has not fully
 returned from the gather walker and the gather stage (``frontier``), with
-the remainder past the last column read as a negative number. Its aids are:
+the remainder past the last column read as a negative number. It also sums
+the reads open in elements (``span_q``), adding Z when the DMA takes a read
+request and subtracting Z at each last read beat. Its aids are:
 
 * both walkers keep their remainder between 1 and Ncb while a column is
   left, a loaded column is last exactly when it starts within Z of the end,
   and a walker that is done stands less than Z past the end,
 * the column being gathered starts at ``frontier`` and is last exactly when
   that position is within Z of the end,
-* ``frontier`` lies ahead of ``issue_first`` by Z times the reads open,
+* ``frontier`` lies ahead of ``issue_first`` by ``span_q``,
+* ``span_q`` is Z times the reads open (``span_c``), and at most 67 reads are
+  open, or 66 while a request is on offer (a block has at most 66 columns,
+  and an abort can still take the request on offer),
 * a last column in the gather stage, in the combiner or in the packer means
   the issue walker is done,
 * a request on offer belongs to a running or aborting block that combines,
   its column is in the issue walker, and no other job has a write open, and
   outside a block no read is open and no request is on offer.
 
-Two assumptions are added for this task, beyond the DMA's contract above:
+One assumption is added for this task, beyond the DMA's contract above:
 
-* Z is 2 to 384 and Ncb is at most 66 Z, as the descriptor checks allow,
-* the DMA takes a HARQ read request only while fewer than eight HARQ reads
-  are open (``ReadLimit`` = 8).
+* Z is 2 to 384 and Ncb is at most 66 Z, as the descriptor checks allow.
 
-The second makes the task weaker than the rule. It is there because the
-product of the reads open and Z in the third aid is taken from a table of
-constant multiples of Z, which the solver closes only for a short table.
-With a product of two variables, bitwuzla did not finish the induction step
-at k = 1 in two minutes and boolector did not in five, and abc
-pdr had proved 18 of the 39 properties after five minutes. Earlier runs at
-k = 2, before the aid on ``live_q`` was added, gave no answer under bitwuzla
-in ten minutes or under yices in three. With the table at 66 entries, the
-most reads a block of 66 columns can have open, bitwuzla did not finish in
-six minutes at k = 1. Run alone under SymbiYosys, the task took 65 s at a
-limit of four and 103 s at eight, and at sixteen it had not finished after
-four minutes. With the other aids
-assumed, the walker aids, the last-column and offer aids and the read bound
-each closed within about a minute, and so did the position aid with the
-product replaced by a running sum, which points to the product as the part
-that does not scale.
+Nothing is assumed about how many HARQ reads the DMA holds open. The product
+of the reads open and Z appears only in ``span_c``, and the position aid
+compares the walkers with the sum, which keeps it linear. An earlier form of
+the task put the product into the position aid. There bitwuzla did not
+finish the induction step at k = 1 in two minutes and boolector did not in
+five, and a table of constant multiples of Z closed at eight entries but not
+at sixteen in four minutes or at 66 in six, so that form assumed that the
+DMA takes a HARQ read request only while fewer than eight are open. The
+design gives no such limit. No task bounds the requests open, and by our
+reading of ``abj_dma_rd`` one read client can have up to MaxReads + 6 of them
+open (22 in the default configuration): 16 burst records in the queue and
+one at its head, one request in the splitter, a pending flush beat, and
+three beats in the realign stage and the output queue.
 
-The ``bmc`` task therefore still checks the whole rule, with no read limit
-and no range on Z, to a depth of 32 cycles. The shortest trace in which a
-read waits for writes of another job and then issues takes 24 cycles (cover
-``read_after_wait_k``), so the bounded task sees that case with eight cycles
-to spare, but not longer traces. The cover task also reaches a read with
-writes of its own job open and a read held on offer.
+The ``bmc`` task checks the whole rule with no range on Z or Ncb to a depth
+of 32 cycles. The shortest trace in which a read waits for writes of another
+job and then issues takes 24 cycles (cover ``read_after_wait_k``), so the
+bounded task sees that case with eight cycles to spare, but not longer
+traces. The cover task also reaches a read with writes of its own job open
+and a read held on offer.
 
 Sanity checks
 -------------
@@ -618,6 +623,13 @@ the RTL was not changed.
 The last three test bugs were applied to copies of the RTL outside the
 repository. They were not run in the concurrent forms.
 
+The two ``prove_held`` test bugs of ``abj_harq`` and ``abj_harq_gather`` were
+applied again to copies under ``build/`` and run with the harness of commit
+``bb45421``, which sums the reads open in elements. Both failed in the
+induction step at the properties in the table, after 61 s and 25 s. Their
+``bmc`` results are from the earlier harness, whose bounded part is
+unchanged.
+
 The job-slot test bug that frees every done slot was also run in
 ``formal_sva_jobs``. Under the simulator ``slot_not_reused_a`` fired, and
 under Verilator, which stops at the first failure, the unit's own
@@ -662,18 +674,16 @@ Limits
   decoder, the DMA and software making progress. The LDPC clear bound is
   proved in drain chances, and in cycles only under the fairness assumption
   given above, which the scheduler's arbitration does not give.
-* The HARQ rule for a read request held on offer is proved unbounded only
-  while the DMA holds at most eight HARQ reads open, with Z and Ncb in the
-  ranges the descriptor checks allow. With no read limit it is checked to a
-  depth of 32 cycles. Only the offer of each request is proved unbounded
-  with no limit.
+* The HARQ rule for a read request held on offer is proved unbounded for Z
+  and Ncb in the ranges the descriptor checks allow, with any number of
+  HARQ reads open. Outside those ranges it is checked to a depth of 32
+  cycles, and only the offer of each request is proved unbounded.
 * The induction aids read registers inside the units. A rename inside a unit
   breaks the harness at elaboration, which fails the task. The aids are not
   repeated as concurrent SVA, because they are not rules of the units.
 * The proofs run at small sizes: four slots, four rings and two prefetch
   slots (the default configuration), 16 pool rows in four banks with four
-  write-buffer slots, four open HARQ writes (and at most eight HARQ reads
-  open in ``prove_held``), and for the FIFO depths 3 and 4
+  write-buffer slots, four open HARQ writes, and for the FIFO depths 3 and 4
   with 8-bit data. The concurrent forms of the hazard and HARQ properties run
   at the sizes of the block.
 * The HARQ proof reads the combiner's whole data path, which takes about 45 s

@@ -176,14 +176,16 @@ corruption or a hang.
   (`harq_rate`). The loader rule still holds with combining at Z = 384, 352
   and 320 (`top_ldpc_loader_figures`, `top_ldpc_loader_z352`,
   `top_ldpc_loader_z320`).
-* Two properties are proven in part only by `make formal` (`doc/formal.rst`). That a HARQ
-  read request held on offer is not taken while another job has HARQ writes
-  open is proven unbounded only while the DMA holds at most eight HARQ reads
-  open, and is checked to 32 cycles without that limit. The clearing bound of
-  the LDPC scoreboard is proven in drain chances, and in cycles only under an
+* Two properties are proven only under assumptions by `make formal`
+  (`doc/formal.rst`). That a HARQ read request held on offer is not taken
+  while another job has HARQ writes open is proven unbounded with any number
+  of HARQ reads open, but only for Z of 2 to 384 and Ncb up to 66 Z, the
+  values the descriptor checks pass (`abj_harq_order` `prove_held`). For other
+  values it is checked to 32 cycles (`bmc`). The clearing bound of the LDPC
+  scoreboard is proven in drain chances, and in cycles only under an
   assumption that a held row has a drain chance in every three cycles, which
-  the scheduler's arbitration does not give. A starved row is reachable
-  from the unit's ports. In simulation the bound in cycles is checked by an
+  the scheduler's arbitration does not give. A starved row is reachable from
+  the unit's ports. In simulation the bound in cycles is checked by an
   assertion (4,096 cycles).
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
   bit 10 of the stored beta) are not reached by the `turbo_siso_*` tests,
