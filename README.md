@@ -181,12 +181,13 @@ corruption or a hang.
   while another job has HARQ writes open is proven unbounded with any number
   of HARQ reads open, but only for Z of 2 to 384 and Ncb up to 66 Z, the
   values the descriptor checks pass (`abj_harq_order` `prove_held`). For other
-  values it is checked to 32 cycles (`bmc`). The clearing bound of the LDPC
-  scoreboard is proven in drain chances, and in cycles only under an
-  assumption that a held row has a drain chance in every three cycles, which
-  the scheduler's arbitration does not give. A starved row is reachable from
-  the unit's ports. In simulation the bound in cycles is checked by an
-  assertion (4,096 cycles).
+  values it is checked to 32 cycles (`bmc`). The unbounded task passed in one
+  run and hit the 600 s task limit in two more on a loaded machine. The
+  clearing bound of the LDPC scoreboard is proven in drain chances, and in
+  cycles only under an assumption that a held row has a drain chance in every
+  three cycles, which the scheduler's arbitration does not give. A starved row
+  is reachable from the unit's ports. In simulation the bound in cycles is
+  checked by an assertion (4,096 cycles).
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
   bit 10 of the stored beta) are not reached by the `turbo_siso_*` tests,
   including `turbo_siso_saturated` with every input at +-31 and scaling off
