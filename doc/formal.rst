@@ -59,10 +59,10 @@ aids changed on commit ``bb45421``. Each task ran by ``make
 build/formal/abj_harq_order-TASK.proof`` at the lowest priority, two at a
 time, at a load average of 20 to 33. ``prove_held`` passed in 227 s of wall
 clock and 208 s of process time, against 58 s of process time for the
-earlier form with the read limit on the same machine. Two more runs of
+earlier form with the read limit on the same machine. Three more runs of
 ``prove_held``, at a load average near 21 with other work at higher
-priority, hit the 600 s limit and failed. Their elaboration took 110 s and
-150 s against 7 s in the first run, and where we sampled it bitwuzla got
+priority, hit the 600 s limit and failed. Their elaboration took 110 s to
+155 s against 7 s in the first run, and where we sampled it bitwuzla got
 under a tenth of a core, so we take the load to be the cause, but we did not
 show it.
 
@@ -178,7 +178,7 @@ show it.
      - same
      - ``abj_harq_order`` ``prove_held``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 227 s, and TIMEOUT at 600 s in two more runs (see above)
+     - PASS, 227 s, and TIMEOUT at 600 s in three more runs (see above)
    * - The same rule for every Z and Ncb
      - same
      - ``abj_harq_order`` ``bmc``, smtbmc bitwuzla
@@ -686,7 +686,7 @@ Limits
   HARQ reads open. Outside those ranges it is checked to a depth of 32
   cycles, and only the offer of each request is proved unbounded. The
   unbounded task took 208 s of process time in its passing run, against
-  58 s for the earlier form with the read limit, and two of its three runs
+  58 s for the earlier form with the read limit, and three of its four runs
   on the loaded machine hit the 600 s limit.
 * The induction aids read registers inside the units. A rename inside a unit
   breaks the harness at elaboration, which fails the task. The aids are not

@@ -182,7 +182,7 @@ corruption or a hang.
   of HARQ reads open, but only for Z of 2 to 384 and Ncb up to 66 Z, the
   values the descriptor checks pass (`abj_harq_order` `prove_held`). For other
   values it is checked to 32 cycles (`bmc`). The unbounded task passed in one
-  run and hit the 600 s task limit in two more on a loaded machine. The
+  run and hit the 600 s task limit in three more on a loaded machine. The
   clearing bound of the LDPC scoreboard is proven in drain chances, and in
   cycles only under an assumption that a held row has a drain chance in every
   three cycles, which the scheduler's arbitration does not give. A starved row
