@@ -66,6 +66,11 @@ priority, hit the 600 s limit and failed. Their elaboration took 110 s to
 under a tenth of a core, so we take the load to be the cause, but we did not
 show it.
 
+The four ``abj_ldpc_drain`` tasks came later. They were run with
+``make build/formal/abj_ldpc_drain-TASK.proof``, two at a time beside other
+work at a load average of 20 to 27, and their rows give the times of those
+runs.
+
 .. list-table::
    :header-rows: 1
 
@@ -165,6 +170,30 @@ show it.
      - ``abj_ldpc_hazard`` ``cover``, smtbmc yices
      - 20 cycles
      - PASS, 10 s
+   * - Under the scheduler's own arbitration, a held row that the issue stage
+       waits for is cleared no later than in its third cycle of waiting
+     - ``abj_ldpc_sched`` with its scoreboard and write buffer, 16 rows,
+       four banks, four buffer slots
+     - ``abj_ldpc_drain`` ``prove``, smtbmc bitwuzla
+     - k-induction, k = 3
+     - PASS, 58 s
+   * - In every run of cycles without an edge issue, a held row has a drain
+       chance in every four cycles
+     - same
+     - ``abj_ldpc_drain`` ``prove_window``, smtbmc bitwuzla
+     - k-induction, k = 4
+     - PASS, 76 s
+   * - Reachability of the drain proof, and a held row three cycles running
+       without a chance, which the window of ``prove_cycles`` rules out
+     - same
+     - ``abj_ldpc_drain`` ``cover``, smtbmc yices
+     - 16 cycles
+     - PASS, 348 s
+   * - A row held 13 cycles without a chance while edges issue (see below)
+     - same, one job fixed
+     - ``abj_ldpc_drain`` ``cover_starved``, smtbmc yices
+     - 20 cycles
+     - PASS, 272 s
    * - A HARQ read request is offered only while no job other than its own
        has a HARQ write without its response, and ``wr_open_o`` flags
        exactly the slots with such writes
@@ -414,13 +443,13 @@ whole path in the core tests, with a bound of 4096 cycles.
 
 A bound in cycles does not follow from the unit's ports. ``busy_i`` may claim
 the bank of a held row in every cycle, and the cover ``starved_k`` reaches a
-row that has been held for 13 cycles without a single chance. The scheduler
-does not rule this out either. In ``abj_ldpc_sched`` the reads always win a
-bank. The issued edge or an output-pass read, and the record prefetch, claim
-at most two of the four banks in a cycle, the write buffer drains only into
-the others, and an awaited row drains first. Which banks the reads claim
-depends on the edges being decoded, so the arbitration gives no cycle count
-between two chances of one row.
+row that has been held for 13 cycles without a single chance. In
+``abj_ldpc_sched`` the reads always win a bank: the issued edge or an
+output-pass read, and the record prefetch, claim at most two of the four
+banks in a cycle, the write buffer drains only into the others, and an
+awaited row drains first. The next section shows with the scheduler itself
+that this arbitration gives a window only while no edge issues, and that
+while edges issue a row can go without a chance past the 12 cycles below.
 
 The ``prove_cycles`` task therefore proves the bound under a written
 fairness assumption on the drain chances:
@@ -450,6 +479,138 @@ each slot with the awaited row. The cover task reaches a full buffer, two clears
 cleared in its last chance, an issue row held back by a buffered write, a
 held awaited row cleared in a cycle with two clears, and the starved row
 above. The last needs 16 cycles, so the cover depth is 20.
+
+LDPC drain under the scheduler
+------------------------------
+
+The ``abj_ldpc_drain`` harness instantiates ``abj_ldpc_sched`` unchanged, with
+its edge fetch, record prefetch, iteration control, scoreboard and write
+buffer. The bank claims that keep a held row from draining therefore come from
+the scheduler's own arbitration, not from a free ``busy_i``. The configuration
+is kept small:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Harness
+     - Block
+   * - Lanes (pool row width)
+     - 2 (16 bits)
+     - 128 (1,024 bits)
+   * - Pool rows
+     - 16 in four banks
+     - 512 in four banks
+   * - Write-buffer slots (``WbufDepth``)
+     - 4
+     - 8
+   * - Edge-list positions
+     - 32
+     - 512
+   * - Layers, edges per layer
+     - 1 to 4, 1 to 8
+     - up to 46, up to 31
+
+At 16 rows the row address has four bits, but the scheduler and its scoreboard
+select seven of them to index the frame offsets (``out_addr``,
+``issue_addr_i`` and ``post_addr_i``). The reader is therefore run with
+``-Wno-range-oob``, which lets it accept these selects. The bits past the
+address only pick frame offsets, and no property reads a frame offset. The
+read data of the pool, the sign memory and the check-node array are tied to
+zero, because they reach only the decoding arithmetic.
+
+The harness plays the core and the check-node array:
+
+* the job fields (chunks, lanes, columns, core columns, layers and the degree
+  of each layer, MAXIT and the stop modes) are taken at a code-block start and
+  held until the next one, as the core holds them. A job has 1 to 4 chunks, 1
+  to 4 layers of 1 to 8 edges and a MAXIT of at least 1, and its core and
+  record rows fit the 16 rows,
+* an edge-list entry has the form the intake writes. Its pool address is the
+  column times the chunks, its row shift is below the chunks, and at four
+  chunks a degree-1 column belongs to one of the job's layers, so that its row
+  lies in a record row. Column, shift and frame are otherwise free, and an
+  entry may change from one read of its position to the next,
+* the check-node array writes a posterior only for a core row whose read has
+  issued and whose write is not yet in the buffer, offers a record only while
+  one is reserved (``pend_rec_q``), and answers a CRC request only when asked.
+
+Starts, ``rd_ready_i``, output-pass requests with any column and chunk, the
+timing of every write and record, and the syndrome inputs are free, and reset
+may be asserted again in any cycle. The harness allows more than the core
+does. A sub-layer may name a column more than once, and the check-node array
+may write a row in the cycle after its read.
+
+A drain chance is defined as in the unit proof. No read claims the row's
+bank, and the issue stage does not wait for another held row of that bank.
+Two properties are proven by k-induction.
+
+* ``awaited_drain_c``: a held row that the issue stage waits for
+  (``i_valid`` and ``i_hazard``, with ``i_addr_q`` held in the buffer) is
+  cleared no later than in its third cycle of waiting. The stalled issue
+  claims no bank, no output-pass read is taken while the issue stage holds
+  an edge, and the awaited row drains first in its bank. The record prefetch
+  reads each row of a record once, and it moves to the next record at most
+  once during the wait, because only the edge in the B stage can consume a
+  record. The cover ``awaited_wait_k`` reaches a row still waiting in its
+  second cycle, so the bound cannot be lowered.
+* ``quiet_window_c``: in a run of cycles in which no edge issues, a held row
+  has a drain chance in every four cycles (``Window`` = 4). Only the record
+  prefetch and output-pass reads claim banks in such a run, and an output
+  read is never taken in two cycles running. With ``Window`` = 3 the
+  induction step fails at k = 4. Whether that failure is reachable was not
+  shown, so four may be more than the arbitration needs.
+
+The unit's ``prove`` task shows that a held row is cleared no later than in
+its Depth-th chance, under assumptions that are the scheduler's side of the
+contract. Together with ``quiet_window_c`` a held row therefore clears within
+Depth · 4 = 16 cycles of any run without an edge issue. This combination is
+made here on paper and not as one task. For the block's eight slots it would
+give 32 cycles, but the window was proven only at four slots. Every wait of
+the issue stage is such a run: a hazard on a row in the buffer or still in the
+check-node array, a full write buffer, two records outstanding, a missing
+record, and a held B stage. No wait can therefore hang on a row that the
+arbitration keeps from draining. A wait for a write that the check-node array
+has not delivered ends only when the array delivers it, which lies outside the
+harness.
+
+A bound in cycles while edges keep issuing was not proven, and the covers show
+that the arbitration alone gives none. The ``cover`` task reaches a held row
+that goes three cycles running without a chance (``window_starved_k``), which
+the window of ``prove_cycles`` rules out. The ``cover_starved`` task reaches a
+row held for 13 cycles without a chance, past the 12 cycles of the fairness
+bound (``starved_k``, step 19). Its job is fixed to four chunks, one core
+column and one layer of three edges. This is the job of the trace first found
+by a single cover task with a free job, whose run time under load ranged from
+137 s to past the 600 s limit, so the starved row was given a task of its own.
+In the trace of ``cover_starved`` the row is a core row in bank 1. Each of the
+13 cycles either issues an edge into bank 1 (11 cycles) or waits for a younger
+held row of bank 1, which then drains first (2 cycles). The edges read the two
+record rows of bank 1 that hold the degree-1 column, and the trace names that
+column three times in a sub-layer, which a base graph does not do. The
+free-job cover was also run on a copy of the harness with one more assumption,
+that a sub-layer names each column once. It reached the awaited and quiet
+covers (steps 12 and 6) but not ``starved_k`` through step 18, and hit the 600
+s limit at step 19, so the copy is not part of ``make formal``. Whether the
+base graphs of the block starve a row for long is therefore not known. The
+``prove_cycles`` task above stays a statement under its own assumption.
+
+A row cannot stay held past the end of its code block. The iteration control
+leaves the run state only when the write buffer is empty (``empty`` includes
+``wbuf_count == '0``), and a new code block starts only from the idle state.
+No bound in cycles below the length of a code block is proven, and the
+simulation assertion ``mark_clears_a`` (4,096 cycles) stays the check of the
+whole path in the core tests.
+
+The induction aids hold the buffer's registered awaited-row compare equal to
+the compare of each slot with ``i_addr_q``, keep a taken output-pass read
+apart from an edge in the issue stage, keep the fetch, the issue stage and
+the decode side of the B stage empty outside the run state, keep the
+prefetch row count below three, and keep the age matrix of the buffer a
+strict total order over the valid slots. The ``cover`` task also reaches a
+held row without a chance in a cycle with no edge issue (``quiet_wait_k``),
+so the premise of the window property is reachable. No concurrent form of these
+properties is in ``dv/formal_sva/``.
 
 HARQ read after write
 ---------------------
@@ -626,9 +787,27 @@ the RTL was not changed.
        asserted
      - ``drain_by_bound_c`` in the induction step, ``cycle_bound_c`` at
        step 15 of the bounded run
+   * - ``abj_ldpc_sched``
+     - a stalled edge claims its bank (``issue_pool`` is ``i_valid``
+       instead of ``issue``)
+     - ``abj_ldpc_drain`` ``prove``, and a bounded run of 14 cycles under
+       smtbmc yices
+     - ``awaited_drain_c`` in the induction step, and at step 8 of the
+       bounded run
+   * - ``abj_ldpc_wbuf``
+     - the awaited row is not the candidate of its bank (``cand`` is always
+       the bank's oldest row)
+     - ``abj_ldpc_drain`` ``prove``, and a bounded run of 16 cycles under
+       smtbmc yices
+     - ``awaited_drain_c`` in the induction step. The bounded run found no
+       failure through step 13 and hit the 600 s limit in step 14
 
-The last three test bugs were applied to copies of the RTL outside the
-repository. They were not run in the concurrent forms.
+The three test bugs above the two of ``abj_ldpc_drain`` were applied to
+copies of the RTL outside the repository. They were not run in the concurrent
+forms, and neither were the two of ``abj_ldpc_drain``, which were applied to
+copies under ``build/``. The first one is the hang that the drain proof rules
+out, in which the waiting edge keeps its own bank busy and the awaited row
+never drains.
 
 The two ``prove_held`` test bugs of ``abj_harq`` and ``abj_harq_gather`` were
 applied again to copies under ``build/`` and run with the harness of commit
@@ -680,7 +859,12 @@ Limits
   every fetched descriptor eventually starts, is not proved. It depends on the
   decoder, the DMA and software making progress. The LDPC clear bound is
   proved in drain chances, and in cycles only under the fairness assumption
-  given above, which the scheduler's arbitration does not give.
+  given above. With the scheduler's own arbitration it is proved in cycles
+  only for a row the issue stage waits for (three cycles) and for runs of
+  cycles without an edge issue (16 cycles at four slots, from a proven
+  window and the unit's chance bound). While edges issue into its bank a row
+  can go without a chance past 12 cycles, and no bound shorter than its code
+  block is proven.
 * The HARQ rule for a read request held on offer is proved unbounded for Z
   and Ncb in the ranges the descriptor checks allow, with any number of
   HARQ reads open. Outside those ranges it is checked to a depth of 32
@@ -691,10 +875,13 @@ Limits
 * The induction aids read registers inside the units. A rename inside a unit
   breaks the harness at elaboration, which fails the task. The aids are not
   repeated as concurrent SVA, because they are not rules of the units.
+* The drain properties of ``abj_ldpc_drain`` have no concurrent form yet, so
+  they are checked only at the harness size and not in simulation.
 * The proofs run at small sizes: four slots, four rings and two prefetch
   slots (the default configuration), 16 pool rows in four banks with four
-  write-buffer slots, four open HARQ writes, and for the FIFO depths 3 and 4
-  with 8-bit data. The concurrent forms of the hazard and HARQ properties run
-  at the sizes of the block.
+  write-buffer slots (and for the scheduler two lanes and jobs of at most
+  four layers of eight edges), four open HARQ writes, and for the FIFO depths
+  3 and 4 with 8-bit data. The concurrent forms of the hazard and HARQ
+  properties run at the sizes of the block.
 * The HARQ proof reads the combiner's whole data path, which takes about 45 s
   of elaboration per task.

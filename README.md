@@ -176,18 +176,22 @@ corruption or a hang.
   (`harq_rate`). The loader rule still holds with combining at Z = 384, 352
   and 320 (`top_ldpc_loader_figures`, `top_ldpc_loader_z352`,
   `top_ldpc_loader_z320`).
-* Two properties are proven only under assumptions by `make formal`
+* Two properties are proven only in part by `make formal`
   (`doc/formal.rst`). That a HARQ read request held on offer is not taken
   while another job has HARQ writes open is proven unbounded with any number
   of HARQ reads open, but only for Z of 2 to 384 and Ncb up to 66 Z, the
   values the descriptor checks pass (`abj_harq_order` `prove_held`). For other
-  values it is checked to 32 cycles (`bmc`). The unbounded task passed in one
-  run and hit the 600 s task limit in three more on a loaded machine. The
-  clearing bound of the LDPC scoreboard is proven in drain chances, and in
-  cycles only under an assumption that a held row has a drain chance in every
-  three cycles, which the scheduler's arbitration does not give. A starved row
-  is reachable from the unit's ports. In simulation the bound in cycles is
-  checked by an assertion (4,096 cycles).
+  values it is checked to 32 cycles (`bmc`). The clearing bound of the LDPC
+  scoreboard is proven in drain chances, and in cycles only under an
+  assumption that a held row has a drain chance in every three cycles. With
+  the scheduler's own arbitration (`abj_ldpc_drain`), a held row that the
+  issue stage waits for clears within three cycles, and in a run of cycles
+  without an edge issue a held row has a chance in every four, which with the
+  unit's chance bound gives 16 cycles at the proof's four buffer slots. So no
+  stall of the issue stage can hang on the write buffer. While edges keep
+  issuing into its bank, a row can go 13 cycles without a chance (cover
+  `starved_k`), and no bound shorter than its code block is proven. In
+  simulation the bound in cycles is checked by an assertion (4,096 cycles).
 * The top metric bits of the turbo SISOs (bit 11 of the modulo compare,
   bit 10 of the stored beta) are not reached by the `turbo_siso_*` tests,
   including `turbo_siso_saturated` with every input at +-31 and scaling off
