@@ -221,6 +221,15 @@ Front-end tests
        read is held past the limit sets ERR_STATUS.DRAIN_TIMEOUT and
        STATUS.FATAL, after which no fetch, transaction or completion follows,
        clearing the error bit leaves FATAL, and a reset recovers
+   * - ``top_probe_abort_regs``
+     - Writes to Q_BASE_LO, Q_BASE_HI and Q_SIZE while Q_STATUS.ABORTING is
+       1 are ignored, and the abort still fetches from the old ring.
+       PRIORITY takes a write during the abort and ENABLE does not. A
+       doorbell and a second ABORT during the abort leave the descriptors
+       behind the first Q_HEAD pending until ENABLE is set again, and they
+       then run normally. After the abort the ring moves to a new base and
+       size. An abort of a running ring under QUIESCE starts no transaction
+       until QUIESCE clears
 
 LDPC tests
 ----------

@@ -769,6 +769,7 @@ module abj_top_tb;
 `include "abj_top_tests.svh"
 `include "abj_top_cover_tests.svh"
 `include "abj_top_check_tests.svh"
+`include "abj_top_probe_tests.svh"
 
   // TEST SELECTION
   // Test names that start with ldpc_ or turbo_, harq and soak run jobs against the job models on
@@ -856,6 +857,7 @@ module abj_top_tb;
         "cpl_decerr": test_cpl_decerr();
         "desc_fields": test_desc_fields();
         "desc_kprime_lcb": test_desc_kprime_lcb();
+        "probe_abort_regs": test_probe_abort_regs();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

@@ -134,6 +134,14 @@ top_desc_kprime_lcb_ARGS = +test=desc_kprime_lcb $(TOP_ARGS)
 top_desc_kprime_lcb_C = $(TOP_C)
 top_desc_kprime_lcb_PREP = $(TOP_PREP)
 
+TESTS += top_probe_abort_regs
+top_probe_abort_regs_FILES := dv/top/top_tb.f
+top_probe_abort_regs_TOP := abj_top_tb
+top_probe_abort_regs_SEEDS := 1
+top_probe_abort_regs_ARGS = +test=probe_abort_regs $(TOP_ARGS)
+top_probe_abort_regs_C = $(TOP_C)
+top_probe_abort_regs_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
