@@ -230,6 +230,16 @@ Front-end tests
        then run normally. After the abort the ring moves to a new base and
        size. An abort of a running ring under QUIESCE starts no transaction
        until QUIESCE clears
+   * - ``top_probe_flow_control``
+     - With the completion ring disabled, four jobs (two turbo decodes and
+       two field errors) start and commit and four more wait behind them.
+       STATUS.BUSY must read 1 while they wait, and STATUS.IDLE under
+       QUIESCE. An abort and a JOB_TIMEOUT of 3,000 cycles leave the
+       committed jobs with their own status, the four behind them complete
+       ABORTED or with theirs, and the entries land in a completion ring
+       that was moved while they waited, with the old ring untouched. Twelve
+       jobs then wait on a full ring of eight entries past JOB_TIMEOUT and
+       complete with their own status, and BUSY clears
 
 LDPC tests
 ----------

@@ -137,3 +137,107 @@
     read_all_registers(0);
     finish_test(2'b01);
   endtask
+
+  // JOBS HELD BY THE COMPLETION RING
+  // With the completion ring disabled the first four jobs start, commit and keep their slots.
+  // The front-end model allows ABORTED for every job of an aborted ring that was enabled, so the
+  // statuses of the committed field errors are given to it here. An override would also drop the
+  // model's decode of a turbo job, so those two are judged by the count of turbo jobs decoded, and
+  // the four jobs behind them make no decode.
+  task automatic probe_status_bits(bit busy, bit idle, string what);
+    logic [31:0] data;
+    rd_value(0, RegStatus, data);
+    check(data[5] == busy && data[0] == idle,
+          $sformatf("%s: STATUS 0x%08h, expected BUSY %0b and IDLE %0b", what, data, busy, idle));
+  endtask
+
+  task automatic test_probe_flow_control();
+    longint old_cpl = cpl_base[0];
+    longint new_cpl = 64'h0000_0014_0280_0060;
+    int first = 0;
+    int turbo_before;
+    int counts[9];
+    mem_traffic(0, 85, 1, 12);
+    setup_instance(0, 4, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+    probe_status_bits(1'b0, 1'b0, "idle engine");
+
+    // Four committed jobs and four behind them, with the completion ring disabled
+    wr(0, RegJobTimeout, 3000);
+    wr(0, RegCplCtrl, 0);
+    probe_status_snapshot(counts);
+    first = sw_head[0][0];
+    post(0, 0, d_turbo(new_tag(0), 40, 2, 1));
+    post(0, 0, d_instant(new_tag(0), 0));
+    post(0, 0, d_turbo(new_tag(0), 48, 2, 0));
+    post(0, 0, d_instant(new_tag(0), 1));
+    for (int k = 0; k < 4; k++) post(0, 0, d_instant(new_tag(0), k));
+    doorbell(0, 0);
+    turbo_before = abj_model_turbo_decoded(0);
+    poll(0, RegStatus, 32'h20, 32'h20, 2000, "STATUS.BUSY with jobs started");
+    wait_cycles(0, 8000);
+    check(u_mem.reads_open[0] == 0 && u_mem.writes_open[0] == 0,
+          $sformatf("%0d reads and %0d writes open with every started job committed", u_mem.reads_open[0],
+                    u_mem.writes_open[0]));
+    for (int k = 0; k < 4; k++) begin
+      probe_status_bits(1'b1, 1'b0, "jobs waiting for a disabled completion ring");
+      wait_cycles(0, 100);
+    end
+
+    // IDLE under QUIESCE while the jobs wait
+    wr(0, RegCtrl, 1);
+    poll(0, RegStatus, 32'h1, 32'h1, 500, "STATUS.IDLE under QUIESCE with jobs waiting");
+    probe_status_bits(1'b1, 1'b1, "quiesced with jobs waiting");
+    wr(0, RegCtrl, 0);
+
+    // Abort after the commit
+    abj_model_expect_status(0, 0, first + 1, StDescError);
+    abj_model_expect_status(0, 0, first + 3, StDescError);
+    wr(0, qreg(0, QCtrl), 32'h100);
+    wait_cycles(0, 500);
+    probe_status_bits(1'b1, 1'b0, "aborted ring with committed jobs waiting");
+
+    // The completion ring moves while the jobs wait
+    wr(0, RegCplBaseLo, new_cpl[31:0]);
+    wr(0, RegCplBaseHi, 32'(new_cpl >> 32));
+    wr(0, RegCplSize, 3);
+    rd_check(0, RegCplBaseLo);
+    rd_check(0, RegCplBaseHi);
+    rd_check(0, RegCplSize);
+    abj_mem_fill(new_cpl, 32 * 8, 'hA5);
+    cpl_base[0] = new_cpl;
+    cpl_log2[0] = 3;
+    wr(0, RegCplCtrl, 1);
+    probe_wait_pending(0, 0, 40_000, "jobs released by the completion ring");
+    poll(0, qreg(0, QStatus), 32'h2, 32'h0, 2000, "ABORTING clearing");
+    poll(0, RegStatus, 32'h20, 32'h0, 300, "STATUS.BUSY clearing after the last entry");
+    check(probe_status_delta(StTimeout, counts) == 0, "TIMEOUT for jobs that waited on the completion ring");
+    check(abj_model_turbo_decoded(0) - turbo_before == 2,
+          $sformatf("%0d of the 2 committed turbo jobs completed OK after the abort",
+                    abj_model_turbo_decoded(0) - turbo_before));
+    for (int i = 0; i < 32 * 16; i++)
+      if (abj_mem_read8(old_cpl + longint'(i)) != 'hA5) begin
+        fail($sformatf("old completion ring byte %0d written after the ring moved", i));
+        break;
+      end
+    rd_check(0, RegCplProd);
+
+    // A full completion ring holds committed turbo jobs past JOB_TIMEOUT
+    probe_status_snapshot(counts);
+    for (int k = 0; k < 12; k++) post(0, 1 + k % 3, k % 2 == 0 ? d_turbo(new_tag(0), 40 + 8 * k, 2, 1) :
+                                              d_instant(new_tag(0), k));
+    for (int q = 1; q < 4; q++) doorbell(0, q);
+    wait_cycles(0, 10_000);
+    check(abj_model_pending(0) == 4, $sformatf("%0d jobs behind a full completion ring of 8, expected 4",
+                                              abj_model_pending(0)));
+    probe_status_bits(1'b1, 1'b0, "jobs waiting for a full completion ring");
+    wait_done(0, 20_000);
+    check(probe_status_delta(StTimeout, counts) == 0, "TIMEOUT for jobs that waited on a full completion ring");
+    check(probe_status_delta(StOk, counts) == 6, $sformatf("%0d of the 6 turbo jobs completed OK",
+                                                           probe_status_delta(StOk, counts)));
+    poll(0, RegStatus, 32'h20, 32'h0, 300, "STATUS.BUSY clearing");
+    wr(0, RegJobTimeout, 0);
+    enable_ring(0, 0, 0);
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask

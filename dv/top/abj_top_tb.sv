@@ -858,6 +858,7 @@ module abj_top_tb;
         "desc_fields": test_desc_fields();
         "desc_kprime_lcb": test_desc_kprime_lcb();
         "probe_abort_regs": test_probe_abort_regs();
+        "probe_flow_control": test_probe_flow_control();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

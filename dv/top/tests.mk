@@ -142,6 +142,14 @@ top_probe_abort_regs_ARGS = +test=probe_abort_regs $(TOP_ARGS)
 top_probe_abort_regs_C = $(TOP_C)
 top_probe_abort_regs_PREP = $(TOP_PREP)
 
+TESTS += top_probe_flow_control
+top_probe_flow_control_FILES := dv/top/top_tb.f
+top_probe_flow_control_TOP := abj_top_tb
+top_probe_flow_control_SEEDS := 1
+top_probe_flow_control_ARGS = +test=probe_flow_control $(TOP_ARGS)
+top_probe_flow_control_C = $(TOP_C)
+top_probe_flow_control_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
