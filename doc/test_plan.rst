@@ -240,6 +240,13 @@ Front-end tests
        that was moved while they waited, with the old ring untouched. Twelve
        jobs then wait on a full ring of eight entries past JOB_TIMEOUT and
        complete with their own status, and BUSY clears
+   * - ``top_probe_failed_harq``
+     - LDPC jobs with HARQ 1 and 2 that complete NO_CODE_TABLE, DESC_ERROR
+       for seven field errors (with and without the BG1 table registered)
+       and DESC_ERROR for three bad order tables. Each entry is read back
+       and must say HARQ_INCOMPLETE 0, which the front-end model does not
+       compare for jobs with HARQ on. No job makes a HARQ read or write, and
+       the write buffer keeps its pattern
 
 LDPC tests
 ----------

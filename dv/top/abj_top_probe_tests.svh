@@ -241,3 +241,98 @@
     read_all_registers(0);
     finish_test(2'b01);
   endtask
+
+  // HARQ JOBS THAT END BEFORE ANY DATA TRANSFER
+  // The front-end model leaves HARQ_INCOMPLETE out of its compare for jobs with HARQ on, so the
+  // entry is read back here. The write buffer holds a pattern that must survive.
+  localparam longint ProbeHarqBuffer = 64'h0000_0071_0000_0000;
+  localparam int     ProbeHarqBytes = 3168;  // BG1, Z = 64, full Ncb
+
+  task automatic probe_failed_harq_job(desc_t d, int q, int status, string what);
+    int index = sw_head[0][q];
+    int offset;
+    longint entry;
+    int word1;
+    d[320+:64] = ProbeHarqBuffer;
+    abj_mem_fill(ProbeHarqBuffer, ProbeHarqBytes + 64, 'hC3);
+    snapshot_ids(0);
+    post(0, q, d);
+    doorbell(0, q);
+    wait_done(0, 40_000, 1'b0);
+    offset = 32 * ((abj_model_prod(0) + 'hFFFF) % ring_entries(cpl_log2[0]));
+    entry = cpl_base[0] + longint'(offset);
+    word1 = abj_mem_read32(entry + 4);
+    check(abj_mem_read32(entry + 8) == index && int'(word1[7:0]) == status,
+          $sformatf("%s: entry for index %0d with status %0d, expected index %0d status %s", what,
+                    abj_mem_read32(entry + 8) & 'hFFFF, word1[7:0], index, status_name(status)));
+    check(!word1[26], $sformatf("%s: %s entry with HARQ_INCOMPLETE (word 1 0x%08h)", what, status_name(status), word1));
+    check(reads_since(0, IdHarqRd) == 0 && writes_since(0, IdHarqWr) == 0,
+          $sformatf("%s: %0d HARQ reads and %0d HARQ writes", what, reads_since(0, IdHarqRd),
+                    writes_since(0, IdHarqWr)));
+    for (int i = 0; i < ProbeHarqBytes + 64; i++)
+      if (abj_mem_read8(ProbeHarqBuffer + longint'(i)) != 'hC3) begin
+        fail($sformatf("%s: HARQ write buffer byte %0d changed to 0x%02h", what, i,
+                       abj_mem_read8(ProbeHarqBuffer + longint'(i))));
+        break;
+      end
+    ack(0);
+  endtask
+
+  task automatic test_probe_failed_harq();
+    order_kind_e kinds[3] = '{OrderRepeated, OrderPastEnd, OrderSplitRow};
+    string fields[7] = '{"QM", "MAXIT", "LAYERS", "NCB", "KPRIME", "IN_ADDR", "HARQ_RD_ADDR"};
+    mem_traffic(0, 80, 1, 20);
+    setup_instance(0, 4, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+
+    // No code table registered
+    for (int harq = 1; harq <= 2; harq++)
+      probe_failed_harq_job(d_ldpc_good(1'b0, new_tag(0), harq), harq, StNoCodeTable,
+                            $sformatf("HARQ %0d before CODE_LOAD", harq));
+
+    // Field errors, with and without a table
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) begin
+        post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+        doorbell(0, 0);
+        wait_done(0, 20_000);
+        rd_check(0, RegStatus);
+      end
+      foreach (fields[f])
+        for (int harq = 1; harq <= 2; harq++) begin
+          int qm = 2, maxit = 8, layers = 0, ncb = 0, kprime = 1000;
+          desc_t d;
+          case (fields[f])
+            "QM": qm = 5;
+            "MAXIT": maxit = 0;
+            "LAYERS": layers = 3;
+            "NCB": ncb = 1279;
+            "KPRIME": kprime = 1409;
+            default: ;
+          endcase
+          d = d_ldpc(1'b0, new_tag(0), 64, kprime, 1, qm, maxit, harq, ncb, layers);
+          if (fields[f] == "IN_ADDR") d[128+52] = 1'b1;
+          if (fields[f] == "HARQ_RD_ADDR") d[256+63] = 1'b1;
+          probe_failed_harq_job(d, f % 4, StDescError,
+                                $sformatf("HARQ %0d, %s error, %s", harq, fields[f],
+                                          pass == 0 ? "no table" : "BG1 table registered"));
+        end
+    end
+
+    // Order tables that fail after the start
+    foreach (kinds[k])
+      for (int harq = 1; harq <= 2; harq++) begin
+        longint order_addr = table_base[0] + 64'h0010_0000 + 64'h1000 * k + 2;
+        int layers;
+        desc_t d;
+        write_order(order_addr, kinds[k], layers);
+        d = d_ldpc_good(1'b0, new_tag(0), harq, 8, 1, layers);
+        d[448+:64] = order_addr;
+        probe_failed_harq_job(d, (k + harq) % 4, StDescError,
+                              $sformatf("HARQ %0d, order table %s", harq, kinds[k].name()));
+      end
+    rd_check(0, RegErrStatus);
+    finish_test(2'b01);
+  endtask

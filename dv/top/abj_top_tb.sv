@@ -859,6 +859,7 @@ module abj_top_tb;
         "desc_kprime_lcb": test_desc_kprime_lcb();
         "probe_abort_regs": test_probe_abort_regs();
         "probe_flow_control": test_probe_flow_control();
+        "probe_failed_harq": test_probe_failed_harq();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

@@ -150,6 +150,14 @@ top_probe_flow_control_ARGS = +test=probe_flow_control $(TOP_ARGS)
 top_probe_flow_control_C = $(TOP_C)
 top_probe_flow_control_PREP = $(TOP_PREP)
 
+TESTS += top_probe_failed_harq
+top_probe_failed_harq_FILES := dv/top/top_tb.f
+top_probe_failed_harq_TOP := abj_top_tb
+top_probe_failed_harq_SEEDS := 1
+top_probe_failed_harq_ARGS = +test=probe_failed_harq $(TOP_ARGS)
+top_probe_failed_harq_C = $(TOP_C)
+top_probe_failed_harq_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
