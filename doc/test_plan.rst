@@ -247,6 +247,14 @@ Front-end tests
        and must say HARQ_INCOMPLETE 0, which the front-end model does not
        compare for jobs with HARQ on. No job makes a HARQ read or write, and
        the write buffer keeps its pattern
+   * - ``top_probe_high_addr``
+     - Every submission ring, the completion ring, both code tables and the
+       input, output, HARQ, code-block and order areas of three LDPC jobs (a
+       first transmission with a reversed order table, its combine, and BG2
+       with two code blocks) and of two turbo jobs cross a carry out of
+       address bit 31. One ring crosses bit 47 and one ends at the top of
+       the 48-bit space. The models check every job, and every ring slot and
+       completion entry is used
 
 LDPC tests
 ----------

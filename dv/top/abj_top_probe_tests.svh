@@ -11,6 +11,10 @@
                     limit, left));
   endtask
 
+  task automatic probe_stage_llrs(longint addr, int count, int lo, int hi);
+    for (int i = 0; i < count; i++) abj_mem_write8(addr + longint'(i), draw(lo, hi));
+  endtask
+
   function automatic int probe_status_delta(int status, int counts[9]);
     return abj_model_status_count(0, status) - counts[status];
   endfunction
@@ -334,5 +338,117 @@
                               $sformatf("HARQ %0d, order table %s", harq, kinds[k].name()));
       end
     rd_check(0, RegErrStatus);
+    finish_test(2'b01);
+  endtask
+
+  // AREAS ACROSS THE 4 GB LINES
+  // Every ring, table and job area straddles a carry out of address bit 31, one ring crosses
+  // bit 47 and one ends at the top of the 48-bit space.
+  task automatic probe_write_reversed_order(longint code_table, longint addr, int z);
+    int edge_row[316];
+    int list[$];
+    longint base = code_table + 32 + 4 * 316 * longint'(abj_model_ldpc_set_index(z));
+    for (int e = 0; e < 316; e++) edge_row[e] = abj_mem_read32(base + 4 * e) >>> 24 & 'h3F;
+    for (int row = 45; row >= 0; row--)
+      for (int e = 315; e >= 0; e--)
+        if (edge_row[e] == row) list.push_back(e);
+    foreach (list[i]) begin
+      abj_mem_write8(addr + 2 * i, list[i] & 'hFF);
+      abj_mem_write8(addr + 2 * i + 1, list[i] >> 8);
+    end
+  endtask
+
+  task automatic test_probe_high_addr();
+    longint bg1_table = 64'h0000_005B_FFFF_FDA8;
+    longint bg2_table = 64'h0000_005C_FFFF_FE00;
+    longint in_bg1 = 64'h0000_0056_FFFF_F801;
+    longint in_bg2 = 64'h0000_0065_FFFF_FE03;
+    longint harq_first = 64'h0000_0058_FFFF_FC00;
+    longint harq_second = 64'h0000_005E_FFFF_FE00;
+    longint order = 64'h0000_005A_FFFF_FE02;
+    longint cb_first = 64'h0000_0059_FFFF_FFF8;
+    longint cb_second = 64'h0000_0060_FFFF_FFFC;
+    longint cb_bg2 = 64'h0000_0061_FFFF_FFF0;
+    desc_t d;
+    int ok_before;
+    mem_traffic(0, 80, 1, 20);
+    ring_base[0][0] = 64'h0000_0012_FFFF_FF00;
+    ring_base[0][1] = 64'h0000_FFFF_FFFF_FE00;
+    ring_base[0][2] = 64'h0000_7FFF_FFFF_FF80;
+    ring_base[0][3] = 64'h0000_0000_FFFF_FF40;
+    cpl_base[0] = 64'h0000_0034_FFFF_FF80;
+    setup_instance(0, 4, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+    read_all_registers(0);
+
+    // Code tables across the line
+    write_table(bg1_table, 1'b0, 0);
+    write_table(bg2_table, 1'b1, 0);
+    post(0, 3, d_code_load(1'b0, new_tag(0), bg1_table));
+    post(0, 3, d_code_load(1'b1, new_tag(0), bg2_table));
+    doorbell(0, 3);
+    wait_done(0, 40_000);
+    rd_check(0, RegStatus);
+
+    // Inputs, code-block tables and the order table
+    probe_stage_llrs(in_bg1, 3000, -6, 30);
+    probe_stage_llrs(in_bg2, 1204, -6, 30);
+    abj_mem_write32(cb_first, 3000);
+    abj_mem_write32(cb_second, 3000);
+    abj_mem_write32(cb_bg2, 600);
+    abj_mem_write32(cb_bg2 + 16, 604);
+    probe_write_reversed_order(bg1_table, order, 64);
+    ok_before = abj_model_status_count(0, StOk);
+
+    // First transmission and a combine on the ring across bit 47
+    d = d_ldpc(1'b0, new_tag(0), 64, 1000, 1, 2, 8, 1, 0, 0);
+    d[128+:64] = in_bg1;
+    d[192+:64] = 64'h0000_0057_FFFF_FFC5;
+    d[320+:64] = harq_first;
+    d[384+:64] = cb_first;
+    d[448+:64] = order;
+    post(0, 2, d);
+    d = d_ldpc(1'b0, new_tag(0), 64, 1000, 1, 2, 8, 2, 0, 0);
+    d[128+:64] = in_bg1;
+    d[192+:64] = 64'h0000_005F_FFFF_FFF0;
+    d[256+:64] = harq_first;
+    d[320+:64] = harq_second;
+    d[384+:64] = cb_second;
+    post(0, 2, d);
+
+    // Two code blocks whose table entries sit on either side of the line
+    d = d_ldpc(1'b1, new_tag(0), 32, 200, 2, 4, 8, 0, 0, 0);
+    d[128+:64] = in_bg2;
+    d[192+:64] = 64'h0000_0062_FFFF_FFE7;
+    d[384+:64] = cb_bg2;
+    post(0, 0, d);
+
+    // Turbo blocks across the line and just below the ring at the top of the space
+    d = d_turbo(new_tag(0), 6144, 2, 1);
+    d[128+:64] = 64'h0000_0063_FFFF_C005;
+    d[192+:64] = 64'h0000_0064_FFFF_FF81;
+    post(0, 1, d);
+    d = d_turbo(new_tag(0), 1024, 2, 2);
+    d[128+:64] = 64'h0000_FFFF_FFFF_0003;
+    d[192+:64] = 64'h0000_FFFF_FFFF_FD01;
+    post(0, 1, d);
+    for (int q = 0; q < 3; q++) doorbell(0, q);
+    wait_done(0, 200_000);
+    check(abj_model_status_count(0, StOk) - ok_before == 5,
+          $sformatf("%0d of the 5 jobs across the line completed OK", abj_model_status_count(0, StOk) - ok_before));
+    check(abj_model_ldpc_decoded(0) == 3 && abj_model_turbo_decoded(0) == 2,
+          $sformatf("%0d LDPC and %0d turbo jobs decoded, expected 3 and 2", abj_model_ldpc_decoded(0),
+                    abj_model_turbo_decoded(0)));
+
+    // Every ring through its wrap, so that each slot and entry is used
+    for (int round = 0; round < 3; round++) begin
+      for (int q = 0; q < 4; q++) begin
+        for (int k = 0; k < 8; k++) post(0, q, d_instant(new_tag(0), k));
+        doorbell(0, q);
+      end
+      wait_done(0, 40_000);
+    end
+    rd_check(0, RegErrStatus);
+    read_all_registers(0);
     finish_test(2'b01);
   endtask

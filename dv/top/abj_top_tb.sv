@@ -860,6 +860,7 @@ module abj_top_tb;
         "probe_abort_regs": test_probe_abort_regs();
         "probe_flow_control": test_probe_flow_control();
         "probe_failed_harq": test_probe_failed_harq();
+        "probe_high_addr": test_probe_high_addr();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

@@ -158,6 +158,14 @@ top_probe_failed_harq_ARGS = +test=probe_failed_harq $(TOP_ARGS)
 top_probe_failed_harq_C = $(TOP_C)
 top_probe_failed_harq_PREP = $(TOP_PREP)
 
+TESTS += top_probe_high_addr
+top_probe_high_addr_FILES := dv/top/top_tb.f
+top_probe_high_addr_TOP := abj_top_tb
+top_probe_high_addr_SEEDS := 1
+top_probe_high_addr_ARGS = +test=probe_high_addr $(TOP_ARGS)
+top_probe_high_addr_C = $(TOP_C)
+top_probe_high_addr_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
