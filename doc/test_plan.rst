@@ -255,6 +255,11 @@ Front-end tests
        address bit 31. One ring crosses bit 47 and one ends at the top of
        the 48-bit space. The models check every job, and every ring slot and
        completion entry is used
+   * - ``top_probe_num_cb_max``
+     - Jobs of 255 code blocks at Z = 4 and K' = 32, so that each block owns
+       one output byte: BG1 with HARQ off and E = 0 on four blocks, whose
+       output bytes must keep their value, a first transmission and a
+       combine with E = 0 on three blocks, and BG2 at Qm 8
 
 LDPC tests
 ----------

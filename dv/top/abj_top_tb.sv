@@ -861,6 +861,7 @@ module abj_top_tb;
         "probe_flow_control": test_probe_flow_control();
         "probe_failed_harq": test_probe_failed_harq();
         "probe_high_addr": test_probe_high_addr();
+        "probe_num_cb_max": test_probe_num_cb_max();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

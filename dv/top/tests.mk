@@ -166,6 +166,14 @@ top_probe_high_addr_ARGS = +test=probe_high_addr $(TOP_ARGS)
 top_probe_high_addr_C = $(TOP_C)
 top_probe_high_addr_PREP = $(TOP_PREP)
 
+TESTS += top_probe_num_cb_max
+top_probe_num_cb_max_FILES := dv/top/top_tb.f
+top_probe_num_cb_max_TOP := abj_top_tb
+top_probe_num_cb_max_SEEDS := 1
+top_probe_num_cb_max_ARGS = +test=probe_num_cb_max $(TOP_ARGS)
+top_probe_num_cb_max_C = $(TOP_C)
+top_probe_num_cb_max_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
