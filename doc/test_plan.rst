@@ -260,6 +260,12 @@ Front-end tests
        one output byte: BG1 with HARQ off and E = 0 on four blocks, whose
        output bytes must keep their value, a first transmission and a
        combine with E = 0 on three blocks, and BG2 at Qm 8
+   * - ``top_probe_timeout_limits``
+     - Under a JOB_TIMEOUT of one cycle, jobs that commit at start complete
+       with their own status and jobs with a read complete TIMEOUT.
+       JOB_TIMEOUT and DRAIN_TIMEOUT of 0xFFFFFFFF and 0x80000000 stop no
+       job. A write to JOB_TIMEOUT after a job starts leaves its timer
+       alone, in both directions, and QUIESCE does not hold the timer
 
 LDPC tests
 ----------

@@ -551,3 +551,140 @@
     rd_check(0, RegErrStatus);
     finish_test(2'b01);
   endtask
+
+  // TIME LIMITS AT THEIR ENDS
+  task automatic test_probe_timeout_limits();
+    logic [31:0] limits[2] = '{32'hFFFF_FFFF, 32'h8000_0000};
+    int counts[9];
+    int index;
+    int region;
+    int turbo_before;
+    watchdog_limit = 2_000_000;
+    mem_traffic(0, 85, 1, 12);
+    setup_instance(0, 6, 5);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+    write_table(table_addr(0, 0), 1'b0, 0);
+    write_table(table_addr(0, 1), 1'b1, 0);
+
+    // One cycle, jobs that commit at start
+    wr(0, RegJobTimeout, 1);
+    probe_status_snapshot(counts);
+    post(0, 0, d_ldpc_good(1'b0, new_tag(0), 0));
+    post(0, 1, d_ldpc_good(1'b1, new_tag(0), 1));
+    post(0, 2, d_ldpc_good(1'b0, new_tag(0), 2));
+    for (int kind = 0; kind < LdpcErrorKinds; kind++) post(0, kind % 4, d_ldpc_bad(kind, new_tag(0)));
+    for (int kind = 0; kind < TurboErrorKinds; kind++) post(0, kind % 4, d_turbo_bad(kind, new_tag(0)));
+    post(0, 3, d_opcode(0, new_tag(0)));
+    post(0, 3, d_opcode(200, new_tag(0)));
+    begin
+      desc_t d = d_code_load(1'b1, new_tag(0), table_addr(0, 1));
+      d[128+50] = 1'b1;
+      post(0, 0, d);
+    end
+    for (int q = 0; q < 4; q++) doorbell(0, q);
+    wait_done(0, 40_000);
+    check(probe_status_delta(StTimeout, counts) == 0,
+          $sformatf("JOB_TIMEOUT 1: %0d jobs that commit at start completed TIMEOUT",
+                    probe_status_delta(StTimeout, counts)));
+    check(probe_status_delta(StNoCodeTable, counts) == 3 &&
+          probe_status_delta(StDescError, counts) == LdpcErrorKinds + TurboErrorKinds + 3,
+          $sformatf("JOB_TIMEOUT 1: %0d NO_CODE_TABLE and %0d DESC_ERROR", probe_status_delta(StNoCodeTable, counts),
+                    probe_status_delta(StDescError, counts)));
+
+    // One cycle, jobs with a read
+    index = sw_head[0][0];
+    post(0, 0, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+    post(0, 1, d_turbo(new_tag(0), 40, 2, 1));
+    doorbell(0, 0);
+    doorbell(0, 1);
+    abj_model_expect_status(0, 0, index, StTimeout);
+    abj_model_expect_status(0, 1, sw_head[0][1] - 1, StTimeout);
+    wait_done(0, 40_000);
+    rd_check(0, RegStatus);
+    rd_check(0, RegErrStatus);
+
+    // Tables registered without a limit
+    wr(0, RegJobTimeout, 0);
+    post(0, 2, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+    post(0, 2, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
+    doorbell(0, 2);
+    wait_done(0, 40_000);
+    rd_check(0, RegStatus);
+
+    // One cycle, an LDPC job that reads its table
+    wr(0, RegJobTimeout, 1);
+    post(0, 3, d_ldpc_good(1'b1, new_tag(0), 0));
+    doorbell(0, 3);
+    abj_model_expect_status(0, 3, sw_head[0][3] - 1, StTimeout);
+    wait_done(0, 40_000);
+
+    // The largest limits and the sign bit act as limits far off
+    foreach (limits[i]) begin
+      int decoded_ldpc = abj_model_ldpc_decoded(0);
+      int decoded_turbo = abj_model_turbo_decoded(0);
+      wr(0, RegJobTimeout, limits[i]);
+      wr(0, RegDrainTimeout, limits[i]);
+      post(0, 0, d_ldpc_good(1'b0, new_tag(0), 0));
+      post(0, 1, d_ldpc_good(1'b1, new_tag(0), 1));
+      post(0, 2, d_turbo(new_tag(0), 6144, 1, 2));
+      post(0, 3, d_turbo(new_tag(0), 512, 3, 1, 1'b1));
+      for (int q = 0; q < 4; q++) doorbell(0, q);
+      wait_done(0, 200_000);
+      check(abj_model_ldpc_decoded(0) - decoded_ldpc == 2 && abj_model_turbo_decoded(0) - decoded_turbo == 2,
+            $sformatf("JOB_TIMEOUT 0x%08h: %0d LDPC and %0d turbo jobs decoded, expected 2 and 2", limits[i],
+                      abj_model_ldpc_decoded(0) - decoded_ldpc, abj_model_turbo_decoded(0) - decoded_turbo));
+      rd_check(0, RegStatus);
+    end
+
+    // A timeout drained under the largest DRAIN_TIMEOUT
+    wr(0, RegJobTimeout, 200);
+    wr(0, RegDrainTimeout, 32'hFFFF_FFFF);
+    region = abj_mem_add_region(0, table_addr(0, 1), table_addr(0, 1) + 32, RegionReadDelay, 2500);
+    post(0, 1, d_code_load(1'b1, new_tag(0), table_addr(0, 1)));
+    doorbell(0, 1);
+    abj_model_expect_status(0, 1, sw_head[0][1] - 1, StTimeout);
+    wait_done(0, 40_000);
+    rd_check(0, RegStatus);
+    rd_check(0, RegErrStatus);
+    abj_mem_remove_region(region);
+
+    // A JOB_TIMEOUT write after the start leaves the running timer alone
+    wr(0, RegJobTimeout, 0);
+    wr(0, RegDrainTimeout, 0);
+    snapshot_ids(0);
+    turbo_before = abj_model_turbo_decoded(0);
+    post(0, 2, d_turbo(new_tag(0), 6144, 3, 0));
+    doorbell(0, 2);
+    while (reads_since(0, IdTurboIn) == 0) @(posedge clk);
+    wr(0, RegJobTimeout, 1);
+    wait_done(0, 200_000);
+    check(abj_model_turbo_decoded(0) - turbo_before == 1, "turbo job started without a limit was stopped by a later write");
+
+    wr(0, RegJobTimeout, 300);
+    region = abj_mem_add_region(0, table_addr(0, 0), table_addr(0, 0) + 32, RegionReadDelay, 2500);
+    snapshot_ids(0);
+    post(0, 3, d_code_load(1'b0, new_tag(0), table_addr(0, 0)));
+    doorbell(0, 3);
+    abj_model_expect_status(0, 3, sw_head[0][3] - 1, StTimeout);
+    while (reads_since(0, IdTable) == 0) @(posedge clk);
+    wr(0, RegJobTimeout, 0);
+    wait_done(0, 40_000);
+    abj_mem_remove_region(region);
+    rd_check(0, RegStatus);
+    rd_check(0, RegErrStatus);
+
+    // QUIESCE does not hold the job timer
+    wr(0, RegJobTimeout, 3000);
+    snapshot_ids(0);
+    post(0, 0, d_turbo(new_tag(0), 1024, 2, 1));
+    doorbell(0, 0);
+    while (reads_since(0, IdTurboIn) == 0) @(posedge clk);
+    wr(0, RegCtrl, 1);
+    abj_model_expect_status(0, 0, sw_head[0][0] - 1, StTimeout);
+    wait_cycles(0, 5000);
+    wr(0, RegCtrl, 0);
+    wait_done(0, 40_000);
+    wr(0, RegJobTimeout, 0);
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask

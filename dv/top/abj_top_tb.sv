@@ -862,6 +862,7 @@ module abj_top_tb;
         "probe_failed_harq": test_probe_failed_harq();
         "probe_high_addr": test_probe_high_addr();
         "probe_num_cb_max": test_probe_num_cb_max();
+        "probe_timeout_limits": test_probe_timeout_limits();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

@@ -174,6 +174,14 @@ top_probe_num_cb_max_ARGS = +test=probe_num_cb_max $(TOP_ARGS)
 top_probe_num_cb_max_C = $(TOP_C)
 top_probe_num_cb_max_PREP = $(TOP_PREP)
 
+TESTS += top_probe_timeout_limits
+top_probe_timeout_limits_FILES := dv/top/top_tb.f
+top_probe_timeout_limits_TOP := abj_top_tb
+top_probe_timeout_limits_SEEDS := 1
+top_probe_timeout_limits_ARGS = +test=probe_timeout_limits $(TOP_ARGS)
+top_probe_timeout_limits_C = $(TOP_C)
+top_probe_timeout_limits_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
