@@ -266,6 +266,13 @@ Front-end tests
        JOB_TIMEOUT and DRAIN_TIMEOUT of 0xFFFFFFFF and 0x80000000 stop no
        job. A write to JOB_TIMEOUT after a job starts leaves its timer
        alone, in both directions, and QUIESCE does not hold the timer
+   * - ``top_probe_abort_fetch_error``
+     - SLVERR or DECERR on the second beat of one descriptor inside the span
+       of an abort, on rings that never ran and on running rings. That
+       descriptor completes with the error, TAG 0 and OPCODE 0, the others
+       complete ABORTED (or normally on a running ring), ABORTING clears,
+       Q_TAIL reaches the Q_HEAD of the abort, ERR_STATUS.FETCH is set, and
+       the ring runs again once enabled
 
 LDPC tests
 ----------

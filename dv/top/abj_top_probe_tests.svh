@@ -688,3 +688,63 @@
     read_all_registers(0);
     finish_test(2'b01);
   endtask
+
+  // FETCH ERRORS DURING AN ABORT
+  // The failing descriptor completes with the error, TAG 0 and OPCODE 0, and the abort goes on.
+  // FETCH_STOPPED is not judged while the ring is disabled, because the abort does not name it.
+  task automatic probe_abort_fetch_case(int q, bit enabled, int resp, int failing);
+    int counts[9];
+    int slot;
+    int region;
+    int head_at_abort;
+    logic [31:0] data;
+    probe_status_snapshot(counts);
+    if (enabled) enable_ring(0, q, 1);
+    for (int k = 0; k < 6; k++) post(0, q, d_quick(new_tag(0), k));
+    slot = (sw_head[0][q] - 6 + failing) % ring_entries(ring_log2[0][q]);
+    region = abj_mem_add_region(0, ring_base[0][q] + 64 * slot + 32, ring_base[0][q] + 64 * slot + 64,
+                                RegionReadResp, resp);
+    doorbell(0, q);
+    head_at_abort = sw_head[0][q];
+    if (enabled) wait_cycles(0, draw(0, 40));
+    wr(0, qreg(q, QCtrl), 32'h100);
+    probe_wait_pending(0, 0, 40_000, $sformatf("ring %0d abort over a fetch error", q));
+    abj_mem_remove_region(region);
+    poll(0, qreg(q, QStatus), 32'h2, 32'h0, 2000, "ABORTING clearing after a fetch error");
+    rd_value(0, qreg(q, QStatus), data);
+    check(data[1:0] == 2'b00, $sformatf("ring %0d: Q_STATUS 0x%08h after the abort", q, data));
+    rd_check(0, qreg(q, QTail));
+    rd_value(0, qreg(q, QTail), data);
+    check(data[15:0] == 16'(head_at_abort), $sformatf("ring %0d: Q_TAIL %0d after the abort, expected %0d", q,
+                                                     data[15:0], head_at_abort));
+    check(probe_status_delta(resp == RespSlvErr ? StSlvErr : StDecErr, counts) == 1,
+          $sformatf("ring %0d: %0d fetch error completions, expected 1", q,
+                    probe_status_delta(resp == RespSlvErr ? StSlvErr : StDecErr, counts)));
+    if (!enabled)
+      check(probe_status_delta(StAborted, counts) == 5,
+            $sformatf("ring %0d: %0d ABORTED completions, expected 5", q, probe_status_delta(StAborted, counts)));
+    rd_check(0, RegErrStatus);
+    wr(0, RegErrStatus, 32'h10 << q);
+    rd_check(0, RegErrStatus);
+
+    // The ring runs again once enabled
+    enable_ring(0, q, 1);
+    rd_check(0, qreg(q, QStatus));
+    for (int k = 0; k < 3; k++) post(0, q, d_quick(new_tag(0), k + 3));
+    doorbell(0, q);
+    wait_done(0, 40_000);
+    rd_check(0, qreg(q, QTail));
+    rd_check(0, qreg(q, QStatus));
+    wr(0, qreg(q, QCtrl), 32'h10);
+  endtask
+
+  task automatic test_probe_abort_fetch_error();
+    mem_traffic(0, 80, 1, 15);
+    setup_instance(0, 5, 3);
+    probe_abort_fetch_case(0, 1'b0, RespSlvErr, 2);
+    probe_abort_fetch_case(1, 1'b0, RespDecErr, 0);
+    probe_abort_fetch_case(2, 1'b0, RespSlvErr, 5);
+    for (int k = 0; k < 6; k++) probe_abort_fetch_case(k % 4, 1'b1, k[0] ? RespDecErr : RespSlvErr, draw(0, 5));
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask
