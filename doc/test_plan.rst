@@ -273,6 +273,13 @@ Front-end tests
        complete ABORTED (or normally on a running ring), ABORTING clears,
        Q_TAIL reaches the Q_HEAD of the abort, ERR_STATUS.FETCH is set, and
        the ring runs again once enabled
+   * - ``top_probe_irq_limits``
+     - IRQ_THRESHOLD written as 0x10000 (read as 0) and as 0xFFFF raise no
+       interrupt with a full completion ring, and a threshold equal to the
+       ring size raises it with the last entry. IRQ_TIMER of 0xFFFFFFFF and
+       0x80000000 stays quiet for 20,000 cycles and IRQ_TIMER 1 fires at
+       once. An ignored CPL_CONS write leaves the timer running, and a
+       CPL_CONS write of its own value restarts it
 
 LDPC tests
 ----------

@@ -748,3 +748,118 @@
     read_all_registers(0);
     finish_test(2'b01);
   endtask
+
+  // INTERRUPT SETTINGS AT THEIR ENDS
+  // Each case starts with every entry acknowledged. A completion is seen when the model takes its B
+  // response, and irq_o follows the timer a few cycles later.
+  task automatic probe_one_completion(int q, output longint seen);
+    int done_before = abj_model_completed(0);
+    post(0, q, d_instant(new_tag(0), q));
+    doorbell(0, q);
+    while (abj_model_completed(0) == done_before) @(posedge clk);
+    seen = cycle;
+  endtask
+
+  task automatic probe_irq_quiet(int cycles, string what);
+    longint start = cycle;
+    int high = 0;
+    while (cycle - start < longint'(cycles)) begin
+      @(posedge clk);
+      if (irq[0]) high++;
+    end
+    check(high == 0, $sformatf("%s: irq_o high for %0d of %0d cycles", what, high, cycles));
+  endtask
+
+  task automatic probe_irq_rise(longint from, longint earliest, longint latest, string what);
+    while (!irq[0] && cycle - from <= latest + 200) @(posedge clk);
+    check(irq[0] && cycle - from >= earliest && cycle - from <= latest,
+          $sformatf("%s: irq_o rose %0d cycles after the reference, expected %0d to %0d", what, cycle - from,
+                    earliest, latest));
+  endtask
+
+  task automatic test_probe_irq_limits();
+    longint seen, written;
+    logic [31:0] prod;
+    mem_traffic(0, 90, 1, 8);
+    setup_instance(0, 4, 4);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+    wr(0, RegIrqEnable, 1);
+
+    // Field widths
+    wr(0, RegIrqThreshold, 32'h0001_0003);
+    rd_check(0, RegIrqThreshold);
+    wr(0, RegIrqThreshold, 32'h0001_0000);
+    rd_check(0, RegIrqThreshold);
+    for (int k = 0; k < 16; k++) post(0, k % 4, d_instant(new_tag(0), k));
+    for (int q = 0; q < 4; q++) doorbell(0, q);
+    wait_done(0, 20_000, 1'b0);
+    check_irq_line(0);
+    probe_irq_quiet(500, "IRQ_THRESHOLD written as 0x10000 with a full completion ring");
+    ack(0);
+
+    // Largest threshold
+    wr(0, RegIrqThreshold, 32'hFFFF);
+    for (int k = 0; k < 16; k++) post(0, k % 4, d_instant(new_tag(0), k));
+    for (int q = 0; q < 4; q++) doorbell(0, q);
+    wait_done(0, 20_000, 1'b0);
+    check_irq_line(0);
+    probe_irq_quiet(500, "IRQ_THRESHOLD 0xFFFF with a full completion ring");
+    ack(0);
+
+    // Threshold equal to the ring size
+    wr(0, RegIrqThreshold, 16);
+    for (int k = 0; k < 15; k++) post(0, k % 4, d_instant(new_tag(0), k));
+    for (int q = 0; q < 4; q++) doorbell(0, q);
+    wait_done(0, 20_000, 1'b0);
+    check_irq_line(0);
+    check(!irq[0], "irq_o with 15 entries pending and IRQ_THRESHOLD 16");
+    probe_one_completion(0, seen);
+    probe_irq_rise(seen, 0, 8, "sixteenth entry with IRQ_THRESHOLD 16");
+    check_irq_line(0);
+    ack(0);
+    wr(0, RegIrqThreshold, 0);
+
+    // Largest and sign-bit timers
+    wr(0, RegIrqTimer, 32'hFFFF_FFFF);
+    probe_one_completion(1, seen);
+    probe_irq_quiet(20_000, "IRQ_TIMER 0xFFFFFFFF");
+    check_irq_line(0);
+    ack(0);
+    wr(0, RegIrqTimer, 32'h8000_0000);
+    probe_one_completion(2, seen);
+    probe_irq_quiet(20_000, "IRQ_TIMER 0x80000000");
+    ack(0);
+
+    // Smallest timer
+    wr(0, RegIrqTimer, 1);
+    probe_one_completion(3, seen);
+    probe_irq_rise(seen, 0, 12, "IRQ_TIMER 1");
+    check_irq_line(0);
+    ack(0);
+    wait_cycles(0, 10);
+    check(!irq[0], "irq_o after the acknowledge with IRQ_TIMER 1");
+
+    // An ignored CPL_CONS write leaves the timer running
+    wr(0, RegIrqTimer, 400);
+    probe_one_completion(0, seen);
+    wait_cycles(0, 200);
+    rd_value(0, RegCplProd, prod);
+    wr(0, RegCplCons, (int'(prod[15:0]) + 1) & 'hFFFF);
+    rd_check(0, RegCplCons);
+    probe_irq_rise(seen, 398, 412, "IRQ_TIMER 400 with an ignored CPL_CONS write at 200");
+    check_irq_line(0);
+    ack(0);
+
+    // A CPL_CONS write of the same value is not ignored, so it restarts the timer
+    probe_one_completion(1, seen);
+    wait_cycles(0, 200);
+    wr(0, RegCplCons, sw_cons[0]);
+    written = cycle;
+    rd_check(0, RegCplCons);
+    probe_irq_rise(written, 385, 412, "IRQ_TIMER 400 restarted by a CPL_CONS write of its own value");
+    ack(0);
+    wr(0, RegIrqTimer, 0);
+    check_irq_line(0);
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask

@@ -864,6 +864,7 @@ module abj_top_tb;
         "probe_num_cb_max": test_probe_num_cb_max();
         "probe_timeout_limits": test_probe_timeout_limits();
         "probe_abort_fetch_error": test_probe_abort_fetch_error();
+        "probe_irq_limits": test_probe_irq_limits();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

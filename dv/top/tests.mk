@@ -190,6 +190,14 @@ top_probe_abort_fetch_error_ARGS = +test=probe_abort_fetch_error $(TOP_ARGS)
 top_probe_abort_fetch_error_C = $(TOP_C)
 top_probe_abort_fetch_error_PREP = $(TOP_PREP)
 
+TESTS += top_probe_irq_limits
+top_probe_irq_limits_FILES := dv/top/top_tb.f
+top_probe_irq_limits_TOP := abj_top_tb
+top_probe_irq_limits_SEEDS := 1
+top_probe_irq_limits_ARGS = +test=probe_irq_limits $(TOP_ARGS)
+top_probe_irq_limits_C = $(TOP_C)
+top_probe_irq_limits_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
