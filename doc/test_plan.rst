@@ -280,6 +280,11 @@ Front-end tests
        0x80000000 stays quiet for 20,000 cycles and IRQ_TIMER 1 fires at
        once. An ignored CPL_CONS write leaves the timer running, and a
        CPL_CONS write of its own value restarts it
+   * - ``top_probe_ring_size_clamp``
+     - Q_SIZE of 0, 13 and 15 and CPL_SIZE of 14 read back as written. A
+       ring of Q_SIZE 0 wraps at two entries. Rings of Q_SIZE 13 and 15 run
+       past index 4,095 at 4,096 entries, and the completion ring of
+       CPL_SIZE 14 is full at 4,096 entries
 
 LDPC tests
 ----------

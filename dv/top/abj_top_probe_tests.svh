@@ -863,3 +863,70 @@
     read_all_registers(0);
     finish_test(2'b01);
   endtask
+
+  // RING SIZES OUTSIDE 1 TO 12
+  // Q_SIZE and CPL_SIZE read back what was written. Their use clamps 0 to 1 and anything above 12
+  // to 12, which only shows once an index passes 4,095 or a ring of two entries wraps.
+  task automatic probe_fill_ring(int q, int count);
+    int posted = 0;
+    while (posted < count) begin
+      int n = count - posted < 512 ? count - posted : 512;
+      for (int k = 0; k < n; k++) post(0, q, d_instant(new_tag(0), posted + k));
+      posted += n;
+      doorbell(0, q);
+    end
+  endtask
+
+  task automatic test_probe_ring_size_clamp();
+    logic [31:0] prod;
+    watchdog_limit = 3_000_000;
+    mem_traffic(0, 100, 1, 3);
+    setup_cpl(0, 14);
+    setup_ring(0, 0, 0, 0);
+    setup_ring(0, 1, 13, 0);
+    setup_ring(0, 2, 15, 0);
+    setup_ring(0, 3, 12, 0);
+    for (int q = 0; q < 4; q++) rd_check(0, qreg(q, QSize));
+    rd_check(0, RegCplSize);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+
+    // Q_SIZE 0, two entries wrapped
+    for (int round = 0; round < 6; round++) begin
+      post(0, 0, d_instant(new_tag(0), round));
+      post(0, 0, round % 2 == 0 ? d_turbo(new_tag(0), 40, 1, 1) : d_instant(new_tag(0), round + 1));
+      doorbell(0, 0);
+      wait_done(0, 20_000);
+    end
+    rd_check(0, qreg(0, QTail));
+
+    // Q_SIZE 13 through 4,096 entries, leaving the completion ring of CPL_SIZE 14 full
+    probe_fill_ring(1, 4096);
+    wait_done(0, 1_000_000, 1'b0);
+    rd_check(0, qreg(1, QTail));
+    post(0, 3, d_instant(new_tag(0), 0));
+    doorbell(0, 3);
+    wait_cycles(0, 3000);
+    rd_value(0, RegCplProd, prod);
+    check(((int'(prod[15:0]) - sw_cons[0]) & 'hFFFF) == 4096,
+          $sformatf("CPL_SIZE 14: %0d entries unacknowledged, expected a full ring of 4096",
+                    (int'(prod[15:0]) - sw_cons[0]) & 'hFFFF));
+    check(abj_model_pending(0) == 1, $sformatf("CPL_SIZE 14: %0d descriptors pending behind a full ring, expected 1",
+                                              abj_model_pending(0)));
+    ack(0);
+    wait_done(0, 20_000);
+
+    // Indices past 4,095 on Q_SIZE 13 and 15
+    for (int k = 0; k < 8; k++) post(0, 1, d_instant(new_tag(0), k));
+    doorbell(0, 1);
+    wait_done(0, 20_000);
+    rd_check(0, qreg(1, QTail));
+    probe_fill_ring(2, 4096);
+    wait_done(0, 1_000_000);
+    for (int k = 0; k < 8; k++) post(0, 2, k % 3 == 0 ? d_turbo(new_tag(0), 40, 1, 2) : d_instant(new_tag(0), k));
+    doorbell(0, 2);
+    wait_done(0, 40_000);
+    rd_check(0, qreg(2, QTail));
+    rd_check(0, RegCplProd);
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask

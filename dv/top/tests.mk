@@ -198,6 +198,14 @@ top_probe_irq_limits_ARGS = +test=probe_irq_limits $(TOP_ARGS)
 top_probe_irq_limits_C = $(TOP_C)
 top_probe_irq_limits_PREP = $(TOP_PREP)
 
+TESTS += top_probe_ring_size_clamp
+top_probe_ring_size_clamp_FILES := dv/top/top_tb.f
+top_probe_ring_size_clamp_TOP := abj_top_tb
+top_probe_ring_size_clamp_SEEDS := 1
+top_probe_ring_size_clamp_ARGS = +test=probe_ring_size_clamp $(TOP_ARGS)
+top_probe_ring_size_clamp_C = $(TOP_C)
+top_probe_ring_size_clamp_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
