@@ -285,6 +285,13 @@ Front-end tests
        ring of Q_SIZE 0 wraps at two entries. Rings of Q_SIZE 13 and 15 run
        past index 4,095 at 4,096 entries, and the completion ring of
        CPL_SIZE 14 is full at 4,096 entries
+   * - ``top_probe_cpl_recover``
+     - A completion write answered with SLVERR, after which the ring is
+       disabled and restarted in place, moved to a ring of 8 entries, or
+       moved to one of 32 entries. RESTART with ENABLE at 0 clears
+       CPL_STOPPED and writes no entry until ENABLE is set. The failed entry
+       and those behind it land in the ring as it is when ENABLE is set, and
+       the old ring takes no write after the move
 
 LDPC tests
 ----------

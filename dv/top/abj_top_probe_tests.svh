@@ -930,3 +930,79 @@
     read_all_registers(0);
     finish_test(2'b01);
   endtask
+
+  // COMPLETION RING RECOVERY
+  // After a failed entry write, software disables the ring, may move it, and restarts. The failed
+  // entry and those behind it must land in the ring as it is when ENABLE is set again.
+  task automatic probe_cpl_failure(longint move_to, int move_log2, bit restart_disabled);
+    int region;
+    int prod;
+    int failed;
+    int offset;
+    int old_entries;
+    longint old_base = cpl_base[0];
+    prod = abj_model_prod(0);
+    failed = (prod + 2) & 'hFFFF;
+    offset = 32 * (failed % ring_entries(cpl_log2[0]));
+    region = abj_mem_add_region(0, old_base + longint'(offset), old_base + longint'(offset) + 32, RegionWriteResp,
+                                RespSlvErr);
+    for (int k = 0; k < 6; k++) post(0, k % 4, d_quick(new_tag(0), k));
+    for (int q = 0; q < 4; q++) doorbell(0, q);
+    poll(0, RegStatus, 32'h4, 32'h4, 20_000, "STATUS.CPL_STOPPED");
+    wait_cycles(0, 1000);
+    rd_check(0, RegCplProd);
+    ack(0);
+    abj_mem_remove_region(region);
+
+    // Disable, and move the ring where asked
+    wr(0, RegCplCtrl, 0);
+    rd_check(0, RegStatus);
+    old_entries = ring_entries(cpl_log2[0]);
+    if (move_to != 0) begin
+      abj_mem_fill(old_base, 32 * old_entries, 'hA5);
+      wr(0, RegCplBaseLo, move_to[31:0]);
+      wr(0, RegCplBaseHi, 32'(move_to >> 32));
+      wr(0, RegCplSize, move_log2);
+      abj_mem_fill(move_to, 32 << move_log2, 'hA5);
+      cpl_base[0] = move_to;
+      cpl_log2[0] = move_log2;
+      rd_check(0, RegCplBaseLo);
+      rd_check(0, RegCplSize);
+    end
+
+    // RESTART with ENABLE at 0 clears CPL_STOPPED and writes nothing yet
+    if (restart_disabled) begin
+      wr(0, RegCplCtrl, 32'h2);
+      rd_check(0, RegStatus);
+      wait_cycles(0, 1500);
+      check(abj_model_prod(0) == failed, $sformatf("%0d entries written after RESTART with ENABLE at 0",
+                                                  (abj_model_prod(0) - failed) & 'hFFFF));
+      check(abj_model_pending(0) == 4, $sformatf("%0d descriptors pending after RESTART with ENABLE at 0",
+                                                abj_model_pending(0)));
+      wr(0, RegCplCtrl, 32'h1);
+    end else begin
+      wr(0, RegCplCtrl, 32'h3);
+    end
+    wait_done(0, 20_000);
+    rd_check(0, RegStatus);
+    rd_check(0, RegCplProd);
+    rd_check(0, RegErrStatus);
+    wr(0, RegErrStatus, 32'h1);
+    if (move_to != 0)
+      for (int i = 0; i < 32 * old_entries; i++)
+        if (abj_mem_read8(old_base + longint'(i)) != 'hA5) begin
+          fail($sformatf("old completion ring byte %0d written after the ring moved", i));
+          break;
+        end
+  endtask
+
+  task automatic test_probe_cpl_recover();
+    mem_traffic(0, 75, 1, 20);
+    setup_instance(0, 4, 3);
+    for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
+    probe_cpl_failure(0, 0, 1'b1);
+    probe_cpl_failure(64'h0000_0015_0400_0020, 3, 1'b0);
+    probe_cpl_failure(64'h0000_0016_0500_0000, 5, 1'b1);
+    read_all_registers(0);
+    finish_test(2'b01);
+  endtask

@@ -866,6 +866,7 @@ module abj_top_tb;
         "probe_abort_fetch_error": test_probe_abort_fetch_error();
         "probe_irq_limits": test_probe_irq_limits();
         "probe_ring_size_clamp": test_probe_ring_size_clamp();
+        "probe_cpl_recover": test_probe_cpl_recover();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

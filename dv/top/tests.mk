@@ -206,6 +206,14 @@ top_probe_ring_size_clamp_ARGS = +test=probe_ring_size_clamp $(TOP_ARGS)
 top_probe_ring_size_clamp_C = $(TOP_C)
 top_probe_ring_size_clamp_PREP = $(TOP_PREP)
 
+TESTS += top_probe_cpl_recover
+top_probe_cpl_recover_FILES := dv/top/top_tb.f
+top_probe_cpl_recover_TOP := abj_top_tb
+top_probe_cpl_recover_SEEDS := 1
+top_probe_cpl_recover_ARGS = +test=probe_cpl_recover $(TOP_ARGS)
+top_probe_cpl_recover_C = $(TOP_C)
+top_probe_cpl_recover_PREP = $(TOP_PREP)
+
 TESTS += top_ldpc_faults
 top_ldpc_faults_FILES := dv/top/top_tb.f
 top_ldpc_faults_TOP := abj_top_tb
