@@ -71,6 +71,11 @@ The four ``abj_ldpc_drain`` tasks came later. They were run with
 work at a load average of 20 to 27, and their rows give the times of those
 runs.
 
+After both changes ``make -j3 formal`` ran all 25 tasks at once on commit
+``c5c6dbc``, beside a gate-level run and a layout, and every task passed.
+``prove_held`` took 236 s there, and the four ``abj_ldpc_drain`` tasks 7 s
+to 34 s.
+
 .. list-table::
    :header-rows: 1
 
