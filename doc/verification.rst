@@ -217,9 +217,10 @@ stages are listed with their reasons in ``doc/rate_rec.rst`` (Coverage).
 ``top_desc_fields`` runs every illegal descriptor field value, and
 ``abj_desc_check.sv`` kept the same line count with it.
 
-The table is older than the CI run of commit ``2bbfb56``, in which the
-coverage step passed. ``README.md`` (Measured results) gives the totals of
-that run, and its per-file figures were not copied here.
+The table is older than the CI runs of commits ``2bbfb56`` and ``09bef62``,
+in which the coverage step passed. ``README.md`` (Measured results) gives the
+totals of the run on ``09bef62``, and the per-file figures were not copied
+here.
 
 Formal
 ------
@@ -230,7 +231,8 @@ as a concurrent assertion and run in simulation, by the ``formal_sva_*``
 tests and, for the DMA read-buffer slots, by ``dma_slots`` and
 ``dma_slots_kill``. The cycle bound of the LDPC hazard task
 (``prove_cycles``) is the exception, because it rests on a fairness
-assumption that random traffic does not keep (``doc/formal.rst``). Each
+assumption that random traffic does not keep (``doc/formal.rst``), and so
+are the tasks of ``abj_ldpc_drain``, which have no concurrent form yet. Each
 task has 600 s of wall time (``FORMAL_TIMEOUT`` in the Makefile). Tasks named
 in ``formal/known_issues.list`` still run, and their failures are listed
 apart.
@@ -240,8 +242,8 @@ CI time
 
 The aim is half an hour for ``make ci`` on eight cores, all seven steps
 included. The Verilator builds take most of the time, so the flow is arranged
-around them. The last run measured, on commit ``2bbfb56``, is above the aim,
-as given after the list below.
+around them. The last runs measured, on commits ``2bbfb56`` and ``09bef62``,
+are above the aim, as given after the list below.
 
 * All steps run in one make run with one pool of jobs (``make ci`` calls
   ``make -k -j$(JOBS) ci-steps``). The C++ build of each model is a sub-make
@@ -299,7 +301,9 @@ coverage figures above, ``make -j3 coverage`` on ``a27be44`` at a load
 average of 12 to 48, took 6,304 s with every model built in it. On commit
 ``2bbfb56``, ``make ci`` in ``.ci/run`` on eight cores took 1,981 s, above
 the aim, in a clone of that commit in which a first start with ``JOBS=4``
-had been stopped at 52 minutes.
+had been stopped at 52 minutes. On the release commit ``09bef62`` it took
+3,308 s in a fresh clone, beside a two-state gate-level run at the highest
+priority and, for its last 24 minutes, ``make pnr-all``.
 
 Flow measurements on earlier trees
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
