@@ -119,7 +119,9 @@ changed in ``abj_cpl`` alone, where the completion ring takes its entry count
 modulo 2^16 before the space compare. The netlist's SHA-256 begins
 ``a9eb5f32332e``, so it differs from that of ``3786cf2`` (``769022b110a4``).
 The synthesis took about 4 minutes of wall time on the shared machine, by the
-times of its output files, and 297 s of CPU time.
+times of its output files, and 297 s of CPU time. ``make synth`` on the
+release commit ``09bef62``, in two fresh clones with ``JOBS=3`` and
+``JOBS=2``, gave the same netlist file (same SHA-256) and the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -150,12 +152,10 @@ times of its output files, and 297 s of CPU time.
      - 1.5 or less
      - ``make area``
    * - Layout of each unit
-     - every unit met every rule with the sources of ``fef0fa6``,
-       ``abj_queue`` on ``fef0fa6``, ``abj_cb_ctrl`` on ``3786cf2``,
-       ``abj_ldpc_core`` on ``16e09aa`` and the four other smaller units on
-       ``55449e3``, see Layout results
+     - every unit met every rule in one run on ``09bef62``, see Layout
+       results
      - no violation, equivalent
-     - ``make pnr BLOCK=NAME``, ``make pnr-all``
+     - ``make pnr-all``
 
 Clock sign-off
 ~~~~~~~~~~~~~~
@@ -579,40 +579,22 @@ made it.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one run of ``make pnr BLOCK=NAME`` with the settings above:
+The rows come from one ``make pnr-all`` on commit ``09bef62``, which lays out
+the seven units one after the other with the settings above. It ran in a fresh
+clone and took 70 minutes, beside a gate-level run and, for its first
+24 minutes, a CI run. Its first start stopped at once, because ``make
+pnr-all`` wrote each unit's log into ``build/`` before any step had made that
+folder, so the run was started again after ``mkdir build``. Commit ``ea248f9``
+makes the target create the folder. Every figure of every row, the reset
+columns included, equals that of the unit's earlier run of
+``make pnr BLOCK=NAME``, on ``55449e3`` for ``abj_regs``, ``abj_dispatch``,
+``abj_dma`` and ``abj_turbo_core``, on ``fef0fa6`` for ``abj_queue``, on
+``16e09aa`` for ``abj_ldpc_core`` and on ``3786cf2`` for ``abj_cb_ctrl``.
+``abj_ldpc_core`` took 20 minutes, its equivalence check of 2 minutes
+included, and ``abj_cb_ctrl`` 17 minutes, of which the equivalence check took
+4 and peaked near 8.3 GB of resident memory, by samples every minute.
 
-* ``abj_regs``, ``abj_dispatch``, ``abj_dma`` and ``abj_turbo_core`` come
-  from one ``make pnr-all`` on commit ``55449e3``. That run was stopped before
-  its last unit, ``abj_cb_ctrl``, once the rate-recovery abort change was
-  made. Every figure of these units equals that of their earlier runs on
-  ``15f896f``. No file in their lists has changed since ``55449e3``, and of
-  ``syn/`` only the hold margin of ``abj_ldpc_core``, so their rows hold for
-  ``fef0fa6``. They were not rerun on it.
-* ``abj_queue`` ran on ``fef0fa6`` with ``PNR_CORES=2``, because its file list
-  holds ``abj_cpl``, which changed there. The layout took 144 s by the flow's
-  log and the equivalence check about 30 s. Against its run on ``55449e3``,
-  the unit has 283 cells fewer, its WC setup slack fell from 468.6 ps to
-  460.8 ps, its BC hold slack rose from 5.8 ps to 6.1 ps and its removal slack
-  from 10.2 ps to 15.7 ps.
-* ``abj_ldpc_core`` ran on ``16e09aa``, with the hold margin of 25 ps (see
-  LDPC core hold margin below). Its file list, its sources and ``syn/`` are
-  the same on ``fef0fa6`` (``git diff 16e09aa fef0fa6`` over them is empty),
-  so its row holds for ``fef0fa6`` and was not rerun on it. The run took
-  33 minutes of layout by the flow's log and about 4 minutes of
-  equivalence check.
-* ``abj_cb_ctrl`` ran on ``3786cf2``. Its file list, its sources and ``syn/``
-  are the same on ``fef0fa6`` (``git diff 3786cf2 fef0fa6`` over them is
-  empty), so its row holds for ``fef0fa6`` and was not rerun on it. Every
-  figure of its row equals that of its run on ``2d45852`` (the RTL of
-  ``b74d864``), before the change to ``abj_rr_write``. It took 40 minutes
-  with ``PNR_CORES=3``: 3 minutes of
-  synthesis, 26 of layout and 10 of the equivalence check. The check reached
-  9,309,668 KiB (8.9 GiB) of resident memory in one process, by samples every
-  15 s. The reference held one unknown value (a constant in ``abj_cb_ctrl``),
-  so the check let any value stand for it, as it does for the DMA
-  (``tools/README.rst``).
-
-``PNR_CORES`` was 4, except for ``abj_queue`` and ``abj_cb_ctrl``. Cells are
+``PNR_CORES`` was 4. Cells are
 standard cells after layout, without fill and tap cells, and the area is that
 of all cells but fill, macros included. Slack is the worst over all endpoints after the final
 extraction. The reset columns give the worst removal slack (at BC) and
@@ -690,7 +672,12 @@ report of each run.
 Every unit met every rule in its run: every net is routed, the router leaves
 no DRC violation, no setup or hold slack is negative at WC or BC, and the
 routed netlist is proven equal to the RTL with the macros as black boxes. The
-hold margin at BC is thin in every unit, 1.1 to 6.1 ps. Against its run on
+hold margin at BC is thin in every unit, 1.1 to 6.1 ps. The final reports
+also count the pins past the slew, capacitance and fanout limits, which
+``make pnr`` does not check and the release rule does not name. Every unit
+has none, except ``abj_ldpc_core`` with 20 pins past the 320 ps slew limit
+(worst slack -237.2 ps), all at hold-buffer inputs (see LDPC core hold
+margin). Against its run on
 ``a3df16b``, ``abj_cb_ctrl`` grew by 3,727 cells and 271 um², its WC setup
 slack rose from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to
 6.0 ps, and its first detailed route ended with no violation, so
@@ -977,7 +964,7 @@ their timing.
   files, the netlist and ``dv/gate/abj_top.sv``, which gives the netlist the
   parameter list of the RTL top. Every flop starts at X. The watchdog is set
   to 100,000 cycles, about four times the 23,043 and 28,602 cycles of the RTL
-  runs on ``fef0fa6``.
+  runs on ``09bef62``.
 * ``gate_ldpc_single_cb_2state`` and ``gate_turbo_k40_k6144_2state`` run the
   same jobs with the netlist in the simulator's two-state mode, where every
   flop and every macro word starts at a random 0 or 1 drawn from the run seed.
@@ -985,29 +972,27 @@ their timing.
   any X on the AXI4 valid and ready outputs, ``irq_o`` and the AXI4-Lite ready
   and response valid outputs in each of the 400 cycles after reset.
 
-The runs from unknown flops took the netlist of ``make synth`` of commit
-``fef0fa6`` (SHA-256 ``a9eb5f32332e...``) and ran one at a time on
-``fef0fa6`` as ``make build/test/$(SIM_TAG)/NAME/1.result``, which are three of the
-five runs of ``make gate``. After them the RTL runs of ``top_ldpc_single_cb``
-and ``top_turbo_k40_k6144`` at seed 1 on ``fef0fa6``, made the same way, gave
-every completion at the same cycle as the gate-level run (166, 195, 11,109,
-15,996 and 22,834 for the LDPC test, and 420, 613, 772, 2,538, 15,474, 23,593
-and 28,399 for the turbo test) and ended at the same cycle. These cycles are
-also those of the runs on ``3786cf2``. The RTL runs took 23 s and 28 s.
+Every run took the netlist of ``make synth`` of commit ``09bef62``
+(SHA-256 ``a9eb5f32332e...``, the same file as on ``fef0fa6``) and ran as
+``make build/test/$(SIM_TAG)/NAME/1.result``, the five runs of ``make gate``.
+Two fresh clones of ``09bef62`` each ran ``make synth`` and gave the same
+netlist. One ran the two two-state runs one after the other, the other the
+three runs from unknown flops. The RTL runs of ``top_ldpc_single_cb`` and
+``top_turbo_k40_k6144`` at seed 1 in the CI run of the same commit gave every
+completion at the same cycle as each gate-level run (166, 195, 11,109, 15,996
+and 22,834 for the LDPC test, and 420, 613, 772, 2,538, 15,474, 23,593 and
+28,399 for the turbo test) and ended at the same cycle. These cycles are also
+those of the runs on ``3786cf2`` and ``fef0fa6``.
 
-The two-state rows are runs of ``make gate`` on the netlist of commit
-``b51cebc`` and were not repeated on ``3786cf2`` or ``fef0fa6``, because a
-two-state run needs more memory than the machine had free beside the layout
-and CI runs. In them, too, every
-completion came at the cycle of the RTL run of that commit (183, 184, 11,141,
-16,054 and 22,893 for the LDPC test). A two-state run peaked at 12.4 GB
-(LDPC) and 15.0 GB (turbo) of resident memory, so it needs about 15 GB free.
+A two-state run needs more memory than the others. By samples every minute,
+the turbo run peaked at 11.9 GB of resident memory in its first 15 minutes
+and then held 7.7 GB, and the LDPC run peaked at 12.9 GB and then held
+7.7 GB as well. On ``b51cebc`` they had peaked at 15.0 GB (turbo) and
+12.4 GB (LDPC).
 
 Run time is wall time, simulator build included, on a machine of eight cores
 shared with layout and CI jobs, so the runs took longer than on an idle
-machine. The three runs from unknown flops on ``fef0fa6`` ran while CI jobs
-used the machine, and their run times are taken from the times of their
-output files.
+machine. The two-state runs were given the highest priority on the machine.
 
 .. list-table::
    :header-rows: 1
@@ -1021,27 +1006,27 @@ output files.
      - X
      - passes, every control output known in each cycle
      - 16 in reset, 400 after
-     - 10 s
+     - 9 s
    * - ``gate_ldpc_single_cb``
      - X
      - passes, 5 completions and 2,298 written bytes equal to the C model
      - 23,043
-     - 263 s
+     - 120 s
    * - ``gate_turbo_k40_k6144``
      - X
      - passes, 7 completions and 2,324 written bytes equal to the C model
      - 28,602
-     - 455 s
-   * - ``gate_ldpc_single_cb_2state`` (``b51cebc``)
+     - 163 s
+   * - ``gate_ldpc_single_cb_2state``
      - random, seed 1
      - passes, 5 completions and 2,298 written bytes equal to the C model
-     - 23,108
-     - 106 min
-   * - ``gate_turbo_k40_k6144_2state`` (``b51cebc``)
+     - 23,043
+     - 81 min
+   * - ``gate_turbo_k40_k6144_2state``
      - random, seed 1
      - passes, 7 completions and 2,324 written bytes equal to the C model
-     - 28,619
-     - 98 min
+     - 28,602
+     - 107 min
 
 From unknown flops
 ~~~~~~~~~~~~~~~~~~
