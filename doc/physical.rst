@@ -148,7 +148,7 @@ release commit ``09bef62``, in two fresh clones with ``JOBS=3`` and
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
      - 1,285 um² and 56 um² against 935 um², ratio 1.435 (on ``15f896f``,
-       not rerun on ``fef0fa6``)
+       not rerun since)
      - 1.5 or less
      - ``make area``
    * - Layout of each unit
