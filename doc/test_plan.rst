@@ -256,10 +256,11 @@ Front-end tests
        the 48-bit space. The models check every job, and every ring slot and
        completion entry is used
    * - ``top_probe_num_cb_max``
-     - Jobs of 255 code blocks at Z = 4 and K' = 32, so that each block owns
-       one output byte: BG1 with HARQ off and E = 0 on four blocks, whose
-       output bytes must keep their value, a first transmission and a
-       combine with E = 0 on three blocks, and BG2 at Qm 8
+     - One job of 255 code blocks at Z = 4 and K' = 32, so that each block
+       owns one output byte: BG1 at MAXIT 2 with HARQ off and E = 0 on four
+       blocks, whose output bytes must keep their value. HARQ combining and
+       BG2 are not run at 255 blocks, because four jobs of 255 blocks ran past
+       30 minutes under Verilator
    * - ``top_probe_timeout_limits``
      - Under a JOB_TIMEOUT of one cycle, jobs that commit at start complete
        with their own status and jobs with a read complete TIMEOUT.
