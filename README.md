@@ -83,18 +83,18 @@ a list of names in quotes.
 | Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320 with and without HARQ combining, for Z = 352 and 384 jobs mixed, and at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
-| SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit fef0fa6) | `make synth` |
+| SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit 09bef62) | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from full sweeps of the LDPC and turbo scripts that `make accuracy` ran before commit 5019a28 merged them into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +6.4 ps (on commit fef0fa6), and every unit met setup and hold at WC and BC after routing with the sources of fef0fa6: `abj_queue` on commit fef0fa6, `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa and the four other smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make synth`, `make pnr BLOCK=NAME` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units, `abj_ldpc_core` with its 124 macros included, with the sources of fef0fa6: `abj_queue` on commit fef0fa6, `abj_cb_ctrl` on commit 3786cf2, `abj_ldpc_core` on commit 16e09aa (hold at BC +1.1 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps on commit b74d864) and the four other smaller units on commit 55449e3 (not rerun, their sources are unchanged) | `make pnr BLOCK=NAME` |
-| Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops on the netlist of commit fef0fa6, and both jobs passed from a random two-state start on commit b51cebc (not rerun since), every completion at the cycle of the RTL run | `make gate` |
-| Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.6 % of branches (1,989 of 2,018), 191 of 191 cover points hit, on commit 2bbfb56 in `.ci/run` | `make coverage` |
+| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +6.4 ps, and every unit met setup and hold at WC and BC after routing, both on commit 09bef62 | `make synth`, `make pnr-all` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units in one run on commit 09bef62, `abj_ldpc_core` with its 124 macros included (hold at BC +1.1 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps in `make pnr BLOCK=abj_ldpc_core` on commit b74d864) | `make pnr-all` |
+| Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops, and both jobs from a random two-state start, on the netlist of commit 09bef62, every completion at the cycle of the RTL run | `make gate` |
+| Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.6 % of branches (1,989 of 2,018), 191 of 191 cover points hit, on commit 09bef62 in `.ci/run` | `make coverage` |
 
 The clock is signed off by two figures: the layout estimate of `make synth`
 for the whole top at WC is 0 ps or more, and every unit laid out by
 `make pnr` has no negative setup or hold slack at WC and BC after routing.
 The slack before repair that `make synth` reports (-106.2 ps at 32
-endpoints on commit fef0fa6, the worst of them in rate recovery's input) is kept in
+endpoints on commit 09bef62, the worst of them in rate recovery's input) is kept in
 `doc/physical.rst` with its worst paths, because it shows where logic depth
 sits. It is not a release check, because it is taken before any buffering and
 moves with every change elsewhere. On commit 3786cf2 it was -86.1 ps at 6
@@ -102,29 +102,38 @@ endpoints in the output packer, and fef0fa6 changed only the completion ring.
 
 ## Release status
 
-This build is not named a release. Release 1.0 is named when CI,
-`make synth`, `make pnr-all`, `make formal`, `make coverage` and `make gate`
-all pass on one commit. These runs have not been made on one commit with
-the current RTL, that of commit fef0fa6:
+Release 1.0 is the build of commit 09bef62. Every release check below ran on
+that commit, each in a fresh clone of it.
 
-* the two-state runs of `make gate` last ran on the netlist of commit
-  b51cebc, and only the three runs from unknown flops ran on the netlist of
-  fef0fa6,
-* no `make pnr-all` covers the current sources. Four of the smaller units
-  come from one on commit 55449e3 that was stopped before its last unit, and
-  `abj_queue`, `abj_ldpc_core` and `abj_cb_ctrl` from `make pnr BLOCK=NAME`
-  on the commits that `doc/physical.rst` names, and
-* `.ci/run` on a fresh clone of commit 2bbfb56, which carries the current
-  RTL, failed in one step. Lint, elaboration, the model checks, the tests
-  (482 passed, 0 failed, and the two runs of `rate_rec_rate_small` failing as
-  a listed known issue), coverage and `make formal` (21 of 21 tasks) passed.
-  The mutant step failed, 28 killed, 1 waived and m034 with its line gone,
-  because the table still named the divider's old line. Commit 3094ddd fixes
-  the row, and `make build/mutants/m034.result` then kills it with
-  `rate_rec_all`. `make ci` took 1,981 s on eight cores, after a first start
-  with `JOBS=4` had been stopped, in the same clone, at 52 minutes. The
-  commits after 2bbfb56 change only documents, the mutant row and
-  `top_index_wrap`, which passed under both simulators on its own.
+| Check | Result | Run by |
+|---|---|---|
+| CI, all seven steps | passed in 3,308 s on eight cores, with an empty `HOME` and `JOBS=8`, beside a gate-level run: lint and elaboration clean on 13 file lists, the model checks, 482 test runs passed and 0 failed (the two runs of `rate_rec_rate_small` failed as a listed known issue), line and branch coverage as in the table above, `make formal` 21 of 21 tasks, and the mutants 29 killed and 1 waived of 30 | `.ci/run` |
+| Synthesis of the whole top | layout estimate +6.4 ps at WC, 127,601 um² of cells and 128 macros, 988,544 macro bits | `make synth` |
+| Layout of every unit | all seven units routed with no router DRC violation, no negative setup or hold slack at WC or BC, and each routed netlist equal to its RTL (`doc/physical.rst`, Layout results) | `make pnr-all` |
+| Synthesized top in the simulator | `gate_reset`, `gate_ldpc_single_cb` and `gate_turbo_k40_k6144` from unknown flops and `gate_ldpc_single_cb_2state` and `gate_turbo_k40_k6144_2state` from a random two-state start passed, every completion at the cycle of the RTL run (`doc/physical.rst`, Gate level) | `make gate` |
+
+Three things went wrong on the way, and none changed the commit:
+
+* The first CI run on 09bef62 was stopped after 138 passing runs, when
+  three Verilator runs (`top_ring_wrap_full` seed 2, `top_arbitration` seeds
+  1 and 2) hit their 900 s wall-clock limit at a load average near 23. We
+  take the cause to be the machine's scheduler, which then shared the cores
+  equally between groups of processes, so the CI job got a small share
+  beside other work. The second run, made after that sharing was turned off,
+  is the one in the table.
+* `make pnr-all` stopped at once in a fresh clone, because it wrote its logs
+  into a `build/` folder that did not exist yet. It ran after `mkdir build`,
+  and commit ea248f9 makes the target create the folder.
+* CI took 55 minutes, past the half-hour aim, on a machine shared with the
+  gate-level and layout runs.
+
+The commits after 09bef62 change no RTL, constraint or layout setting. They
+add the `top_probe_*` tests, bound every completion entry of
+`top_index_wrap` by its job, give each `top_soak` seed its own job pool,
+prove the HARQ held-request rule with any number of reads open and the LDPC
+write-buffer drain under the scheduler's own arbitration (`make formal`, now
+25 tasks, all of which passed in one `make -j3 formal` on commit c5c6dbc),
+and change documents.
 
 ## Known issues
 
@@ -152,6 +161,12 @@ corruption or a hang.
   is not known, because no stored report times the same path at both steps.
   A hold repair on the extracted parasitics after detailed routing is the
   next setting to try (not run).
+* `abj_ldpc_core` ends its layout with 20 hold-buffer inputs past the
+  320 ps slew limit of the flow, the worst at 557 ps (`make pnr-all` on
+  commit 09bef62, `doc/physical.rst`, Layout results). The release rule
+  names routing, DRC, setup and hold only, and `make pnr` does not check
+  slew. The delays at those pins are taken at slews past that limit. Every
+  other unit has no pin past its slew, capacitance or fanout limit.
 * In `make pnr BLOCK=abj_ldpc_core` global routing is left with 2,704
   tracks of overflow along the edges of the macro bands when it stops, in
   the 18th of its 30 rounds, and hands it to the detailed router, which
