@@ -1,4 +1,4 @@
-  // SHARED HELPERS
+  // COMMON TASKS
   // Drains completions, acknowledging as they come, until the model holds only `left` descriptors
   task automatic probe_wait_pending(int inst, int left, int limit, string what);
     longint start = cycle;
