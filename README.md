@@ -102,8 +102,8 @@ endpoints in the output packer, and fef0fa6 changed only the completion ring.
 
 ## Release status
 
-Release 1.0 is the build of commit 09bef62. Every release check below ran on
-that commit, each in a fresh clone of it.
+Release 1.0 is the build of commit 09bef62, tagged v1.0. Every release
+check below ran on that commit, each in a fresh clone of it.
 
 | Check | Result | Run by |
 |---|---|---|
