@@ -255,7 +255,8 @@ TESTS += top_ldpc_stop_next
 top_ldpc_stop_next_FILES := dv/top/top_tb.f
 top_ldpc_stop_next_TOP := abj_top_tb
 top_ldpc_stop_next_SEEDS := 1
-top_ldpc_stop_next_TIMEOUT := 1800
+# The longest run of the suite: 1,585 s under Verilator in one CI run and past 1,800 s in the next
+top_ldpc_stop_next_TIMEOUT := 3600
 top_ldpc_stop_next_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a384.txt +watchdog=8000000
 top_ldpc_stop_next_C = $(TOP_C)
 top_ldpc_stop_next_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults stop_next
