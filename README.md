@@ -135,6 +135,19 @@ write-buffer drain under the scheduler's own arbitration (`make formal`, now
 25 tasks, all of which passed in one `make -j3 formal` on commit c5c6dbc),
 and change documents.
 
+`.ci/run` on commit bef8682, after the release, in a fresh clone with only
+that job on the machine, took 3,770 s and failed in two steps. Lint,
+elaboration, the model checks, `make formal` (25 of 25 tasks) and the
+mutants (29 killed, 1 waived) passed, and 501 test runs passed. The
+Verilator run of `top_ldpc_stop_next` hit its 1,800 s wall-clock limit,
+which failed the test step, and the coverage step failed for want of that
+run's data (99.2 % of lines, 98.6 % of branches and 191 of 191 cover points
+without it). In the release CI the same run had taken 1,585 s. Commit
+4923f5f gives it 3,600 s. The same Verilator model of bef8682, run alone on
+the machine after that CI run, passed `top_ldpc_stop_next` in 1,066 s, all
+110 stop cases passing, so CI has not passed on one commit after the
+release.
+
 ## Known issues
 
 Each entry is a limit of this build with its reason. None is a data
