@@ -2,7 +2,7 @@ Abidjan-FEC interface specification
 ===================================
 
 An Abidjan-FEC instance decodes uplink 5G NR LDPC transport blocks and LTE
-turbo code blocks. Software places 64-byte descriptors in one of four
+turbo code blocks, and encodes downlink 5G NR LDPC transport blocks. Software places 64-byte descriptors in one of four
 submission rings in host memory and rings a doorbell register. The engine
 fetches each descriptor over its AXI4 manager port, reads the channel LLRs,
 decodes, writes the decoded bytes and per-code-block results back to memory,
@@ -172,6 +172,10 @@ AXI4 manager
      - Turbo input reads
    * - 9
      - Turbo decoded output writes
+   * - 10
+     - Encoder payload and code table reads
+   * - 11
+     - Encoder codeword writes
 
 A response of SLVERR or DECERR on any beat is charged to the job that issued
 the transaction (see `Errors`_). EXOKAY is treated as OKAY.
@@ -374,8 +378,9 @@ that started the previous job of that priority (after reset, ring 0 comes
 first). Tests that check the arbitration order keep the four job slots
 occupied while the rings prefetch.
 
-A job starts when arbitration picks it. Jobs of all rings start one at a time
-and complete in start order, so completions of one ring are in ring order.
+A job starts when arbitration picks it (see `Job start`_ for the rings that
+take part). Jobs of all rings start one at a time, and the completions of
+one ring are in ring order.
 
 Completion ring
 ~~~~~~~~~~~~~~~
@@ -495,6 +500,10 @@ of every descriptor is the opcode.
 
 Bits not listed are reserved and ignored.
 
+LDPC_ENC descriptors (OPCODE 4) use word 0 as LDPC descriptors do, but only
+BG, RV, QM and TB_CRC16 apply. HARQ, OFFSET, STOP_SYN, STOP_CRC and MAXIT are
+reserved and ignored.
+
 Word 1 of every descriptor is the TAG, copied into the completion entry.
 
 LDPC descriptor
@@ -584,6 +593,72 @@ entry (see `Code-block results`_) and never writes word 0.
 
 The LLR byte is a two's-complement value. A positive value means bit 0 is
 more likely.
+
+LDPC_ENC descriptor
+~~~~~~~~~~~~~~~~~~~
+
+One LDPC_ENC descriptor encodes one downlink transport block of NUM_CB code
+blocks into its rate-matched codeword bits (see `LDPC encoding`_). Z, KPRIME,
+NCB and NUM_CB have the layout and meaning of the LDPC descriptor, and the
+derived values K, F, N, Ncb, L_CB, L_TB and B are those of the LDPC
+descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - 31:0
+     - CTRL
+     - Word 0 above, OPCODE 4
+   * - 0x04
+     - 31:0
+     - TAG
+     -
+   * - 0x08
+     - 8:0
+     - Z
+     - lifting size
+   * - 0x08
+     - 29:16
+     - KPRIME
+     - code-block bits before filler, including the code-block CRC
+   * - 0x0C
+     - 15:0
+     - NCB
+     - circular buffer length, 0 means the full N
+   * - 0x0C
+     - 23:16
+     - NUM_CB
+     - code blocks C, 1 to 255
+   * - 0x10
+     - 63:0
+     - IN_ADDR
+     - transport-block payload, A/8 bytes, any byte address
+   * - 0x18
+     - 63:0
+     - OUT_ADDR
+     - codeword bits, ceil(G/8) bytes, any byte address
+   * - 0x20
+     - 23:0
+     - E0
+     - codeword bits of each code block r < E_SWITCH
+   * - 0x24
+     - 23:0
+     - E1
+     - codeword bits of each code block r ≥ E_SWITCH
+   * - 0x28
+     - 7:0
+     - E_SWITCH
+     - first code block that takes E1, at most NUM_CB
+
+Bytes 0x0F and 0x2C to 0x3F and the bits not listed are reserved and ignored.
+The payload has A = B − L_TB bits. The codeword has G = E_SWITCH·E0 +
+(C − E_SWITCH)·E1 bits. 38.212 section 5.4.2.1 gives the first C − (G/(N_L·Qm)
+mod C) code blocks the smaller E, so software sets E_SWITCH to that count.
 
 TURBO descriptor
 ~~~~~~~~~~~~~~~~
@@ -808,10 +883,16 @@ a memory bank.
      - as SLVERR, with DECERR
    * - 7
      - NO_CODE_TABLE
-     - LDPC job for a base graph with no registered code table
+     - LDPC or LDPC_ENC job for a base graph with no registered code table
    * - 8
      - TABLE_ERROR
      - CODE_LOAD header check failed
+
+An OK LDPC_ENC completion has CB_DONE = NUM_CB, DECODE_CYCLES the cycles
+from the encoder taking the job to its commit, and 0 in TB_CRC_OK,
+CB_CRC_ALL, HARQ_INCOMPLETE, ITERATIONS, MAX_ITERATIONS, SYNDROME_WEIGHT,
+HAZARD_STALLS and BANK_STALLS. DECODE_CYCLES is a performance count, so the
+model leaves it out.
 
 Only OK completions carry meaningful CRC flags, code-block counts,
 iterations and weights. The other statuses write 0 there. A job stopped by
@@ -877,7 +958,7 @@ Descriptor checks
 A descriptor that fails any check below completes with DESC_ERROR, and the
 engine makes no other transfer for it.
 
-* OPCODE is 1, 2 or 3.
+* OPCODE is 1, 2, 3 or 4.
 * Every address field has bits 63 to 48 at 0.
 * In an LDPC descriptor, Z is a valid lifting size, QM is 1, 2, 4, 6 or 8,
   MAXIT is not 0, NUM_CB is not 0 and HARQ is not 3.
@@ -886,6 +967,12 @@ engine makes no other transfer for it.
   C · (K' − L_CB) is a whole number of bytes.
 * In an LDPC descriptor with NUM_CB above 1, K' is above L_CB = 24. This
   only refuses small lifting sizes, where 2Z + 1 is at most 24.
+* In an LDPC_ENC descriptor, Z, QM, NUM_CB, K' and NCB pass the LDPC
+  checks above (LAYERS, HARQ and MAXIT are not checked), and
+  A = C · (K' − L_CB) − L_TB is a whole number of bytes and at least 8.
+* In an LDPC_ENC descriptor, E_SWITCH is at most NUM_CB, and each of E0 (when
+  E_SWITCH is above 0) and E1 (when E_SWITCH is below NUM_CB) is a multiple of
+  QM. E_r = 0 is allowed.
 * In a TURBO descriptor, K is a valid LTE size, MAXIT is not 0 and CRC_SEL
   is not 3.
 
@@ -999,6 +1086,34 @@ the B bits. A byte that holds bits of that block only is not written. A byte
 that it shares with a decoded block is written, with 0 in the bits of the
 block that was not decoded.
 
+LDPC encoding
+~~~~~~~~~~~~~
+
+An LDPC_ENC job follows 38.212 sections 5.1 to 5.5 for one DL-SCH transport
+block, with C and K' from the descriptor. Scrambling and modulation are not
+part of it.
+
+1. Payload bit a_n (n < A) is bit 7 − (n mod 8) of byte ``IN_ADDR + n/8``,
+   the bit order of the decoded output.
+2. The transport-block CRC (CRC24A, or CRC16 with TB_CRC16) is computed over
+   a_0 to a_(A−1) and appended, giving B bits.
+3. Code block r takes the next K' − L_CB of these bits, then its CRC24B when
+   C > 1, then F filler bits, which are encoded as 0.
+4. LDPC encoding (38.212 section 5.3.2) with the shift values V mod Z of the
+   table registered for BG by CODE_LOAD gives d_0 to d_(N−1), the codeword
+   without its first 2Z systematic bits. Positions K' − 2Z to K − 2Z − 1 are
+   filler positions.
+5. Bit selection (38.212 section 5.4.2.1) with E = E_r: e_k is d at the k-th
+   non-filler position of the sequence k0, k0 + 1, ... taken modulo Ncb, with
+   k0 from 38.212 Table 5.4.2.1-2. E_r may exceed Ncb, and the selection then
+   wraps as often as needed.
+6. Bit interleaving (38.212 section 5.4.2.2): f_(i + j·Qm) = e_(i·E/Qm + j)
+   for i < Qm and j < E/Qm.
+7. The f bits of the code blocks, in code-block order, form g_0 to g_(G−1).
+   Bit g_n goes to bit 7 − (n mod 8) of byte ``OUT_ADDR + n/8``. The bits of the
+   last byte past G are written as 0, and no byte past it is written. A code
+   block with E_r = 0 adds no bit, and a job with G = 0 writes no byte.
+
 Turbo decoding
 ~~~~~~~~~~~~~~
 
@@ -1103,16 +1218,52 @@ Job life
    NO_CODE_TABLE) commits when its last read returns, or at
    start when it has none. After the commit the job timer stops and neither
    abort nor timeout applies.
-5. Completion. The entry is written once every earlier job's entry has been
-   written and ring space is available.
+5. Completion. The entry is written once it is ready (see `Ordering
+   rules`_) and ring space is available.
 
 Exactly one completion entry is written for every descriptor that the engine
 fetched or was asked to abort.
 
+Job start
+~~~~~~~~~
+
+The engine has two job engines. The decoder runs LDPC and TURBO jobs in start
+order, and its queue holds up to four started jobs. The encoder runs LDPC_ENC
+jobs in start order, one encoding and one waiting. CODE_LOAD jobs run in the
+table loader, one at a time. A descriptor that fails its checks, or that its
+ring's abort completes, needs no engine.
+
+There are four job slots. A job holds a slot from its start until its entry
+is written. LDPC_ENC jobs never hold more than three slots, and the other jobs
+never hold more than three, so each side always has one slot that the other
+cannot take.
+
+A ring is eligible to start its head descriptor when that descriptor has been
+fetched, a slot is free for it under the rule above, the engine of its opcode
+has room (room in the decoder's queue, whatever the types of the jobs in it,
+a free place in the encoder, or an idle table loader), and the ring has no job
+that has committed and still waits for the entry of an older job of the same
+ring. Among the eligible rings the highest Q_CTRL.PRIORITY wins, with
+round-robin within a priority. A ring whose head cannot start therefore never
+blocks another ring. At most one job starts per cycle.
+
+A CODE_LOAD does not wait for earlier jobs. An LDPC or LDPC_ENC job that
+starts after a CODE_LOAD takes no code table until that CODE_LOAD has
+committed. A job that finds no registration for its base graph when it would
+take its table completes with NO_CODE_TABLE.
+
 Ordering rules
 ~~~~~~~~~~~~~~
 
-* Completion entries are written in job start order.
+* A completion entry becomes ready when its job has committed (or ended
+  without running, as DESC_ERROR, NO_CODE_TABLE or ABORTED before it started)
+  and every older job of its ring has had its entry written. Ready entries are
+  written in the order in which they became ready, and entries that become
+  ready in the same cycle go lowest ring first.
+* Entries of one ring are therefore written in that ring's start order. The
+  order between rings follows commit times and is free, so software must not
+  rely on it. An encode job completes while a long decode job of another ring
+  runs.
 * A completion entry is written only after every write of that job has its B
   response.
 * A job's HARQ reads wait for every earlier HARQ write of the instance.
@@ -1139,7 +1290,7 @@ Shared buffers and resources
 These are the places where two requests can meet on one address or resource.
 Each gives the outcome, or says that the order is free.
 
-* Jobs of two rings that name the same HARQ buffer run in job start order,
+* Decode jobs of two rings that name the same HARQ buffer run in job start order,
   which arbitration sets and software does not control across rings. The
   later job's HARQ reads wait for the earlier job's HARQ writes to return, so
   it combines against the complete write-back, or against the part that was
@@ -1148,13 +1299,17 @@ Each gives the outcome, or says that the order is free.
   later job issues a HARQ write. Which of the two jobs goes first is free, and
   software that needs an order between two transmissions of one HARQ process
   posts them to one ring.
-* A CODE_LOAD runs in job start order. LDPC jobs that start after it wait
-  until it completes and then use its table, or the previous registration
-  after TABLE_ERROR. An LDPC job that started before it reads the
-  registration for its base graph when its decoder side starts, which can be
-  after the CODE_LOAD has completed, so such a job uses either table. Software
+* A CODE_LOAD starts without waiting for earlier jobs. LDPC and LDPC_ENC jobs
+  that start after it wait until it commits and then use its table, or the
+  previous registration after TABLE_ERROR. A job that started before it reads
+  the registration for its base graph when its engine takes it, which can be
+  after the CODE_LOAD has committed, so such a job uses either table. Software
   that registers a new table while jobs of that base graph are in flight keeps
   the old table in memory unchanged until they complete.
+* Encode and decode jobs run side by side and share the AXI4 manager. Their
+  reads and writes are not ordered with each other, so software must not let
+  an encode job's payload or codeword area overlap an area that a decode job
+  writes, or the reverse, while both are in flight.
 * When the completion ring is restarted with entry writes in flight,
   CPL_CTRL.RESTART clears CPL_STOPPED at once, but the engine writes no entry
   until the responses of the writes in flight have returned. It then writes
@@ -1188,9 +1343,9 @@ Then:
    fetched and completes with ABORTED, in ring order, without decoding.
 5. Q_STATUS.ABORTING clears when the last of these entries has been written.
 
-Completions are written in start order, and the entries of steps 3 and 4
-take their places behind the jobs of other rings that started before them.
-Q_STATUS.ABORTING can therefore stay set for as long as those jobs decode.
+The entries of steps 3 and 4 follow the ring's own started jobs, because the
+entries of one ring are written in its start order. Their order against the
+entries of other rings is free.
 
 The ring stays disabled until software sets Q_CTRL.ENABLE again. Writes to
 Q_CTRL.ENABLE while ABORTING is 1 are ignored, and so is a second ABORT
@@ -1264,6 +1419,9 @@ model does not model them.
   and 100 cycles of memory latency, the decoder never waits for the loader.
 * A turbo half-iteration takes at most K/8 + 80 cycles for every K, with no
   bank-conflict stall. The next TURBO job lands during the current decode.
+* At BG1, Z = 384, code rate 1/3 (E = 25,344), 100 cycles of memory latency
+  and several code blocks per job, the encoder finishes a code block every
+  842 cycles or less in steady state, also while decode jobs run.
 * LDPC and TURBO jobs share the decoder memories. When the job type changes,
   the first job of the new type starts to land only after the last job of
   the other type has finished, so that change is not overlapped.

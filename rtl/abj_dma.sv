@@ -4,10 +4,10 @@ module abj_dma #(
     parameter type axi_req_t = abj_pkg::axi_req_t,
     parameter type axi_rsp_t = abj_pkg::axi_rsp_t,
     // Clients with a read or write port, by AXI ID
-    parameter logic [abj_pkg::DmaClients-1:0] RdClients = 10'b01_0000_1111,
-    parameter logic [abj_pkg::DmaClients-1:0] WrClients = 10'b10_1111_0000,
+    parameter logic [abj_pkg::DmaClients-1:0] RdClients = 12'b0101_0000_1111,
+    parameter logic [abj_pkg::DmaClients-1:0] WrClients = 12'b1010_1111_0000,
     // Clients that follow job_kill_i. Descriptor fetch and completion writes belong to no job.
-    parameter logic [abj_pkg::DmaClients-1:0] KillClients = 10'b11_0111_1110,
+    parameter logic [abj_pkg::DmaClients-1:0] KillClients = 12'b1111_0111_1110,
     localparam int unsigned NumClients = abj_pkg::DmaClients
 ) (
     input  logic                                  clk_i,

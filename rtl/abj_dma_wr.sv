@@ -3,8 +3,8 @@ module abj_dma_wr
   import abj_dma_pkg::*;
 #(
     parameter abj_pkg::abj_cfg_t Cfg = abj_pkg::AbjDefaultCfg,
-    parameter logic [abj_pkg::DmaClients-1:0] Clients = 10'h2F0,
-    parameter logic [abj_pkg::DmaClients-1:0] KillClients = 10'h37E,
+    parameter logic [abj_pkg::DmaClients-1:0] Clients = 12'hAF0,
+    parameter logic [abj_pkg::DmaClients-1:0] KillClients = 12'hF7E,
     localparam int unsigned NumClients = abj_pkg::DmaClients,
     localparam int unsigned ClientBits = $clog2(NumClients)
 ) (

@@ -184,10 +184,12 @@ package abj_pkg;
     DmaResult   = 4'd6,  // code-block results
     DmaCpl      = 4'd7,  // completion entries
     DmaTurboIn  = 4'd8,  // turbo input streams
-    DmaTurboOut = 4'd9   // turbo decoded bytes
+    DmaTurboOut = 4'd9,  // turbo decoded bytes
+    DmaEncIn    = 4'd10, // encoder payload and code table
+    DmaEncOut   = 4'd11  // encoder codeword bits
   } dma_client_e;
 
-  localparam int unsigned DmaClients    = 10;
+  localparam int unsigned DmaClients    = 12;
   localparam int unsigned DmaLenWidth   = 24;  // bytes per request
   localparam int unsigned JobIdWidth    = 2;
 
@@ -227,7 +229,8 @@ package abj_pkg;
     OpNone     = 8'd0,
     OpLdpc     = 8'd1,
     OpTurbo    = 8'd2,
-    OpCodeLoad = 8'd3
+    OpCodeLoad = 8'd3,
+    OpLdpcEnc  = 8'd4
   } opcode_e;
 
   typedef enum logic [7:0] {
@@ -281,6 +284,27 @@ package abj_pkg;
     logic [31:0] tag;
     desc_ctrl_t  ctrl;
   } ldpc_desc_t;
+
+  // LDPC encode descriptor in memory order
+  typedef struct packed {
+    logic [183:0] reserved6;
+    logic [7:0]   e_switch;   // first code block that takes E1
+    logic [7:0]   reserved5;
+    logic [23:0]  e1;
+    logic [7:0]   reserved4;
+    logic [23:0]  e0;
+    logic [63:0]  out_addr;
+    logic [63:0]  in_addr;
+    logic [7:0]   reserved3;
+    logic [7:0]   num_cb;
+    logic [15:0]  ncb;
+    logic [1:0]   reserved2;
+    logic [13:0]  kprime;
+    logic [6:0]   reserved1;
+    logic [8:0]   z;
+    logic [31:0]  tag;
+    desc_ctrl_t   ctrl;
+  } enc_desc_t;
 
   // Turbo descriptor in memory order
   typedef struct packed {

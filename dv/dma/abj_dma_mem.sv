@@ -5,7 +5,7 @@ module abj_dma_mem
   import abj_dma_tb_pkg::*;
 #(
     // AXI IDs that only write; every other ID only reads
-    parameter logic [15:0] WriteIds = 16'h03E0
+    parameter logic [15:0] WriteIds = 16'h0FE0
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,

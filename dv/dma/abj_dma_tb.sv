@@ -10,9 +10,9 @@ module abj_dma_tb;
   localparam longint Watchdog = 400_000;
   // The first reader and the last writer ignore job_kill_i, as descriptor fetch and completion
   // writes do.
-  localparam logic [Clients-1:0] RdClients = 10'b00_0001_1111;
-  localparam logic [Clients-1:0] WrClients = 10'b11_1110_0000;
-  localparam logic [Clients-1:0] KillClients = 10'b01_1111_1110;
+  localparam logic [Clients-1:0] RdClients = 12'b0000_0001_1111;
+  localparam logic [Clients-1:0] WrClients = 12'b1111_1110_0000;
+  localparam logic [Clients-1:0] KillClients = 12'b0111_1111_1110;
 
   // CLOCK AND CONTROL
   logic        clk = 1'b0;

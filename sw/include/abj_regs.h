@@ -85,6 +85,7 @@
 #define ABJ_OP_LDPC         1u
 #define ABJ_OP_TURBO        2u
 #define ABJ_OP_CODE_LOAD    3u
+#define ABJ_OP_LDPC_ENC     4u
 
 #define ABJ_ST_OK               0u
 #define ABJ_ST_DESC_ERROR       1u
@@ -164,6 +165,19 @@ struct abj_ldpc_desc {
   uint64_t harq_wr_addr;
   uint64_t cb_addr;
   uint64_t order_addr;
+};
+
+struct abj_ldpc_enc_desc {
+  uint32_t ctrl;
+  uint32_t tag;
+  uint32_t z_kprime;        /* [8:0] Z, [29:16] K' */
+  uint32_t ncb_cb;          /* [15:0] NCB, [23:16] NUM_CB */
+  uint64_t in_addr;
+  uint64_t out_addr;
+  uint32_t e0;              /* [23:0] */
+  uint32_t e1;              /* [23:0] */
+  uint32_t e_switch;        /* [7:0] first code block with E1 */
+  uint32_t reserved[5];
 };
 
 struct abj_turbo_desc {
