@@ -1429,6 +1429,11 @@ model does not model them.
 Features of this build
 ----------------------
 
-Every feature of this specification is in this build, so no descriptor that
-passes its checks completes with UNSUPPORTED. The status code stays reserved
-for later builds.
+Every decode feature of this specification is in this build, so no
+descriptor that passes its checks completes with UNSUPPORTED. The status code
+stays reserved for later builds.
+
+The encoder is not in this build yet. An LDPC_ENC descriptor fails the OPCODE
+check and completes with DESC_ERROR, and jobs still start one at a time into
+one engine and complete in start order across rings, which the rules of `Job
+start`_ and `Ordering rules`_ allow.
