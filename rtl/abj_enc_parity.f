@@ -1,0 +1,2 @@
+rtl/abj_enc_pkg.sv
+rtl/abj_enc_parity.sv
