@@ -52,6 +52,18 @@ package abj_dpi_pkg;
                                                         output int m);
   import "DPI-C" function int abj_model_ldpc_set_index(input int z);
 
+  // LDPC_ENC JOB MODEL
+  // Array sizes of abj_model_enc.h. The model refuses a job whose payload or codeword is larger.
+  localparam int EncPayloadBytes = 8448;
+  localparam int EncTableBytes   = 10144;
+  localparam int EncOutBytes     = 32768;
+
+  import "DPI-C" function int abj_model_enc_job_dpi(input byte desc[64], input byte payload[EncPayloadBytes],
+                                                    input byte code_table[EncTableBytes], input int table_len,
+                                                    output byte out[EncOutBytes]);
+  import "DPI-C" function int abj_model_enc_sizes_dpi(input byte desc[64], output int payload_bytes,
+                                                      output int out_bytes);
+
   // TURBO JOB MODEL AND INPUTS
   import "DPI-C" function int abj_model_turbo_qpp_dpi(input int k, output int f1, output int f2);
   import "DPI-C" function int abj_model_turbo_job_dpi(input byte desc[64], input int ring, input int index,
