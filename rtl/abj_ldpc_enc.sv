@@ -391,7 +391,8 @@ module abj_ldpc_enc
   logic             bank_q;  // bank of the next code block
   logic       [7:0] block_q;
   enc_block_t       blk_q;
-  logic             seq_clear_q;
+  logic             par_clear;
+  logic             rm_clear;
   logic             seq_stop;
   logic             bank_ready;
   logic             bank_release;
@@ -416,18 +417,23 @@ module abj_ldpc_enc
   assign second_e = block_q >= seq_rec.e_switch;
   assign need_parity = blk_q.e != '0 && blk_q.last_col >= (blk_q.bg2 ? ColBits'(10) : ColBits'(22));
 
+  // A stop clears the parity engine while it runs. The rate matcher keeps the partial beat of
+  // the job between blocks, so it is cleared once it has taken a block of the stopped job, and
+  // never before, when it may still hold the last beat of the job before.
+  assign par_clear = seq_stop && seq_q == SeqParity;
+  assign rm_clear = seq_stop && (seq_q == SeqRm || (seq_q != SeqDrop && block_q != '0 &&
+                                                    valid_q[seq_e] && !seq_done_q[seq_e]));
+
   assign par_start = seq_q == SeqLoad && !seq_stop && need_parity;
   assign rm_start = seq_q == SeqRmWait && !seq_stop && (wr_e == seq_e || wr_done_q[seq_e]);
   assign bank_release = (seq_q == SeqRm && !seq_stop && rm_done) || (seq_q == SeqDrop && bank_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_q       <= SeqIdle;
-      bank_q      <= 1'b0;
-      block_q     <= '0;
-      seq_clear_q <= 1'b0;
+      seq_q   <= SeqIdle;
+      bank_q  <= 1'b0;
+      block_q <= '0;
     end else begin
-      seq_clear_q <= 1'b0;
       if (bank_release) bank_q <= !bank_q;
       unique case (seq_q)
         SeqIdle: begin
@@ -447,8 +453,7 @@ module abj_ldpc_enc
 
         SeqParity: begin
           if (seq_stop) begin
-            seq_clear_q <= 1'b1;
-            seq_q       <= SeqDrop;
+            seq_q <= SeqDrop;
           end else if (par_done) begin
             seq_q <= SeqRmWait;
           end
@@ -461,8 +466,7 @@ module abj_ldpc_enc
 
         SeqRm: begin
           if (seq_stop) begin
-            seq_clear_q <= 1'b1;
-            seq_q       <= SeqDrop;
+            seq_q <= SeqDrop;
           end else if (rm_done) begin
             block_q <= blk_q.last ? '0 : block_q + 8'd1;
             seq_q   <= SeqIdle;
@@ -509,7 +513,7 @@ module abj_ldpc_enc
   abj_enc_parity u_parity (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .clear_i   (seq_clear_q),
+      .clear_i   (par_clear),
       .start_i   (par_start),
       .block_i   (blk_q),
       .done_o    (par_done),
@@ -525,7 +529,7 @@ module abj_ldpc_enc
   abj_enc_rm u_rm (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (seq_clear_q),
+      .clear_i     (rm_clear),
       .start_i     (rm_start),
       .block_i     (blk_q),
       .done_o      (rm_done),
