@@ -1,4 +1,5 @@
 rtl/abj_pkg.sv
+rtl/abj_enc_pkg.sv
 rtl/abj_harq_pkg.sv
 rtl/abj_dma_pkg.sv
 rtl/abj_fifo.sv
@@ -75,4 +76,11 @@ rtl/abj_turbo_ctrl_out.sv
 rtl/abj_turbo_ctrl.sv
 rtl/abj_turbo_core.sv
 rtl/abj_dispatch.sv
+rtl/abj_enc_setup.sv
+rtl/abj_enc_table.sv
+rtl/abj_enc_intake.sv
+rtl/abj_enc_out.sv
+rtl/abj_enc_parity.sv
+rtl/abj_enc_rm.sv
+rtl/abj_ldpc_enc.sv
 rtl/abj_top.sv

@@ -386,18 +386,61 @@ module abj_top #(
       .turbo_qf_rdata_o   (turbo_qf_rdata)
   );
 
+  // ENCODER PATH
+  // The queue starts no encoder job yet, so the start port is held idle and the results are
+  // not read.
+  logic        enc_start_valid;
+  job_t        enc_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        enc_start_ready;
+  logic        enc_result_valid;
+  job_result_t enc_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign enc_start_valid = 1'b0;
+  assign enc_start       = '0;
+
+  abj_ldpc_enc #(
+      .Cfg(Cfg)
+  ) u_enc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .start_valid_i  (enc_start_valid),
+      .start_ready_o  (enc_start_ready),
+      .start_i        (enc_start),
+      .result_valid_o (enc_result_valid),
+      .result_o       (enc_result),
+      .job_kill_i     (job_kill),
+      .table_addr_i   (table_addr),
+      .in_req_valid_o (rd_req_valid[DmaEncIn]),
+      .in_req_ready_i (rd_req_ready[DmaEncIn]),
+      .in_req_o       (rd_req[DmaEncIn]),
+      .in_valid_i     (rd_valid[DmaEncIn]),
+      .in_ready_o     (rd_ready[DmaEncIn]),
+      .in_i           (rd[DmaEncIn]),
+      .out_req_valid_o(wr_req_valid[DmaEncOut]),
+      .out_req_ready_i(wr_req_ready[DmaEncOut]),
+      .out_req_o      (wr_req[DmaEncOut]),
+      .out_valid_o    (wr_valid[DmaEncOut]),
+      .out_ready_i    (wr_ready[DmaEncOut]),
+      .out_o          (wr[DmaEncOut]),
+      .out_rsp_valid_i(wr_rsp_valid[DmaEncOut]),
+      .out_rsp_ready_o(wr_rsp_ready[DmaEncOut]),
+      .out_rsp_i      (wr_rsp[DmaEncOut])
+  );
+
   // UNUSED CLIENT PORTS
   // The unused directions of the clients are real DMA ports that wait for their engines. They
   // are held idle and accept any response.
   for (genvar c = 0; c < Clients; c++) begin : gen_idle_client
     if (c != DmaDesc && c != DmaTable && c != DmaLlr && c != DmaTurboIn &&
-        c != DmaHarqRd) begin : gen_rd_idle
+        c != DmaHarqRd && c != DmaEncIn) begin : gen_rd_idle
       assign rd_req_valid[c] = 1'b0;
       assign rd_req[c]       = '0;
       assign rd_ready[c]     = 1'b1;
     end
     if (c != DmaCpl && c != DmaOut && c != DmaResult && c != DmaTurboOut &&
-        c != DmaHarqWr) begin : gen_wr_idle
+        c != DmaHarqWr && c != DmaEncOut) begin : gen_wr_idle
       assign wr_req_valid[c] = 1'b0;
       assign wr_req[c]       = '0;
       assign wr_valid[c]     = 1'b0;
