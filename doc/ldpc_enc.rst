@@ -167,8 +167,7 @@ Z = 384, rate 1/3 (E = 25,344), 100 cycles of memory latency and several
 code blocks per job. ``make test`` runs ``ldpc_enc_perf`` for this: two jobs
 of eight such blocks, fixed 100-cycle latency and an always-ready memory.
 The figures below come from that test (seed 1, the same under both
-simulators), which fails above
-842 cycles.
+simulators), which fails above 842 cycles.
 
 .. list-table::
    :header-rows: 1
