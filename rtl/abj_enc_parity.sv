@@ -69,8 +69,9 @@ module abj_enc_parity (
 
   function automatic store_addr_t column_addr(input col_t col, input col_t sys,
                                               input store_addr_t base);
-    if (col < sys) return base + store_addr_t'(col);
-    return store_addr_t'(ParityBase) + store_addr_t'(col - sys);
+    store_addr_t parity_addr;
+    parity_addr = store_addr_t'(ParityBase) + store_addr_t'(col - sys);
+    return (col < sys) ? base + store_addr_t'(col) : parity_addr;
   endfunction
 
   // Right shift that undoes a rotation by s
@@ -195,26 +196,19 @@ module abj_enc_parity (
   end
 
   always_comb begin
-    shift_t a;
-    shift_t b;
-    shift_t c;
-    a = core_shift_q[0][0];
-    b = core_shift_q[1][0];
-    c = core_shift_q[2][0];
-    case (p0_rows)
-      4'b1011: c = core_shift_q[3][0];
-      4'b1101: begin
-        b = core_shift_q[2][0];
-        c = core_shift_q[3][0];
+    shift_t shifts[3];
+    int     found;
+    shifts = '{default: '0};
+    found  = 0;
+    for (int r = 0; r < CoreRows; r++) begin
+      if (p0_rows[r] && found < 3) begin
+        shifts[found] = core_shift_q[r][0];
+        found++;
       end
-      4'b1110: begin
-        a = core_shift_q[1][0];
-        b = core_shift_q[2][0];
-        c = core_shift_q[3][0];
-      end
-      default: ;
-    endcase
-    p0_shift = (a == b) ? c : ((a == c) ? b : a);
+    end
+    if (shifts[0] == shifts[1]) p0_shift = shifts[2];
+    else if (shifts[0] == shifts[2]) p0_shift = shifts[1];
+    else p0_shift = shifts[0];
   end
 
   // SOLVE
@@ -480,8 +474,6 @@ module abj_enc_parity (
             done_o  <= 1'b1;
           end
         end
-
-        default: state_q <= StIdle;
       endcase
     end
   end

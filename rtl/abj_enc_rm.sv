@@ -32,6 +32,7 @@ module abj_enc_rm (
   localparam int unsigned BitBits = $clog2(StoreBits);
   localparam int unsigned RoundBits = $clog2(Streams * WordBits) + 1;
   localparam int unsigned FillBits = $clog2(BeatBits);
+  localparam int unsigned PackBits = BeatBits + WordBits;  // a beat and the carry past it
   localparam int unsigned CarryBits = $clog2(WordBits);
   localparam int unsigned OddBits = 4;  // Z = odd << pow, odd at most 15
   localparam int unsigned PowBits = 4;
@@ -353,10 +354,12 @@ module abj_enc_rm (
     round_end = word_end && (stream_q == last_stream);
   end
 
-  assign issue = run_q && credit;
-  assign rd_en_o = issue;
-  assign rd_addr_o = (cur_col_q < sys_cols) ? sys_base + store_addr_t'(cur_col_q)
-                                            : store_addr_t'(ParityBase) + store_addr_t'(cur_col_q - sys_cols);
+  store_addr_t parity_addr;
+
+  assign issue       = run_q && credit;
+  assign rd_en_o     = issue;
+  assign parity_addr = store_addr_t'(ParityBase) + store_addr_t'(cur_col_q - sys_cols);
+  assign rd_addr_o   = (cur_col_q < sys_cols) ? sys_base + store_addr_t'(cur_col_q) : parity_addr;
 
   // READ STAGE
   logic    rs_valid_q;
@@ -454,19 +457,13 @@ module abj_enc_rm (
   // stream g mod Qm.
 
   function automatic int unsigned option_qm(input int unsigned option);
-    if (option < 1) return 1;
-    if (option < 3) return 2;
-    if (option < 7) return 4;
-    if (option < 13) return 6;
-    return 8;
+    return (option < 1) ? 1 : (option < 3) ? 2 : (option < 7) ? 4 : (option < 13) ? 6 : 8;
   endfunction
 
   function automatic int unsigned option_chunk(input int unsigned option);
-    if (option < 1) return option;
-    if (option < 3) return option - 1;
-    if (option < 7) return option - 3;
-    if (option < 13) return option - 7;
-    return option - 13;
+    int unsigned base;
+    base = (option < 1) ? 0 : (option < 3) ? 1 : (option < 7) ? 3 : (option < 13) ? 7 : 13;
+    return option - base;
   endfunction
 
   logic                                 drain_buf_q;
@@ -505,21 +502,22 @@ module abj_enc_rm (
   // PACKER
   // The partial beat is kept in stream order and leaves with the bits of each byte reversed.
   // While a beat waits, the bits past it are kept in the carry.
-  logic  [         BeatBits-1:0] part_q;
-  logic  [         FillBits-1:0] part_fill_q;
-  logic                          beat_valid_q;
-  word_t                         carry_q;
-  logic  [        CarryBits-1:0] carry_fill_q;
-  logic                          pack_ready;
-  logic  [BeatBits+WordBits-1:0] merged;
-  logic  [           FillBits:0] pack_end;
-  logic  [         FillBits-1:0] pack_pos;
+  logic  [ BeatBits-1:0] part_q;
+  logic  [ FillBits-1:0] part_fill_q;
+  logic                  beat_valid_q;
+  word_t                 carry_q;
+  logic  [CarryBits-1:0] carry_fill_q;
+  logic                  pack_ready;
+  logic  [ PackBits-1:0] pack_base;
+  logic  [ PackBits-1:0] merged;
+  logic  [   FillBits:0] pack_end;
+  logic  [ FillBits-1:0] pack_pos;
 
   assign pack_ready = !beat_valid_q || beat_ready_i;
   assign chunk_take = chunk_valid && pack_ready && (state_q == StRun);
   assign pack_pos = beat_valid_q ? FillBits'(carry_fill_q) : part_fill_q;
-  assign merged     = (beat_valid_q ? (BeatBits + WordBits)'(carry_q) : (BeatBits + WordBits)'(part_q))
-                      | ((BeatBits + WordBits)'(chunk) << pack_pos);
+  assign pack_base = beat_valid_q ? PackBits'(carry_q) : PackBits'(part_q);
+  assign merged = pack_base | (PackBits'(chunk) << pack_pos);
   assign pack_end = (FillBits + 1)'(pack_pos) + (FillBits + 1)'(chunk_len);
 
   for (genvar b = 0; b < BeatBits; b++) begin : gen_beat_bit

@@ -474,10 +474,10 @@ module abj_enc_core_tb;
           $error("FAIL block %0d: a port is still active after the kill", b);
         end
       end
-      $display(
-          "block %0d: BG%0d Z=%0d E=%0d Qm=%0d Ncb=%0d k0=%0d last column %0d: parity %0d cycles, rate matcher %0d",
-          b, blocks[b].bg2 + 1, blocks[b].z, blocks[b].e, blocks[b].qm, blocks[b].ncb,
-          blocks[b].k0, blocks[b].last_col, parity_cycles, rm_cycles);
+      $display({"block %0d: BG%0d Z=%0d E=%0d Qm=%0d Ncb=%0d k0=%0d last column %0d: ",
+                "parity %0d cycles, rate matcher %0d"}, b, blocks[b].bg2 + 1, blocks[b].z,
+                 blocks[b].e, blocks[b].qm, blocks[b].ncb, blocks[b].k0, blocks[b].last_col,
+                 parity_cycles, rm_cycles);
       if (blocks[b].rate != 0) begin
         $display("rate: Qm=%0d block %0d takes %0d + %0d = %0d cycles, limit %0d", blocks[b].qm, b,
                  parity_cycles, rm_cycles, parity_cycles + rm_cycles, RateLimit);

@@ -80,8 +80,8 @@ SETS = {
         [block(2, 288, 2800, rv=3, qm=2, e=6000)],
     ],
     # Limited buffers: filler inside the window, E past 2 Ncb, rv 3 with E below the
-    # systematic part and E not a multiple of 8. The last job ends its window inside the
-    # filler, which no 38.212 buffer does.
+    # systematic part and E not a multiple of 8. The last two jobs end the window inside the
+    # filler, which no 38.212 buffer does, the second with k0 in the filler.
     "ncb": [
         [block(1, 64, 1300, rv=0, qm=2, ncb=3000, e=7002)],
         [block(1, 64, 1300, rv=3, qm=4, ncb=3000, e=300)],
@@ -94,6 +94,7 @@ SETS = {
         [block(1, 384, 8000, rv=3, qm=2, ncb=12000, e=6000)],
         [block(2, 36, 250, rv=1, qm=2, ncb=290, e=1000)],
         [block(2, 64, 450, rv=0, qm=2, ncb=400, e=1500)],
+        [block(2, 64, 200, rv=2, qm=2, ncb=300, e=500)],
     ],
     # Jobs of several blocks: two values of E, a block with E = 0, a job with G = 0, and
     # partial beats carried from block to block.
@@ -123,7 +124,8 @@ SETS = {
         [block(1, 384, 8448, rv=0, qm=qm, e=25344, rate=1) for _ in range(2)]
         for qm in (1, 2, 4, 6, 8)
     ] + [
-        [block(1, 384, 8000, rv=rv, qm=qm, e=25344, rate=1)] for rv, qm in ((1, 8), (2, 6), (3, 8), (2, 2))
+        [block(1, 384, 8000, rv=rv, qm=qm, e=25344, rate=1)]
+        for rv, qm in ((1, 8), (2, 6), (3, 8), (2, 2))
     ],
 }
 
