@@ -33,12 +33,17 @@ package abj_dma_tb_pkg;
   endfunction
 
   // ERROR MAP
-  // With errors on, a fixed sparse set of 32-byte beats answers SLVERR or DECERR.
-  bit err_enable = 1'b0;
+  // Beats listed in err_beats answer with their response code. With errors on, a fixed sparse
+  // set of 32-byte beats also answers SLVERR or DECERR.
+  bit         err_enable = 1'b0;
+  logic [1:0] err_beats  [addr_t];
 
   function automatic logic [1:0] beat_resp(addr_t a);
     addr_t beat;
     beat = a >> 5;
+    if (err_beats.exists(beat)) begin
+      return err_beats[beat];
+    end
     if (!err_enable) begin
       return 2'b00;
     end

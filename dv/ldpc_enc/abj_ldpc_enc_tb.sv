@@ -5,7 +5,6 @@ module abj_ldpc_enc_tb;
   import abj_pkg::*;
   import abj_enc_pkg::*;
   import abj_dma_tb_pkg::*;
-  import abj_enc_tb_pkg::*;
 
   localparam int Slots = AbjDefaultCfg.JobSlots;
   localparam longint TableBg1 = 64'h0001_0000;
@@ -148,7 +147,7 @@ module abj_ldpc_enc_tb;
       .m_axi_rsp_i   (axi_rsp)
   );
 
-  abj_enc_axi_mem #(
+  abj_dma_mem #(
       .WriteIds(16'h0AF0)
   ) u_axi_mem (
       .clk_i (clk),

@@ -8,6 +8,5 @@ rtl/abj_dma_wr_data.sv
 rtl/abj_dma_wr.sv
 rtl/abj_dma.sv
 dv/dma/abj_dma_tb_pkg.sv
-dv/ldpc_enc/abj_enc_tb_pkg.sv
-dv/ldpc_enc/abj_enc_axi_mem.sv
+dv/dma/abj_dma_mem.sv
 dv/ldpc_enc/abj_ldpc_enc_tb.sv
