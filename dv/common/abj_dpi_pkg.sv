@@ -37,6 +37,7 @@ package abj_dpi_pkg;
   import "DPI-C" function int abj_model_prod(input int inst);
   import "DPI-C" function int abj_model_ldpc_decoded(input int inst);
   import "DPI-C" function int abj_model_turbo_decoded(input int inst);
+  import "DPI-C" function int abj_model_enc_encoded(input int inst);
   import "DPI-C" function void abj_model_drain_timeout(input int inst);
   import "DPI-C" function void abj_model_set_verbose(input int on);
 

@@ -2,6 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "abj_model_enc.h"
 #include "abj_model_fe.h"
 #include "abj_model_ldpc.h"
 #include "abj_model_turbo.h"
@@ -212,6 +213,7 @@ struct instance {
   int loader_active;        /* a valid LDPC descriptor posted since LOADER_WAIT was last cleared */
   int ldpc_decoded;         /* LDPC jobs completed OK with a decoded block */
   int turbo_decoded;        /* TURBO jobs completed OK */
+  int enc_encoded;          /* LDPC_ENC jobs completed OK */
   struct ring rings[ABJ_QUEUES];
   int order_check;
   int64_t order_bound;
@@ -264,6 +266,7 @@ void abj_model_reset(int inst) {
 int abj_model_errors(void) { return model_errors; }
 int abj_model_ldpc_decoded(int inst) { return inst_get(inst)->ldpc_decoded; }
 int abj_model_turbo_decoded(int inst) { return inst_get(inst)->turbo_decoded; }
+int abj_model_enc_encoded(int inst) { return inst_get(inst)->enc_encoded; }
 int abj_model_prod(int inst) { return (int)(inst_get(inst)->cpl_prod & 0xFFFF); }
 int abj_model_completed(int inst) { return inst_get(inst)->completed; }
 int abj_model_ambiguous(int inst) { return inst_get(inst)->ambiguous; }
@@ -505,6 +508,81 @@ static int predict_turbo(int inst, const uint8_t *raw, uint32_t e[5], int *decod
   e[4] = raw32(entry, 16);
   *decoded = cpl.cb_done;
   return cpl.status;
+}
+
+/* One run of the encoder model with the given registration of the job's base graph */
+static int enc_run(int inst, const uint8_t *raw, int valid, uint64_t table_addr, abj_model_ldpc_cpl_t *cpl,
+                   struct job_check *check) {
+  int bg2 = (raw32(raw, 0) & ABJ_D_BG2) != 0;
+  abj_model_ldpc_t enc;
+  abj_model_ldpc_init(&enc, job_read, job_write, check);
+  enc.table_addr[bg2] = table_addr;
+  enc.table_valid[bg2] = valid;
+  check->inst = inst;
+  check->mismatches = 0;
+  check->first_bad = 0;
+  return abj_model_enc_job(&enc, raw, cpl);
+}
+
+/* Status of an LDPC_ENC job, from its own descriptor checks, the registered table and the
+   encoder model. For an encoded job, CB_DONE is filled in. The job may have taken its table from
+   a CODE_LOAD whose entry is still to be written, because entries of different rings are not
+   ordered, so a pending CODE_LOAD with a good header is tried when the registration seen here
+   does not give the reported outcome. */
+static int predict_enc(int inst, const uint8_t *raw, int reported, uint32_t e[5], int *encoded) {
+  struct instance *m = inst_get(inst);
+  int bg2 = (raw32(raw, 0) & ABJ_D_BG2) != 0;
+  struct job_check check;
+  abj_model_ldpc_cpl_t cpl;
+  uint8_t entry[32];
+  char text[200];
+  int result = enc_run(inst, raw, m->bg_loaded[bg2] != 0, m->table_addr[bg2], &cpl, &check);
+  int matched = cpl.status == reported && !(reported == ABJ_ST_OK && check.mismatches);
+  for (int q = 0; q < (int)ABJ_QUEUES && !matched; q++) {
+    for (unsigned i = 0; i < m->rings[q].count && !matched; i++) {
+      const uint8_t *load = fifo_at(&m->rings[q], i)->raw;
+      struct job_check other;
+      abj_model_ldpc_cpl_t other_cpl;
+      if ((raw32(load, 0) & 0xFF) != ABJ_OP_CODE_LOAD || ((raw32(load, 0) & ABJ_D_BG2) != 0) != bg2 ||
+          !addr_ok(load, 0x10) || table_header_status(inst, load) != ABJ_ST_OK)
+        continue;
+      int other_result = enc_run(inst, raw, 1, (uint64_t)raw32(load, 0x10) | (uint64_t)raw32(load, 0x14) << 32,
+                                 &other_cpl, &other);
+      if (other_cpl.status == reported && !(reported == ABJ_ST_OK && other.mismatches)) {
+        matched = 1;
+        result = other_result;
+        cpl = other_cpl;
+        check = other;
+      }
+    }
+  }
+  if (result != ABJ_MODEL_OK && result != ABJ_MODEL_EMEM) {
+    snprintf(text, sizeof(text), "LDPC_ENC model refused tag 0x%08x (%d)", raw32(raw, 4), result);
+    fail(inst, text);
+  }
+  if (cpl.status == ABJ_ST_OK && check.mismatches) {
+    snprintf(text, sizeof(text), "LDPC_ENC tag 0x%08x: %d codeword bytes differ from the model, first at 0x%llx",
+             raw32(raw, 4), check.mismatches, (unsigned long long)check.first_bad);
+    fail(inst, text);
+  }
+  abj_model_ldpc_cpl_pack(&cpl, 0, 0, entry);
+  e[1] |= raw32(entry, 4) & 0xFFFF0000u;
+  e[2] |= raw32(entry, 8) & 0xFFFF0000u;
+  e[3] = raw32(entry, 12);
+  e[4] = raw32(entry, 16);
+  *encoded = cpl.cb_done;
+  return cpl.status;
+}
+
+/* Words 5 to 7 of an LDPC_ENC job that the encoder took. DECODE_CYCLES runs from the encoder
+   taking the job to its commit and is bounded by the job's life only. The stall counts are 0. */
+static void check_enc_counts(int inst, const struct desc_rec *d, const uint32_t w[8], int64_t aw_cycle) {
+  char text[200];
+  if (w[6] || w[7] || (d->fetched && (int64_t)w[5] > aw_cycle - d->fetch_cycle)) {
+    snprintf(text, sizeof(text), "ring index %u tag 0x%08x: DECODE_CYCLES %u (at most %lld), stalls %u %u (none)",
+             d->index, w[0], w[5], (long long)(d->fetched ? aw_cycle - d->fetch_cycle : -1), w[6], w[7]);
+    fail(inst, text);
+  }
 }
 
 /* Words 5 to 7 of a decoded TURBO job: word 6 is the longest half-iteration, at most K/8 + 80
@@ -1025,6 +1103,7 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
   if (!d.fetch_resp && d.override_status < 0 && !d.strict_abort && !(d.allow_abort && status == ABJ_ST_ABORTED)) {
     if (opcode == ABJ_OP_LDPC) normal = predict_ldpc(inst, d.raw, e, &decoded);
     if (opcode == ABJ_OP_TURBO) normal = predict_turbo(inst, d.raw, e, &decoded);
+    if (opcode == ABJ_OP_LDPC_ENC) normal = predict_enc(inst, d.raw, status, e, &decoded);
   }
   if ((raw32(d.raw, 0) & 0xFF) == ABJ_OP_LDPC && (raw32(d.raw, 0) & ABJ_D_HARQ_MASK))
     info_mask &= ~ABJ_C_HARQ_INCOMPLETE;
@@ -1054,10 +1133,13 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
   stopped = status == ABJ_ST_ABORTED || status == ABJ_ST_TIMEOUT || status == ABJ_ST_SLVERR || status == ABJ_ST_DECERR;
   if (opcode == ABJ_OP_TURBO && decoded && status == ABJ_ST_OK && normal == ABJ_ST_OK)
     check_turbo_counts(inst, &d, w, aw_cycle);
-  else if (!((opcode == ABJ_OP_LDPC || opcode == ABJ_OP_TURBO) && stopped))
+  else if (opcode == ABJ_OP_LDPC_ENC && (status == ABJ_ST_OK || status == ABJ_ST_NO_CODE_TABLE))
+    check_enc_counts(inst, &d, w, aw_cycle);
+  else if (!((opcode == ABJ_OP_LDPC || opcode == ABJ_OP_TURBO || opcode == ABJ_OP_LDPC_ENC) && stopped))
     check_counts(inst, &d, w, status == normal ? decoded : 0, aw_cycle);
   if (decoded && status == ABJ_ST_OK && opcode == ABJ_OP_LDPC) m->ldpc_decoded++;
   if (decoded && status == ABJ_ST_OK && opcode == ABJ_OP_TURBO) m->turbo_decoded++;
+  if (status == ABJ_ST_OK && normal == ABJ_ST_OK && opcode == ABJ_OP_LDPC_ENC) m->enc_encoded++;
   if (status == ABJ_ST_OK && (raw32(d.raw, 0) & 0xFF) == ABJ_OP_CODE_LOAD) {
     int bg2 = (raw32(d.raw, 0) & ABJ_D_BG2) ? 1 : 0;
     m->bg_loaded[bg2] = 1;

@@ -50,6 +50,7 @@ int abj_model_errors(void);
 int abj_model_prod(int inst);
 int abj_model_ldpc_decoded(int inst);
 int abj_model_turbo_decoded(int inst);
+int abj_model_enc_encoded(int inst);
 void abj_model_drain_timeout(int inst);
 void abj_model_set_verbose(int on);
 

@@ -1,7 +1,8 @@
 # Every top-level test runs on one testbench and one model build. The front-end tests load the
 # code tables of both base graphs, which the preparation writes.
 TOP_C    := dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c dv/model/abj_model_ldpc_dpi.c \
-            dv/model/abj_model_turbo.c dv/model/abj_model_turbo_dpi.c dv/common/abj_turbo_block.c
+            dv/model/abj_model_enc.c dv/model/abj_model_turbo.c dv/model/abj_model_turbo_dpi.c \
+            dv/common/abj_turbo_block.c
 TOP_PREP  = mkdir -p $(TEST_DIR)/top && flock $(TEST_DIR)/top.lock $(PYTHON) dv/scripts/ldpc_tables.py --out $(TEST_DIR)/top/tables
 TOP_ARGS  = +tables=$(TEST_DIR)/top/tables
 
