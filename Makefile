@@ -57,7 +57,7 @@ build/elab/%: FORCE
 # The models against py3gpp and independent implementations, short accuracy sweeps and the
 # turbo clique test.
 MODEL_CHECKS := ldpc_check_rr ldpc_check_decode ldpc_check_job ldpc_check_harq lte_qpp turbo_check_encoder \
-                turbo_check_decode
+                turbo_check_decode enc_check
 
 model-check:
 	@mkdir -p build; status=0; \
