@@ -54,6 +54,9 @@ predicted.
   HARQ_INCOMPLETE after SLVERR.
 * ``ldpc_check_decode.py`` and ``ldpc_check_job.py`` check decoding, the
   descriptor checks and every opcode.
+* ``enc_check.py`` checks the encoder model (``dv/model/abj_model_enc.c``),
+  which the front-end model calls for LDPC_ENC entries, as listed in
+  ``doc/verification.rst`` (Encoder model).
 
 py3gpp has no LTE turbo functions, so the turbo checks of the same target
 use references written in the scripts. ``lte_qpp.py`` checks that every π of

@@ -89,6 +89,160 @@ completion. A seed of 60 jobs ran 160,000 to 260,000 cycles, about five
 minutes under Verilator on the shared machine
 (``make build/test/verilator/top_soak/SEED.result``).
 
+Encoder model
+-------------
+
+The C model of LDPC_ENC jobs is ``dv/model/abj_model_enc.c``. It follows the
+steps of "LDPC encoding" in the interface specification: the transport-block
+CRC, segmentation with the descriptor's C and K' (CRC24B when C > 1), filler
+encoded as 0, LDPC encoding, bit selection from k0 over Ncb with the filler
+skipped, interleaving by Qm and packing MSB first. The shift values are taken
+as V mod Z from the edge array of the code table, never from constants. The
+model solves the four core parity columns with the inverse of the core block
+over GF(2), found by elimination, and then each extension column from its
+row, so it assumes no particular shift value. It calls the CRC, k0 and
+lifting-size functions of the LDPC model, so it links with
+``abj_model_ldpc.c``.
+
+Unit testbenches call ``abj_model_enc_job_dpi`` and
+``abj_model_enc_sizes_dpi`` through ``abj_dpi_pkg``. Verilator copies a
+fixed-size output array element by element in the import's wrapper, so the
+arrays are kept small, and the model returns -1 without writing when a job
+does not fit. Verilator also emits a wrapper for every import of the package
+once a testbench uses it, so such a testbench links every C file of
+``TOP_C`` in ``dv/top/tests.mk``. The top-level model carries the codeword
+wrapper too, about 33,000 lines, which builds at -O0 under
+``VL_O0_DPI_LINES``.
+
+.. list-table:: Array sizes of the DPI imports
+   :header-rows: 1
+
+   * - Argument
+     - Bytes
+   * - payload
+     - 8,448
+   * - code table
+     - 10,144 (the BG1 table)
+   * - codeword
+     - 32,768
+
+The front-end model runs the encoder model when the entry of an LDPC_ENC job
+arrives and compares its codeword bytes with memory. It expects CB_DONE =
+NUM_CB, DESC_ERROR from the encoder's own field checks and NO_CODE_TABLE
+without a registration. DECODE_CYCLES is a performance count, so it is only
+bounded by the job's life, and the two stall counts must be 0. Entries of
+different rings are not ordered, so a job may complete before the entry of
+the CODE_LOAD whose table it took. When the registration seen by the model
+does not give the reported outcome, each pending CODE_LOAD of that base graph
+with a good header is tried as well. A job that took the table of a
+registration that was replaced before its entry arrived is still reported as
+a mismatch, as for LDPC jobs.
+
+``dv/scripts/enc_check.py``, in ``make model-check``, compares the model
+with py3gpp 0.6.0:
+
+* CRC attachment with ``nrCRCEncode``, for the transport block and every
+  code block.
+* Segmentation with ``nrCodeBlockSegmentLDPC`` where C and K' are those of
+  38.212 section 5.2.2, and with ``nrCRCEncode`` per block otherwise. py3gpp
+  marks filler bits as -1.
+* LDPC encoding with ``nrLDPCEncode`` at the smallest, a middle and the
+  largest lifting size of each set of 38.212 Table 5.3.2-1, both base graphs,
+  one and two code blocks, and every codeword against H c = 0 of the table.
+  For BG2, ``nrLDPCEncode`` takes its set index from K and not from Z, which
+  for K = 10Z <= 640 gives another set, and it then stops with an error. These
+  blocks are compared with py3gpp's encoder core given the set of Z, as
+  ``ldpc_vectors.py`` does.
+* Rate matching with Ncb = N with ``nrRateMatchLDPC``, for every rv and Qm on
+  both base graphs, with two or three code blocks and the change from E0 to
+  E1.
+* A bit selection written in the script from 38.212 section 5.4.2.1, with
+  the interleaver of section 5.4.2.2. It is checked against py3gpp where
+  Ncb = N, and it is the reference for limited Ncb (K − 2Z up to N − Z), E
+  over many laps of the buffer, k0 inside the filler and blocks with E = 0.
+* The descriptor checks and their limits, the table header, the DPI limits,
+  tables with changed shift values (against py3gpp's encoder core with the
+  same matrix), the job over memory with AXI errors, and the LDPC_ENC path of
+  the front-end model, which must also report four faults written into the
+  engine's side of the exchange.
+
+.. list-table:: ``make model-check MODEL_CHECKS=enc_check`` on commit 6b0d273
+   :header-rows: 1
+
+   * - Check
+     - Cases passed
+     - Failed
+   * - CRC attachment
+     - 743
+     - 0
+   * - Segmentation
+     - 307
+     - 0
+   * - LDPC encoding against ``nrLDPCEncode``
+     - 474
+     - 0
+   * - LDPC encoding against py3gpp's core with the set of Z
+     - 81
+     - 0
+   * - H c = 0
+     - 555
+     - 0
+   * - Rate matching against ``nrRateMatchLDPC``
+     - 240
+     - 0
+   * - Rate matching against the script's bit selection
+     - 51
+     - 0
+   * - Script's bit selection against py3gpp
+     - 687
+     - 0
+   * - Model's rate matching per block against the script
+     - 555
+     - 0
+   * - Descriptor checks, sizes, table header and DPI limits
+     - 350
+     - 0
+   * - Changed code tables
+     - 13
+     - 0
+   * - Job over memory and front-end model
+     - 21
+     - 0
+   * - Bytes past ceil(G/8) left unwritten
+     - 291
+     - 0
+
+The 291 jobs are 93 of the lifting-size sweep, 120 of rv and Qm, 16 of
+38.212 segmentation, 48 of limited Ncb and 14 edge cases. BG2 at Z = 2 is
+missing from the sweep, because K = 20 leaves no A of 8 bits or more, so no
+LDPC_ENC descriptor at that size passes its checks.
+
+We also applied eight deliberate test bugs, one at a time, to copies of
+``abj_model_enc.c`` and ran the script of commit 6b0d273 on each copy. Every
+one failed it.
+
+.. list-table:: Deliberate test bugs in copies of the encoder model
+   :header-rows: 1
+
+   * - Bug
+     - Failing checks
+   * - Filler positions not skipped
+     - 628
+   * - Interleaver rows and columns swapped
+     - 663
+   * - CRC appended LSB first
+     - 2,515
+   * - k0 computed with N in place of Ncb
+     - 86
+   * - Extension rows with the shift of the opposite sign
+     - 2,006
+   * - Pad bits of the last byte set
+     - 294
+   * - E0 given to code block E_SWITCH as well
+     - 163, then the script crashed on a write past the codeword buffer
+   * - No check of A >= 8
+     - 2
+
 Elaboration
 -----------
 
