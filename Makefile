@@ -516,7 +516,7 @@ FLOW        = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefil
 pnr: FORCE
 	@$(call syn_list,$(BLOCK))
 	$(if $(PNR_KEEP_NETLIST),@test -f $(SYN_DIR)/$(BLOCK).v,$(MAKE) --no-print-directory SYN_STAGES=1 $(SYN_DIR)/$(BLOCK).stat)
-	@mkdir -p $(PNR_DIR); rm -f $(PNR_REPORTS)/6_figures.rpt
+	@mkdir -p $(PNR_DIR); rm -f $(PNR_REPORTS)/6_figures.rpt $(PNR_REPORTS)/6_limits.rpt
 	$(FLOW) finish
 	-@$(MAKE) --no-print-directory equivalence
 	$(PYTHON) scripts/pnr_report.py $(BLOCK)

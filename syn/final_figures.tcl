@@ -43,3 +43,27 @@ close $figures
 
 # AREA
 report_design_area >> $figures_file
+
+# LIMITS PER CORNER
+# The worst pin of each limit and every pin past it. A limit that no pin carries is named with
+# none, so that scripts/pnr_report.py can tell a missing table from a limit that is not set.
+set limits_file $::env(REPORTS_DIR)/6_limits.rpt
+set limits [open $limits_file w]
+foreach kind {slew capacitance fanout} {
+  set limit [sta::max_${kind}_check_limit]
+  puts $limits "limit $kind [expr {$limit < 1e30 ? $limit : {none}}]"
+}
+close $limits
+foreach corner [sta::corners] {
+  set name [$corner name]
+  foreach part {worst violators} options {{} {-violators}} {
+    set limits [open $limits_file a]
+    puts $limits "corner $name $part"
+    close $limits
+    report_check_types -max_slew -max_capacitance -max_fanout {*}$options -corner $name \
+      -no_line_splits >> $limits_file
+  }
+}
+set limits [open $limits_file a]
+puts $limits "end"
+close $limits
