@@ -62,4 +62,3 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_GLOBAL_PLACE_TCL  = $(dir $(DESIGN_CONFIG))feedthrough.tcl
 export POST_CTS_TCL           = $(dir $(DESIGN_CONFIG))post_cts.tcl
 export POST_FINAL_REPORT_TCL  = $(dir $(DESIGN_CONFIG))final_figures.tcl
-export POST_DETAIL_ROUTE_TCL  = $(dir $(DESIGN_CONFIG))post_route.tcl
