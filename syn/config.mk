@@ -56,9 +56,18 @@ export HOLD_SLACK_MARGIN = $(ABJ_HOLD_MARGIN_$(DESIGN_NAME))
 ABJ_HOLD_MARGIN_abj_cb_ctrl   = 5
 ABJ_HOLD_MARGIN_abj_ldpc_core = 25
 
+# DESIGN REPAIR
+# syn/post_global_route.tcl repairs slew, capacitance and fanout after the last hold repair. The
+# core keeps 30% of each slew limit in hand there, more than the 85 ps by which the slew at its
+# hold-buffer inputs rose from the estimate to the extraction. The other units take the limits as
+# they are.
+export ABJ_SLEW_MARGIN = $(ABJ_SLEW_MARGIN_$(DESIGN_NAME))
+ABJ_SLEW_MARGIN_abj_ldpc_core = 30
+
 # HOOKS
 # The repair after the clock tree runs in post_cts.tcl, once the port clock follows the tree.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_GLOBAL_PLACE_TCL  = $(dir $(DESIGN_CONFIG))feedthrough.tcl
 export POST_CTS_TCL           = $(dir $(DESIGN_CONFIG))post_cts.tcl
+export POST_GLOBAL_ROUTE_TCL  = $(dir $(DESIGN_CONFIG))post_global_route.tcl
 export POST_FINAL_REPORT_TCL  = $(dir $(DESIGN_CONFIG))final_figures.tcl
