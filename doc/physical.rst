@@ -152,8 +152,8 @@ release commit ``09bef62``, in two fresh clones with ``JOBS=3`` and
      - 1.5 or less
      - ``make area``
    * - Layout of each unit
-     - every unit met every rule in one run on ``09bef62``, see Layout
-       results
+     - every unit met every rule, the slew, capacitance and fanout limits
+       included, in one run on ``fae9f26``, see Layout results
      - no violation, equivalent
      - ``make pnr-all``
 
@@ -440,7 +440,8 @@ laid out unit by unit, each unit from the same ``syn/config.mk`` and
 routes it at WC and BC, proves the routed netlist equal to the unit's RTL and
 prints the unit's figures with ``scripts/pnr_report.py``. The report fails on a
 router DRC violation, a net without wires, negative setup or hold slack at
-either corner, an equivalence result other than a proof, or a missing figure.
+either corner, a pin past its slew, capacitance or fanout limit at either
+corner, an equivalence result other than a proof, or a missing figure.
 ``make pnr-all`` lays out every unit in turn and prints all their figures.
 ``PNR_KEEP_NETLIST=1`` lays out the last netlist again after a change of the
 layout settings, and ``PNR_RESUME=1`` with it keeps the stages already made
@@ -520,16 +521,19 @@ Tcl hooks beside it.
   ahead of the flops on purpose. ``tools/README.rst`` gives the option.
 * ``syn/post_cts.tcl`` sets the port delays against the finished clock tree
   and runs the timing repair of that step in place of the flow's, see below.
-* ``syn/post_route.tcl`` removes the wires of the nets named in any
-  violation that the first detailed route left and runs the detailed router
-  again over the block, so that it routes those nets afresh. It does nothing
-  when the first run ends clean.
 * ``HOLD_SLACK_MARGIN`` is 5 ps for ``abj_cb_ctrl`` and 25 ps for
   ``abj_ldpc_core``, so that the hold repair after global routing leaves room
   for the extraction after detailed routing. The other units repair to 0 ps.
+* ``syn/post_global_route.tcl`` repairs slew, capacitance and fanout again
+  after that hold repair, because the flow's own design repair runs only
+  before it. ``abj_ldpc_core`` keeps 30% of each slew limit in hand there
+  (``ABJ_SLEW_MARGIN``), and the other units repair to the limits. Where the
+  repair takes hold slack below the unit's hold margin, hold is repaired once
+  more and the design after it (see Slew, capacitance and fanout limits).
 * ``syn/final_figures.tcl`` writes the worst setup and hold slack of each
   corner, the cell and macro counts, the nets without wires and the design
-  area into ``6_figures.rpt`` after the final extraction.
+  area into ``6_figures.rpt`` after the final extraction, and the limit
+  tables of each corner into ``6_limits.rpt``.
 
 Every unit sees the top's clock, with 50 ps of uncertainty, and the top's
 port delays given at the start of these notes. The port delays are set
@@ -579,27 +583,21 @@ made it.
 Layout results
 ~~~~~~~~~~~~~~
 
-The rows come from one ``make pnr-all`` on commit ``09bef62``, which lays out
-the seven units one after the other with the settings above. It ran in a fresh
-clone and took 70 minutes, beside a gate-level run and, for its first
-24 minutes, a CI run. Its first start stopped at once, because ``make
-pnr-all`` wrote each unit's log into ``build/`` before any step had made that
-folder, so the run was started again after ``mkdir build``. Commit ``ea248f9``
-makes the target create the folder. Every figure of every row, the reset
-columns included, equals that of the unit's earlier run of
-``make pnr BLOCK=NAME``, on ``55449e3`` for ``abj_regs``, ``abj_dispatch``,
-``abj_dma`` and ``abj_turbo_core``, on ``fef0fa6`` for ``abj_queue``, on
-``16e09aa`` for ``abj_ldpc_core`` and on ``3786cf2`` for ``abj_cb_ctrl``.
-``abj_ldpc_core`` took 20 minutes, its equivalence check of 2 minutes
-included, and ``abj_cb_ctrl`` 17 minutes, of which the equivalence check took
-4 and peaked near 8.3 GB of resident memory, by samples every minute.
+The rows come from one ``make pnr-all JOBS=4`` on commit ``fae9f26``, which
+lays out the seven units one after the other with the settings above. It took
+43 minutes on a machine shared with simulation and build jobs, at a load
+average that reached 56 on eight cores. ``abj_ldpc_core`` took 20 minutes, its
+equivalence check of about 3 minutes included, and ``abj_cb_ctrl`` 14 minutes,
+of which the equivalence check took about 5. Its memory was not sampled.
 
-``PNR_CORES`` was 4. Cells are
-standard cells after layout, without fill and tap cells, and the area is that
-of all cells but fill, macros included. Slack is the worst over all endpoints after the final
-extraction. The reset columns give the worst removal slack (at BC) and
-recovery slack (at WC) of the paths from ``rst_ni``, from the final timing
-report of each run.
+``PNR_CORES`` was 4. Cells are standard cells after layout, without fill and
+tap cells, and the area is that of all cells but fill, macros included. Slack
+is the worst over all endpoints after the final extraction. The reset columns
+give the worst removal slack (at BC) and recovery slack (at WC) of the paths
+from ``rst_ni``, from the final timing report of each run. The slew columns
+give the slew at the pin with the least slew slack of each corner, against
+the 320 ps limit unless another is named, and the capacitance columns the
+least capacitance slack. No unit has a fanout limit.
 
 .. list-table::
    :header-rows: 1
@@ -610,6 +608,8 @@ report of each run.
      - Setup WC, BC
      - Hold WC, BC
      - Reset removal, recovery
+     - Worst slew WC, BC
+     - Capacitance slack WC, BC
      - DRC
      - Equivalence
    * - ``abj_regs``
@@ -618,6 +618,8 @@ report of each run.
      - 608.9 ps, 824.4 ps
      - 16.8 ps, 2.7 ps
      - 35.3 ps, 1,434.3 ps
+     - 156.8 ps, 88.9 ps
+     - 20.9 fF, 20.8 fF
      - 0
      - equivalent
    * - ``abj_queue``
@@ -626,6 +628,8 @@ report of each run.
      - 460.8 ps, 894.0 ps
      - 16.5 ps, 6.1 ps
      - 15.7 ps, 1,201.1 ps
+     - 208.2 ps, 132.5 ps
+     - 19.2 fF, 18.9 fF
      - 0
      - equivalent
    * - ``abj_dispatch``
@@ -634,6 +638,8 @@ report of each run.
      - 633.8 ps, 802.9 ps
      - 26.1 ps, 4.3 ps
      - 14.1 ps, 1,648.6 ps
+     - 142.0 ps, 82.7 ps
+     - 37.4 fF, 35.8 fF
      - 0
      - equivalent
    * - ``abj_dma``
@@ -642,6 +648,8 @@ report of each run.
      - 567.5 ps, 788.8 ps
      - 19.2 ps, 4.0 ps
      - 18.3 ps, 1,298.4 ps
+     - 200.0 ps, 13.1 ps of 227 ps
+     - 12.8 fF, 11.1 fF
      - 0
      - equivalent
    * - ``abj_turbo_core``
@@ -650,38 +658,58 @@ report of each run.
      - 412.7 ps, 688.5 ps
      - 22.0 ps, 3.2 ps
      - 11.1 ps, 1,141.1 ps
+     - 246.4 ps, 111.4 ps
+     - 12.9 fF, 11.6 fF
      - 0
      - equivalent
    * - ``abj_ldpc_core``
-     - 293,262, 124
-     - 76,854 um², 33%
-     - 189.5 ps, 841.0 ps
-     - 48.4 ps, 1.1 ps
-     - 46.5 ps, 928.8 ps
+     - 294,131, 124
+     - 76,937 um², 33%
+     - 185.9 ps, 827.8 ps
+     - 49.3 ps, 1.5 ps
+     - 44.3 ps, 931.2 ps
+     - 279.0 ps, 240.6 ps
+     - 9.9 fF, 9.8 fF
      - 0
      - equivalent
    * - ``abj_cb_ctrl``
-     - 382,958, 0
+     - 382,959, 0
      - 47,172 um², 48%
-     - 461.6 ps, 706.9 ps
-     - 34.6 ps, 6.0 ps
-     - 37.0 ps, 852.5 ps
+     - 461.7 ps, 706.9 ps
+     - 35.4 ps, 6.0 ps
+     - 36.5 ps, 851.2 ps
+     - 271.5 ps, 209.5 ps
+     - 11.1 fF, 10.4 fF
      - 0
      - equivalent
 
-Every unit met every rule in its run: every net is routed, the router leaves
-no DRC violation, no setup or hold slack is negative at WC or BC, and the
-routed netlist is proven equal to the RTL with the macros as black boxes. The
-hold margin at BC is thin in every unit, 1.1 to 6.1 ps. The final reports
-also count the pins past the slew, capacitance and fanout limits, which
-``make pnr`` does not check and the release rule does not name. Every unit
-has none, except ``abj_ldpc_core`` with 20 pins past the 320 ps slew limit
-(worst slack -237.2 ps), all at hold-buffer inputs (see LDPC core hold
-margin). Against its run on
-``a3df16b``, ``abj_cb_ctrl`` grew by 3,727 cells and 271 um², its WC setup
-slack rose from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to
-6.0 ps, and its first detailed route ended with no violation, so
-``syn/post_route.tcl`` had nothing to do.
+Every unit met every rule in the run: every net is routed, the router leaves
+no DRC violation, no setup or hold slack is negative at WC or BC, no pin is
+past its slew, capacitance or fanout limit at WC or BC, and the routed
+netlist is proven equal to the RTL with the macros as black boxes. The hold
+margin at BC is thin in every unit, 1.5 to 6.1 ps.
+
+Against the release run of ``make pnr-all`` on ``09bef62``, which took
+70 minutes in a fresh clone beside a gate-level run and a CI run:
+
+* ``abj_regs``, ``abj_queue``, ``abj_dispatch``, ``abj_dma`` and
+  ``abj_turbo_core`` have the same figures, the reset columns included. In
+  none of them did the design repair after the hold repair find a pin past a
+  limit on the estimate, and it changed nothing.
+* ``abj_ldpc_core`` no longer has the 20 hold-buffer inputs past the 320 ps
+  slew limit (worst 557 ps, slack -237.2 ps), which ``make pnr`` did not
+  check then. It has 869 cells and 83 um² more, and its setup slack fell
+  from 189.5 ps and 841.0 ps, its WC hold slack rose from 48.4 ps, its BC
+  hold slack from 1.1 ps, and its removal and recovery slack moved from
+  46.5 ps and 928.8 ps. Its row equals that of
+  ``make pnr BLOCK=abj_ldpc_core`` on the same commit (see Slew, capacitance
+  and fanout limits).
+* ``abj_cb_ctrl`` has one cell more, WC setup slack 461.7 ps against
+  461.6 ps, WC hold slack 35.4 ps against 34.6 ps, and removal and recovery
+  slack 36.5 ps and 851.2 ps against 37.0 ps and 852.5 ps. Its BC figures
+  are the same. The design repair after the hold repair changed nothing in
+  it, and neither its RTL nor a setting of its own changed between the two
+  commits. We did not look for the cause of the difference.
 
 * ``abj_cb_ctrl`` and ``abj_ldpc_core`` keep a hold margin in their last
   repair (5 ps and 25 ps). In ``make pnr`` runs on an earlier commit of the
@@ -701,6 +729,80 @@ slack rose from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to
   ``make pnr BLOCK=abj_turbo_core`` missed hold at BC by 10.9 ps at 318 output ports, because
   the port clock was set from placement parasitics and arrived 18.6 ps late
   against the extracted tree.
+
+Slew, capacitance and fanout limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ASAP7 standard-cell libraries limit the slew at every pin to 320 ps and
+the load of every output pin to a capacitance of its own, and the macro
+libraries limit the slew at macro inputs to 227 ps. Neither the libraries nor
+``syn/abj.sdc`` set a fanout limit. The delay at a pin past one of these
+limits is taken from outside the library's tables, so ``make pnr`` fails on
+such a pin at either corner, as it does on negative slack.
+
+After the final extraction ``syn/final_figures.tcl`` writes ``6_limits.rpt``.
+For each corner it holds the worst pin of every limit and every pin past a
+limit, as the timer reports them for that corner, and one line per kind of
+limit that gives the limit at its worst pin, or ``none`` where no pin
+carries that kind. ``scripts/pnr_report.py`` reads every line of the file and
+fails the unit on any of these:
+
+* a pin past a limit at WC or BC, or a worst pin with negative slack,
+* a missing corner, a missing worst pin of a limit that is set, a table of a
+  limit named ``none``, a line that it cannot read, or a file without its
+  closing line, and
+* a missing file.
+
+Its report line gives, for each corner and limit, the pins past the limit and
+the worst slack. The fanout check reads ``no limit`` in every unit, and it can
+fail only once a limit is set. We edited the report of a finished
+``abj_regs`` run by hand eight times, one fault at a time, and restored it
+after each (the closing line cut off, the BC tables removed, a pin past the
+slew limit added, a worst pin with negative slack and no pin listed past the
+limit, a worst pin removed, a fanout limit without its tables, a line of
+another form, the file deleted). ``scripts/pnr_report.py`` failed on each.
+
+The flow repairs slew, capacitance and fanout after global routing, and then
+repairs setup and hold. Nothing repaired the design after that hold repair,
+and in ``abj_ldpc_core`` the inputs of some of its hold buffers ended past the
+slew limit: 20 pins after extraction in the release run, the worst at 557 ps.
+``syn/post_global_route.tcl`` therefore runs the design repair again after the
+hold repair, on the same estimate. For the core it keeps 30% of each limit in
+hand, because the slew at such pins moved by -77 to +85 ps from the estimate
+to the extraction in the runs of ``b74d864`` and ``16e09aa``, and 30% of
+320 ps is 96 ps. Where the repair takes hold slack below the unit's hold
+margin, hold is repaired again and the design once more after it. The new
+cells are then legalized and their nets routed again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step of ``make pnr BLOCK=abj_ldpc_core`` on ``fae9f26``
+     - Figures
+   * - End of global routing, estimate
+     - 25 hold-buffer inputs past the slew limit, the worst at 496.9 ps
+       (``hold112082/A``), hold at BC +23.4 ps
+   * - Design repair with 30% in hand
+     - 238 slew violations against the limits less 30%, 212 cells resized
+       and 42 buffers inserted
+   * - Hold repair to 25 ps
+     - 20 endpoints below 25 ps at its start, the worst at +15.4 ps, 821
+       hold buffers inserted and 513 cells resized
+   * - Second design repair
+     - 29 slew violations, 28 cells resized and 6 buffers inserted. No pin
+       past a limit on the estimate, hold at BC +24.1 ps
+   * - Final report, extracted
+     - no pin past a limit at WC or BC. Worst slew 279.0 ps at WC
+       (``hold112336/A``, 41.0 ps in hand) and 240.6 ps at BC, worst
+       capacitance slack 9.9 fF and 9.8 fF. Setup 185.9 ps and 827.8 ps,
+       hold 49.3 ps and 1.5 ps at WC and BC, 0 DRC, equivalent
+
+The hook took 8 s of the run, and the run as a whole 10.5 minutes, its
+synthesis and equivalence check included, with ``JOBS=4``. The core grew by
+869 cells, the buffers that the hook inserted, to 294,131, and by 83 um² to
+76,937 um², against its release run. Its worst BC hold path is the one of
+that run, from ``u_cn.gen_lane[46].u_lane.post_q[2]`` to ``q_o[2]``, at
++1.5 ps against +1.1 ps.
 
 LDPC core floorplan
 ~~~~~~~~~~~~~~~~~~~
@@ -730,12 +832,12 @@ through a channel that opens onto the logic region, and reaches it vertically.
 Global routing still ends with some overflow along the band edges (2,704
 tracks in the last two runs), so for this unit it hands its guides on with
 the overflow left (``GLOBAL_ROUTE_ARGS`` in ``syn/config.mk``), and the
-detailed router clears it. If the detailed router ends with a violation, ``syn/post_route.tcl``
-removes the wires of the nets involved and runs the detailed router again
-over the block. It was added after one run ended with a short between two port
-wires, and every run since has ended clean, so it has not yet had a violation
-to work on. The last hold repair of the unit, after global routing, keeps
-25 ps of margin (see LDPC core hold margin).
+detailed router clears it. From commit ``ae6205a`` a hook removed the wires of
+the nets in any violation that the detailed router left and routed them
+again. It was added after one run ended with a short between two port wires,
+no run since gave it a violation to work on, and commit ``a34070d`` removed
+it. The last hold repair of the unit, after global routing, keeps 25 ps of
+margin (see LDPC core hold margin).
 
 These floorplans were run with ``make pnr BLOCK=abj_ldpc_core``:
 
@@ -906,9 +1008,10 @@ The hold buffers are not what moves:
   cells.
 * None was resized by a later step. Power recovery after the repair is
   off (``RECOVER_POWER`` is not set and the flow's default is 0), the
-  detailed router does not resize cells, and ``syn/post_route.tcl`` had no
-  violation to work on in either run. The only hold buffer whose cell both
-  reports print (``hold79817`` on ``rst_ni``) stays a ``BUFx2``.
+  detailed router does not resize cells, and the second detailed route of
+  the settings of that time had no violation to work on in either run. The
+  only hold buffer whose cell both reports print (``hold79817`` on
+  ``rst_ni``) stays a ``BUFx2``.
 * Their nets are routed differently from the estimate. The input slew of the
   hold buffers listed over the slew limit at both steps moves by -77 to
   +85 ps. No hold buffer sits on either worst path, so their wire delay does
@@ -920,8 +1023,9 @@ The hold buffers are not what moves:
 
 Both runs also end with 23 and 20 hold-buffer inputs over the 320 ps slew
 limit after extraction (29 and 25 at the end of global routing).
-``scripts/pnr_report.py`` does not check slew, so ``make pnr`` passes with
-them.
+``scripts/pnr_report.py`` did not check slew at the time, so ``make pnr``
+passed with them. The design repair after the hold repair now clears them
+(see Slew, capacitance and fanout limits).
 
 The cause is therefore not settled, although the stored reports point to the
 clock tree. Two reports would decide it, and both can be made from the result
@@ -935,12 +1039,13 @@ files of one run without a new layout:
   shows whether every large loss lies between the two halves of the tree.
 
 Neither was made. The setting we would try next, also not run, is a hold
-repair on the extracted parasitics after detailed routing in
-``syn/post_route.tcl``, with a small margin, followed by legalization and a
-detailed route of the changed nets. Only that repair sees the routed clock,
+repair on the extracted parasitics in a hook after detailed routing, with a
+small margin, followed by legalization and a detailed route of the changed
+nets. Only that repair sees the routed clock,
 so it would buffer the paths between the two halves that the estimate shows
-as safe. Until then the 25 ps margin covers the core by 1.1 ps, and any
-change that moves the clock tree can break it.
+as safe. Until then the 25 ps margin covers the core by 1.5 ps (1.1 ps
+before the design repair after the hold repair was added), and any change
+that moves the clock tree can break it.
 
 The floorplan, placement and clock tree reports of the two runs are the same
 file for file, and so is the congestion report of global routing. Global
