@@ -85,8 +85,8 @@ a list of names in quotes.
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit 09bef62) | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from full sweeps of the LDPC and turbo scripts that `make accuracy` ran before commit 5019a28 merged them into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +6.4 ps, and every unit met setup and hold at WC and BC after routing, both on commit 09bef62 | `make synth`, `make pnr-all` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units in one run on commit 09bef62, `abj_ldpc_core` with its 124 macros included (hold at BC +1.1 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps in `make pnr BLOCK=abj_ldpc_core` on commit b74d864) | `make pnr-all` |
+| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +6.4 ps on commit 09bef62, and every unit met setup and hold at WC and BC after routing on commit fae9f26 | `make synth`, `make pnr-all` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units in one run on commit fae9f26, with no pin past its slew, capacitance or fanout limit at WC or BC, `abj_ldpc_core` with its 124 macros included (hold at BC +1.5 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps in `make pnr BLOCK=abj_ldpc_core` on commit b74d864) | `make pnr-all` |
 | Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops, and both jobs from a random two-state start, on the netlist of commit 09bef62, every completion at the cycle of the RTL run | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.6 % of branches (1,989 of 2,018), 191 of 191 cover points hit, on commit 09bef62 in `.ci/run` | `make coverage` |
 
@@ -127,13 +127,14 @@ Three things went wrong on the way, and none changed the commit:
 * CI took 55 minutes, past the half-hour aim, on a machine shared with the
   gate-level and layout runs.
 
-The commits after 09bef62 change no RTL, constraint or layout setting. They
-add the `top_probe_*` tests, bound every completion entry of
-`top_index_wrap` by its job, give each `top_soak` seed its own job pool,
-prove the HARQ held-request rule with any number of reads open and the LDPC
-write-buffer drain under the scheduler's own arbitration (`make formal`, now
-25 tasks, all of which passed in one `make -j3 formal` on commit c5c6dbc),
-and change documents.
+The commits after 09bef62 change no RTL or constraint, and a34070d and
+fae9f26 change the layout settings (below). The others add the
+`top_probe_*` tests, bound every completion entry of `top_index_wrap` by
+its job, give each `top_soak` seed its own job pool, prove the HARQ
+held-request rule with any number of reads open and the LDPC write-buffer
+drain under the scheduler's own arbitration (`make formal`, now 25 tasks,
+all of which passed in one `make -j3 formal` on commit c5c6dbc), and change
+documents.
 
 `.ci/run` on commit bef8682, after the release, in a fresh clone with only
 that job on the machine, took 3,770 s and failed in two steps. Lint,
@@ -148,6 +149,17 @@ the machine after that CI run, passed `top_ldpc_stop_next` in 1,066 s, all
 110 stop cases passing, so CI has not passed on one commit after the
 release.
 
+The layout of release 1.0 left 20 hold-buffer inputs of `abj_ldpc_core`
+past the 320 ps slew limit, the worst at 557 ps, which `make pnr` did not
+check. Since commit 90cac28 `make pnr` fails on any pin past its slew,
+capacitance or fanout limit at WC or BC. Commit fae9f26 repairs the design
+again after the last hold repair, and commit a34070d removes a second
+detailed route that no run had needed. `make pnr-all JOBS=4` on fae9f26
+routed all seven units with no DRC violation, no negative setup or hold
+slack and no pin past a limit at WC or BC, each equal to its RTL, in
+43 minutes (`doc/physical.rst`, Layout results). CI was not run on that
+commit.
+
 ## Known issues
 
 Each entry is a limit of this build with its reason. None is a data
@@ -159,12 +171,14 @@ corruption or a hang.
   of the units, are therefore covered only by the port delays of
   `syn/abj.sdc` and the 50 ps of clock uncertainty. Inside every unit the
   removal and recovery checks of the reset are made at every flop. Hold
-  margins at BC after routing by `make pnr` are thin, 1.1 to 6.1 ps
-  (`doc/physical.rst`). In `abj_ldpc_core` the worst BC hold path after
-  routing (+1.1 ps with the 25 ps margin, `make pnr BLOCK=abj_ldpc_core` on
-  commit 16e09aa, and -5.5 ps with 10 ps on commit b74d864) has no hold
-  buffer in either run, and it stood at or above the worst slack at the end
-  of global routing (+23.4 ps and +9.8 ps on the estimate). Its two flops
+  margins at BC after routing by `make pnr` are thin, 1.5 to 6.1 ps
+  (`make pnr-all` on commit fae9f26, `doc/physical.rst`). In `abj_ldpc_core`
+  the worst BC hold path after routing (+1.1 ps with the 25 ps margin in
+  `make pnr BLOCK=abj_ldpc_core` on commit 16e09aa, and -5.5 ps with 10 ps on
+  commit b74d864) has no hold buffer in either run, and it stood at or above
+  the worst slack at the end of global routing (+23.4 ps and +9.8 ps on the
+  estimate). On commit fae9f26 the same path as on 16e09aa ends worst, at
+  +1.5 ps, again without a hold buffer. Its two flops
   hang under the two halves of the clock tree, and in the stored reports of
   those runs the top two levels of the launching half lose about 26 ps more
   delay than those of the capturing half when the estimate gives way to
@@ -174,12 +188,6 @@ corruption or a hang.
   is not known, because no stored report times the same path at both steps.
   A hold repair on the extracted parasitics after detailed routing is the
   next setting to try (not run).
-* `abj_ldpc_core` ends its layout with 20 hold-buffer inputs past the
-  320 ps slew limit of the flow, the worst at 557 ps (`make pnr-all` on
-  commit 09bef62, `doc/physical.rst`, Layout results). The release rule
-  names routing, DRC, setup and hold only, and `make pnr` does not check
-  slew. The delays at those pins are taken at slews past that limit. Every
-  other unit has no pin past its slew, capacitance or fanout limit.
 * In `make pnr BLOCK=abj_ldpc_core` global routing is left with 2,704
   tracks of overflow along the edges of the macro bands when it stops, in
   the 18th of its 30 rounds, and hands it to the detailed router, which
