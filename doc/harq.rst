@@ -211,6 +211,9 @@ than Verilator):
      - 1,108
      - 16.8
 
+A column of 9 or 10 write beats every 14.9 to 16.8 cycles is a write-back of
+about 0.6 beats per cycle at this latency.
+
 The throughput requirement of the specification is that the decoder never
 waits for the loader at two iterations, E = Ncb and 100 cycles of latency.
 Rate recovery takes about 900 cycles for such a block (792 beats and its

@@ -571,8 +571,9 @@ window. Every unit meets both, by 11.1 ps or more for removal (see Layout
 results). These checks rest on the top's part of the path. The
 synchronizer must release the reset inside that window at every unit, as every
 signal between units must meet its port delays. The top is not laid out whole,
-so that path, like the skew between the units' clock trees, is covered only by
-the port delays and the 50 ps of clock uncertainty. An earlier constraint set
+so that path, like the path from the table read share into the units and the
+skew between the units' clock trees, is covered only by the port delays and
+the 50 ps of clock uncertainty. An earlier constraint set
 left the removal check out (``set_false_path -hold -from rst_ni``), and no unit
 made it.
 
@@ -676,8 +677,9 @@ hold margin at BC is thin in every unit, 1.1 to 6.1 ps. The final reports
 also count the pins past the slew, capacitance and fanout limits, which
 ``make pnr`` does not check and the release rule does not name. Every unit
 has none, except ``abj_ldpc_core`` with 20 pins past the 320 ps slew limit
-(worst slack -237.2 ps), all at hold-buffer inputs (see LDPC core hold
-margin). Against its run on
+(worst slack -237.2 ps, a slew of 557 ps), all at hold-buffer inputs (see
+LDPC core hold margin). The delays at those pins are taken at slews past that
+limit. Against its run on
 ``a3df16b``, ``abj_cb_ctrl`` grew by 3,727 cells and 271 um², its WC setup
 slack rose from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to
 6.0 ps, and its first detailed route ended with no violation, so

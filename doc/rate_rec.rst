@@ -335,6 +335,10 @@ held cycles and is full after the third, so ``llr_ready_o`` is low for one
 cycle, which is the input cycle the block loses. Letting two streams spill
 in one cycle should remove this stall, which we have not tried.
 
+At the top level the decoder did not wait for the loader at Z = 2, 16 and 36
+(``top_ldpc_loader_small_z``). Z = 4, the slowest block of the unit test, is
+not run at the top level.
+
 The LOADER_WAIT count of the code-block control (``doc/cb_ctrl.rst``) stays
 at 0 after the first block, for two jobs of three or four back-to-back
 blocks, two iterations and 100 cycles of read latency, in each of these blocks:

@@ -151,8 +151,8 @@ relative to state 0 that the tests reach.
      - 574
      - 313
 
-The top bit of the modular compare and the top bit of the NII field are
-therefore never exercised by the tests. ``turbo_siso_saturated`` aims at
+The top bit of the modular compare (bit 11) and the top bit of the NII field
+(bit 10) are therefore never exercised by the tests. ``turbo_siso_saturated`` aims at
 these bits. Every input is ±31 and scaling is off, once with the signs of a
 codeword, which drives La to ±127, and once with random signs. A candidate
 difference then stays below 574 + 189 = 763, short of 2^10, and an NII field
