@@ -76,7 +76,7 @@ past two laps of the circular buffer, where the specification gives none, so
 it judges the decoded data and the loader's lead over the decoder and prints
 LOADER_WAIT with the LLR beats read per input beat. Past two laps the engine
 read every input beat Qm times at Qm 2 and 8, and the decoder then waited for
-the loader at two iterations (``README.md``, Known issues).
+the loader at two iterations (``doc/cb_ctrl.rst``, Loader wait).
 
 ``top_soak`` runs a long mixed stream on each seed. LDPC transport blocks,
 HARQ processes, turbo blocks, code loads and failing descriptors go over the
@@ -236,6 +236,79 @@ are the tasks of ``abj_ldpc_drain``, which have no concurrent form yet. Each
 task has 600 s of wall time (``FORMAL_TIMEOUT`` in the Makefile). Tasks named
 in ``formal/known_issues.list`` still run, and their failures are listed
 apart.
+
+Release runs
+------------
+
+Release 1.0 is the build of commit ``09bef62``, tagged ``v1.0``. Every
+release check below ran on that commit, each in a fresh clone of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Run by
+   * - CI, all seven steps
+     - passed in 3,308 s on eight cores, with an empty ``HOME`` and
+       ``JOBS=8``, beside a gate-level run: lint and elaboration clean on 13
+       file lists, the model checks, 482 test runs passed and 0 failed (the
+       two runs of ``rate_rec_rate_small`` failed as a listed known issue),
+       line and branch coverage as in ``README.md`` (Measured results),
+       ``make formal`` 21 of 21 tasks, and the mutants 29 killed and 1 waived
+       of 30
+     - ``.ci/run``
+   * - Synthesis of the whole top
+     - layout estimate +6.4 ps at WC, 127,601 um² of cells and 128 macros,
+       988,544 macro bits
+     - ``make synth``
+   * - Layout of every unit
+     - all seven units routed with no router DRC violation, no negative setup
+       or hold slack at WC or BC, and each routed netlist equal to its RTL
+       (``doc/physical.rst``, Layout results)
+     - ``make pnr-all``
+   * - Synthesized top in the simulator
+     - ``gate_reset``, ``gate_ldpc_single_cb`` and ``gate_turbo_k40_k6144``
+       from unknown flops and ``gate_ldpc_single_cb_2state`` and
+       ``gate_turbo_k40_k6144_2state`` from a random two-state start passed,
+       every completion at the cycle of the RTL run (``doc/physical.rst``,
+       Gate level)
+     - ``make gate``
+
+Three things went wrong on the way, and none changed the commit:
+
+* The first CI run on ``09bef62`` was stopped after 138 passing runs, when
+  three Verilator runs (``top_ring_wrap_full`` seed 2, ``top_arbitration``
+  seeds 1 and 2) hit their 900 s wall-clock limit at a load average near 23.
+  We take the cause to be the machine's scheduler, which then shared the
+  cores equally between groups of processes, so the CI job got a small share
+  beside other work. The second run, made after that sharing was turned off,
+  is the one in the table.
+* ``make pnr-all`` stopped at once in a fresh clone, because it wrote its
+  logs into a ``build/`` folder that did not exist yet. It ran after
+  ``mkdir build``, and commit ``ea248f9`` makes the target create the folder.
+* CI took 55 minutes, past the half-hour aim, on a machine shared with the
+  gate-level and layout runs.
+
+The commits after ``09bef62`` change no RTL, constraint or layout setting.
+They add the ``top_probe_*`` tests, bound every completion entry of
+``top_index_wrap`` by its job, give each ``top_soak`` seed its own job pool,
+prove the HARQ held-request rule with any number of reads open and the LDPC
+write-buffer drain under the scheduler's own arbitration (``make formal``,
+now 25 tasks, all of which passed in one ``make -j3 formal`` on commit
+``c5c6dbc``), and change documents.
+
+``.ci/run`` on commit ``bef8682``, after the release, in a fresh clone with
+only that job on the machine, took 3,770 s and failed in two steps. Lint,
+elaboration, the model checks, ``make formal`` (25 of 25 tasks) and the
+mutants (29 killed, 1 waived) passed, and 501 test runs passed. The Verilator
+run of ``top_ldpc_stop_next`` hit its 1,800 s wall-clock limit, which failed
+the test step, and the coverage step failed for want of that run's data
+(99.2 % of lines, 98.6 % of branches and 191 of 191 cover points without it).
+In the release CI the same run had taken 1,585 s. Commit ``4923f5f`` gave it
+3,600 s. The same Verilator model of ``bef8682``, run alone on the machine
+after that CI run, passed ``top_ldpc_stop_next`` in 1,066 s, all 110 stop
+cases passing. CI has therefore not passed on any commit after the release.
 
 CI time
 -------
