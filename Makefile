@@ -15,15 +15,29 @@ all: ci
 # start first and the short checks fill the cores around them. -k keeps every step going after a
 # failure, so that one CI log shows them all.
 .PHONY: ci-steps
-ci:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget ci-steps
+CI_STEPS ?= model-check test lint elab mutants coverage formal
+CI_TIMES := build/ci-times
 
-ci-steps: model-check test lint elab mutants coverage formal
+ci:
+	@rm -rf $(CI_TIMES); mkdir -p $(CI_TIMES); date +%s > $(CI_TIMES)/ci.start
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget ci-steps CI_TIMING=1
+
+ci-steps: $(CI_STEPS)
 	@echo "ci: every step passed"
+
+# STEP TIMES
+# In make ci each step gets a start stamp as its first prerequisite, which make reaches just before
+# the step's own jobs, and writes its end stamp when its recipe exits, pass or fail. A step whose
+# recipe never ran (a prerequisite failed) has no end stamp.
+ci_start = $(if $(CI_TIMING),$(CI_TIMES)/$(1).start)
+ci_end   = $(if $(CI_TIMING),trap 'date +%s > $(CI_TIMES)/$@.end' EXIT;)
+
+$(CI_TIMES)/%.start: FORCE
+	@date +%s > $@
 
 # The Python models build their C libraries on first import. One import ahead of the parallel
 # users keeps two of them from writing the same library at once.
-model-check: build/model-libs.done
+model-check: $(call ci_start,model-check) build/model-libs.done
 
 build/model-libs.done: FORCE
 	@mkdir -p $(@D); \
@@ -32,8 +46,8 @@ build/model-libs.done: FORCE
 	touch $@
 
 # LINT
-lint: $(TOPS:%=build/lint/%.verilator) $(TOPS:%=build/lint/%.slang)
-	@$(if $(SHIPPED),echo "lint clean: $(TOPS)",echo "no shipped file list in rtl/" >&2; exit 1)
+lint: $(call ci_start,lint) $(TOPS:%=build/lint/%.verilator) $(TOPS:%=build/lint/%.slang)
+	@$(ci_end) $(if $(SHIPPED),echo "lint clean: $(TOPS)",echo "no shipped file list in rtl/" >&2; exit 1)
 
 build/lint/%.verilator: FORCE
 	@mkdir -p $(@D)
@@ -44,8 +58,8 @@ build/lint/%.slang: FORCE
 	slang -q -Werror --top $* -f $(call list_of,$*)
 
 # ELABORATION CHECK
-elab: $(TOPS:%=build/elab/%)
-	@$(if $(SHIPPED),echo "elaboration clean: $(TOPS)",echo "no shipped file list in rtl/" >&2; exit 1)
+elab: $(call ci_start,elab) $(TOPS:%=build/elab/%)
+	@$(ci_end) $(if $(SHIPPED),echo "elaboration clean: $(TOPS)",echo "no shipped file list in rtl/" >&2; exit 1)
 
 build/elab/%: ELAB_TOP = $*
 build/elab/%: ELAB_FILES = $(call list_of,$*)
@@ -60,7 +74,7 @@ MODEL_CHECKS := ldpc_check_rr ldpc_check_decode ldpc_check_job ldpc_check_harq l
                 turbo_check_decode
 
 model-check:
-	@mkdir -p build; status=0; \
+	@$(ci_end) mkdir -p build; status=0; \
 	for check in $(MODEL_CHECKS); do \
 	  $(PYTHON) dv/scripts/$$check.py || { echo "FAIL $$check"; status=1; }; \
 	done; \
@@ -239,9 +253,9 @@ $(DPI_OBJECTS)/%.o: FORCE
 # SUMMARY
 # A test in the known-issues list still runs. Its failures are listed and kept out of the count.
 # The model builds come first in the list, so that make starts them before the runs.
-test: $(if $(filter verilator,$(SIMS)),$(MODEL_KEYS:%=$(VL_MODELS)/%/build.done)) $(RUNS)
-	@$(if $(TESTS),,echo "no test is registered in dv/*/tests.mk" >&2; exit 1)
-	@known=""; \
+test: $(call ci_start,test) $(if $(filter verilator,$(SIMS)),$(MODEL_KEYS:%=$(VL_MODELS)/%/build.done)) $(RUNS)
+	@$(ci_end) $(if $(TESTS),,echo "no test is registered in dv/*/tests.mk" >&2; exit 1;) \
+	known=""; \
 	if [ -f $(KNOWN_ISSUES) ]; then \
 	  bad=$$(grep -Env '^[[:space:]]*(#.*)?$$|^[A-Za-z0-9_]+[[:space:]]+#[[:space:]]*[^[:space:]]' $(KNOWN_ISSUES)); \
 	  if [ -n "$$bad" ]; then echo "$(KNOWN_ISSUES): each line must be a test name and a reason after '#':" >&2; \
@@ -275,9 +289,9 @@ $(foreach row,$(MUTANT_ROWS),$(eval MUTANT_TEST_$(firstword $(subst :, ,$(row)))
 $(MUTANT_DIR)/%.result: $(TEST_DIR)/prep/$$(MUTANT_TEST_$$*).done FORCE
 	@$(PYTHON) scripts/mutants.py run-one --sim $(SIM_TAG) --test-dir $(TEST_DIR) --timeout $(MUTANT_TIMEOUT) $*
 
-mutants: $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$(firstword $(subst :, ,$(row))).result \
+mutants: $(call ci_start,mutants) $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$(firstword $(subst :, ,$(row))).result \
            $(TEST_DIR)/$(SIM_TAG)/$(lastword $(subst :, ,$(row)))/1.result)
-	@$(PYTHON) scripts/mutants.py report --sim $(SIM_TAG) --test-dir $(TEST_DIR) $(MUTANT_IDS)
+	@$(ci_end) $(PYTHON) scripts/mutants.py report --sim $(SIM_TAG) --test-dir $(TEST_DIR) $(MUTANT_IDS)
 
 # COVERAGE
 # The Verilator runs of make test are the data. A run of any SIMS setting is taken, so that
@@ -287,9 +301,9 @@ COV_MIN        := 90
 COV_EXCLUSIONS := dv/coverage_exclusions.list
 VL_RUNS        := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(TEST_DIR)/verilator/$(t)/$(s).result))
 
-coverage: $(MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
-	@mkdir -p $(COV_DIR)
-	@$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclusions $(COV_EXCLUSIONS) --known $(KNOWN_ISSUES) \
+coverage: $(call ci_start,coverage) $(MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
+	@$(ci_end) mkdir -p $(COV_DIR); \
+	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclusions $(COV_EXCLUSIONS) --known $(KNOWN_ISSUES) \
 	  --sources $(SHIPPED) --out $(COV_DIR) $(VL_RUNS)
 
 # FORMAL
@@ -312,10 +326,10 @@ $(FORMAL_DIR)/%.proof: FORCE
 	elif [ $$r = PASS ] && [ $$rc != 0 ]; then r=ERROR; fi; \
 	echo $$r > $@; echo "$$r $$name $$task ($$(( $$(date +%s) - start )) s, $(FORMAL_DIR)/$*.log)"
 
-formal: $(FORMAL_RUNS:=.proof)
-	@$(if $(FORMAL_RUNS),,echo "no task in formal/*.sby" >&2; exit 1)
-	@$(if $(strip $(FORMAL_UNNAMED)),echo "no [tasks] section in $(FORMAL_UNNAMED)" >&2; exit 1)
-	@known=""; \
+formal: $(call ci_start,formal) $(FORMAL_RUNS:=.proof)
+	@$(ci_end) $(if $(FORMAL_RUNS),,echo "no task in formal/*.sby" >&2; exit 1;) \
+	$(if $(strip $(FORMAL_UNNAMED)),echo "no [tasks] section in $(FORMAL_UNNAMED)" >&2; exit 1;) \
+	known=""; \
 	if [ -f $(FORMAL_KNOWN) ]; then \
 	  bad=$$(grep -Env '^[[:space:]]*(#.*)?$$|^[A-Za-z0-9_]+[[:space:]]+#[[:space:]]*[^[:space:]]' $(FORMAL_KNOWN)); \
 	  if [ -n "$$bad" ]; then echo "$(FORMAL_KNOWN): each line must be NAME_TASK and a reason after '#':" >&2; \
@@ -323,7 +337,7 @@ formal: $(FORMAL_RUNS:=.proof)
 	  known=$$(sed -n 's/^\([A-Za-z0-9_]*\)[[:space:]]*#.*/\1/p' $(FORMAL_KNOWN)); \
 	fi; \
 	pass=0; fail=0; kfail=0; \
-	for r in $^; do \
+	for r in $(filter %.proof,$^); do \
 	  res=$$(cat $$r 2>/dev/null || echo MISSING); id=$$(basename $$r .proof | tr - _); \
 	  case " $$(echo $$known) " in *" $$id "*) listed=1;; *) listed=0;; esac; \
 	  if [ "$$res" = PASS ]; then pass=$$((pass + 1)); \

@@ -8,6 +8,14 @@ runs ``make ci``, which holds ``lint``, ``model-check``, ``test``, ``elab``,
 failed, and the run fails if any step failed. Which tool carries out each
 step is listed in ``tools/README.rst``.
 
+``make ci`` writes into ``build/ci-times`` the time at which make reaches each
+step (a stamp target listed as the step's first prerequisite) and the time at
+which the step's recipe ends, also on a failure. ``.ci/run`` prints both
+after the run, with the wall time of each step between them. The steps share
+one job pool, so their times overlap. A step whose recipe did not run, because
+a prerequisite failed, is printed without an end. ``CI_STEPS`` picks some of
+the steps for a trial of the flow (``make ci CI_STEPS="lint elab"``).
+
 Lint
 ----
 

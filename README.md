@@ -164,8 +164,8 @@ under Verilator, the elaboration check of the synthesis tool, the mutant
 run, line, branch and cover-point coverage from the Verilator runs of the
 tests, and the formal proofs, all in one job pool. The test step prints a
 line `N passed, N failed`. `.ci/run` installs what the checks need and calls
-`make ci` with all seven steps. The targets outside CI are `make synth`,
-`make area`, `make area-units`, `make gate` (the synthesized top in the
+`make ci` with all seven steps, and prints the wall time of each step. The
+targets outside CI are `make synth`, `make area`, `make area-units`, `make gate` (the synthesized top in the
 simulator), `make pnr BLOCK=NAME`, `make pnr-all`, `make accuracy` and
 `make turbo-clique` (also run by the model checks).
 Which tool carries out each step, with its version, is in
