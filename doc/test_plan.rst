@@ -359,13 +359,17 @@ set-up of the test.
        and has another lifting size, Qm and E (and BG2 in two of its three
        shapes). It must match the model in every byte, and a case without its
        completions within 150,000 cycles counts as a hang. Each case line of the log gives the cycle at
-       which the stop landed, measured from the first read of the block
+       which the stop landed, measured from the first read of the block.
+       Each test runs its 110 stop lines in four shards, one a seed. Seed k
+       runs the lines whose index is k − 1 modulo 4, and every seed runs the
+       two unstopped lines, which give the timeouts and early aborts their
+       reference
    * - ``top_ldpc_abort_small_z``
      - Six jobs at Z = 4 to 8 on ring 0 (several code blocks, HARQ first
        transmissions and one combining retransmission, two iterations),
        repeated with ring 0 aborted 0 to 19,782 cycles after its doorbell in
-       steps of 314 (even steps in seed 1, odd ones in seed 2), and a clean
-       job on ring 1 announced with each abort.
+       steps of 314 (step k in seed k mod 4 + 1, 16 steps a seed), and a
+       clean job on ring 1 announced with each abort.
        Ring-0 jobs end OK, checked against the model, or ABORTED.
        Q_STATUS.ABORTING must clear within 20,000 cycles, FATAL must stay 0,
        and at least one job must end ABORTED

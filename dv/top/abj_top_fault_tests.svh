@@ -407,6 +407,7 @@
 
   // STOPS NEAR THE START OF A CODE BLOCK
   typedef struct {
+    int    index;   // line of the stop list, from 0
     string a;
     string b;
     int    ring;    // ring of job B
@@ -454,10 +455,12 @@
     stop_case_t c;
     string a, b, means;
     int ring, block, moment;
+    int index = 0;
     void'($value$plusargs("stops=%s", file));
     fd = $fopen({case_dir, "/", file}, "r");
     if (fd == 0) $fatal(1, "FAIL %s: cannot open %s/%s", test_name, case_dir, file);
     while ($fscanf(fd, "%s %s %d %s %d %d", a, b, ring, means, block, moment) == 6) begin
+      c.index = index++;
       c.a = a;
       c.b = b;
       c.ring = ring;
@@ -468,6 +471,26 @@
     end
     $fclose(fd);
     if (stop_cases.size() == 0) $fatal(1, "FAIL %s: no stop in %s/%s", test_name, case_dir, file);
+  endtask
+
+  // Shard K of N (+stop_shard, +stop_shards) keeps the lines whose index is K - 1 modulo N. The
+  // unstopped lines give the timeouts and early aborts their reference, so every shard keeps them.
+  task automatic shard_stops();
+    int shards = 1;
+    int shard = 1;
+    string kept = "";
+    stop_case_t all[$] = stop_cases;
+    void'($value$plusargs("stop_shards=%d", shards));
+    void'($value$plusargs("stop_shard=%d", shard));
+    if (shards < 1 || shard < 1) $fatal(1, "FAIL %s: shard %0d of %0d", test_name, shard, shards);
+    stop_cases.delete();
+    foreach (all[n])
+      if (all[n].means == "none" || all[n].index % shards == (shard - 1) % shards) begin
+        stop_cases.push_back(all[n]);
+        kept = $sformatf("%s %0d", kept, all[n].index);
+      end
+    $display("stop shard %0d of %0d: %0d of %0d lines,%s", (shard - 1) % shards + 1, shards, stop_cases.size(),
+             all.size(), kept);
   endtask
 
   function automatic ldpc_case_t case_named(string name);
@@ -503,12 +526,13 @@
     longint farthest[string];
     llr_align = 32;
     read_stops();
+    shard_stops();
     start(100, 2, 2, 0);
     foreach (stop_cases[n]) begin
       stop_case_t c = stop_cases[n];
       ldpc_case_t a = case_named(c.a);
       ldpc_case_t b = case_named(c.b);
-      string label = $sformatf("stop %0d %s %s block %0d at %0d", n, c.means, c.a, c.block, c.moment);
+      string label = $sformatf("stop %0d %s %s block %0d at %0d", c.index, c.means, c.a, c.block, c.moment);
       int number = jobs.size();
       int errors_before = errors;
       longint case_start = cycle;

@@ -233,9 +233,10 @@ top_ldpc_stopped_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.loc
 TESTS += top_ldpc_abort_small_z
 top_ldpc_abort_small_z_FILES := dv/top/top_tb.f
 top_ldpc_abort_small_z_TOP := abj_top_tb
-top_ldpc_abort_small_z_SEEDS := 1 2
-# The two seeds sweep alternate abort points, 314 cycles apart between them.
-top_ldpc_abort_small_z_ARGS = +test=ldpc_abort_small_z +cases=$(TEST_DIR)/top_faults/abort_small_z +abort_first=$(if $(filter 2,$(TB_SEED)),314,0) +abort_stride=628 +abort_steps=32 +watchdog=6000000
+top_ldpc_abort_small_z_SEEDS := 1 2 3 4
+# The sweep runs its 64 abort points 314 cycles apart, and seed k takes every fourth from 314 (k - 1).
+top_ldpc_abort_small_z_ARGS = +test=ldpc_abort_small_z +cases=$(TEST_DIR)/top_faults/abort_small_z \
+  +abort_first=$(or $(word $(TB_SEED),0 314 628 942),0) +abort_stride=1256 +abort_steps=16 +watchdog=6000000
 top_ldpc_abort_small_z_C = $(TOP_C)
 top_ldpc_abort_small_z_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults abort_small_z
 
@@ -251,21 +252,22 @@ top_soak_PREP = mkdir -p $(TEST_DIR) && for seed in $(call test_seeds,top_soak);
   flock $(TEST_DIR)/top_soak.lock $(PYTHON) dv/top/soak_cases.py --out $(TEST_DIR)/top_soak/seed$$seed \
   --seed $$seed || exit 1; done
 
+# Each seed runs one shard of the 110 stop lines, every fourth line and the two unstopped ones,
+# so that the seeds together run every line. A run of all 110 took up to 1,585 s under Verilator.
 TESTS += top_ldpc_stop_next
 top_ldpc_stop_next_FILES := dv/top/top_tb.f
 top_ldpc_stop_next_TOP := abj_top_tb
-top_ldpc_stop_next_SEEDS := 1
-# The longest run of the suite: 1,585 s under Verilator in one CI run and past 1,800 s in the next
-top_ldpc_stop_next_TIMEOUT := 3600
-top_ldpc_stop_next_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a384.txt +watchdog=8000000
+top_ldpc_stop_next_SEEDS := 1 2 3 4
+top_ldpc_stop_next_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a384.txt \
+  +stop_shards=$(words $(top_ldpc_stop_next_SEEDS)) +stop_shard=$(TB_SEED) +watchdog=8000000
 top_ldpc_stop_next_C = $(TOP_C)
 top_ldpc_stop_next_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults stop_next
 
 TESTS += top_ldpc_stop_next_small
 top_ldpc_stop_next_small_FILES := dv/top/top_tb.f
 top_ldpc_stop_next_small_TOP := abj_top_tb
-top_ldpc_stop_next_small_SEEDS := 1
-top_ldpc_stop_next_small_TIMEOUT := 1800
-top_ldpc_stop_next_small_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a36.txt +watchdog=8000000
+top_ldpc_stop_next_small_SEEDS := 1 2 3 4
+top_ldpc_stop_next_small_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a36.txt \
+  +stop_shards=$(words $(top_ldpc_stop_next_small_SEEDS)) +stop_shard=$(TB_SEED) +watchdog=8000000
 top_ldpc_stop_next_small_C = $(TOP_C)
 top_ldpc_stop_next_small_PREP = $(top_ldpc_stop_next_PREP)
