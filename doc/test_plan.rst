@@ -403,7 +403,8 @@ set-up of the test.
        combining). Each code block must be read before the block ahead of it
        has its result written, also across jobs. LOADER_WAIT and the LLR
        beats read per input beat are printed. A floor group at Qm = 8 must
-       read 0 after the first block
+       read 0 after the first block. The 15 groups run in three shards, one a
+       seed, and seed k runs the groups whose index is k − 1 modulo 3
    * - ``top_ldpc_lifting_classes``
      - Both graphs below Z = 128, at multiples of 128, at 320 and 352, and at
        other sizes from 144 to 288

@@ -215,10 +215,26 @@
                real'(prev_done - first_done) / real'(watched - 1), watched);
   endfunction
 
+  // Shard K of N (+loader_shard, +loader_shards) runs the groups whose index is K - 1 modulo N.
+  // Every group starts with its own warm-up job and HARQ buffers, so it runs alone as well.
   task automatic test_ldpc_loader();
     localparam int Latency = 100;
     int n = 0;
+    int shards = 1;
+    int shard = 1;
+    int group_index = 0;
+    string kept = "";
     logic [31:0] wait_cycles_seen;
+    void'($value$plusargs("loader_shards=%d", shards));
+    void'($value$plusargs("loader_shard=%d", shard));
+    if (shards < 1 || shard < 1) $fatal(1, "FAIL %s: shard %0d of %0d", test_name, shard, shards);
+    foreach (ldpc_cases[c])
+      if (c == 0 || group_of(ldpc_cases[c].label) != group_of(ldpc_cases[c-1].label)) begin
+        if (group_index % shards == (shard - 1) % shards) kept = {kept, " ", group_of(ldpc_cases[c].label)};
+        group_index++;
+      end
+    $display("loader shard %0d of %0d: groups%s", (shard - 1) % shards + 1, shards, kept);
+    group_index = 0;
     start(100, Latency, Latency, 0);
     while (n < ldpc_cases.size()) begin
       string group = group_of(ldpc_cases[n].label);
@@ -230,6 +246,10 @@
       int first_case = n;
       longint beats = 0;
       longint t0;
+      if (group_index++ % shards != (shard - 1) % shards) begin
+        while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group) n++;
+        continue;
+      end
       if (repeat_group(group)) begin
         llr_bursts.delete();
         done_watch.delete();

@@ -167,8 +167,10 @@ top_ldpc_loader_small_z_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldp
 TESTS += top_ldpc_loader_repetition
 top_ldpc_loader_repetition_FILES := dv/top/top_tb.f
 top_ldpc_loader_repetition_TOP := abj_top_tb
-top_ldpc_loader_repetition_SEEDS := 1
-top_ldpc_loader_repetition_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader_repetition +watchdog=2000000
+# Each seed runs every third group of jobs, from group seed - 1 on
+top_ldpc_loader_repetition_SEEDS := 1 2 3
+top_ldpc_loader_repetition_ARGS = +test=ldpc_loader +cases=$(TEST_DIR)/top_ldpc/loader_repetition \
+  +loader_shards=$(words $(top_ldpc_loader_repetition_SEEDS)) +loader_shard=$(TB_SEED) +watchdog=2000000
 top_ldpc_loader_repetition_C = $(TOP_C)
 top_ldpc_loader_repetition_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc loader_repetition
 
