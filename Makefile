@@ -109,7 +109,13 @@ model_test = $(FIRST_TEST_$(1))
 # doc/verification.rst. Their models and runs start first, and the other tests fill in behind.
 SLOW_TOPS    := abj_top_tb abj_cb_ctrl_tb abj_ldpc_core_tb \
                 abj_harq_tb abj_turbo_core_tb abj_dma_tb abj_model_ldpc_tb abj_cn_array_tb
-SLOW_TESTS   := $(foreach top,$(SLOW_TOPS),$(foreach t,$(TESTS),$(if $(filter $(top),$($(t)_TOP)),$(t))))
+# Tests whose Verilator runs take a minute and a half of CPU or more, longest first, so that none of
+# them starts late and holds up the end of the run.
+LONG_TESTS   := top_index_wrap top_random top_ldpc_stop_next top_ldpc_unscheduled_random top_probe_num_cb_max \
+                top_ldpc_abort_small_z top_arbitration top_soak top_ldpc_loader_repetition top_ring_basic \
+                top_ldpc_stop_next_small top_ring_wrap_full
+SLOW_TESTS   := $(filter $(TESTS),$(LONG_TESTS)) \
+                $(filter-out $(LONG_TESTS),$(foreach top,$(SLOW_TOPS),$(foreach t,$(TESTS),$(if $(filter $(top),$($(t)_TOP)),$(t)))))
 ORDERED      := $(SLOW_TESTS) $(filter-out $(SLOW_TESTS),$(TESTS))
 MODEL_KEYS   := $(foreach t,$(ORDERED),$(if $(filter $(t),$(call model_test,$(call model_key,$(t)))),$(call model_key,$(t))))
 
@@ -124,7 +130,7 @@ TB_ARGS   = $($(TB_NAME)_ARGS)
 TB_C      = $($(TB_NAME)_C)
 TB_LOG    = $(@:.result=.log)
 TB_STATUS = $(@:.result=.status)
-TB_TIMEOUT = $(or $($(TB_NAME)_TIMEOUT),$(TEST_TIMEOUT))
+TB_TIMEOUT = $(TEST_TIMEOUT)
 TB_CACHE  = $(TEST_DIR)/$(SIM_TAG)-cache/$(call model_key,$(TB_NAME))
 
 FAIL_LINES := $(SIM_ERROR)|%Error|%Fatal|Error:|FAIL|Assertion failed

@@ -97,7 +97,6 @@ TESTS += top_index_wrap
 top_index_wrap_FILES := dv/top/top_tb.f
 top_index_wrap_TOP := abj_top_tb
 top_index_wrap_SEEDS := 1
-top_index_wrap_TIMEOUT := 1800
 top_index_wrap_ARGS = +test=index_wrap $(TOP_ARGS)
 top_index_wrap_C = $(TOP_C)
 top_index_wrap_PREP = $(TOP_PREP)
