@@ -65,9 +65,8 @@ to ``build/test/SIM/NAME/SEED.log`` and is sorted into one of these results:
   with ``FAIL``).
 * FAIL when an error line is present. A check, an assertion or the testbench's
   cycle watchdog has fired.
-* BUILD, TIMEOUT (900 s of wall time, 1,800 s for the three tests that set
-  ``NAME_TIMEOUT`` in their ``tests.mk``), CRASH or NOPASS (a clean exit
-  without a PASS line).
+* BUILD, TIMEOUT (900 s of wall time, ``TEST_TIMEOUT``), CRASH or NOPASS
+  (a clean exit without a PASS line).
 
 Only PASS counts as passed. A missing tool ends as BUILD and is counted as a
 failure. The step ends with the line ``N passed, N failed`` over all runs and
@@ -322,18 +321,25 @@ CI time
 -------
 
 The aim is half an hour for ``make ci`` on eight cores, all seven steps
-included. The Verilator builds take most of the time, so the flow is arranged
-around them. The last runs measured, on commits ``2bbfb56`` and ``09bef62``,
-are above the aim, as given after the list below.
+included. The Verilator builds and the longest runs take most of the time,
+so the flow is arranged around them. The last runs measured, on commits
+``2bbfb56``, ``09bef62`` and ``bef8682``, are above the aim, as given after
+the list below.
 
 * All steps run in one make run with one pool of jobs (``make ci`` calls
   ``make -k -j$(JOBS) ci-steps``). The C++ build of each model is a sub-make
   under the same job server, so a model build takes as many cores as are free
   and never more.
-* The models and runs of the testbenches in ``SLOW_TOPS`` are listed first,
-  slowest first, so that make starts them first. The model checks (one job of
-  about 45 s), lint, elaboration, the short tests and the mutants fill the
-  cores around them.
+* The runs of the tests in ``LONG_TESTS`` (a minute and a half of CPU or
+  more under Verilator, see Long runs) are listed first, longest first, and
+  then the models and other runs of the testbenches in ``SLOW_TOPS``, slowest
+  first, so that make starts them first. The model checks (one job of about
+  45 s), lint, elaboration, the short tests and the mutants fill the cores
+  around them.
+* A test whose Verilator run took more than about five minutes runs in
+  shards, one a seed, so that make spreads it over the cores (see Long
+  runs). Every run of ``make test`` has the same wall-clock limit of 900 s
+  (``TEST_TIMEOUT``).
 * Verilation and the C++ build are separate jobs. Verilation needs neither the
   runtime nor the DPI objects, so the longest one, that of the top-level
   testbench (about 110 s on one core), starts at once.
@@ -384,7 +390,130 @@ average of 12 to 48, took 6,304 s with every model built in it. On commit
 the aim, in a clone of that commit in which a first start with ``JOBS=4``
 had been stopped at 52 minutes. On the release commit ``09bef62`` it took
 3,308 s in a fresh clone, beside a two-state gate-level run at the highest
-priority and, for its last 24 minutes, ``make pnr-all``.
+priority and, for its last 24 minutes, ``make pnr-all``. On ``bef8682`` it
+took 3,770 s with only that job on the machine and failed, because the
+Verilator run of ``top_ldpc_stop_next`` reached its limit of 1,800 s (see
+Release runs). That run and three others have since been split, and
+``make ci`` has not been run on the result.
+
+Long runs
+~~~~~~~~~
+
+A shard is a seed of the test with a plusarg that picks its share of the
+test's cases, so every case still runs, with the same checks, and make runs
+the shards side by side. Each shard prints the cases it runs at its start.
+
+* ``top_ldpc_stop_next`` and ``top_ldpc_stop_next_small`` run four seeds.
+  Seed k runs the stop lines whose index is k − 1 modulo 4 (``+stop_shard``,
+  ``+stop_shards``). Every seed also runs the two unstopped lines, because
+  the timeouts and early aborts take their reference from them.
+* ``top_ldpc_abort_small_z`` runs four seeds of 16 abort points each, 1,256
+  cycles apart within a seed and 314 apart between seeds, in place of two
+  seeds of 32.
+* ``top_ldpc_loader_repetition`` runs three seeds. Seed k runs the job groups
+  whose index is k − 1 modulo 3 (``+loader_shard``, ``+loader_shards``). Each
+  group starts with its own warm-up job and HARQ buffers.
+
+We compared the shards with the runs before the split once. The four shards
+of ``top_ldpc_stop_next`` passed the same 110 stop lines as one unsplit run
+of all of them, and ran the two unstopped lines three times more. The union
+of the four shards of ``top_ldpc_stop_next_small`` is the 110 lines of its
+stop list (its unsplit run was not made). The four seeds of
+``top_ldpc_abort_small_z`` aborted at the same 64 delays as the two seeds
+before, with 232 jobs ABORTED against 231. The three shards of
+``top_ldpc_loader_repetition`` ran the same 15 groups with the same numbers
+of code blocks. Their LOADER_WAIT counts differ from those of the unsplit
+run by 1 to 32 cycles per group (17,830 against 17,840 for
+``repeat400bg1``, for example). The shards run other seeds and start each
+group at another cycle, and we did not trace which of the two moves the
+count.
+
+Each run below was timed on its own with ``-o`` on its model and inputs
+(``make TEST_DIR=DIR DIR/verilator/NAME/SEED.result``), two or three runs
+at a time, with the testbench and test lists of the split on the RTL of
+``98d2979``. The
+machine was shared with other work at the load average given (start and
+end of the run, eight cores), so the wall times are inflated and the CPU
+time (user) is given beside them.
+
+.. list-table:: Verilator runs before and after the split, in seconds
+   :header-rows: 1
+
+   * - Test
+     - Runs
+     - Wall time of each run
+     - CPU time of each run
+     - Load average
+   * - ``top_ldpc_stop_next``
+     - 1, unsplit
+     - 697
+     - 557
+     - 4 to 13
+   * - ``top_ldpc_stop_next``
+     - 4 shards
+     - 198 to 257
+     - 165 to 174
+     - 14 to 34
+   * - ``top_ldpc_stop_next_small``
+     - 4 shards
+     - 147 to 209
+     - 86 to 95
+     - 31 to 56
+   * - ``top_ldpc_abort_small_z``
+     - 2 seeds of 32 steps
+     - 246 and 324
+     - 220 and 232
+     - 8 to 15
+   * - ``top_ldpc_abort_small_z``
+     - 4 shards of 16 steps
+     - 123 to 197
+     - 118 to 120
+     - 27 to 36
+   * - ``top_ldpc_loader_repetition``
+     - 1, unsplit
+     - 409
+     - 265
+     - 16 to 20
+   * - ``top_ldpc_loader_repetition``
+     - 3 shards
+     - 129 to 186
+     - 83 to 103
+     - 32 to 38
+
+Split this way, ``top_ldpc_stop_next``, ``top_ldpc_abort_small_z`` and
+``top_ldpc_loader_repetition`` took 1,432 s of CPU against 1,273 s before.
+Most of the rise (118 s) is in ``top_ldpc_stop_next``, whose shards repeat
+the unstopped lines and the start of the test, and part of it may come from
+the higher load during the later runs. The four shards of
+``top_ldpc_stop_next_small`` took 361 s of CPU together.
+
+Two runs near five minutes stay whole, because neither has a case list to
+share out:
+
+* ``top_index_wrap`` took 270 s (241 s of CPU at a load of 8 to 15). It
+  posts 65,536 + 700 descriptors on one ring in order, to take the 16-bit
+  indices across their wrap. Its own limit of 1,800 s is gone.
+* ``top_random`` took 301, 385 and 229 s for seeds 1 to 3 (229, 216 and
+  183 s of CPU, at loads of 14 to 55). Each seed is one random stream of 240
+  descriptors, and a shorter stream per seed would test other streams.
+
+The other Verilator runs measured took less, the longest of them
+``top_probe_num_cb_max`` (200 s, 141 s of CPU) and ``top_ldpc_unscheduled_random``
+(152 to 206 s, 103 to 142 s of CPU). ``LONG_TESTS`` lists every test with a
+run of 90 s of CPU or more in these measurements. We timed every top-level
+test at seed 1, and the other seeds of ``top_random``, ``top_soak``,
+``top_ldpc_unscheduled_random``, ``top_arbitration`` and
+``top_ring_wrap_full``. The other seeds of the short top-level tests were not
+timed. Every other top-level run took at most 122 s (``top_ring_basic``, 98 s
+of CPU). The unit tests ran as one ``make -j2 test SIMS=verilator`` of all
+104 of them, which took 14 minutes with their 23 models, and no unit run took
+more than 28 s (``cb_ctrl_mix_bg1``, by the times of its log file). The
+top-level runs timed, 95 of the 112, took 5,193 s of CPU together with the
+shards above, about 11 minutes of eight cores.
+
+Under the simulator every shard above passed, in 32 to 92 s of wall time at
+a load of 10 to 30, and ran the same stop lines, abort delays and job groups
+as the Verilator shards. The other runs under the simulator were not timed.
 
 Flow measurements on earlier trees
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -165,10 +165,10 @@ run, line, branch and cover-point coverage from the Verilator runs of the
 tests, and the formal proofs, all in one job pool. The test step prints a
 line `N passed, N failed`. `.ci/run` installs what the checks need and calls
 `make ci` with all seven steps, and prints the wall time of each step. The
-targets outside CI are `make synth`, `make area`, `make area-units`, `make gate` (the synthesized top in the
-simulator), `make pnr BLOCK=NAME`, `make pnr-all`, `make accuracy` and
-`make turbo-clique` (also run by the model checks).
-Which tool carries out each step, with its version, is in
+targets outside CI are `make synth`, `make area`, `make area-units`,
+`make gate` (the synthesized top in the simulator), `make pnr BLOCK=NAME`,
+`make pnr-all`, `make accuracy` and `make turbo-clique` (also run by the
+model checks). Which tool carries out each step, with its version, is in
 `tools/README.rst`. The Python checks use py3gpp 0.6.0 and NumPy.
 
 ## Documents
