@@ -575,8 +575,9 @@ window. Every unit meets both, by 11.1 ps or more for removal (see Layout
 results). These checks rest on the top's part of the path. The
 synchronizer must release the reset inside that window at every unit, as every
 signal between units must meet its port delays. The top is not laid out whole,
-so that path, like the skew between the units' clock trees, is covered only by
-the port delays and the 50 ps of clock uncertainty. An earlier constraint set
+so that path, like the path from the table read share into the units and the
+skew between the units' clock trees, is covered only by the port delays and
+the 50 ps of clock uncertainty. An earlier constraint set
 left the removal check out (``set_false_path -hold -from rst_ni``), and no unit
 made it.
 
@@ -710,6 +711,12 @@ Against the release run of ``make pnr-all`` on ``09bef62``, which took
   are the same. The design repair after the hold repair changed nothing in
   it, and neither its RTL nor a setting of its own changed between the two
   commits. We did not look for the cause of the difference.
+
+In the release run on ``09bef62``, against its run on ``a3df16b``,
+``abj_cb_ctrl`` grew by 3,727 cells and 271 um², its WC setup slack rose
+from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to 6.0 ps, and
+its first detailed route ended with no violation, so the second detailed
+route of nets in violations (removed since) had nothing to do.
 
 * ``abj_cb_ctrl`` and ``abj_ldpc_core`` keep a hold margin in their last
   repair (5 ps and 25 ps). In ``make pnr`` runs on an earlier commit of the
