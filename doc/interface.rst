@@ -407,19 +407,23 @@ timer counts cycles while the unacknowledged count is not 0, and restarts from
 IRQ_TIMER (when IRQ_TIMER is not 0), and stays expired until that restart.
 
 ``IRQ_STATUS.ERR`` is 1 while ERR_STATUS is not 0. ``irq_o`` is
-``|(IRQ_STATUS & IRQ_ENABLE)``, registered. IRQ_STATUS.CPL follows a change of
-CPL_PROD or CPL_CONS one cycle later, and ``irq_o`` two cycles later.
+``|(IRQ_STATUS & IRQ_ENABLE)``, registered.
 
 The index registers move a few cycles after their bus handshakes. CPL_PROD
-advances three cycles after the cycle in which ``m_axi`` accepts the B response
-of the entry write. It can take four cycles when the B response of the previous
-entry was accepted one or two cycles earlier. CPL_CONS takes a written value
-two cycles after the AXI4-Lite write is accepted. ``irq_o`` thus follows a B
-response five or six cycles later and a CPL_CONS write four cycles later. When
-a CPL_CONS write is accepted in the same cycle as the B response of an entry,
-the count is one lower for a cycle before the increment arrives. With exactly
-IRQ_THRESHOLD entries left unacknowledged, ``irq_o`` can then fall for one
-cycle.
+advances three cycles after the cycle in which ``m_axi`` accepts the OKAY B
+response of the entry write, or four cycles when the B response of the
+previous entry was accepted one or two cycles earlier. CPL_CONS takes a
+written value two cycles after the AXI4-Lite write is accepted.
+
+The unacknowledged count behind IRQ_STATUS.CPL does not wait for CPL_PROD.
+It takes each entry two cycles after its OKAY B response, the same delay as a
+CPL_CONS write, so a B response and a CPL_CONS write accepted in the same
+cycle change the count together and it does not dip between them. Responses
+that CPL_PROD leaves out after a failed entry are left out here too.
+IRQ_STATUS.CPL follows the count one cycle later and ``irq_o`` two cycles
+later, so ``irq_o`` follows a B response or a CPL_CONS write four cycles after
+its handshake. For one or two cycles after a B response, IRQ_STATUS.CPL can
+already count an entry that CPL_PROD does not yet show.
 
 Descriptors
 -----------

@@ -181,6 +181,12 @@ Front-end tests
      - Priority and round-robin order over five priority settings
    * - ``top_irq``
      - Count threshold, timer expiry and restart, masking, ERR interrupt
+   * - ``top_irq_ack_race``
+     - A CPL_CONS write accepted in the cycle of the B response of one entry,
+       and of the second of two back-to-back responses, each acknowledging as
+       many entries, with IRQ_THRESHOLD entries left unacknowledged
+       (thresholds 1 to 4). ``irq_o`` must stay high for 40 cycles, and the
+       test fails when the two handshakes miss each other
    * - ``top_errors``
      - SLVERR and DECERR on a descriptor fetch, on a code table read and on a
        completion write, with RESTART

@@ -89,6 +89,14 @@ completion. A seed of 60 jobs ran 160,000 to 260,000 cycles, about five
 minutes under Verilator on the shared machine
 (``make build/test/verilator/top_soak/SEED.result``).
 
+A test written for a fault runs once on a copy of the tree that holds the
+new test with the RTL from before the fix, to show that it fails there.
+``top_irq_ack_race`` ran on a copy with the RTL of ``99ff680`` (seeds 1 and
+2, ``make test TESTS=top_irq_ack_race`` in the copy). Every run failed under
+both simulators, with ``irq_o`` low for one cycle in the cases of one
+response and for two cycles in the cases of two back-to-back responses, four
+mismatches a run. With the fix the same runs pass.
+
 Elaboration
 -----------
 

@@ -136,6 +136,8 @@ module abj_jobs_check
       .restart_i      (cpl_restart_i),
       .irq_threshold_i(16'd0),
       .irq_timer_i    (32'd0),
+      .bus_b_valid_i  (1'b0),
+      .bus_b_error_i  (1'b0),
       .done_i         (done),
       .entry_i        (entry),
       .free_valid_o   (free_valid),

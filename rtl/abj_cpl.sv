@@ -21,6 +21,8 @@ module abj_cpl
     input logic             restart_i,
     input logic      [15:0] irq_threshold_i,
     input logic      [31:0] irq_timer_i,
+    input logic             bus_b_valid_i,    // B handshake of an entry write on m_axi
+    input logic             bus_b_error_i,
 
     // JOBS
     input  logic       [Slots-1:0] done_i,
@@ -203,13 +205,43 @@ module abj_cpl
   assign prod_o       = prod_q;
   assign stopped_o    = stopped_q;
 
+  // INTERRUPT COUNT
+  // The count takes an entry two cycles after the B handshake of its write, which is when a
+  // CPL_CONS write accepted in the same cycle arrives. CPL_PROD takes the entry one or two
+  // cycles later, behind the response path of the DMA, so a count from CPL_PROD would dip for a
+  // cycle when both handshakes meet. Responses after a failed entry are left out, as in CPL_PROD.
+  logic        bus_ok_q;
+  logic        bus_bad_q;
+  logic        bus_err_mode_q;
+  logic [15:0] irq_prod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_ok_q       <= 1'b0;
+      bus_bad_q      <= 1'b0;
+      bus_err_mode_q <= 1'b0;
+      irq_prod_q     <= '0;
+    end else begin
+      bus_ok_q  <= bus_b_valid_i && !bus_b_error_i;
+      bus_bad_q <= bus_b_valid_i && bus_b_error_i;
+      if (bus_bad_q) begin
+        bus_err_mode_q <= 1'b1;
+      end else if (err_mode_q && drained) begin
+        bus_err_mode_q <= 1'b0;
+      end
+      if (bus_ok_q && !bus_err_mode_q) begin
+        irq_prod_q <= irq_prod_q + 16'd1;
+      end
+    end
+  end
+
   // INTERRUPT COALESCING
   logic [15:0] unacked;
   logic [31:0] timer_q;
   logic        expired_q;
   logic        irq_q;
 
-  assign unacked = prod_q - cons_i;
+  assign unacked = irq_prod_q - cons_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,6 +312,15 @@ module abj_cpl
       prod_q
   ) + 16'd1)
   else $error("abj_cpl: CPL_PROD moved without an OKAY response");
+
+  irq_count_settles_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q == '0 |-> irq_prod_q == prod_q)
+  else $error("abj_cpl: interrupt count %0d differs from CPL_PROD %0d with no entry write open",
+              irq_prod_q, prod_q);
+
+  irq_count_ahead_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(16'(irq_prod_q - prod_q)) <= Slots)
+  else $error("abj_cpl: interrupt count behind CPL_PROD or too far ahead");
 `endif
 
 endmodule

@@ -165,6 +165,15 @@ module abj_top #(
       .client_i          (rd[DmaTable])
   );
 
+  // COMPLETION RESPONSES
+  // The interrupt count takes each completion entry at the B handshake of its write.
+  logic cpl_b_valid;
+  logic cpl_b_error;
+
+  assign cpl_b_valid = m_axi_rsp_i.b_valid && m_axi_req_o.b_ready
+                       && m_axi_rsp_i.b.id == AxiIdBits'(DmaCpl);
+  assign cpl_b_error = m_axi_rsp_i.b.resp[1];
+
   // QUEUES AND JOBS
   logic              dec_start_valid;
   logic              dec_start_ready;
@@ -189,6 +198,8 @@ module abj_top #(
       .cpl_cons_write_i   (cpl_cons_write),
       .cpl_enable_i       (cpl_enable),
       .cpl_restart_i      (cpl_restart),
+      .cpl_b_valid_i      (cpl_b_valid),
+      .cpl_b_error_i      (cpl_b_error),
       .q_base_i           (q_base),
       .q_size_i           (q_size),
       .q_head_i           (q_head),

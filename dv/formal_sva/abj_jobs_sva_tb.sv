@@ -113,6 +113,8 @@ module abj_jobs_sva_tb;
       .restart_i      (cpl_restart),
       .irq_threshold_i(16'd0),
       .irq_timer_i    (32'd0),
+      .bus_b_valid_i  (bus_b_valid),
+      .bus_b_error_i  (bus_b_error),
       .done_i         (done),
       .entry_i        (entry),
       .free_valid_o   (free_valid),
@@ -243,23 +245,37 @@ module abj_jobs_sva_tb;
   end
 
   // COMPLETION WRITE MODEL
-  // Responses return in order after their data, now and then as SLVERR.
+  // Responses are accepted on the bus in order after their data, now and then as SLVERR, and
+  // reach the completion writer two cycles later, as through the DMA.
   int unsigned rsp_due[$];
+  logic        bus_b_valid;
+  logic        bus_b_error;
+  logic [1:0]  rsp_valid_q;
+  logic [1:0]  rsp_error_q;
+
+  always_comb begin
+    bus_b_valid = rsp_due.size() != 0 && rsp_due[0] <= cycles;
+    bus_b_error = cycles % 97 == 0;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_due.delete();
+      rsp_valid_q <= '0;
+      rsp_error_q <= '0;
     end else begin
-      if (cpl_rsp_valid) void'(rsp_due.pop_front());
+      if (bus_b_valid) void'(rsp_due.pop_front());
       if (cpl_data_valid && cpl_data_ready) rsp_due.push_back(cycles + $urandom_range(1, 20));
+      rsp_valid_q <= {rsp_valid_q[0], bus_b_valid};
+      rsp_error_q <= {rsp_error_q[0], bus_b_error};
       if (cpl_restart) retries++;
     end
   end
 
   always_comb begin
-    cpl_rsp_valid  = rsp_due.size() != 0 && rsp_due[0] <= cycles;
+    cpl_rsp_valid  = rsp_valid_q[1];
     cpl_rsp.killed = 1'b0;
-    cpl_rsp.resp   = (cycles % 97 == 0) ? 2'(AxiRespSlvErr) : 2'(AxiRespOkay);
+    cpl_rsp.resp   = rsp_error_q[1] ? 2'(AxiRespSlvErr) : 2'(AxiRespOkay);
   end
 
   // COUNTS

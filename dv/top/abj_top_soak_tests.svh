@@ -31,11 +31,9 @@
 
   // INTERRUPT MODEL
   // The model counts the bus handshakes (the B response of an entry, the AXI-Lite write of
-  // CPL_CONS) and moves them to the cycles in which CPL_PROD and CPL_CONS change. CPL_PROD takes
-  // a response 3 or 4 cycles after its handshake, CPL_CONS takes a write 2 cycles after it, and
-  // irq_o follows the registers 2 cycles later. So irq_o in cycle t follows the responses up to
-  // t-6 or t-5 and the writes up to t-4, and a write and a response in one cycle can drop it for
-  // a cycle. The timer trigger is allowed IrqSlack cycles either way.
+  // CPL_CONS). The interrupt count takes both 2 cycles after their handshakes, and irq_o follows
+  // it 2 cycles later, so irq_o in cycle t follows the responses and the writes up to t-4. The
+  // timer trigger is allowed IrqSlack cycles either way.
   localparam int IrqDepth = 8;           // cycles of handshake counts kept
 
   int        irq_threshold = 1;
@@ -66,8 +64,7 @@
 
   always @(posedge clk) begin
     int  unacked;
-    int  least;
-    int  most;
+    int  count;
     bit  expired;
     bit  must;
     bit  may;
@@ -92,23 +89,22 @@
       cons_seen.push_back(irq_cons);
       void'(prod_seen.pop_front());
       void'(cons_seen.pop_front());
-      least = (prod_seen[$-6] - cons_seen[$-4]) & 'hFFFF;
-      most = (prod_seen[$-5] - cons_seen[$-4]) & 'hFFFF;
+      count = (prod_seen[$-4] - cons_seen[$-4]) & 'hFFFF;
 
       // Timer trigger
       expired = irq_timer_limit != 0 && irq_timer >= longint'(irq_timer_limit);
       irq_expired_run = expired ? irq_expired_run + 1 : 0;
       irq_running_run = expired ? 0 : irq_running_run + 1;
 
-      must = (irq_threshold != 0 && least >= irq_threshold) || irq_expired_run > IrqSlack;
-      may = (irq_threshold != 0 && most >= irq_threshold) || irq_running_run <= IrqSlack;
+      must = (irq_threshold != 0 && count >= irq_threshold) || irq_expired_run > IrqSlack;
+      may = (irq_threshold != 0 && count >= irq_threshold) || irq_running_run <= IrqSlack;
       if (irq[0] && !irq_last) irq_rises++;
       irq_last = irq[0];
       if (must && !irq[0] || !may && irq[0]) begin
         irq_errors++;
         if (irq_errors <= 10)
-          fail($sformatf("irq_o %0b with %0d to %0d entries unacknowledged two cycles before (threshold %0d) and the timer at %0d (limit %0d)",
-                         irq[0], least, most, irq_threshold, irq_timer, irq_timer_limit));
+          fail($sformatf("irq_o %0b with %0d entries unacknowledged four cycles before (threshold %0d) and the timer at %0d (limit %0d)",
+                         irq[0], count, irq_threshold, irq_timer, irq_timer_limit));
       end
     end
   end

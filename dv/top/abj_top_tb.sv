@@ -846,6 +846,7 @@ module abj_top_tb;
         "ring_wrap_full": test_ring_wrap_full();
         "arbitration": test_arbitration();
         "irq": test_irq();
+        "irq_ack_race": test_irq_ack_race();
         "errors": test_errors();
         "abort_timeout": test_abort_timeout();
         "quiesce_reset": test_quiesce_reset();

@@ -457,6 +457,89 @@
     finish_test(2'b01);
   endtask
 
+  // COMPLETION ENTRY AND ACKNOWLEDGE IN ONE CYCLE
+  // The B responses of one or two entries are held back and then released in consecutive cycles,
+  // and a CPL_CONS write that acknowledges as many entries is accepted in the cycle of the last
+  // one. IRQ_THRESHOLD entries stay unacknowledged all along, so irq_o must not fall. A third
+  // response would wait a cycle in the DMA, so `held` stays at two or below.
+  longint handshake_edge = 0;
+  longint cons_edge = -1;
+  longint cpl_b_edge = -1;
+
+  always @(posedge clk) begin
+    handshake_edge++;
+    if (rst_n[0] && axil_req[0].aw_valid && axil_req[0].w_valid && axil_rsp[0].aw_ready && axil_rsp[0].w_ready &&
+        (int'(axil_req[0].aw.addr) & 'hFFC) == RegCplCons)
+      cons_edge = handshake_edge;
+    if (rst_n[0] && axi_rsp[0].b_valid && axi_req[0].b_ready && axi_rsp[0].b.id == 4'(IdCpl))
+      cpl_b_edge = handshake_edge;
+  end
+
+  task automatic cons_race(int threshold, int held);
+    int entries = ring_entries(cpl_log2[0]);
+    int low_cycles = 0;
+    longint start;
+    wr(0, RegIrqThreshold, threshold);
+    for (int k = 0; k < threshold; k++) post(0, 0, d_instant(new_tag(0), k));
+    doorbell(0, 0);
+    wait_done(0, 20_000, 1'b0);
+    check_irq_line(0);
+    check(irq[0], $sformatf("no interrupt with %0d entries unacknowledged", threshold));
+
+    // Entries written with their B responses held
+    u_mem.b_valid_pct[0] = 0;
+    for (int k = 0; k < held; k++) post(0, 0, d_instant(new_tag(0), k));
+    doorbell(0, 0);
+    start = cycle;
+    while (u_mem.g_port[0].b_q.size() != held && cycle - start < 5000) @(posedge clk);
+    check(u_mem.g_port[0].b_q.size() == held,
+          $sformatf("%0d of %0d entry writes waiting for their B response", u_mem.g_port[0].b_q.size(), held));
+    wait_cycles(0, 10);
+
+    // Release, and the acknowledge in the cycle of the last response
+    g_inst[0].u_bfm.split_pct = 0;
+    g_inst[0].u_bfm.gap_pct = 0;
+    @(negedge clk);
+    u_mem.b_valid_pct[0] = 100;
+    repeat (held - 1) @(negedge clk);
+    for (int i = 0; i < held; i++) begin
+      int offset = 32 * ((sw_cons[0] + i) % entries);
+      abj_mem_fill(cpl_base[0] + longint'(offset), 32, 'hA5);
+    end
+    sw_cons[0] = (sw_cons[0] + held) & 'hFFFF;
+    fork
+      wr(0, RegCplCons, sw_cons[0]);
+      repeat (40) begin
+        @(posedge clk);
+        if (!irq[0]) low_cycles++;
+      end
+    join
+    g_inst[0].u_bfm.split_pct = 30;
+    check(cons_edge == cpl_b_edge,
+          $sformatf("CPL_CONS write accepted at edge %0d and the last entry response at %0d, not in one cycle",
+                    cons_edge, cpl_b_edge));
+    check(low_cycles == 0,
+          $sformatf("irq_o low for %0d cycles with IRQ_THRESHOLD %0d entries unacknowledged (%0d acknowledged with %0d responses)",
+                    low_cycles, threshold, held, held));
+    wait_done(0, 20_000, 1'b0);
+    check_irq_line(0);
+    ack(0);
+    check_irq_line(0);
+  endtask
+
+  task automatic test_irq_ack_race();
+    mem_traffic(0, 100, 1, 4);
+    u_mem.reorder_pct[0] = 0;
+    setup_instance(0, 5, 4);
+    enable_ring(0, 0, 0);
+    wr(0, RegIrqEnable, 1);
+    cons_race(3, 1);
+    cons_race(4, 2);
+    cons_race(1, 1);
+    cons_race(2, 2);
+    finish_test(2'b01);
+  endtask
+
   // AXI ERRORS
   task automatic fetch_error_case(int q, int resp);
     int slot;

@@ -45,6 +45,14 @@ top_irq_ARGS = +test=irq $(TOP_ARGS)
 top_irq_C = $(TOP_C)
 top_irq_PREP = $(TOP_PREP)
 
+TESTS += top_irq_ack_race
+top_irq_ack_race_FILES := dv/top/top_tb.f
+top_irq_ack_race_TOP := abj_top_tb
+top_irq_ack_race_SEEDS := 1 2
+top_irq_ack_race_ARGS = +test=irq_ack_race $(TOP_ARGS)
+top_irq_ack_race_C = $(TOP_C)
+top_irq_ack_race_PREP = $(TOP_PREP)
+
 TESTS += top_errors
 top_errors_FILES := dv/top/top_tb.f
 top_errors_TOP := abj_top_tb

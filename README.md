@@ -55,7 +55,7 @@ models.
 | AXI4-Lite registers, reset values, access types, LOADER_WAIT | `top_reg_reset`, `top_ldpc_loader` |
 | Four submission rings, prefetch, priority then round-robin, 16-bit index wrap | `top_ring_*`, `top_arbitration`, `top_random`, `top_index_wrap` |
 | Descriptor checks, order-table checks (split rows included), K' against L_CB with several code blocks, CODE_LOAD header check, NO_CODE_TABLE | `top_ring_basic`, `top_desc_fields`, `top_desc_kprime_lcb` |
-| Completion ring, coalesced interrupt, performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_cpl_counts`, `top_cpl_decerr` |
+| Completion ring, coalesced interrupt, performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_irq_ack_race`, `top_cpl_counts`, `top_cpl_decerr` |
 | Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job, the job behind a job stopped near the start of a code block, aborts swept over rings of small-Z LDPC and HARQ jobs | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_ldpc_stop_next*`, `top_ldpc_abort_small_z`, `top_turbo_faults`, `top_drain_timeout` |
 | Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
 | Long mixed traffic on four rings: LDPC, HARQ chains, turbo, code loads and failing descriptors with aborts, timeouts, changing memory timing and interrupt-driven acknowledges, every OK job bit-exact against the models | `top_soak` |
@@ -253,11 +253,6 @@ corruption or a hang.
   10,230 to 22,530 with Qm = 8 (`top_ldpc_loader_repetition`). The
   specification gives a loader figure for E = Ncb only, and there the
   decoder did not wait, at Qm = 8 as well.
-* `irq_o` can fall for one cycle while IRQ_THRESHOLD entries stay
-  unacknowledged, when a CPL_CONS write and the B response of an entry are
-  accepted in the same cycle, because CPL_CONS moves one cycle before
-  CPL_PROD (`doc/interface.rst`, Interrupt). A level-sensitive controller
-  sees no change, and an edge-detecting one sees a second edge.
 
 The tests listed in `dv/known_issues.list` run in every CI pass and are
 reported apart, and so are the formal tasks in `formal/known_issues.list`.
