@@ -35,6 +35,7 @@ module abj_fetch_check
   desc_raw_t [3:0]       desc;
   logic      [3:0][15:0] index;
   status_e   [3:0]       verdict;
+  job_kind_t [3:0]       kind;
   logic                  second_beat_q;
   logic      [3:0]       reads_open_q;
 
@@ -65,6 +66,7 @@ module abj_fetch_check
       .desc_o         (desc),
       .index_o        (index),
       .verdict_o      (verdict),
+      .kind_o         (kind),
       .pop_i          (pop_i)
   );
 

@@ -24,11 +24,12 @@ module abj_cpl
     input logic             bus_b_valid_i,    // B handshake of an entry write on m_axi
     input logic             bus_b_error_i,
 
-    // JOBS
-    input  logic       [Slots-1:0] done_i,
-    input  cpl_entry_t [Slots-1:0] entry_i,
-    output logic                   free_valid_o,
-    output job_id_t                free_job_o,
+    // JOBS IN THE ORDER THEIR ENTRIES ARE READY
+    input  job_id_t    [     Slots-1:0] order_job_i,
+    input  logic       [JobIdWidth:0]   order_end_i,
+    input  cpl_entry_t [     Slots-1:0] entry_i,
+    output logic                        free_valid_o,
+    output job_id_t                     free_job_o,
 
     // COMPLETION DMA CLIENT
     output logic        wr_req_valid_o,
@@ -50,10 +51,12 @@ module abj_cpl
 
   localparam int unsigned CountBits = $clog2(Slots + 1);
 
-  // POINTERS
-  job_id_t                  req_ptr_q;
-  job_id_t                  data_ptr_q;
-  job_id_t                  ack_ptr_q;
+  typedef logic [JobIdWidth:0] order_ptr_t;
+
+  // POINTERS INTO THE READY ORDER
+  order_ptr_t               req_ptr_q;
+  order_ptr_t               data_ptr_q;
+  order_ptr_t               ack_ptr_q;
   logic     [         15:0] req_idx_q;
   logic     [         15:0] prod_q;
   logic     [CountBits-1:0] inflight_q;
@@ -74,7 +77,7 @@ module abj_cpl
   // The entry count is taken modulo 2^16 before the compare, so that the ring keeps its space
   // when the index wraps ahead of CPL_CONS.
   assign space = 17'(16'(req_idx_q - cons_i)) < (17'd1 << size_i);
-  assign can_issue  = done_i[req_ptr_q] && enable_i && !stopped_q && !err_mode_q && !fatal_i
+  assign can_issue  = req_ptr_q != order_end_i && enable_i && !stopped_q && !err_mode_q && !fatal_i
                       && 32'(inflight_q) < Slots && space;
   assign req_load = can_issue && (!req_valid_q || wr_req_ready_i);
   assign req_fire = req_valid_q && wr_req_ready_i;
@@ -109,7 +112,7 @@ module abj_cpl
     if (req_load) begin
       req_q.addr <= entry_addr;
       req_q.len  <= DmaLenWidth'(CplBytes);
-      req_q.job  <= req_ptr_q;
+      req_q.job  <= order_job_i[req_ptr_q[JobIdWidth-1:0]];
     end
   end
 
@@ -135,7 +138,7 @@ module abj_cpl
 
   always_ff @(posedge clk_i) begin
     if (data_load) begin
-      data_q.data <= AxiDataBits'(entry_i[data_ptr_q]);
+      data_q.data <= AxiDataBits'(entry_i[order_job_i[data_ptr_q[JobIdWidth-1:0]]]);
       data_q.last <= 1'b1;
     end
   end
@@ -201,7 +204,7 @@ module abj_cpl
   end
 
   assign free_valid_o = rsp_ok;
-  assign free_job_o   = ack_ptr_q;
+  assign free_job_o   = order_job_i[ack_ptr_q[JobIdWidth-1:0]];
   assign prod_o       = prod_q;
   assign stopped_o    = stopped_q;
 
@@ -295,9 +298,16 @@ module abj_cpl
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_credit_q <= inflight_q)
   else $error("abj_cpl: more data owed than writes open");
 
-  free_done_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_o |-> done_i[free_job_o])
-  else $error("abj_cpl: completion of a job that is not done");
+  free_ready_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_o |-> ack_ptr_q != order_end_i)
+  else $error("abj_cpl: completion of a job whose entry is not ready");
+
+  order_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(order_ptr_t'(order_end_i - ack_ptr_q)) <= Slots
+                   && 32'(order_ptr_t'(req_ptr_q - ack_ptr_q))
+                      <= 32'(order_ptr_t'(order_end_i - ack_ptr_q)))
+  else $error("abj_cpl: ready order pointers out of range");
 
   never_killed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> !wr_rsp_i.killed)

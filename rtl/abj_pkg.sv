@@ -378,6 +378,14 @@ package abj_pkg;
   // JOB HAND-OFF
   typedef logic [8*DescBytes-1:0] desc_raw_t;
 
+  // Opcode classes of a fetched descriptor, decoded by the descriptor checks. A descriptor whose
+  // fetch failed has none.
+  typedef struct packed {
+    logic code_load;
+    logic encode;     // LDPC_ENC, whether or not it passed its checks
+    logic table_job;  // LDPC or LDPC_ENC, which take a code table
+  } job_kind_t;
+
   typedef struct packed {
     job_id_t     id;        // job slot, reused after the completion is written
     logic [1:0]  queue_id;

@@ -1,4 +1,4 @@
-// Submission rings, job slots and completion ring of the decoder.
+// Submission rings, job slots and completion ring.
 module abj_queue
   import abj_pkg::*;
 #(
@@ -46,12 +46,17 @@ module abj_queue
     output logic      [       1:0]                  table_loaded_o,
     output axi_addr_t [       1:0]                  table_addr_o,
 
-    // DECODER PATH
+    // ENGINES (start ready must not depend on start valid)
     output logic                    dec_start_valid_o,
     input  logic                    dec_start_ready_i,
     output job_t                    dec_start_o,
     input  logic                    dec_result_valid_i,
     input  job_result_t             dec_result_i,
+    output logic                    enc_start_valid_o,
+    input  logic                    enc_start_ready_i,
+    output job_t                    enc_start_o,
+    input  logic                    enc_result_valid_i,
+    input  job_result_t             enc_result_i,
     output logic        [Slots-1:0] job_kill_o,
 
     // DMA CLIENTS
@@ -94,6 +99,7 @@ module abj_queue
   desc_raw_t [Queues-1:0]       ring_desc;
   logic      [Queues-1:0][15:0] ring_index;
   status_e   [Queues-1:0]       ring_verdict;
+  job_kind_t [Queues-1:0]       ring_kind;
   logic      [Queues-1:0]       ring_pop;
   logic      [Queues-1:0]       jobs_open;
   logic                         fatal;
@@ -127,8 +133,31 @@ module abj_queue
       .desc_o         (ring_desc),
       .index_o        (ring_index),
       .verdict_o      (ring_verdict),
+      .kind_o         (ring_kind),
       .pop_i          (ring_pop)
   );
+
+  // START CONDITIONS
+  // A ring takes part in arbitration when its head is ready, a slot of its side is free, its
+  // engine has room and no ended job of the ring waits for an older one. A descriptor that fails
+  // its checks or that an abort completes needs no engine. The decoder's queue holds as many
+  // jobs as there are slots, so a decode job always finds room there.
+  logic [       1:0] slot_free;
+  logic              enc_room;
+  logic              load_idle;
+  logic [Queues-1:0] ring_held;
+  logic [Queues-1:0] ring_eligible;
+
+  for (genvar q = 0; q < Queues; q++) begin : gen_eligible
+    logic runs;
+    logic engine_room;
+
+    assign runs = ring_verdict[q] == StOk && !q_aborting_o[q];
+    assign engine_room = !runs || (ring_kind[q].code_load ? load_idle
+                                                          : !ring_kind[q].encode || enc_room);
+    assign ring_eligible[q] = ring_ready[q] && !ring_held[q] && slot_free[ring_kind[q].encode]
+                              && engine_room;
+  end
 
   // START ARBITRATION
   logic                start_valid;
@@ -140,7 +169,7 @@ module abj_queue
   ) u_arb (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .ready_i   (ring_ready),
+      .ready_i   (ring_eligible),
       .priority_i(q_priority_i),
       .valid_o   (start_valid),
       .grant_o   (start_ring),
@@ -152,10 +181,11 @@ module abj_queue
   end
 
   // JOBS
-  logic       [Slots-1:0] job_done;
-  cpl_entry_t [Slots-1:0] job_entry;
-  logic                   free_valid;
-  job_id_t                free_job;
+  job_id_t    [     Slots-1:0] order_job;
+  logic       [JobIdWidth:0]   order_end;
+  cpl_entry_t [     Slots-1:0] job_entry;
+  logic                        free_valid;
+  job_id_t                     free_job;
 
   abj_job_ctrl #(
       .Cfg(Cfg)
@@ -172,11 +202,21 @@ module abj_queue
       .start_index_i      (ring_index[start_ring]),
       .start_desc_i       (ring_desc[start_ring]),
       .start_verdict_i    (ring_verdict[start_ring]),
+      .start_kind_i       (ring_kind[start_ring]),
+      .slot_free_o        (slot_free),
+      .enc_room_o         (enc_room),
+      .load_idle_o        (load_idle),
+      .ring_held_o        (ring_held),
       .dec_start_valid_o  (dec_start_valid_o),
       .dec_start_ready_i  (dec_start_ready_i),
       .dec_start_o        (dec_start_o),
       .dec_result_valid_i (dec_result_valid_i),
       .dec_result_i       (dec_result_i),
+      .enc_start_valid_o  (enc_start_valid_o),
+      .enc_start_ready_i  (enc_start_ready_i),
+      .enc_start_o        (enc_start_o),
+      .enc_result_valid_i (enc_result_valid_i),
+      .enc_result_i       (enc_result_i),
       .job_kill_o         (job_kill_o),
       .table_req_valid_o  (table_req_valid_o),
       .table_req_ready_i  (table_req_ready_i),
@@ -184,7 +224,8 @@ module abj_queue
       .table_valid_i      (table_valid_i),
       .table_ready_o      (table_ready_o),
       .table_i            (table_i),
-      .done_o             (job_done),
+      .order_job_o        (order_job),
+      .order_end_o        (order_end),
       .entry_o            (job_entry),
       .free_valid_i       (free_valid),
       .free_job_i         (free_job),
@@ -214,7 +255,8 @@ module abj_queue
       .irq_timer_i    (irq_timer_i),
       .bus_b_valid_i  (cpl_b_valid_i),
       .bus_b_error_i  (cpl_b_error_i),
-      .done_i         (job_done),
+      .order_job_i    (order_job),
+      .order_end_i    (order_end),
       .entry_i        (job_entry),
       .free_valid_o   (free_valid),
       .free_job_o     (free_job),

@@ -47,6 +47,7 @@ module abj_queue_fetch
     output desc_raw_t [Queues-1:0]       desc_o,
     output logic      [Queues-1:0][15:0] index_o,
     output status_e   [Queues-1:0]       verdict_o,
+    output job_kind_t [Queues-1:0]       kind_o,
     input  logic      [Queues-1:0]       pop_i
 );
 
@@ -88,6 +89,7 @@ module abj_queue_fetch
   slot_state_e [  Queues-1:0][   Depth-1:0]       slot_state_q;
   logic        [  Queues-1:0][   Depth-1:0][15:0] slot_index_q;
   status_e     [  Queues-1:0][   Depth-1:0]       slot_verdict_q;
+  job_kind_t   [  Queues-1:0][   Depth-1:0]       slot_kind_q;
   desc_raw_t   [  Queues-1:0][   Depth-1:0]       slot_desc_q;
 
   // PICK
@@ -262,6 +264,7 @@ module abj_queue_fetch
   logic                    chk_out_valid;
   logic      [TagBits-1:0] chk_out_tag;
   status_e                 chk_out_verdict;
+  job_kind_t               chk_out_kind;
   logic                    return_good;
   logic                    return_error;
   logic                    return_retry;
@@ -297,7 +300,8 @@ module abj_queue_fetch
       .desc_i   (chk_desc_q),
       .valid_o  (chk_out_valid),
       .tag_o    (chk_out_tag),
-      .verdict_o(chk_out_verdict)
+      .verdict_o(chk_out_verdict),
+      .kind_o   (chk_out_kind)
   );
 
   // RING UPDATE
@@ -402,9 +406,11 @@ module abj_queue_fetch
       end
       if (chk_out_valid && 32'(chk_out_tag[TagBits-1:SlotBits]) == q) begin
         slot_verdict_q[q][chk_out_tag[SlotBits-1:0]] <= chk_out_verdict;
+        slot_kind_q[q][chk_out_tag[SlotBits-1:0]]    <= chk_out_kind;
       end
       if (returning && !return_retry) begin
         slot_verdict_q[q][return_tag.slot] <= return_status;
+        slot_kind_q[q][return_tag.slot]    <= '0;
       end
     end
 
@@ -415,6 +421,7 @@ module abj_queue_fetch
     assign desc_o[q]          = slot_desc_q[q][rd_ptr_q[q]];
     assign index_o[q]         = slot_index_q[q][rd_ptr_q[q]];
     assign verdict_o[q]       = slot_verdict_q[q][rd_ptr_q[q]];
+    assign kind_o[q]          = slot_kind_q[q][rd_ptr_q[q]];
   end
 
   // PICK PIPELINE

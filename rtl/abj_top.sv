@@ -180,7 +180,22 @@ module abj_top #(
   job_t              dec_start;
   logic              dec_result_valid;
   job_result_t       dec_result;
+  logic              enc_start_ready;
+  logic              enc_result_valid;
+  job_result_t       enc_result;
   axi_addr_t   [1:0] table_addr;
+  // The encoder start waits for its engine.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              enc_start_valid;
+  job_t              enc_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ENCODER
+  // The LDPC encoder is not in this build. Its start is never taken and it reports no result,
+  // so LDPC_ENC jobs wait in the queue until an abort or JOB_TIMEOUT ends them.
+  assign enc_start_ready  = 1'b0;
+  assign enc_result_valid = 1'b0;
+  assign enc_result       = '0;
 
   abj_queue #(
       .Cfg(Cfg)
@@ -226,6 +241,11 @@ module abj_top #(
       .dec_start_o        (dec_start),
       .dec_result_valid_i (dec_result_valid),
       .dec_result_i       (dec_result),
+      .enc_start_valid_o  (enc_start_valid),
+      .enc_start_ready_i  (enc_start_ready),
+      .enc_start_o        (enc_start),
+      .enc_result_valid_i (enc_result_valid),
+      .enc_result_i       (enc_result),
       .job_kill_o         (job_kill),
       .desc_req_valid_o   (rd_req_valid[DmaDesc]),
       .desc_req_ready_i   (rd_req_ready[DmaDesc]),

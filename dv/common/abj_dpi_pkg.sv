@@ -27,12 +27,15 @@ package abj_dpi_pkg;
                                                        input int status);
   import "DPI-C" function int abj_model_desc_check(input longint addr);
   import "DPI-C" function void abj_model_set_order_check(input int inst, input int on);
+  import "DPI-C" function void abj_model_job_start(input int inst, input int ring, input int index,
+                                                   input longint cycle);
   import "DPI-C" function int abj_model_pending(input int inst);
   import "DPI-C" function int abj_model_pending_queue(input int inst, input int ring);
   import "DPI-C" function int abj_model_completed(input int inst);
   import "DPI-C" function int abj_model_status_count(input int inst, input int status);
   import "DPI-C" function int abj_model_ambiguous(input int inst);
   import "DPI-C" function int abj_model_order_checked(input int inst);
+  import "DPI-C" function int abj_model_passed(input int inst);
   import "DPI-C" function int abj_model_errors();
   import "DPI-C" function int abj_model_prod(input int inst);
   import "DPI-C" function int abj_model_ldpc_decoded(input int inst);

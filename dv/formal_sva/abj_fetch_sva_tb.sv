@@ -34,6 +34,7 @@ module abj_fetch_sva_tb;
   desc_raw_t   [Queues-1:0]                  desc;
   logic        [Queues-1:0][           15:0] index;
   status_e     [Queues-1:0]                  verdict;
+  job_kind_t   [Queues-1:0]                  kind;
   logic        [Queues-1:0]                  pop;
 
   abj_queue_fetch u_fetch (
@@ -63,6 +64,7 @@ module abj_fetch_sva_tb;
       .desc_o         (desc),
       .index_o        (index),
       .verdict_o      (verdict),
+      .kind_o         (kind),
       .pop_i          (pop)
   );
 

@@ -22,11 +22,21 @@ module abj_jobs_sva_tb;
   logic        [      1:0] start_queue;
   desc_raw_t               start_desc;
   status_e                 start_verdict;
+  job_kind_t               start_kind;
+  logic        [      1:0] slot_free;
+  logic                    enc_room;
+  logic                    load_idle;
+  logic        [      3:0] ring_held;
   logic                    dec_start_valid;
   logic                    dec_start_ready;
   job_t                    dec_start;
   logic                    dec_result_valid;
   job_result_t             dec_result;
+  logic                    enc_start_valid;
+  logic                    enc_start_ready;
+  job_t                    enc_start;
+  logic                    enc_result_valid;
+  job_result_t             enc_result;
   logic        [Slots-1:0] job_kill;
   logic                    table_req_valid;
   logic                    table_req_ready;
@@ -34,7 +44,8 @@ module abj_jobs_sva_tb;
   logic                    table_valid;
   logic                    table_ready;
   dma_rd_t                 table_beat;
-  logic        [Slots-1:0] done;
+  job_id_t     [Slots-1:0] order_job;
+  logic        [      2:0] order_end;
   cpl_entry_t  [Slots-1:0] entry;
   logic                    free_valid;
   job_id_t                 free_job;
@@ -76,11 +87,21 @@ module abj_jobs_sva_tb;
       .start_index_i      (16'd0),
       .start_desc_i       (start_desc),
       .start_verdict_i    (start_verdict),
+      .start_kind_i       (start_kind),
+      .slot_free_o        (slot_free),
+      .enc_room_o         (enc_room),
+      .load_idle_o        (load_idle),
+      .ring_held_o        (ring_held),
       .dec_start_valid_o  (dec_start_valid),
       .dec_start_ready_i  (dec_start_ready),
       .dec_start_o        (dec_start),
       .dec_result_valid_i (dec_result_valid),
       .dec_result_i       (dec_result),
+      .enc_start_valid_o  (enc_start_valid),
+      .enc_start_ready_i  (enc_start_ready),
+      .enc_start_o        (enc_start),
+      .enc_result_valid_i (enc_result_valid),
+      .enc_result_i       (enc_result),
       .job_kill_o         (job_kill),
       .table_req_valid_o  (table_req_valid),
       .table_req_ready_i  (table_req_ready),
@@ -88,7 +109,8 @@ module abj_jobs_sva_tb;
       .table_valid_i      (table_valid),
       .table_ready_o      (table_ready),
       .table_i            (table_beat),
-      .done_o             (done),
+      .order_job_o        (order_job),
+      .order_end_o        (order_end),
       .entry_o            (entry),
       .free_valid_i       (free_valid),
       .free_job_i         (free_job),
@@ -115,7 +137,8 @@ module abj_jobs_sva_tb;
       .irq_timer_i    (32'd0),
       .bus_b_valid_i  (bus_b_valid),
       .bus_b_error_i  (bus_b_error),
-      .done_i         (done),
+      .order_job_i    (order_job),
+      .order_end_i    (order_end),
       .entry_i        (entry),
       .free_valid_o   (free_valid),
       .free_job_o     (free_job),
@@ -134,26 +157,88 @@ module abj_jobs_sva_tb;
       .irq_cpl_o      (irq_cpl)
   );
 
+  // START CONDITIONS AND JOB VIEWS
+  logic             start_fire;
+  logic             start_fetch_error;
+  logic             start_runs;
+  logic             start_encode;
+  logic             start_eligible;
+  logic [Slots-1:0] ended;
+  logic [Slots-1:0] slot_done;
+  logic             table_taken;
+  job_id_t          table_job;
+
+  // The opcode class as the descriptor checks give it
+  assign start_kind = start_fetch_error ? '0 : job_kind_t'{
+      code_load: start_desc[7:0] == 8'(OpCodeLoad),
+      encode: start_desc[7:0] == 8'(OpLdpcEnc),
+      table_job: start_desc[7:0] inside {8'(OpLdpc), 8'(OpLdpcEnc)}
+  };
+  assign start_fire        = start_valid && start_ready;
+  assign start_fetch_error = start_verdict inside {StSlvErr, StDecErr};
+  assign start_runs        = start_verdict == StOk && !aborting[start_queue];
+  assign start_encode      = !start_fetch_error && start_desc[7:0] == 8'(OpLdpcEnc);
+  assign start_eligible    = !ring_held[start_queue] && slot_free[start_encode]
+                             && (!start_runs || (start_desc[7:0] == 8'(OpCodeLoad) ? load_idle
+                                                                                   : !start_encode || enc_room));
+
+  for (genvar s = 0; s < Slots; s++) begin : g_view
+    assign slot_done[s] = 2'(u_job_ctrl.state_q[s]) == 2'd3;
+    assign ended[s]     = slot_done[s] && !u_job_ctrl.queued_q[s];
+  end
+
+  always_comb begin
+    table_taken = 1'b0;
+    table_job   = '0;
+    if (dec_start_valid && dec_start_ready && dec_start.desc[7:0] == 8'(OpLdpc)) begin
+      table_taken = 1'b1;
+      table_job   = dec_start.id;
+    end else if (enc_start_valid && enc_start_ready) begin
+      table_taken = 1'b1;
+      table_job   = enc_start.id;
+    end else if (u_job_ctrl.no_table_q[0]) begin
+      table_taken = 1'b1;
+      table_job   = u_job_ctrl.no_table_job_q[0];
+    end else if (u_job_ctrl.no_table_q[1]) begin
+      table_taken = 1'b1;
+      table_job   = u_job_ctrl.no_table_job_q[1];
+    end
+  end
+
   abj_jobs_sva #(
       .Slots(Slots)
   ) u_sva (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .start_fire_i      (start_valid && start_ready),
-      .start_slot_i      (u_job_ctrl.alloc_q),
+      .start_fire_i      (start_fire),
+      .start_slot_i      (u_job_ctrl.alloc),
+      .start_queue_i     (start_queue),
+      .start_encode_i    (start_encode),
+      .start_table_job_i (start_runs && start_desc[7:0] inside {8'(OpLdpc), 8'(OpLdpcEnc)}),
+      .start_code_load_i (start_runs && start_desc[7:0] == 8'(OpCodeLoad)),
+      .ended_i           (ended),
+      .done_i            (slot_done),
       .free_valid_i      (free_valid),
       .free_job_i        (free_job),
-      .done_i            (done),
+      .slot_free_i       (slot_free),
+      .ring_held_i       (ring_held),
+      .load_done_i       (u_job_ctrl.load_done_valid),
+      .table_taken_i     (table_taken),
+      .table_job_i       (table_job),
       .entry_load_i      (u_cpl.data_load),
-      .entry_slot_i      (u_cpl.data_ptr_q),
+      .entry_slot_i      (order_job[2'(u_cpl.data_ptr_q)]),
       .dec_fire_i        (dec_start_valid && dec_start_ready),
       .dec_job_i         (dec_start.id),
       .dec_result_valid_i(dec_result_valid),
       .dec_result_job_i  (dec_result.id),
+      .enc_fire_i        (enc_start_valid && enc_start_ready),
+      .enc_job_i         (enc_start.id),
+      .enc_result_valid_i(enc_result_valid),
+      .enc_result_job_i  (enc_result.id),
       .table_req_fire_i  (table_req_valid && table_req_ready),
       .table_valid_i     (table_valid),
       .table_killed_i    (table_beat.killed),
-      .table_job_i       (table_req.job),
+      .table_req_job_i   (table_req.job),
       .job_kill_i        (job_kill),
       .cpl_data_fire_i   (cpl_data_valid && cpl_data_ready),
       .cpl_rsp_valid_i   (cpl_rsp_valid)
@@ -202,6 +287,46 @@ module abj_jobs_sva_tb;
         dec_result_valid  = 1'b1;
         dec_result.id     = job_id_t'(s);
         dec_result.status = job_kill[s] ? 8'(StAborted) : dec_status[s];
+      end
+    end
+  end
+
+  // ENCODER MODEL
+  // At most two jobs, answered in any order like the decoder.
+  int         enc_wait  [Slots];
+  logic       enc_busy  [Slots];
+  logic [7:0] enc_status[Slots];
+  int         enc_jobs;
+
+  always_comb begin
+    enc_jobs = 0;
+    foreach (enc_busy[s]) enc_jobs += int'(enc_busy[s]);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (enc_busy[s]) enc_busy[s] <= 1'b0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (enc_busy[s] && enc_wait[s] > 0) enc_wait[s] <= enc_wait[s] - (job_kill[s] ? 4 : 1);
+      end
+      if (enc_result_valid) enc_busy[enc_result.id] <= 1'b0;
+      if (enc_start_valid && enc_start_ready) begin
+        enc_busy[enc_start.id]   <= 1'b1;
+        enc_wait[enc_start.id]   <= $urandom_range(2, 120);
+        enc_status[enc_start.id] <= $urandom_range(9) == 0 ? 8'(StDecErr) : 8'(StOk);
+      end
+    end
+  end
+
+  always_comb begin
+    enc_result_valid = 1'b0;
+    enc_result       = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (enc_busy[s] && enc_wait[s] <= 0) begin
+        enc_result_valid  = 1'b1;
+        enc_result.id     = job_id_t'(s);
+        enc_result.status = job_kill[s] ? 8'(StAborted) : enc_status[s];
       end
     end
   end
@@ -279,12 +404,42 @@ module abj_jobs_sva_tb;
   end
 
   // COUNTS
+  int unsigned encode_frees = 0;
+  int unsigned passed_frees = 0;   // frees ahead of an older start of another ring
+  int unsigned waited_tables = 0;  // tables taken after waiting for a CODE_LOAD
+  int unsigned held_starts = 0;    // starts while another ring was held
+  int unsigned side_starts = 0;    // LDPC_ENC starts while the other side held three slots
+  int unsigned two_ready = 0;      // cycles in which entries of two rings became ready
+  int unsigned starts = 0;
+  int unsigned start_number[Slots];
+  logic [Slots-1:0] waited_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else if (start_fire) begin
+      waited_q[u_job_ctrl.alloc] <= start_runs && start_desc[7:0] inside {8'(OpLdpc), 8'(OpLdpcEnc)} && !load_idle;
+      start_number[u_job_ctrl.alloc] <= starts;
+      starts <= starts + 1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && free_valid) begin
       frees++;
       if (u_job_ctrl.status_q[free_job] inside {8'(StAborted), 8'(StTimeout)}) stopped_frees++;
       if (u_job_ctrl.opcode_q[free_job] == 8'(OpCodeLoad) && u_job_ctrl.status_q[free_job] == 8'(StOk))
         loaded_frees++;
+      if (u_job_ctrl.enc_q[free_job] && u_job_ctrl.status_q[free_job] == 8'(StOk)) encode_frees++;
+      for (int t = 0; t < Slots; t++)
+        if (u_sva.open_q[t] && u_sva.ring_q[t] != u_sva.ring_q[free_job] && start_number[t] < start_number[free_job])
+          passed_frees++;
+    end
+    if (rst_n) begin
+      if (table_taken && waited_q[table_job] && u_job_ctrl.loaded_q != '0) waited_tables++;
+      if (start_fire && ring_held != '0) held_starts++;
+      if (start_fire && start_encode && !slot_free[0]) side_starts++;
+      if (u_sva.ready_step >= 3'd2) two_ready++;
     end
   end
 
@@ -296,6 +451,7 @@ module abj_jobs_sva_tb;
     aborting = '0;
     start_valid = 1'b0;
     start_queue = '0;
+    enc_start_ready = 1'b0;
     start_desc = '0;
     start_verdict = StOk;
     dec_start_ready = 1'b0;
@@ -315,10 +471,14 @@ module abj_jobs_sva_tb;
         job_timeout = 1'($urandom) ? 32'($urandom_range(20, 200)) : '0;
         drain_timeout = $urandom_range(3) == 0 ? 32'($urandom_range(30, 300)) : '0;
       end
-      start_valid = $urandom_range(3) == 0;
       start_queue = 2'($urandom);
       start_desc[63:0] = {$urandom, $urandom};
-      start_desc[7:0] = $urandom_range(3) == 0 ? 8'(OpCodeLoad) : 8'(OpLdpc);
+      case ($urandom_range(7))
+        0, 1: start_desc[7:0] = 8'(OpCodeLoad);
+        2, 3: start_desc[7:0] = 8'(OpLdpc);
+        4: start_desc[7:0] = 8'(OpTurbo);
+        default: start_desc[7:0] = 8'(OpLdpcEnc);
+      endcase
       start_desc[8] = 1'($urandom);
       case ($urandom_range(
           9
@@ -331,16 +491,26 @@ module abj_jobs_sva_tb;
       if ($urandom_range(29) == 0) aborting = '0;
       quiesce = $urandom_range(49) == 0 ? !quiesce : quiesce;
       dec_start_ready = $urandom_range(2) != 0;
+      enc_start_ready = enc_jobs < 2 && $urandom_range(3) != 0;
       table_req_ready = 1'($urandom);
       cpl_req_ready = $urandom_range(2) != 0;
       cpl_data_ready = $urandom_range(2) != 0;
       cpl_restart = cpl_stopped && $urandom_range(9) == 0;
       cpl_cons = cpl_prod - 16'($urandom_range(3));
+      #1;
+      start_valid = $urandom_range(2) == 0 && start_eligible;
     end
     @(negedge clk);
     $display("%0d completions, %0d stopped, %0d code loads, %0d restarts", frees, stopped_frees,
              loaded_frees, retries);
+    $display("%0d encode completions, %0d ahead of an older start of another ring, %0d tables taken after a CODE_LOAD wait",
+             encode_frees, passed_frees, waited_tables);
+    $display("%0d starts beside a held ring, %0d LDPC_ENC starts on the reserved slot, %0d cycles with two entries becoming ready",
+             held_starts, side_starts, two_ready);
     if (frees < Cycles / 100) $error("only %0d completions", frees);
+    if (encode_frees == 0 || passed_frees == 0 || waited_tables == 0 || held_starts == 0 || side_starts == 0
+        || two_ready == 0)
+      $error("a case counted above was not reached");
     if (stopped_frees == 0) $error("no aborted or timed-out job completed");
     if (loaded_frees == 0) $error("no code load completed");
     if (retries == 0) $error("no completion write was restarted");

@@ -158,7 +158,9 @@ void abj_mem_init(int seed) {
 
 /* REFERENCE MODEL STATE */
 #define FIFO_DEPTH     8192u
-#define ORDER_MARGIN   2   /* a descriptor is ready two cycles after its data */
+/* Earliest start after the last beat of a descriptor, through the DMA read path and the checks,
+   as seen in top_arbitration */
+#define READY_DELAY    8
 
 struct desc_rec {
   uint16_t index;
@@ -172,6 +174,8 @@ struct desc_rec {
   int fetch_resp;
   int fetched;
   int64_t fetch_cycle;
+  int started;
+  int64_t start_number;
 };
 
 struct ring {
@@ -214,10 +218,11 @@ struct instance {
   int turbo_decoded;        /* TURBO jobs completed OK */
   struct ring rings[ABJ_QUEUES];
   int order_check;
-  int64_t order_bound;
   int rr_last[4];
   int ambiguous;
   int order_checked;
+  int64_t starts;
+  int passed;               /* entries written ahead of an older start of another ring */
   int completed;
   int status_count[16];
 };
@@ -268,6 +273,7 @@ int abj_model_prod(int inst) { return (int)(inst_get(inst)->cpl_prod & 0xFFFF); 
 int abj_model_completed(int inst) { return inst_get(inst)->completed; }
 int abj_model_ambiguous(int inst) { return inst_get(inst)->ambiguous; }
 int abj_model_order_checked(int inst) { return inst_get(inst)->order_checked; }
+int abj_model_passed(int inst) { return inst_get(inst)->passed; }
 
 int abj_model_status_count(int inst, int status) {
   return inst_get(inst)->status_count[(unsigned)status % 16];
@@ -286,7 +292,6 @@ int abj_model_pending(int inst) {
 void abj_model_set_order_check(int inst, int on) {
   struct instance *m = inst_get(inst);
   m->order_check = on;
-  m->order_bound = 0;
   for (int p = 0; p < 4; p++) m->rr_last[p] = -1;
 }
 
@@ -356,6 +361,42 @@ static int ldpc_fields_ok(const uint8_t *raw) {
   if (layers != 0 && (layers < 4 || layers > rows)) return 0;
   /* With C > 1, K' must be above L_CB */
   if (kprime <= l_cb || ((num_cb * (kprime - l_cb)) & 7) != 0) return 0;
+  return 1;
+}
+
+/* LDPC_ENC: Z, QM, NUM_CB, K' and NCB as for LDPC, a payload A = C(K' - L_CB) - L_TB of whole
+   bytes and at least 8 bits, E_SWITCH within NUM_CB, and each E in use a multiple of QM */
+static int enc_fields_ok(const uint8_t *raw) {
+  uint32_t w0 = raw32(raw, 0);
+  uint32_t w2 = raw32(raw, 8);
+  uint32_t w3 = raw32(raw, 12);
+  int bg2 = (w0 & ABJ_D_BG2) != 0;
+  uint32_t qm = (w0 & ABJ_D_QM_MASK) >> ABJ_D_QM_SHIFT;
+  uint32_t z = w2 & 0x1FF;
+  uint32_t kprime = (w2 >> 16) & 0x3FFF;
+  uint32_t ncb = w3 & 0xFFFF;
+  uint32_t num_cb = (w3 >> 16) & 0xFF;
+  uint32_t e0 = raw32(raw, 0x20) & 0xFFFFFF;
+  uint32_t e1 = raw32(raw, 0x24) & 0xFFFFFF;
+  uint32_t e_switch = raw32(raw, 0x28) & 0xFF;
+  uint32_t k = (bg2 ? 10 : 22) * z;
+  uint32_t n = (bg2 ? 50 : 66) * z;
+  uint32_t l_cb = num_cb > 1 ? 24 : 0;
+  uint32_t l_tb = (w0 & ABJ_D_TB_CRC16) ? 16 : 24;
+  uint32_t b;
+
+  if (!addr_ok(raw, 0x10) || !addr_ok(raw, 0x18)) return 0;
+  if (!lifting_size_ok(z)) return 0;
+  if (qm != 1 && qm != 2 && qm != 4 && qm != 6 && qm != 8) return 0;
+  if (num_cb == 0) return 0;
+  if (kprime < 2 * z + 1 || kprime > k) return 0;
+  if (ncb != 0 && (ncb < k - 2 * z || ncb > n)) return 0;
+  if (kprime <= l_cb) return 0;
+  b = num_cb * (kprime - l_cb);
+  if ((b & 7) != 0 || b < l_tb + 8) return 0;
+  if (e_switch > num_cb) return 0;
+  if (e_switch > 0 && e0 % qm != 0) return 0;
+  if (e_switch < num_cb && e1 % qm != 0) return 0;
   return 1;
 }
 
@@ -568,15 +609,15 @@ static int predict_status(int inst, const uint8_t *raw) {
     case ABJ_OP_CODE_LOAD:
       if (!addr_ok(raw, 0x10)) return ABJ_ST_DESC_ERROR;
       return table_header_status(inst, raw);
+    case ABJ_OP_LDPC_ENC:
+      return enc_fields_ok(raw) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
     default:
       return ABJ_ST_DESC_ERROR;
   }
 }
 
-/* Field checks alone, for a descriptor placed in the shared memory. A CODE_LOAD header is not read. */
-int abj_model_desc_check(int64_t addr) {
-  uint8_t raw[64];
-  for (int i = 0; i < 64; i++) raw[i] = (uint8_t)abj_mem_read8(addr + i);
+/* Field checks alone. A CODE_LOAD header is not read. */
+static int desc_check_raw(const uint8_t *raw) {
   switch (raw32(raw, 0) & ABJ_D_OPCODE_MASK) {
     case ABJ_OP_LDPC:
       return ldpc_fields_ok(raw) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
@@ -584,9 +625,18 @@ int abj_model_desc_check(int64_t addr) {
       return turbo_fields_ok(raw) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
     case ABJ_OP_CODE_LOAD:
       return addr_ok(raw, 0x10) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
+    case ABJ_OP_LDPC_ENC:
+      return enc_fields_ok(raw) ? ABJ_ST_OK : ABJ_ST_DESC_ERROR;
     default:
       return ABJ_ST_DESC_ERROR;
   }
+}
+
+/* The same, for a descriptor placed in the shared memory */
+int abj_model_desc_check(int64_t addr) {
+  uint8_t raw[64];
+  for (int i = 0; i < 64; i++) raw[i] = (uint8_t)abj_mem_read8(addr + i);
+  return desc_check_raw(raw);
 }
 
 /* REGISTERS */
@@ -899,51 +949,102 @@ void abj_model_drain_timeout(int inst) {
   m->err |= ABJ_ERR_DRAIN_TIMEOUT;
 }
 
-/* ARBITRATION ORDER */
-/* A job starts after its own data and after every earlier start, so a ring whose head arrived
-   before that bound was ready and must not have been passed. When slot release would be needed to
-   decide, the start is counted as open rather than guessed. */
-static void order_check(int inst, int q, const struct desc_rec *d, int64_t aw_cycle) {
+/* JOB STARTS AND ARBITRATION ORDER
+   The testbench reports every job start with its cycle. A ring starts its descriptors in ring
+   order. With the order check on, a ring that arbitration passed over must have had its head
+   fetched too late, or a reason to wait that the model cannot rule out: a job of the ring that may
+   have committed behind an older one, the slots of the other side, or a busy engine. Such a start
+   is counted as open rather than guessed. */
+static struct desc_rec *first_unstarted(struct ring *r) {
+  for (unsigned i = 0; i < r->count; i++)
+    if (!fifo_at(r, i)->started) return fifo_at(r, i);
+  return NULL;
+}
+
+static struct desc_rec *first_started(struct ring *r) {
+  return r->count != 0 && fifo_at(r, 0)->started ? fifo_at(r, 0) : NULL;
+}
+
+static unsigned started_open(struct ring *r) {
+  unsigned n = 0;
+  for (unsigned i = 0; i < r->count; i++) n += fifo_at(r, i)->started ? 1u : 0u;
+  return n;
+}
+
+static int encode_side(const struct desc_rec *d) {
+  return !d->fetch_resp && (raw32(d->raw, 0) & 0xFF) == ABJ_OP_LDPC_ENC;
+}
+
+static int head_may_wait(int inst, int r, const struct desc_rec *h, const struct desc_rec *d) {
+  struct instance *m = inst_get(inst);
+  uint32_t opcode = raw32(h->raw, 0) & 0xFF;
+  int runs = !h->fetch_resp && desc_check_raw(h->raw) == ABJ_ST_OK;
+  if (started_open(&m->rings[r]) >= 2) return 1;
+  if (encode_side(h) != encode_side(d)) return 1;
+  if (runs && opcode == ABJ_OP_LDPC_ENC) return 1;
+  if (runs && opcode == ABJ_OP_CODE_LOAD) {
+    for (int q = 0; q < (int)ABJ_QUEUES; q++)
+      for (unsigned i = 0; i < m->rings[q].count; i++) {
+        const struct desc_rec *c = fifo_at(&m->rings[q], i);
+        if (c->started && (raw32(c->raw, 0) & 0xFF) == ABJ_OP_CODE_LOAD) return 1;
+      }
+  }
+  return 0;
+}
+
+static void order_check(int inst, int q, const struct desc_rec *d, int64_t cycle) {
   struct instance *m = inst_get(inst);
   uint32_t p = m->rings[q].priority;
-  int in_lower[ABJ_QUEUES] = {0};
-  int in_upper[ABJ_QUEUES] = {0};
   char text[320];
-  if (!d->fetched) return;
-  if (d->fetch_cycle > m->order_bound) m->order_bound = d->fetch_cycle;
+  if (d->fetched && d->fetch_cycle + READY_DELAY > cycle) {
+    snprintf(text, sizeof(text), "ring %d index %u started at %lld, %lld cycles after its fetch", q, d->index,
+             (long long)cycle, (long long)(cycle - d->fetch_cycle));
+    fail(inst, text);
+  }
   for (int r = 0; r < (int)ABJ_QUEUES; r++) {
     struct ring *ring = &m->rings[r];
     const struct desc_rec *h;
-    if (r == q || ring->count == 0) continue;
-    h = fifo_at(ring, 0);
-    if (!h->fetched) continue;
-    in_lower[r] = h->fetch_cycle + ORDER_MARGIN < m->order_bound;
-    in_upper[r] = h->fetch_cycle < aw_cycle;
-  }
-  for (int r = 0; r < (int)ABJ_QUEUES; r++) {
-    int passed = m->rings[r].priority > p;
-    if (!passed && m->rings[r].priority == p && m->rr_last[p] >= 0) {
+    int passed;
+    if (r == q) continue;
+    h = first_unstarted(ring);
+    if (!h || !h->fetched || h->fetch_cycle >= cycle) continue;
+    passed = ring->priority > p;
+    if (!passed && ring->priority == p && m->rr_last[p] >= 0) {
       for (int k = (m->rr_last[p] + 1) % 4; k != q; k = (k + 1) % 4)
         if (k == r) passed = 1;
     }
     if (!passed) continue;
-    if (in_lower[r]) {
+    if (h->fetch_cycle + READY_DELAY <= cycle && !head_may_wait(inst, r, h, d)) {
       snprintf(text, sizeof(text),
-               "ring %d index %u (fetched at %lld, completion issued at %lld) started after %lld, when ring %d "
-               "(priority %u) had index %u ready (fetched at %lld)",
-               q, d->index, (long long)d->fetch_cycle, (long long)aw_cycle, (long long)m->order_bound, r,
-               m->rings[r].priority, fifo_at(&m->rings[r], 0)->index,
-               (long long)fifo_at(&m->rings[r], 0)->fetch_cycle);
+               "ring %d index %u (priority %u) started at %lld, when ring %d (priority %u) had index %u ready "
+               "(fetched at %lld)",
+               q, d->index, p, (long long)cycle, r, ring->priority, h->index, (long long)h->fetch_cycle);
       fail(inst, text);
-    } else if (in_upper[r]) {
+    } else {
       m->ambiguous++;
       if (model_verbose)
-        printf("abj_model[%d]: ring %d index %u started, ring %d fetched at %lld, bound %lld, order open\n", inst,
-               q, d->index, r, (long long)fifo_at(&m->rings[r], 0)->fetch_cycle, (long long)m->order_bound);
+        printf("abj_model[%d]: ring %d index %u started at %lld, ring %d fetched at %lld, order open\n", inst, q,
+               d->index, (long long)cycle, r, (long long)h->fetch_cycle);
     }
   }
   m->rr_last[p] = q;
   m->order_checked++;
+}
+
+void abj_model_job_start(int inst, int queue, int index, int64_t cycle) {
+  struct instance *m = inst_get(inst);
+  struct ring *r = &m->rings[(unsigned)queue % ABJ_QUEUES];
+  struct desc_rec *d = first_unstarted(r);
+  char text[160];
+  if (!d || d->index != (uint16_t)index) {
+    snprintf(text, sizeof(text), "ring %d started index %u, expected %s %u", queue, (unsigned)(index & 0xFFFF),
+             d ? "index" : "no start, pending", d ? d->index : r->count);
+    fail(inst, text);
+    return;
+  }
+  if (m->order_check) order_check(inst, queue, d, cycle);
+  d->started = 1;
+  d->start_number = m->starts++;
 }
 
 /* COMPLETIONS */
@@ -1065,7 +1166,17 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
   }
   if (!d.fetch_resp && (status == ABJ_ST_SLVERR || status == ABJ_ST_DECERR)) m->err |= ABJ_ERR_AXI_JOB(q);
   if (d.in_abort && r->abort_left > 0 && --r->abort_left == 0) r->aborting = 0;
-  if (m->order_check) order_check(inst, q, &d, aw_cycle);
+  if (!d.started) {
+    snprintf(text, sizeof(text), "ring %d index %u completed without a start", q, d.index);
+    fail(inst, text);
+  }
+  for (int k = 0; k < (int)ABJ_QUEUES; k++) {
+    const struct desc_rec *h = k == q ? NULL : first_started(&m->rings[k]);
+    if (h && d.started && h->start_number < d.start_number) {
+      m->passed++;
+      break;
+    }
+  }
   if (model_verbose)
     printf("abj_model[%d]: ring %d index %u tag 0x%08x status %d\n", inst, q, d.index, w[0], status);
   m->status_count[status & 15]++;

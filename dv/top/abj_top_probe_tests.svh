@@ -143,11 +143,12 @@
   endtask
 
   // JOBS HELD BY THE COMPLETION RING
-  // With the completion ring disabled the first four jobs start, commit and keep their slots.
-  // The front-end model allows ABORTED for every job of an aborted ring that was enabled, so the
-  // statuses of the committed field errors are given to it here. An override would also drop the
-  // model's decode of a turbo job, so those two are judged by the count of turbo jobs decoded, and
-  // the four jobs behind them make no decode.
+  // With the completion ring disabled the first three jobs start, commit and keep their slots.
+  // Jobs other than LDPC_ENC hold at most three slots, so the fourth waits unstarted and the abort
+  // completes it ABORTED. The front-end model allows ABORTED for every job of an aborted ring that
+  // was enabled, so the statuses of the committed field error and of the fourth job are given to it
+  // here. An override would also drop the model's decode of a turbo job, so those two are judged
+  // by the count of turbo jobs decoded, and the five jobs behind them make no decode.
   task automatic probe_status_bits(bit busy, bit idle, string what);
     logic [31:0] data;
     rd_value(0, RegStatus, data);
@@ -166,7 +167,7 @@
     for (int q = 0; q < 4; q++) enable_ring(0, q, 0);
     probe_status_bits(1'b0, 1'b0, "idle engine");
 
-    // Four committed jobs and four behind them, with the completion ring disabled
+    // Three committed jobs and five behind them, with the completion ring disabled
     wr(0, RegJobTimeout, 3000);
     wr(0, RegCplCtrl, 0);
     probe_status_snapshot(counts);
@@ -196,7 +197,7 @@
 
     // Abort after the commit
     abj_model_expect_status(0, 0, first + 1, StDescError);
-    abj_model_expect_status(0, 0, first + 3, StDescError);
+    abj_model_expect_status(0, 0, first + 3, StAborted);
     wr(0, qreg(0, QCtrl), 32'h100);
     wait_cycles(0, 500);
     probe_status_bits(1'b1, 1'b0, "aborted ring with committed jobs waiting");
@@ -226,7 +227,9 @@
       end
     rd_check(0, RegCplProd);
 
-    // A full completion ring holds committed turbo jobs past JOB_TIMEOUT
+    // A full completion ring holds committed turbo jobs past JOB_TIMEOUT. Every entry so far is
+    // acknowledged first, so that the ring takes eight of the twelve.
+    ack(0);
     probe_status_snapshot(counts);
     for (int k = 0; k < 12; k++) post(0, 1 + k % 3, k % 2 == 0 ? d_turbo(new_tag(0), 40 + 8 * k, 2, 1) :
                                               d_instant(new_tag(0), k));

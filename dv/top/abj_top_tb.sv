@@ -88,6 +88,24 @@ module abj_top_tb;
     .rsp_o (axi_rsp)
   );
 
+  // JOB STARTS
+  // No port shows when a job starts, so the start handshake is taken from inside the queue. The
+  // front-end model checks the start order of each ring and the arbitration order on it. It is
+  // sampled between the clock edges and stamped with the cycle count of the memory port at the
+  // edge that takes it.
+  for (genvar i = 0; i < Instances; i++) begin : g_start_tap
+    initial begin
+      forever begin
+        @(negedge clk_inst[i]);
+        #2ns;
+        if (rst_n[i] && u_mem.fe_model[i] && g_inst[i].u_dut.u_queue.start_valid && g_inst[i].u_dut.u_queue.start_ready)
+          abj_model_job_start(i, int'(g_inst[i].u_dut.u_queue.start_ring),
+                              int'(g_inst[i].u_dut.u_queue.ring_index[g_inst[i].u_dut.u_queue.start_ring]),
+                              u_mem.cycle[i] + 1);
+      end
+    end
+  end
+
   // STATE
   longint cycle = 0;
   longint watchdog_limit = 600_000;
@@ -737,6 +755,7 @@ module abj_top_tb;
     $display("cover %0d most_writes_open %0d", inst, u_mem.most_writes[inst]);
     $display("cover %0d stalled_cycles %0d", inst, u_mem.stalled[inst]);
     $display("cover %0d order_checked_starts %0d", inst, abj_model_order_checked(inst));
+    $display("cover %0d entries_ahead_of_older_starts %0d", inst, abj_model_passed(inst));
     $display("cover %0d ldpc_decoded %0d", inst, abj_model_ldpc_decoded(inst));
     $display("cover %0d turbo_decoded %0d", inst, abj_model_turbo_decoded(inst));
   endtask
@@ -770,6 +789,7 @@ module abj_top_tb;
 `include "abj_top_cover_tests.svh"
 `include "abj_top_check_tests.svh"
 `include "abj_top_probe_tests.svh"
+`include "abj_top_order_tests.svh"
 
   // TEST SELECTION
   // Test names that start with ldpc_ or turbo_, harq and soak run jobs against the job models on
@@ -868,6 +888,10 @@ module abj_top_tb;
         "probe_irq_limits": test_probe_irq_limits();
         "probe_ring_size_clamp": test_probe_ring_size_clamp();
         "probe_cpl_recover": test_probe_cpl_recover();
+        "order_turbo_ldpc": test_order_turbo_ldpc();
+        "order_code_load": test_order_code_load();
+        "order_desc_error": test_order_desc_error();
+        "order_abort": test_order_abort();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end

@@ -311,7 +311,7 @@
     abj_model_set_order_check(0, 0);
     checked = abj_model_order_checked(0) - start_checked;
     ambiguous = abj_model_ambiguous(0) - start_ambiguous;
-    $display("arbitration: priorities %p, %0d starts checked, %0d left open by fetch timing", priorities,
+    $display("arbitration: priorities %p, %0d starts checked, %0d left open", priorities,
              checked, ambiguous);
     check(checked == 4 * per_ring, $sformatf("%0d of %0d starts checked", checked, 4 * per_ring));
     check(4 * ambiguous <= checked, "fetch timing left too many starts unchecked");
@@ -904,7 +904,7 @@
       if (abj_model_prod(0) != sw_cons[0]) ack(0);
     end
     wait_done(0, RandomStall);
-    $display("random: %0d completions in %0d cycles, %0d starts order-checked, %0d left open by fetch timing",
+    $display("random: %0d completions in %0d cycles, %0d starts order-checked, %0d left open",
              abj_model_completed(0), cycle, abj_model_order_checked(0), abj_model_ambiguous(0));
     read_all_registers(0);
     finish_test(2'b01);

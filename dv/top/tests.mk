@@ -53,6 +53,38 @@ top_irq_ack_race_ARGS = +test=irq_ack_race $(TOP_ARGS)
 top_irq_ack_race_C = $(TOP_C)
 top_irq_ack_race_PREP = $(TOP_PREP)
 
+TESTS += top_order_turbo_ldpc
+top_order_turbo_ldpc_FILES := dv/top/top_tb.f
+top_order_turbo_ldpc_TOP := abj_top_tb
+top_order_turbo_ldpc_SEEDS := 1 2
+top_order_turbo_ldpc_ARGS = +test=order_turbo_ldpc $(TOP_ARGS)
+top_order_turbo_ldpc_C = $(TOP_C)
+top_order_turbo_ldpc_PREP = $(TOP_PREP)
+
+TESTS += top_order_code_load
+top_order_code_load_FILES := dv/top/top_tb.f
+top_order_code_load_TOP := abj_top_tb
+top_order_code_load_SEEDS := 1 2
+top_order_code_load_ARGS = +test=order_code_load $(TOP_ARGS)
+top_order_code_load_C = $(TOP_C)
+top_order_code_load_PREP = $(TOP_PREP)
+
+TESTS += top_order_desc_error
+top_order_desc_error_FILES := dv/top/top_tb.f
+top_order_desc_error_TOP := abj_top_tb
+top_order_desc_error_SEEDS := 1 2
+top_order_desc_error_ARGS = +test=order_desc_error $(TOP_ARGS)
+top_order_desc_error_C = $(TOP_C)
+top_order_desc_error_PREP = $(TOP_PREP)
+
+TESTS += top_order_abort
+top_order_abort_FILES := dv/top/top_tb.f
+top_order_abort_TOP := abj_top_tb
+top_order_abort_SEEDS := 1 2
+top_order_abort_ARGS = +test=order_abort $(TOP_ARGS)
+top_order_abort_C = $(TOP_C)
+top_order_abort_PREP = $(TOP_PREP)
+
 TESTS += top_errors
 top_errors_FILES := dv/top/top_tb.f
 top_errors_TOP := abj_top_tb
