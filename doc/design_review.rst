@@ -144,3 +144,76 @@ design, and the test or run that checks the fix. A test name runs with
        E = 0 marks a block that is not scheduled.
      - ``cb_ctrl_skip_cb`` and ``top_harq_cbg`` (code-block-group
        retransmission with E = 0 blocks).
+
+Encoder
+-------
+
+A further review worked cases through the plan for the LDPC encoder, which
+adds a second job engine beside the decoder. The rows below are the cases
+that concern job start and completion order. Tests marked "needs the encoder"
+can run only once the encoder is in the build, because this build starts no
+LDPC_ENC job into an engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Checked by
+   * - E1
+     - Ring 0 holds a long LDPC job followed by encode jobs, and ring 1 holds
+       encode jobs. Each committed encode job of ring 0 waits for the decode
+       job's entry and keeps its slot, so after a few no slot is free and
+       ring 1 waits for the decode job too.
+     - serious
+     - A ring with an ended job that waits for an older job of the same ring
+       is not eligible. Each side always has one slot that the other cannot
+       take, because LDPC_ENC jobs and the other jobs hold at most three of
+       the four slots each.
+     - ``abj_jobs_order`` (``held_rule_c``, ``slot_rule_c``,
+       ``side_slots_c``, covers ``held_start_k`` and ``encode_side_k``) and
+       ``formal_sva_jobs``. At the top level ``top_order_desc_error`` holds
+       a ring behind a TURBO job while other rings complete. Mixed decode and
+       encode jobs on one ring beside encode-only traffic on another needs
+       the encoder.
+   * - E2
+     - D1 (ring 0, decode), E2 (ring 0, encode) and E3 (ring 1, encode) start
+       in that order and commit E2, E3, D1. Start order within a ring, commit
+       order across rings and completion at once cannot all hold.
+     - serious
+     - An entry is ready when its job has ended and every older job of its
+       ring is ready. Ready entries are written in the order in which they
+       became ready, the lower ring first within one cycle.
+     - ``abj_jobs_order`` (``free_in_ring_order_c``,
+       ``free_in_ready_order_c``, cover ``e2_order_k`` with the entries E3,
+       D1, E2) and its concurrent form ``formal_sva_jobs``. At the top level
+       the same rule with decode jobs in ``top_order_desc_error`` and
+       ``top_order_abort``. The three jobs at the top level need the
+       encoder.
+   * - E3
+     - LDPC on ring 0 and TURBO on ring 1 at equal priority, with ring 0
+       always ready. If room in the engine meant a decoder drained of LDPC,
+       the TURBO job would never start. The same holds for a job that waits
+       for a drain after a CODE_LOAD.
+     - serious
+     - Room in the decoder is room in its queue of started jobs, whatever
+       their type, and the decoder takes jobs in start order. A CODE_LOAD
+       waits only for an idle table loader, and only jobs that start after it
+       wait for it.
+     - ``top_order_turbo_ldpc`` (every TURBO job within three LDPC gaps plus
+       8,000 cycles), ``top_order_code_load``.
+   * - E4
+     - An encode job waits while a long encode job runs, and a CODE_LOAD
+       starts. Either the CODE_LOAD waits for the waiting job's table fetch
+       while the decoder idles, or the waiting job reads the new table.
+     - minor
+     - A CODE_LOAD does not wait for earlier jobs. A job that started before
+       it and has not read the registration may use either table, and
+       software keeps the old table until those jobs complete.
+     - ``top_order_code_load`` (a CODE_LOAD passes pending decode jobs),
+       ``abj_jobs_order`` (``table_after_load_c``, cover ``load_passes_k``).
+       A CODE_LOAD while an encode job waits, with the waiting job's output
+       against both tables, needs the encoder.

@@ -102,19 +102,23 @@ to 34 s.
      - ``abj_fifo_order`` ``depth3_pdr``, abc pdr
      - unbounded
      - PASS, 3 s
-   * - Completions are freed in job start order. A slot is never started
-       again while its job is open, only open and done jobs complete, a
-       completion entry is read only from a done job, and at most four jobs
-       are open
+   * - Completions of one ring are freed in its start order, and all
+       completions in the order in which their entries became ready, the
+       lower ring first within a cycle. A slot is never started again while
+       its job is open, only ended jobs complete, a completion entry is read
+       only from a ready job, at most four jobs are open and at most three of
+       each side. The start conditions follow the slot and hold rules, no
+       job takes a code table while a CODE_LOAD that started before it runs,
+       and each engine gets only its own jobs
      - ``abj_job_ctrl`` with ``abj_cpl`` and ``abj_code_load``, four slots
      - ``abj_jobs_order`` ``prove``, smtbmc yices
      - k-induction, k = 6
-     - PASS, 5 s
+     - PASS, 24 s
    * - Reachability of the job-slot proof (see below)
      - same
      - ``abj_jobs_order`` ``cover``, smtbmc yices
-     - 16 cycles
-     - PASS, 9 s
+     - 20 cycles
+     - PASS, 119 s
    * - The turbo network delivers a permutation for every switch setting, in
        both directions, the read network undoes the write network, and a
        QPP control puts SISO j on lane (q0 + a·j + b·j²) mod 8
@@ -247,9 +251,10 @@ to 34 s.
      - 400 rounds of random traffic
      - PASS
    * - Concurrent forms of the job-slot properties
-     - ``abj_job_ctrl`` with ``abj_cpl``
+     - ``abj_job_ctrl`` with ``abj_cpl``, decoder and encoder models that
+       answer in any order
      - test ``formal_sva_jobs``, seeds 1 to 3
-     - 60,000 cycles
+     - 60,000 cycles, about 2,600 completions a seed
      - PASS
    * - Concurrent form of the ring-order property
      - ``abj_queue_fetch``
@@ -307,38 +312,84 @@ Job slots
 ---------
 
 The harness connects ``abj_job_ctrl`` to ``abj_cpl`` as ``abj_queue`` does. The
-decoder, the table read client and the completion write client are free
-inputs, bounded only by their handshakes:
+decoder, the encoder, the table read client and the completion write client
+are free inputs, bounded only by their handshakes:
 
-* a decoder result arrives only for a slot whose job was dispatched and has
-  had no result yet,
+* a decoder or encoder result arrives only for a slot that its engine took
+  and that has had no result yet, in any order,
 * a table beat arrives only while a header read is outstanding, is always the
-  last beat, and is killed only for a slot that is being stopped,
+  last beat, and is killed only for a slot that is being stopped. A free
+  input decides whether the header passes its check,
 * a completion write response arrives only for an entry whose data was taken
   and has had no response yet. It carries any response code and is never
   killed.
 
-Start requests with any opcode and fetch verdict, abort, quiesce, the
-completion ring size, enable, restart and consumer index, and the ready
-signals of every client are free on every cycle. Nothing is assumed about when
-the decoder or the DMA answer. To keep the state small, JOB_TIMEOUT and
-DRAIN_TIMEOUT are limited to 0 to 7 cycles, which still reaches timeouts, the
-drain timeout and the fatal stop. The interrupt inputs, the CPL_CONS write strobe, the
-ring base, the ring index and the descriptor fields other than the opcode are
+A start is offered only for a ring that is eligible as ``abj_queue`` decides:
+a slot free for its side, room in its engine and no held ring. Its opcode,
+base graph, fetch verdict and ring are free, and a start that passed its
+checks has one of the four opcodes. Abort, quiesce, the completion ring size,
+enable, restart and consumer index, and the ready signals of every client are
+free on every cycle. Nothing is assumed about when the engines or the DMA
+answer. To keep the state small, JOB_TIMEOUT and DRAIN_TIMEOUT are limited to
+0 to 7 cycles, which still reaches timeouts, the drain timeout and the fatal
+stop. The interrupt inputs, the CPL_CONS write strobe, the ring base, the ring
+index and the descriptor fields other than the opcode and the base graph are
 tied off, because no property depends on them.
 
-The record gives every start a number and marks its slot open until the slot
-is freed. The properties compare the freed slot's number with the count of
-completions so far. The induction also asserts that the open slots sit in a
-row behind ``ack_ptr_q``, that the entry writes in flight match the request,
-data and response counters of ``abj_cpl``, and that every issued entry belongs
-to a done job.
+The record gives every start its ring and its side, and notes for it the
+open jobs of its ring that started before it. A job has ended when its slot
+is done and no dispatch queue names it. It is ready when it has ended and
+every older job of its ring is ready, and ready jobs take numbers in the
+order in which they become ready, the lower ring first within a cycle. The
+properties are these:
+
+* a freed slot held an ended job and no older job of its ring is still open,
+* a freed slot carries the next ready number,
+* a completion entry is read only from a ready job,
+* at most four jobs are open, and at most three of each side,
+* the slots offered to each side and the held rings follow the rules of the
+  specification (Job start),
+* no LDPC or LDPC_ENC job takes its code table, by dispatch or by
+  NO_CODE_TABLE, while a CODE_LOAD that started before it is in the loader,
+* the decoder takes no LDPC_ENC job and the encoder only LDPC_ENC jobs.
+
+Case E2 of the design review (``doc/design_review.rst``) is the second
+property with D1, E2 and E3 ending E2, E3, D1, and a cover point reaches it.
+The induction also asserts that the records agree with the slot states, the
+ring, side, hold and code-table bits of each slot and the dispatch queues,
+that the ready order matches the order list that ``abj_job_ctrl`` hands to
+``abj_cpl``, and that the entry writes in flight match the request, data and
+response counters of ``abj_cpl``.
 
 The cover task shows that the assumptions leave the interesting cases
-reachable. It reaches, within 16 cycles, a completion with all four slots
+reachable. It reaches, within 20 cycles, a completion with all four slots
 open, a completion after the start counter wrapped, a completion of an aborted
-or timed-out job, a completion of a CODE_LOAD job, and a completion after a
-failed entry write was drained and written again.
+or timed-out job, a completion of a CODE_LOAD job with TABLE_ERROR, a
+completion after a failed entry write was drained and written again, a start
+beside a held ring, an LDPC_ENC start on the slot that the other side cannot
+take, two entries becoming ready in one cycle, a CODE_LOAD start while a
+decode job is open, a table taken after a wait for a CODE_LOAD, and the E2
+entries in the order E3, D1, E2.
+
+Two deliberate test bugs were applied to copies of ``abj_job_ctrl`` outside
+the repository: an entry that becomes ready without waiting for the older
+jobs of its ring, and entries of one cycle taken highest ring first. The
+prove task failed on both in its base case, at the induction aids that tie
+the ready order to the order list (step 4 and step 5). A bounded run of 14
+cycles with a copy of the harness without the induction aids failed on the
+first at ``entry_only_ready_c`` (step 6) and on the second at
+``free_in_ready_order_c`` (step 9). In ``formal_sva_jobs`` (Verilator, seed
+1) the first fired ``entry_only_ready_a`` and the second
+``free_in_ready_order_a``.
+
+The concurrent form found one fault that the proof did not. The first
+version of ``abj_job_ctrl`` ranked the entries that became ready in one cycle
+in the same ``always_comb`` block that set the ready bits, and read the bits
+of later slots before they were set. Verilator evaluated the block until it
+settled, and the proof tools read it as the logic it describes, but the
+simulator evaluated it once, and in ``formal_sva_jobs`` two entries took one
+place of the order list. The ready bits now come from continuous assignments
+ahead of the ranking.
 
 Descriptor prefetch order
 -------------------------
@@ -702,7 +753,9 @@ Sanity checks
 To confirm that the properties can fail, deliberate test bugs were applied
 to copies of the RTL under ``build/``, and the task named below was run on
 each copy. The copies are not kept and are not part of ``make formal``, and
-the RTL was not changed.
+the RTL was not changed. The rows of ``abj_job_ctrl`` and ``abj_cpl`` were run
+with the former job-slot harness, which checked completion in start order.
+The test bugs of the present harness are given under Job slots.
 
 .. list-table::
    :header-rows: 1

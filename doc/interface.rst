@@ -371,12 +371,12 @@ be rewritten once Q_TAIL has passed it. Clearing Q_CTRL.ENABLE stops fetching,
 but descriptors already fetched still start and complete normally.
 
 A fetched descriptor is ready two cycles after its data has arrived. It starts
-as soon as one of the four job slots is free. When descriptors of several
-rings are ready in the same cycle, the highest Q_CTRL.PRIORITY wins. Among
-rings of equal priority the choice is round-robin, starting after the ring
-that started the previous job of that priority (after reset, ring 0 comes
-first). Tests that check the arbitration order keep the four job slots
-occupied while the rings prefetch.
+as soon as its ring is eligible (see `Job start`_), which needs a free job
+slot of its side. When several rings are eligible in the same cycle, the
+highest Q_CTRL.PRIORITY wins. Among rings of equal priority the choice is
+round-robin, starting after the ring that started the previous job of that
+priority (after reset, ring 0 comes first). Tests that check the arbitration
+order keep the job slots occupied while the rings prefetch.
 
 A job starts when arbitration picks it (see `Job start`_ for the rings that
 take part). Jobs of all rings start one at a time, and the completions of
@@ -1240,34 +1240,47 @@ ring's abort completes, needs no engine.
 There are four job slots. A job holds a slot from its start until its entry
 is written. LDPC_ENC jobs never hold more than three slots, and the other jobs
 never hold more than three, so each side always has one slot that the other
-cannot take.
+cannot take. A descriptor with OPCODE 4 counts as an LDPC_ENC job also when it
+fails its checks, and a descriptor whose fetch failed counts with the other
+jobs.
 
-A ring is eligible to start its head descriptor when that descriptor has been
-fetched, a slot is free for it under the rule above, the engine of its opcode
-has room (room in the decoder's queue, whatever the types of the jobs in it,
-a free place in the encoder, or an idle table loader), and the ring has no job
-that has committed and still waits for the entry of an older job of the same
-ring. Among the eligible rings the highest Q_CTRL.PRIORITY wins, with
-round-robin within a priority. A ring whose head cannot start therefore never
-blocks another ring. At most one job starts per cycle.
+A ring is eligible to start its head descriptor when all of these hold:
 
-A CODE_LOAD does not wait for earlier jobs. An LDPC or LDPC_ENC job that
-starts after a CODE_LOAD takes no code table until that CODE_LOAD has
-committed. A job that finds no registration for its base graph when it would
-take its table completes with NO_CODE_TABLE.
+* the descriptor has been fetched and is ready,
+* a slot is free for it under the rule above,
+* the engine of its opcode has room: the table loader is idle for a
+  CODE_LOAD, and fewer than two LDPC_ENC jobs are open (started and not
+  ended) for an LDPC_ENC job. The decoder's queue always has room, because it
+  holds four jobs and the decode side never holds more than three slots,
+  whatever the types of the jobs in it,
+* the ring has no job that has ended and waits for an older job of the same
+  ring to become ready (see `Ordering rules`_).
+
+A descriptor that needs no engine only needs the slot and the last rule.
+Among the eligible rings the highest Q_CTRL.PRIORITY wins, with round-robin
+within a priority. A ring whose head cannot start therefore never blocks
+another ring. At most one job starts per cycle.
+
+A CODE_LOAD goes to the table loader at its start and does not wait for
+earlier jobs. An LDPC or LDPC_ENC job that starts while a CODE_LOAD is in the
+loader takes no code table until that CODE_LOAD has committed (or ended by an
+abort, a timeout or an error). A job that finds no registration for its base
+graph when it would take its table completes with NO_CODE_TABLE.
 
 Ordering rules
 ~~~~~~~~~~~~~~
 
-* A completion entry becomes ready when its job has committed (or ended
-  without running, as DESC_ERROR, NO_CODE_TABLE or ABORTED before it started)
-  and every older job of its ring has had its entry written. Ready entries are
-  written in the order in which they became ready, and entries that become
-  ready in the same cycle go lowest ring first.
+* A completion entry becomes ready when its job has ended (committed, or
+  completed by NO_CODE_TABLE, DESC_ERROR, a fetch error or an abort before it
+  ran, or stopped and drained) and every older job of its ring is ready. Ready
+  entries are written in the order in which they became ready, and entries
+  that become ready in the same cycle go lowest ring first. An older entry of
+  the ring is thus either written or ahead in that order, and it may still be
+  on its way to memory.
 * Entries of one ring are therefore written in that ring's start order. The
-  order between rings follows commit times and is free, so software must not
-  rely on it. An encode job completes while a long decode job of another ring
-  runs.
+  order between rings follows the times at which jobs end and is free, so
+  software must not rely on it. An encode job completes while a long decode
+  job of another ring runs.
 * A completion entry is written only after every write of that job has its B
   response.
 * A job's HARQ reads wait for every earlier HARQ write of the instance.
@@ -1437,7 +1450,8 @@ Every decode feature of this specification is in this build, so no
 descriptor that passes its checks completes with UNSUPPORTED. The status code
 stays reserved for later builds.
 
-The encoder is not in this build yet. An LDPC_ENC descriptor fails the OPCODE
-check and completes with DESC_ERROR, and jobs still start one at a time into
-one engine and complete in start order across rings, which the rules of `Job
-start`_ and `Ordering rules`_ allow.
+The encoder is not in this build yet. An LDPC_ENC descriptor is checked as
+`Descriptor checks`_ gives, and one that fails completes with DESC_ERROR. One
+that passes starts and waits for the encoder, which never takes it, until an
+abort of its ring or JOB_TIMEOUT ends it. Jobs start and complete by the
+rules of `Job start`_ and `Ordering rules`_.

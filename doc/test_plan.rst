@@ -4,7 +4,9 @@ Top-level test plan
 One testbench, ``abj_top_tb`` in ``dv/top``, drives ``abj_top`` through its
 ports only. It holds two instances on one memory model, an AXI4-Lite bus
 model per instance and the DPI binding to the C models, all from
-``dv/common``. The tests come in two kinds:
+``dv/common``. It reads one internal signal, the job start handshake of
+``abj_queue``, because no port shows when a job starts, and the front-end
+model checks the start order on it. The tests come in two kinds:
 
 * Front-end tests (``dv/top/abj_top_tests.svh``) test the rings, registers,
   errors and two instances. The front-end model follows every register
@@ -109,10 +111,18 @@ For a decoded TURBO job, both kinds of test check:
 
 Where the specification leaves timing free, the models check the rule:
 
-* Completions of each ring come in ring order, exactly once per descriptor.
-* A start never passes a ready ring of higher priority, or of equal priority
-  earlier in round-robin order. Starts that fetch timing leaves open are
-  counted, not judged.
+* Each ring starts its descriptors in ring order, and completions of each
+  ring come in ring order, exactly once per descriptor and only after a
+  start. Entries of different rings may come in any order, and the model
+  counts those written ahead of an older start of another ring.
+* A start never passes a ring of higher priority, or of equal priority
+  earlier in round-robin order, whose head was ready (8 cycles or more after
+  its last descriptor beat). A start is left open, counted and not judged,
+  when that head arrived later or may have had to wait: its ring had two or
+  more started jobs without an entry, so one of them may have been held
+  behind an older one, its side of the slots differs from the started job's,
+  or it is an LDPC_ENC job or a CODE_LOAD while another CODE_LOAD has no
+  entry yet.
 * A job that an abort may have caught completes with its normal status or
   ABORTED. Jobs of a ring that was never enabled complete ABORTED.
 * After a failed completion write, the three following entries may still
@@ -181,6 +191,27 @@ Front-end tests
      - Priority and round-robin order over five priority settings
    * - ``top_irq``
      - Count threshold, timer expiry and restart, masking, ERR interrupt
+   * - ``top_order_turbo_ldpc``
+     - Ring 0 always holds LDPC jobs and ring 1 six TURBO jobs of K = 1024 to
+       1344, at equal priority. Every TURBO job must complete within three of
+       the longest gaps between LDPC completions plus 8,000 cycles of its
+       gap to the previous TURBO completion, and ring 0 must never run dry
+       while TURBO jobs are pending (design review E3)
+   * - ``top_order_code_load``
+     - A long LDPC job on ring 1, then a TURBO job and a CODE_LOAD of a third
+       table copy on ring 0. The CODE_LOAD must read its header before
+       either decode job completes, and its entry follows the TURBO entry of
+       its ring
+   * - ``top_order_desc_error``
+     - Ten field errors on ring 1 posted while a long LDPC job of ring 0
+       decodes must all complete before it. A field error behind a TURBO job
+       on ring 2 completes after it. At least ten entries come ahead of an
+       older start of another ring
+   * - ``top_order_abort``
+     - Six rounds of LDPC, TURBO, CODE_LOAD and failing descriptors on all
+       four rings, each round with an abort of one ring, under the order
+       checks of the model. Some entry must come ahead of an older start of
+       another ring
    * - ``top_irq_ack_race``
      - A CPL_CONS write accepted in the cycle of the B response of one entry,
        and of the second of two back-to-back responses, each acknowledging as
@@ -564,6 +595,21 @@ run hits (``doc/verification.rst``).
    * - Reset with transactions open, and access in the first cycle after
      - ``top_quiesce_reset``, ``top_two_instances``, ``top_reg_reset``,
        ``top_drain_timeout``
+   * - Entry written ahead of an older start of another ring
+     - ``top_order_desc_error`` (at least ten), ``top_order_abort``, and in
+       ``formal_sva_jobs``
+   * - Ring held by an ended job that waits for an older job of its ring
+     - ``abj_jobs_order`` cover (``held_start_k``) and ``formal_sva_jobs``
+   * - LDPC_ENC start on the slot that the other side cannot take
+     - ``abj_jobs_order`` cover (``encode_side_k``) and ``formal_sva_jobs``.
+       Top-level tests submit no LDPC_ENC job until the encoder is in the
+       build
+   * - Entries of two rings ready in one cycle
+     - ``abj_jobs_order`` cover (``two_ready_k``) and ``formal_sva_jobs``
+   * - Code table taken after a wait for a CODE_LOAD that started earlier
+     - ``abj_jobs_order`` cover (``table_wait_k``) and ``formal_sva_jobs``
+   * - CODE_LOAD started while a decode job is open
+     - ``top_order_code_load``, ``abj_jobs_order`` cover (``load_passes_k``)
    * - SISO: K = 40, K from each step size of the size table (8, 16, 32
        and 64), K = 6144
      - ``turbo_siso_sizes``, ``turbo_siso_short``, ``turbo_siso_scale``,
@@ -726,6 +772,19 @@ Limits
   HARQ reads wait for the write-back of the job ahead.
 * A hardware set and a software clear of one ERR_STATUS bit in the same cycle
   is not aimed at.
+* The 8 cycles after which the order check takes a fetched head as ready are
+  the shortest delay seen in ``top_arbitration``, not a figure of the
+  specification. A head that the DMA delivers later than that would make the
+  check fail a legal start, not pass a wrong one.
+* The front-end model registers a code table when the CODE_LOAD's entry
+  arrives. An LDPC job that takes a table after a CODE_LOAD of a graph with
+  no registration yet, and completes before that CODE_LOAD's entry, would be
+  predicted NO_CODE_TABLE, so the tests register both graphs before they
+  start such CODE_LOADs.
+* Top-level tests submit no LDPC_ENC job that passes its checks, because
+  this build has no encoder. The encode side of the slot rule and the
+  encoder's places are checked by ``abj_jobs_order`` and ``formal_sva_jobs``
+  only.
 * The port collector counts a shift value for every running job of the same
   graph and set index, so a table read of one job can count for another.
 * The collector's Q_TAIL is the count of descriptors fetched since reset. It

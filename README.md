@@ -41,11 +41,14 @@ The specification of everything seen at the ports and in memory is
 
 ## What works in this build
 
-Every feature of the specification runs at the top level: LDPC transport
-blocks (both base graphs, every class of lifting size) with HARQ combining,
-LTE turbo code blocks (all 188 sizes), CODE_LOAD, and the rings, interrupts,
-errors, abort, timeout and quiesce of the front end. No descriptor that
-passes its checks completes with UNSUPPORTED. One top-level testbench
+Every decode feature of the specification runs at the top level: LDPC
+transport blocks (both base graphs, every class of lifting size) with HARQ
+combining, LTE turbo code blocks (all 188 sizes), CODE_LOAD, and the rings,
+interrupts, errors, abort, timeout and quiesce of the front end. No
+descriptor that passes its checks completes with UNSUPPORTED. The front end
+takes LDPC_ENC descriptors, checks them and starts them by the rules of the
+specification, but the LDPC encoder itself is not in this build (see Known
+issues). One top-level testbench
 (`dv/top`, with the memory model, bus model, testbench tasks and model
 binding of `dv/common`) runs every top-level test against the C reference
 models.
@@ -54,7 +57,9 @@ models.
 |---|---|
 | AXI4-Lite registers, reset values, access types, LOADER_WAIT | `top_reg_reset`, `top_ldpc_loader` |
 | Four submission rings, prefetch, priority then round-robin, 16-bit index wrap | `top_ring_*`, `top_arbitration`, `top_random`, `top_index_wrap` |
+| Job slots per side, completions in ring order and in the order they became ready across rings, CODE_LOAD beside pending jobs | `top_order_*`, `make formal` (`abj_jobs_order`), `formal_sva_jobs` |
 | Descriptor checks, order-table checks (split rows included), K' against L_CB with several code blocks, CODE_LOAD header check, NO_CODE_TABLE | `top_ring_basic`, `top_desc_fields`, `top_desc_kprime_lcb` |
+| LDPC_ENC descriptor checks against the front-end model on random descriptors | `desc_check_random` |
 | Completion ring, coalesced interrupt, performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_irq_ack_race`, `top_cpl_counts`, `top_cpl_decerr` |
 | Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job, the job behind a job stopped near the start of a code block, aborts swept over rings of small-Z LDPC and HARQ jobs | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_ldpc_stop_next*`, `top_ldpc_abort_small_z`, `top_turbo_faults`, `top_drain_timeout` |
 | Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
@@ -151,7 +156,24 @@ release.
 ## Known issues
 
 Each entry is a limit of this build with its reason. None is a data
-corruption or a hang.
+corruption, and only the first leaves a ring waiting for software.
+
+* The LDPC encoder is not in this build. An LDPC_ENC descriptor that passes
+  its checks starts, holds its slot and its ring's later entries, and waits
+  until an abort of its ring or JOB_TIMEOUT ends it (`doc/interface.rst`,
+  Features of this build). The top-level tests submit no such descriptor,
+  so the encode side of the job start and completion rules is checked only
+  by `make formal` (`abj_jobs_order`) and `formal_sva_jobs`.
+* Jobs other than LDPC_ENC share three job slots, and a slot stays taken
+  until its entry is written. Running decode jobs, jobs queued for the
+  decoder behind them, and one ended job per ring that waits for an older
+  job of its ring can take all three, so a ring whose descriptors need no
+  engine (field errors) then waits for a long decode job of another ring. A
+  first form of `top_order_desc_error` saw this: with a TURBO job and a
+  field error on ring 2 beside ten field errors on ring 1, only 3 of the 10
+  completed before the long LDPC job of ring 0. The specification leaves the
+  order across rings free, and the test now posts ring 2's jobs after ring
+  1's.
 
 * The engine is laid out unit by unit, because the top is far past the size
   that the flow lays out whole. The path from the top's reset synchronizer
