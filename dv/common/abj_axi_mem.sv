@@ -43,7 +43,7 @@ module abj_axi_mem
   // LOGS, DRAINED BY THE TESTBENCH
   data_write_t data_log[Ports][$];  // strobed bytes of every ID but 7, where the write took effect
   cpl_write_t  cpl_log [Ports][$];  // completion bursts at their B response
-  read_t       llr_log [Ports][$];  // LLR and turbo input bursts (IDs 2 and 8) at their address handshake
+  read_t       llr_log [Ports][$];  // LLR, turbo and encoder input bursts (IDs 2, 8 and 10) at their address handshake
 
   // COVER COUNTS
   int     reordered    [Ports];  // bursts or responses served ahead of an older ID
@@ -146,8 +146,8 @@ module abj_axi_mem
         violation($sformatf("burst at 0x%h with %0d beats crosses 4 KB", ax.addr, ax.len + 1));
       if (ax.lock != 1'b0 || ax.cache != 4'b0011 || ax.prot != 3'b000 || ax.qos != 4'd0)
         violation("AxLOCK, AxCACHE, AxPROT or AxQOS not as specified");
-      if (!is_write && ax.id > 4'd3 && ax.id != 4'd8) violation($sformatf("read with ID %0d", ax.id));
-      if (is_write && (ax.id < 4'd4 || ax.id > 4'd7) && ax.id != 4'd9)
+      if (!is_write && ax.id > 4'd3 && ax.id != 4'd8 && ax.id != 4'd10) violation($sformatf("read with ID %0d", ax.id));
+      if (is_write && (ax.id < 4'd4 || ax.id > 4'd7) && ax.id != 4'd9 && ax.id != 4'd11)
         violation($sformatf("write with ID %0d", ax.id));
     endfunction
 
@@ -203,7 +203,7 @@ module abj_axi_mem
           b.due      = cycle[p] + longint'(draw(8 * p + 0, read_lat_min[p], read_lat_max[p])) +
                        longint'(region_delay(b.addr, b.len, RegionReadDelay));
           rd_q.push_back(b);
-          if (job_logs[p] && (b.id == 4'd2 || b.id == 4'd8))
+          if (job_logs[p] && (b.id == 4'd2 || b.id == 4'd8 || b.id == 4'd10))
             llr_log[p].push_back('{int'(b.id), longint'(b.addr), b.len + 1});
           ar_count[p][b.id]++;
           reads_open[p]++;

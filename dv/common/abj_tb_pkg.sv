@@ -16,7 +16,7 @@ package abj_tb_pkg;
 
   // AXI IDS OF THE MANAGER PORT
   localparam int IdDesc = 0, IdTable = 1, IdLlr = 2, IdHarqRd = 3, IdHarqWr = 4, IdLdpcOut = 5;
-  localparam int IdResult = 6, IdCpl = 7, IdTurboIn = 8, IdTurboOut = 9;
+  localparam int IdResult = 6, IdCpl = 7, IdTurboIn = 8, IdTurboOut = 9, IdEncIn = 10, IdEncOut = 11;
 
   localparam int RespSlvErr = 2, RespDecErr = 3;
 

@@ -23,8 +23,8 @@ module abj_top_cover #(
   localparam int OpLdpc = 1, OpTurbo = 2, OpCodeLoad = 3;
   localparam int StOk = 0, StAborted = 3;
   localparam int IdFetch = 0, IdTable = 1, IdLlr = 2, IdHarqRd = 3, IdHarqWr = 4, IdOut = 5;
-  localparam int IdResult = 6, IdCpl = 7, IdTurboIn = 8, IdTurboOut = 9;
-  localparam int Clients = 10;
+  localparam int IdResult = 6, IdCpl = 7, IdTurboIn = 8, IdTurboOut = 9, IdEncIn = 10, IdEncOut = 11;
+  localparam int Clients = 12;
   localparam int RespSlvErr = 2, RespDecErr = 3;
 
   localparam int ZBelow128 = 0, ZMultiple128 = 1, ZWide = 2, ZOther = 3;
@@ -182,6 +182,8 @@ module abj_top_cover #(
       bins completion = {IdCpl};
       bins turbo_input = {IdTurboIn};
       bins turbo_output = {IdTurboOut};
+      bins encoder_input = {IdEncIn};
+      bins encoder_output = {IdEncOut};
     }
     cp_resp: coverpoint resp {bins slverr = {RespSlvErr}; bins decerr = {RespDecErr};}
     x_client_resp: cross cp_client, cp_resp;
@@ -217,7 +219,7 @@ module abj_top_cover #(
   string phase_names[5] = '{"fetch", "load", "decode", "output", "harq_write_back"};
   string k_names[6] = '{"k40", "step8", "step16", "step32", "step64", "k6144"};
   string client_names[Clients] = '{"fetch", "tables", "llr", "harq_read", "harq_write", "output", "result",
-                                   "completion", "turbo_input", "turbo_output"};
+                                   "completion", "turbo_input", "turbo_output", "encoder_input", "encoder_output"};
   string event_names[7] = '{"ring_full", "cpl_ring_full", "ring_index_wrap", "index_wrap_16", "cpl_prod_wrap",
                             "irq_by_count", "irq_by_timer"};
 
