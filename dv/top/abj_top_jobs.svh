@@ -73,6 +73,7 @@
     longint       harq_bytes;     // num_cb buffers of S bytes
     int           k;              // turbo block size
     longint       posted;         // cycle at which the descriptor was placed
+    longint       completed;      // cycle at which its entry was checked
     bit           live;
     int           may_stop;       // bit per status (ABORTED, TIMEOUT) that may replace the model's
     bit           harq_written;   // a stopped job that reports its HARQ buffer complete
@@ -314,6 +315,7 @@
     j.harq_bytes = 0;
     j.k = 0;
     j.posted = 0;
+    j.completed = -1;
     j.live = 1'b1;
     j.may_stop = 0;
     j.harq_written = 1'b0;
@@ -378,6 +380,7 @@
     status = abj_model_ldpc_job_dpi(ldpc_model, d, ring, j.index, entry);
     if (status != 0) $fatal(1, "FAIL %s: the LDPC model returned %0d for %s", test_name, status, label);
     for (int b = 0; b < 32; b++) j.entry[8*b+:8] = entry[b];
+    enc_register(desc, int'(j.entry[39:32]));
 
     // Expected writes: output bytes and word 1 of each code-block entry
     count = abj_model_ldpc_expected_count(ldpc_model);
@@ -756,10 +759,11 @@
   endfunction
 
   // An input burst covers only beats that hold inputs of a running job of the right kind, so
-  // unscheduled blocks read none.
+  // unscheduled blocks read none. The encoder reads its code table with its payload ID.
   function automatic void check_input_read(read_t r);
     longint first = r.addr & ~longint'(31);
     longint last = first + 32 * longint'(r.beats);
+    if (r.id == IdEncIn && enc_table_read(first, last)) return;
     foreach (jobs[n]) begin
       longint lo = jobs[n].in_addr & ~longint'(31);
       longint hi = (jobs[n].in_addr + jobs[n].in_bytes + 31) & ~longint'(31);
@@ -810,6 +814,7 @@
     if (bad > MaxShown) fail($sformatf("%s: %0d bytes differ in all", tag, bad));
     if (seen_entry[39:32] == 8'(StOk) && j.opcode == OpLdpc) check_ldpc_counts(j, tag, seen_entry);
     if (seen_entry[39:32] == 8'(StOk) && j.opcode == OpTurbo) check_turbo_counts(j, tag, seen_entry);
+    if (j.opcode == OpLdpcEnc) enc_check_entry(number, seen_entry);
     jobs[number].live = 1'b0;
   endfunction
 
@@ -900,6 +905,7 @@
       return;
     end
     number = pending[ring].pop_front();
+    jobs[number].completed = cycle;
     j = jobs[number];
     tag = $sformatf("%s (ring %0d index %0d)", j.label, ring, j.index);
     status_seen[w[35:32]]++;
@@ -1018,6 +1024,7 @@
     end
     if (ldpc_model != null) abj_model_ldpc_dpi_free(ldpc_model);
     ldpc_model = abj_model_ldpc_dpi_new();
+    enc_register('0, -1);
     harq_buf.delete();
     bus_busy = 1'b0;
   endtask

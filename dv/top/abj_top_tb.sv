@@ -8,7 +8,7 @@ module abj_top_tb;
   // These shadow the enumerations of abj_pkg, so that expected values come from the testbench.
   localparam int StOk = 0, StDescError = 1, StUnsupported = 2, StAborted = 3, StTimeout = 4;
   localparam int StSlvErr = 5, StDecErr = 6, StNoCodeTable = 7, StTableError = 8;
-  localparam int OpLdpc = 1, OpTurbo = 2, OpCodeLoad = 3;
+  localparam int OpLdpc = 1, OpTurbo = 2, OpCodeLoad = 3, OpLdpcEnc = 4;
 
   typedef logic [511:0] desc_t;
 
@@ -787,8 +787,8 @@ module abj_top_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ring_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("cases=%s", case_dir));
-    if (test_name.substr(0, 4) == "ldpc_" || test_name == "harq" || test_name == "harq_faults" ||
-        test_name == "soak") begin
+    if (test_name.substr(0, 4) == "ldpc_" || test_name.substr(0, 3) == "enc_" || test_name == "harq" ||
+        test_name == "harq_faults" || test_name == "soak" || test_name == "decode_fairness") begin
       watchdog_limit = 500_000;
       test_kind = KindLdpc;
     end else if (test_name.substr(0, 5) == "turbo_") begin
@@ -832,7 +832,7 @@ module abj_top_tb;
         rst_n[i] = 1'b0;
         mem_rst_n[i] = 1'b0;
       end
-      second_enable = test_name == "two_instances";
+      second_enable = test_name == "two_instances" || test_name == "two_instances_enc";
       repeat (5) @(posedge clk);
       @(negedge clk);
       for (int i = 0; i < Instances; i++) begin
@@ -850,6 +850,7 @@ module abj_top_tb;
         "abort_timeout": test_abort_timeout();
         "quiesce_reset": test_quiesce_reset();
         "two_instances": test_two_instances();
+        "two_instances_enc": test_two_instances_enc();
         "random": test_random();
         "cpl_counts": test_cpl_counts();
         "index_wrap": test_index_wrap();
@@ -876,7 +877,8 @@ module abj_top_tb;
     wait (test_kind != KindNone);
     if (test_kind == KindLdpc) begin
       start_jobs();
-      run_ldpc_test();
+      if (test_name.substr(0, 3) == "enc_" || test_name == "decode_fairness") run_enc_test();
+      else run_ldpc_test();
       finish_jobs();
     end
   end
@@ -894,6 +896,7 @@ module abj_top_tb;
 `include "abj_top_ldpc_tests.svh"
 `include "abj_top_turbo_tests.svh"
 `include "abj_top_fault_tests.svh"
+`include "abj_top_enc_tests.svh"
 `include "abj_top_soak_tests.svh"
 
 endmodule

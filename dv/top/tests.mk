@@ -1,7 +1,8 @@
 # Every top-level test runs on one testbench and one model build. The front-end tests load the
 # code tables of both base graphs, which the preparation writes.
 TOP_C    := dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c dv/model/abj_model_ldpc_dpi.c \
-            dv/model/abj_model_turbo.c dv/model/abj_model_turbo_dpi.c dv/common/abj_turbo_block.c
+            dv/model/abj_model_turbo.c dv/model/abj_model_turbo_dpi.c dv/model/abj_model_enc.c \
+            dv/common/abj_turbo_block.c
 TOP_PREP  = mkdir -p $(TEST_DIR)/top && flock $(TEST_DIR)/top.lock $(PYTHON) dv/scripts/ldpc_tables.py --out $(TEST_DIR)/top/tables
 TOP_ARGS  = +tables=$(TEST_DIR)/top/tables
 
@@ -269,3 +270,73 @@ top_ldpc_stop_next_small_TIMEOUT := 1800
 top_ldpc_stop_next_small_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a36.txt +watchdog=8000000
 top_ldpc_stop_next_small_C = $(TOP_C)
 top_ldpc_stop_next_small_PREP = $(top_ldpc_stop_next_PREP)
+
+# ENCODER
+# The case generator encodes every job with a reference encoder of its own, and the tests compare
+# the model's codeword with it. It imports the LDPC model, so the preparations take turns.
+ENC_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_enc.lock $(PYTHON) dv/top/enc_cases.py --out $(TEST_DIR)/top_enc
+ENC_SHARDS := 0 1 2 3
+
+# The basic cases run in four shards of every fourth job, each a few minutes under Verilator.
+define enc_basic_shard
+TESTS += top_enc_basic_$(1)
+top_enc_basic_$(1)_FILES := dv/top/top_tb.f
+top_enc_basic_$(1)_TOP := abj_top_tb
+top_enc_basic_$(1)_SEEDS := 1
+top_enc_basic_$(1)_ARGS = +test=enc_directed +cases=$$(TEST_DIR)/top_enc/basic +shard=$(1) +shards=$(words $(ENC_SHARDS)) +watchdog=2000000
+top_enc_basic_$(1)_C = $$(TOP_C)
+top_enc_basic_$(1)_PREP = $$(ENC_PREP) basic
+endef
+$(foreach shard,$(ENC_SHARDS),$(eval $(call enc_basic_shard,$(shard))))
+
+TESTS += top_enc_limited_ncb
+top_enc_limited_ncb_FILES := dv/top/top_tb.f
+top_enc_limited_ncb_TOP := abj_top_tb
+top_enc_limited_ncb_SEEDS := 1
+top_enc_limited_ncb_ARGS = +test=enc_directed +cases=$(TEST_DIR)/top_enc/limited_ncb +watchdog=2000000
+top_enc_limited_ncb_C = $(TOP_C)
+top_enc_limited_ncb_PREP = $(ENC_PREP) limited_ncb
+
+TESTS += top_enc_desc
+top_enc_desc_FILES := dv/top/top_tb.f
+top_enc_desc_TOP := abj_top_tb
+top_enc_desc_SEEDS := 1
+top_enc_desc_ARGS = +test=enc_desc +cases=$(TEST_DIR)/top_enc/basic +watchdog=4000000
+top_enc_desc_C = $(TOP_C)
+top_enc_desc_PREP = $(ENC_PREP) basic
+
+TESTS += top_enc_loopback
+top_enc_loopback_FILES := dv/top/top_tb.f
+top_enc_loopback_TOP := abj_top_tb
+top_enc_loopback_SEEDS := 1
+top_enc_loopback_ARGS = +test=enc_loopback +cases=$(TEST_DIR)/top_enc/loopback +watchdog=2000000
+top_enc_loopback_C = $(TOP_C)
+top_enc_loopback_PREP = $(ENC_PREP) loopback
+
+# Ordering, stops, faults, reset, backpressure and throughput share the folder of named jobs.
+define enc_mixed_test
+TESTS += top_$(1)
+top_$(1)_FILES := dv/top/top_tb.f
+top_$(1)_TOP := abj_top_tb
+top_$(1)_SEEDS := $(2)
+top_$(1)_ARGS = +test=$(1) +cases=$$(TEST_DIR)/top_enc/mixed +watchdog=2000000
+top_$(1)_C = $$(TOP_C)
+top_$(1)_PREP = $$(ENC_PREP) mixed
+endef
+$(eval $(call enc_mixed_test,enc_long_decode,1))
+$(eval $(call enc_mixed_test,enc_start_order,1))
+$(eval $(call enc_mixed_test,decode_fairness,1))
+$(eval $(call enc_mixed_test,enc_code_load,1))
+$(eval $(call enc_mixed_test,enc_stop,1))
+$(eval $(call enc_mixed_test,enc_faults,1))
+$(eval $(call enc_mixed_test,enc_reset_mid,1))
+$(eval $(call enc_mixed_test,enc_backpressure,1 2))
+$(eval $(call enc_mixed_test,enc_throughput,1))
+
+TESTS += top_enc_two_instances
+top_enc_two_instances_FILES := dv/top/top_tb.f
+top_enc_two_instances_TOP := abj_top_tb
+top_enc_two_instances_SEEDS := 1 2
+top_enc_two_instances_ARGS = +test=two_instances_enc $(TOP_ARGS)
+top_enc_two_instances_C = $(TOP_C)
+top_enc_two_instances_PREP = $(TOP_PREP)
