@@ -193,6 +193,8 @@
         table_copy[bg-1][c] = alloc(16384, 4);
         if (abj_mem_load($sformatf("%s/code_table_bg%0d.bin", case_dir, bg), table_copy[bg-1][c]) <= 0)
           $fatal(1, "FAIL %s: no code table for BG%0d in %s", test_name, bg, case_dir);
+        enc_tables.push_back(table_copy[bg-1][c]);
+        enc_tables.push_back(table_copy[bg-1][c] + 'h2800);
       end
       for (int v = 0; v < 2; v++) begin
         table_bad[bg-1][v] = alloc(32, 4);
@@ -392,6 +394,7 @@
     start(draw(40, 100), 1, draw(1, 120), draw(0, 100));
     soak_pool();
     soak_tables();
+    read_enc_cases();
     irq_threshold = draw(0, 12);
     irq_timer_limit = irq_threshold == 0 || draw(0, 1) == 1 ? draw(100, 3000) : 0;
     reg_write(RegIrqThreshold, irq_threshold);
@@ -408,8 +411,9 @@
     timeout_at[0] = draw(count / 5, count / 2);
     timeout_at[1] = draw(count / 2 + 1, 4 * count / 5);
     foreach (abort_at[k]) abort_at[k] = draw(10 + k * count / 3, (k + 1) * count / 3 - 1);
-    $display("soak: %0d jobs, pool of %0d plain jobs and %0d HARQ processes, ring priorities %0d %0d %0d %0d",
-             count, soak_plain.size(), soak_first.size(), ring_prio[0], ring_prio[1], ring_prio[2], ring_prio[3]);
+    $display("soak: %0d jobs, pool of %0d plain jobs, %0d HARQ processes and %0d encode jobs, ring priorities %0d %0d %0d %0d",
+             count, soak_plain.size(), soak_first.size(), enc_cases.size(), ring_prio[0], ring_prio[1], ring_prio[2],
+             ring_prio[3]);
     $display("soak: IRQ_THRESHOLD %0d, IRQ_TIMER %0d, timeouts before jobs %0d and %0d, aborts before %0d, %0d and %0d",
              irq_threshold, irq_timer_limit, timeout_at[0], timeout_at[1], abort_at[0], abort_at[1], abort_at[2]);
 
@@ -421,7 +425,11 @@
       if (n == abort_at[0] || n == abort_at[1] || n == abort_at[2] || n > 8 && draw(0, 99) < 2) soak_abort();
       if (draw(0, 99) < 3) soak_priorities();
       if (draw(0, 99) < 2) soak_burst(n);
-      if (kind < 38) begin
+      if (draw(0, 99) < 15) begin
+        int pick = draw(0, enc_cases.size() - 1);
+        submit_enc(ring, enc_cases[pick], $sformatf("%s#%0d", enc_cases[pick].label, n));
+        soak_show(ring);
+      end else if (kind < 38) begin
         int pick = soak_plain[draw(0, soak_plain.size() - 1)];
         submit_ldpc(ring, ldpc_cases[pick], $sformatf("%s#%0d", ldpc_cases[pick].label, n));
         soak_show(ring);
@@ -470,4 +478,7 @@
              soak_aborts, soak_timeouts, soak_holds, soak_acks, irq_rises);
     $display("soak: at most %0d completions unacknowledged, ring lengths %0d %0d %0d %0d", irq_most_unacked,
              job_head[0], job_head[1], job_head[2], job_head[3]);
+    $display("soak: %0d encode jobs OK and compared, %0d model codewords equal to the reference encoder", enc_ok,
+             enc_reference);
+    check(enc_ok > 0, "no encode job of the soak completed OK");
   endtask

@@ -6,6 +6,8 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "top_ldpc"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import enc_cases  # noqa: E402
 import ldpc_top_cases as cases  # noqa: E402
 
 SHAPE = cases.SHAPE
@@ -103,11 +105,13 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--plain", type=int, default=48, help="LDPC jobs without HARQ")
     parser.add_argument("--processes", type=int, default=12, help="HARQ processes")
+    parser.add_argument("--encode", type=int, default=24, help="LDPC_ENC jobs")
     args = parser.parse_args()
     rng = np.random.default_rng([args.seed, 5033])
     jobs = plain_jobs(rng, args.plain) + harq_processes(rng, args.processes)
     count = cases.write_case(pathlib.Path(args.out) / "pool", jobs, rng)
-    print(f"pool: {count} jobs, {args.processes} HARQ processes")
+    encode = enc_cases.write_pool(pathlib.Path(args.out) / "pool", args.seed, args.encode)
+    print(f"pool: {count} jobs, {args.processes} HARQ processes, {encode} encode jobs")
 
 
 if __name__ == "__main__":
