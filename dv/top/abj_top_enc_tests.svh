@@ -420,36 +420,48 @@
     return -1;
   endfunction
 
-  // Reads and writes of one AXI ID that touch a byte range since a count was taken
-  int     enc_watch_id = -1;
-  longint enc_watch_lo = 0;
-  longint enc_watch_hi = 0;
-  int     enc_watch_hits = 0;
+  // Reads or writes of an AXI ID that touch a byte range. A watch is armed before the doorbell of
+  // its job, so that an early transfer is not missed, and two can be armed at once.
+  localparam int Watches = 2;
+
+  int     enc_watch_id[Watches] = '{-1, -1};
+  longint enc_watch_lo[Watches];
+  longint enc_watch_hi[Watches];
+  int     enc_watch_hits[Watches] = '{0, 0};
+
+  function automatic bit enc_touches(int w, int id, longint addr, int len);
+    return id == enc_watch_id[w] && addr < enc_watch_hi[w] && (addr & ~longint'(31)) + 32 * (longint'(len) + 1) >
+           enc_watch_lo[w];
+  endfunction
 
   always @(posedge clk) begin
-    if (jobs_on && rst_n[0] && enc_watch_id >= 0) begin
-      if (axi_req[0].ar_valid && axi_rsp[0].ar_ready && int'(axi_req[0].ar.id) == enc_watch_id &&
-          longint'(axi_req[0].ar.addr) < enc_watch_hi &&
-          (longint'(axi_req[0].ar.addr) & ~longint'(31)) + 32 * (longint'(axi_req[0].ar.len) + 1) > enc_watch_lo)
-        enc_watch_hits++;
-      if (axi_req[0].aw_valid && axi_rsp[0].aw_ready && int'(axi_req[0].aw.id) == enc_watch_id &&
-          longint'(axi_req[0].aw.addr) < enc_watch_hi &&
-          (longint'(axi_req[0].aw.addr) & ~longint'(31)) + 32 * (longint'(axi_req[0].aw.len) + 1) > enc_watch_lo)
-        enc_watch_hits++;
+    if (jobs_on && rst_n[0]) begin
+      for (int w = 0; w < Watches; w++) begin
+        if (enc_watch_id[w] < 0) continue;
+        if (axi_req[0].ar_valid && axi_rsp[0].ar_ready &&
+            enc_touches(w, int'(axi_req[0].ar.id), longint'(axi_req[0].ar.addr), int'(axi_req[0].ar.len)))
+          enc_watch_hits[w]++;
+        if (axi_req[0].aw_valid && axi_rsp[0].aw_ready &&
+            enc_touches(w, int'(axi_req[0].aw.id), longint'(axi_req[0].aw.addr), int'(axi_req[0].aw.len)))
+          enc_watch_hits[w]++;
+      end
     end
   end
 
-  task automatic enc_wait_watch(int id, longint lo, longint hi, longint limit, string what);
+  function automatic void enc_arm(int w, int id, longint lo, longint hi);
+    enc_watch_lo[w] = lo;
+    enc_watch_hi[w] = hi;
+    enc_watch_hits[w] = 0;
+    enc_watch_id[w] = id;
+  endfunction
+
+  task automatic enc_wait_armed(int w, longint limit, string what);
     longint t0 = cycle;
-    enc_watch_lo = lo;
-    enc_watch_hi = hi;
-    enc_watch_hits = 0;
-    enc_watch_id = id;
-    while (enc_watch_hits == 0) begin
+    while (enc_watch_hits[w] == 0) begin
       if (cycle - t0 > limit) $fatal(1, "FAIL watchdog: %s not seen within %0d cycles", what, limit);
       wait_cycles(0, 1);
     end
-    enc_watch_id = -1;
+    enc_watch_id[w] = -1;
     $display("[%0d] %s", cycle, what);
   endtask
 
@@ -904,9 +916,9 @@
     e2 = jobs.size() - 1;
     submit_enc(1, enc_named("small_a"), "E3");
     e3 = jobs.size() - 1;
+    enc_arm(0, IdEncIn, jobs[e2].in_addr, jobs[e2].in_addr + jobs[e2].in_bytes);
     job_doorbell(0);
-    enc_wait_watch(IdEncIn, jobs[e2].in_addr, jobs[e2].in_addr + jobs[e2].in_bytes, 200_000,
-                   "first payload read of E2");
+    enc_wait_armed(0, 200_000, "first payload read of E2");
     job_doorbell(1);
     wait_idle(watchdog_limit);
     check(enc_committed.exists(e2) && enc_committed[e2] < jobs[d1].completed,
@@ -980,10 +992,10 @@
 
   // E4: CODE_LOAD WHILE AN ENCODE JOB WAITS
   // Ring 0 holds a long encode job and one behind it at Z = 56 (set 3), which waits in the encoder.
-  // A CODE_LOAD of another BG1 table (set 3 differs in one shift) starts on ring 1 and a decode job
-  // at Z = 384 (set 1, the same in both) on ring 2 behind it. The decode entry must come before the
-  // encode entries, and the waiting job's codeword must be that of one of the two tables. A job
-  // at Z = 56 posted after the load must use the new table.
+  // A CODE_LOAD of another BG1 table (set 3 differs in one shift) starts on ring 1 and a BG1 decode
+  // job at Z = 36 (set 4, the same in both) on ring 2 behind it. The decode entry must come before
+  // the encode entries, and the waiting job's codeword must be that of one of the two tables. A
+  // job at Z = 56 posted after the load must use the new table.
   task automatic test_enc_code_load();
     longint alt = alloc(16384, 4);
     int long_job, waiting, load, decode, after;
@@ -1000,13 +1012,13 @@
     long_job = jobs.size() - 1;
     submit_enc(0, enc_named("table_wait"), "table_wait", 1'b1);
     waiting = jobs.size() - 1;
+    enc_arm(0, IdEncIn, jobs[long_job].in_addr, jobs[long_job].in_addr + jobs[long_job].in_bytes);
     job_doorbell(0);
-    enc_wait_watch(IdEncIn, jobs[long_job].in_addr, jobs[long_job].in_addr + jobs[long_job].in_bytes, 200_000,
-                   "first payload read of the long encode job");
+    enc_wait_armed(0, 200_000, "first payload read of the long encode job");
     wait_cycles(0, 300);
     submit_plain(1, d_code_load(1'b0, 32'hC0DE_00A1, alt), "code_load_other_bg1");
     load = jobs.size() - 1;
-    submit_ldpc(2, case_named("dec_table"), "decode_after_load");
+    submit_ldpc(2, case_named("dec_a"), "decode_after_load");
     decode = jobs.size() - 1;
     job_doorbell(1);
     job_doorbell(2);
@@ -1055,9 +1067,9 @@
     behind = jobs.size() - 1;
     enc_expect_stopped(victim, StAborted);
     enc_expect_stopped(behind, StAborted);
+    enc_arm(0, IdEncOut, jobs[victim].out_addr, jobs[victim].out_addr + jobs[victim].out_bytes);
     for (int q = 0; q < 3; q++) job_doorbell(q);
-    enc_wait_watch(IdEncOut, jobs[victim].out_addr, jobs[victim].out_addr + jobs[victim].out_bytes, 400_000,
-                   "first codeword write of the job to abort");
+    enc_wait_armed(0, 400_000, "first codeword write of the job to abort");
     reg_write(qreg(0, QCtrl), 32'h100);
     wait_idle(watchdog_limit);
     enc_wait_abort_done(0);
@@ -1077,9 +1089,9 @@
     block_bytes = jobs[victim].in_bytes / 8;
     region = abj_mem_add_region(0, jobs[victim].in_addr + 4 * block_bytes, jobs[victim].in_addr + jobs[victim].in_bytes,
                                 RegionReadDelay, 30_000);
+    enc_arm(0, IdEncIn, jobs[victim].in_addr, jobs[victim].in_addr + jobs[victim].in_bytes);
     job_doorbell(0);
-    enc_wait_watch(IdEncIn, jobs[victim].in_addr, jobs[victim].in_addr + jobs[victim].in_bytes, 200_000,
-                   "first payload read of the job to time out");
+    enc_wait_armed(0, 200_000, "first payload read of the job to time out");
     reg_write(RegJobTimeout, 0);
     submit_enc(2, enc_named("small_d"), "timeout_neighbour_encode");
     job_doorbell(2);
@@ -1161,10 +1173,12 @@
     encode = jobs.size() - 1;
     submit_ldpc(1, case_named("harq_combine"), "reset_victim_combine");
     combine = jobs.size() - 1;
+    enc_arm(0, IdHarqRd, jobs[first].harq_wr_addr, jobs[first].harq_wr_addr + jobs[first].harq_bytes);
+    enc_arm(1, IdEncOut, jobs[encode].out_addr, jobs[encode].out_addr + jobs[encode].out_bytes);
     job_doorbell(0);
     job_doorbell(1);
-    enc_wait_watch(IdEncOut, jobs[encode].out_addr, jobs[encode].out_addr + jobs[encode].out_bytes, 400_000,
-                   "first codeword write of the long encode job");
+    enc_wait_armed(0, 400_000, "first HARQ read of the combining job");
+    enc_wait_armed(1, 400_000, "first codeword write of the long encode job");
     wait_cycles(0, 500);
     check(pending[0].size() == 1 && pending[1].size() == 1, "a job completed before the reset");
     $display("[%0d] reset with %0d reads and %0d writes open, %0d HARQ reads of the combine so far", cycle,
@@ -1212,7 +1226,7 @@
   // fast reads, then the reverse.
   task automatic test_enc_backpressure();
     string encode[6] = '{"small_a", "small_b", "small_c", "small_d", "medium", "two"};
-    string decode[3] = '{"dec_a", "dec_b", "neighbour"};
+    string decode[3] = '{"dec_a", "dec_b", "dec_z384"};
     ring_prio = '{1, 0, 1, 2};
     start(35, 10, 150, 80);
     for (int phase = 0; phase < 3; phase++) begin

@@ -317,7 +317,6 @@ MIXED_DECODE = [
                      tb="harq", snr_db=0.0),
     decode_cases.job(name="harq_combine", bg=2, z=96, kprime=900, num_cb=2, rv=2, e=[2400, 2400], harq=2,
                      rd_buf=0, wr_buf=1, tb="harq", stop_syn=0, maxit=10, snr_db=0.0),
-    decode_cases.job(name="dec_table", z=384, kprime=8448, e=[25344], snr_db=2.0),
 ]
 
 SMALL_DECODE = [decode_cases.job(name="neighbour", bg=2, z=40, kprime=400, e=[1200], snr_db=4.0)]
