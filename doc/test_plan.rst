@@ -17,12 +17,18 @@ model per instance and the DPI binding to the C models, all from
   folder, and ``harq_faults`` runs the fault case folder of the HARQ tests.
   An ``ldpc_`` name with no test of its own runs the jobs of its case folder
   in order.
+* Encoder tests (``abj_top_enc_tests.svh``, cases written by
+  ``dv/top/enc_cases.py``) run LDPC_ENC jobs beside decode jobs on instance 0
+  against the encoder model. Their names start with ``enc_``, and
+  ``decode_fairness`` runs there too. ``two_instances_enc`` is a front-end
+  test.
 
 The tests are registered in ``dv/top*/tests.mk`` under names that start
 with ``top_``, and each names its testbench test with ``+test=``
 (``top_reg_reset`` runs ``reg_reset``). Some tests share one testbench test
 and differ in their arguments. Every top-level HARQ test runs ``harq`` or
-``harq_faults`` on a case folder of its own, the ``top_ldpc_loader_*`` tests
+``harq_faults`` on a case folder of its own, ``top_enc_basic_0`` to
+``top_enc_basic_3`` and ``top_enc_limited_ncb`` run ``enc_directed``, the ``top_ldpc_loader_*`` tests
 run ``ldpc_loader`` on theirs, ``top_turbo_sizes_0`` to ``top_turbo_sizes_3``
 run one group each of ``turbo_sizes``, and ``top_ldpc_stop_next_small`` runs
 ``ldpc_stop_next`` with its own stop list. The tables below give the
@@ -37,6 +43,10 @@ The front-end model (``dv/model/abj_model_fe.c``) keeps a shadow of every
 register and a list of posted descriptors per ring, taken at the doorbell
 write. The LDPC model (``dv/model/abj_model_ldpc.c``) runs a descriptor of any
 opcode and makes the writes the engine makes, except the performance words.
+The encoder model (``dv/model/abj_model_enc.c``) turns an LDPC_ENC
+descriptor, its payload and the image of a code table into the codeword
+bytes and the status. The testbench follows the table registration of the
+CODE_LOAD jobs it posts and hands the model the registered image.
 The turbo model (``dv/model/abj_model_turbo.c``) does the same for TURBO
 descriptors, and the front-end model calls it for their entries.
 
@@ -124,6 +134,10 @@ Where the specification leaves timing free, the models check the rule:
   bit may rise before the entry is written.
 * A HARQ read of a job never starts while a HARQ write of a job started
   before it has no B response.
+* Entries of different rings are not ordered against each other. Only the
+  encoder ordering tests judge the time of an entry, where the specification
+  makes it certain (an encode entry before the entry of a long decode job of
+  another ring).
 
 Every test has a cycle watchdog and a fixed seed per run, and prints
 ``PASS <test>`` only when every check passed.
@@ -481,6 +495,124 @@ HARQ tests
        HARQ_INCOMPLETE is expected for the jobs with HARQ on, and 0 for the
        others
 
+Encoder tests
+-------------
+
+``dv/top/enc_cases.py`` writes the payload of every encode job and the
+codeword that its own encoder gives: CRCs from py3gpp, parity from py3gpp's
+LDPC encoder on the base matrix of the set, with a parity-check test of every
+code block, and a bit selection and interleaver written from 38.212
+sections 5.4.2.1 and 5.4.2.2, which must equal py3gpp's rate matcher on every
+code block before a case is written. The testbench compares the model's
+codeword of every OK encode job with it (``model codewords equal to the
+reference encoder`` in the log), and compares the engine's codeword, the
+32 guard bytes on each side of it and the entry with the model. An expected
+byte starts as its complement. Payload and code table reads (ID 10) must lie
+in the payload of a running encode job or in a registered table, and codeword
+writes (ID 11) in the codeword of a running encode job.
+
+An OK encode entry has CB_DONE = NUM_CB and 0 in the flags, iterations and
+weight, which the model's entry gives, DECODE_CYCLES above 0 when G is above
+0 and at most the cycles since the job was posted, and 0 in words 6 and 7. A
+stopped encode job has CB_DONE 0 and HARQ_INCOMPLETE 0, and its codeword may
+hold any part of the output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Jobs
+   * - ``top_enc_basic_0`` to ``top_enc_basic_3``
+     - 38 jobs in four shards of every fourth job, rings in turn and a decode
+       job among them: both graphs, every lifting-size class and every set
+       index, Z = 2, 3 and 384, every rv and Qm, filler inside the window of
+       rv 0, 2 and 3, rv 3 with E below K − 2Z, limited Ncb down to K − 2Z,
+       E above Ncb, E not a multiple of 8 (E = 1 included), one to eight code
+       blocks with E_SWITCH inside, E = 0 blocks, a job with G = 0, CRC16 and
+       CRC24A, and every byte offset of IN_ADDR and OUT_ADDR in a beat
+   * - ``top_enc_limited_ncb``
+     - 12 jobs with limited Ncb at K − 2Z, K − 2Z + 1, N − 1 and N written
+       out, an Ncb where k0 of rv 2 rounds down by one Z, and E above Ncb with
+       filler inside, both graphs, one to four code blocks
+   * - ``top_enc_desc``
+     - 35 rows with one field at an illegal value (Z, QM, NUM_CB, K' below
+       2Z + 1 and above K, NCB below K − 2Z and above N, A not whole bytes and
+       below 8, K' of 24 or less with several code blocks, E_SWITCH above
+       NUM_CB, E0 or E1 not a multiple of QM where used, address bits 63 to
+       48) complete DESC_ERROR, and 25 legal rows next to a limit or with
+       reserved fields set (HARQ 3, MAXIT 0, LAYERS, the bytes from 0x2C, the
+       unused E of E_SWITCH 0 or NUM_CB, G = 0, NUM_CB 255) complete
+       NO_CODE_TABLE before any CODE_LOAD, NO_CODE_TABLE for BG2 with only
+       BG1 registered, and OK once registered. Each row runs alone, and only
+       the descriptor and completion IDs may move for a row that is not OK.
+       The model's field check must agree with every row
+   * - ``top_enc_loopback``
+     - Six jobs are encoded, and the engine's codeword is turned into LLR
+       bytes through a noise table of the case (BPSK over AWGN, scaled and
+       saturated as in the LDPC cases, positive for bit 0). An LDPC job with
+       the same rv, Qm, Ncb and E decodes them. The model must predict both
+       CRC flags, the engine must match the model, and the output must be the
+       transport block sent. The generator raises the SNR of a case until the
+       LDPC model decodes its reference codeword
+   * - ``top_enc_long_decode``
+     - Design review E1. Ring 0 holds a decode job of 16 code blocks at
+       MAXIT 8 without a stop and four encode jobs, ring 1 six encode jobs.
+       Every ring-1 entry comes before the decode entry, and the first encode
+       job of ring 0 commits before it
+   * - ``top_enc_start_order``
+     - Design review E2. D1 (decode) and E2 (encode) on ring 0, E3 (encode) on
+       ring 1 once E2 has read its payload. E2 commits before D1's entry and
+       its entry follows D1's, E3's entry comes before D1's, and every entry
+       arrives once
+   * - ``top_decode_fairness``
+     - Design review E3. Ring 0 holds three or more LDPC jobs at all times and
+       ring 1 posts six TURBO jobs one at a time at the same priority. Each
+       turbo entry must come within four LDPC jobs, two turbo jobs (each
+       measured alone first) and 2,000 cycles of its doorbell
+   * - ``top_enc_code_load``
+     - Design review E4. A job at Z = 56 waits behind a BG1 job of eight code
+       blocks when a CODE_LOAD of another BG1 table (set 3 differs in one
+       shift) starts on ring 1, and a BG1 decode job at Z = 36 (set 4) on ring
+       2 behind it. The CODE_LOAD and decode entries come before the encode entries,
+       the waiting job's codeword is that of either table (both predicted by
+       the model and checked against the generator), and a job posted after
+       the load uses the new table
+   * - ``top_enc_stop``
+     - An abort of ring 0 at the first codeword write of an eight-block job
+       with an encode job behind it, and a JOB_TIMEOUT of 8,000 cycles on an
+       eight-block job whose payload past its fourth block is held back
+       30,000 cycles. The decode and encode jobs of other rings, one started
+       before the limit was written and one posted after it was cleared,
+       match the model
+   * - ``top_enc_faults``
+     - SLVERR and DECERR on a payload beat, on a beat of the job's edge array
+       and on every codeword write of a BG2 job, each with a decode and an
+       encode job of other rings. The job ends with the error, AXI_JOB of
+       ring 0 is set and FATAL is not
+   * - ``top_enc_reset_mid``
+     - Design review E7. A HARQ first transmission and two encode jobs
+       complete, then a reset lands after the first codeword write of an
+       eight-block job while a combining retransmission on ring 1 reads the
+       buffer of the first transmission. The outputs of the completed jobs
+       and that buffer keep every byte, no address is issued for 2,000 cycles,
+       and STATUS, CPL_PROD, every Q_STATUS and Q_TAIL read 0. Both jobs then
+       run again
+   * - ``top_enc_backpressure``
+     - 24 encode and decode jobs on four rings in three phases: every channel
+       ready or valid 35 % of cycles with up to 150 cycles of latency, slow
+       AW, W and B with fast reads, and slow AR and R with fast writes
+   * - ``top_enc_two_instances``
+     - Both instances on one memory run encode, decode and short jobs, then
+       instance 1 is quiesced and reset while instance 0 encodes. The
+       front-end model checks the entries, and the codeword and guard bytes of
+       every encode job are compared with the encoder model
+   * - ``top_enc_throughput``
+     - BG1, Z = 384, E = 25,344, 100 cycles of memory latency and decode jobs
+       kept on ring 1. The cycles per code block are taken from DECODE_CYCLES
+       of an eight-block and a two-block job, and from the codeword write of
+       the last byte of blocks 1 to 7 of the eight-block job. Both must be at
+       most the specification's 842
+
 Soak test
 ---------
 
@@ -489,7 +621,10 @@ Soak test
 HARQ processes of two or three transmissions, at lifting sizes from the whole
 table (Z of 208 and above for a fifth of the jobs), both graphs, one to four
 code blocks, filler, limited buffers, every modulation order and rv, E = 0
-blocks, partial layers and shuffled order tables. B is kept at 40 bits or
+blocks, partial layers and shuffled order tables. The pool also holds 24
+encode jobs that ``dv/top/enc_cases.py`` draws from a stream of its own, so
+the LDPC pool of a seed is unchanged, and about one job in seven of the
+stream is one of them. B is kept at 40 bits or
 more, so the pool holds no BG2 job at Z = 2 or 3. The seed also sets the ring
 of each job, the mix and the events:
 
@@ -517,7 +652,7 @@ when it made no input read, HARQ read or data write, or when its whole write
 buffer holds the model's values. At the end every ring is enabled with
 Q_TAIL at its head, ERR_STATUS is 0 and STATUS shows both tables and no
 FATAL, CPL_STOPPED or BUSY. The test fails when 200,000 cycles pass with jobs
-pending and no completion.
+pending and no completion, or when no encode job completed OK.
 
 Cover points
 ------------
@@ -590,6 +725,51 @@ run hits (``doc/verification.rst``).
        and the row engine, and an abort while the read request waits for
        ready
      - ``rate_rec_all``
+
+Encoder cover points
+~~~~~~~~~~~~~~~~~~~~
+
+The encoder tests print ``cover enc_NAME COUNT`` lines over their encode
+jobs, OK ones for the shape bins and stopped ones for the status bins. The
+window bins are computed from k0, Ncb, K' and E of the first block of each
+E value. The last column names the tests whose cases are built to hit the
+bin, which no run has confirmed yet (see Limits).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Built into
+   * - Base graph x lifting size
+     - ``enc_bg1_*`` and ``enc_bg2_*`` for Z below 128, multiple of 128, 320
+       or 352, and the other sizes
+     - ``top_enc_basic_*``
+   * - rv and Qm
+     - ``enc_rv0`` to ``enc_rv3``, ``enc_qm1`` to ``enc_qm8``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
+   * - Buffer
+     - ``enc_ncb_full``, ``enc_ncb_limited``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
+   * - Window
+     - ``enc_filler_in_window`` (a filler position inside the E selected
+       bits), ``enc_rv3_short_e`` (rv 3 with E below K − 2Z),
+       ``enc_repetition`` (E above Ncb − F), ``enc_e_not_byte``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
+   * - Code blocks
+     - ``enc_one_cb``, ``enc_multi_cb_switch`` (E_SWITCH between 0 and C),
+       ``enc_e_zero_block``, ``enc_g_zero``
+     - ``top_enc_basic_*``, ``top_enc_desc``
+   * - CRC
+     - ``enc_crc16``, ``enc_crc24a``
+     - ``top_enc_basic_*``
+   * - Stopped encode job
+     - ``enc_aborted``, ``enc_timeout``, ``enc_slverr``, ``enc_decerr``
+     - ``top_enc_stop``, ``top_enc_faults``
+   * - Address alignment
+     - ``enc_in_addr_alignments`` and ``enc_out_addr_alignments``, the count
+       of distinct offsets in a beat (32 over the four basic shards together)
+     - ``top_enc_basic_*``
 
 Port cover points
 ~~~~~~~~~~~~~~~~~
@@ -667,11 +847,12 @@ seed 1 alone miss it.
      - ``top_abort_timeout``, ``top_turbo_abort``, ``top_harq_faults``,
        ``top_harq_abort``, ``top_ldpc_faults``
    * - DMA error
-     - SLVERR and DECERR on each of the ten AXI IDs
+     - SLVERR and DECERR on each of the twelve AXI IDs
      - Each R beat and B response with that code
      - ``top_errors``, ``top_cpl_decerr``, ``top_harq_faults``,
        ``top_harq_slverr``, ``top_turbo_slverr``, ``top_turbo_faults``,
-       ``top_ldpc_faults``
+       ``top_ldpc_faults``, and ``top_enc_faults`` for IDs 10 and 11 (not
+       yet run against the engine with the encoder)
    * - Queue x priority
      - Each ring at each Q_CTRL.PRIORITY
      - Descriptor fetch
@@ -729,3 +910,14 @@ Limits
   reach IRQ_THRESHOLD as ``irq_o`` rises, and to the timer otherwise. The
   collector counts CPL_PROD from the B responses, which can lead the
   register by a cycle.
+* A read with ID 10 that lies in a registered code table is taken as a table
+  read of any running encode job, so a job that reads the table of the other
+  graph is not caught by the read check. Its codeword would then differ.
+* The table-read faults of ``top_enc_faults`` need the encoder to read the
+  edge array of each job. The specification does not say whether an encoder
+  may keep the array of an earlier job, and such a design would fail the
+  test rather than pass it.
+* The encoder window bins are counted for the first code block of each E
+  value, not for every code block.
+* The SNR of a loopback case is raised until the LDPC model decodes the
+  reference codeword, so the test says nothing about decoding margins.
