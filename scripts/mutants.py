@@ -96,6 +96,17 @@ def candidates(path):
             yield path, number, text.strip(), kind, found
 
 
+def changed_lines(path, since):
+    """Line numbers of the file's present text that were added or changed after the commit."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT, check=True,
+                          capture_output=True, text=True).stdout
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, length = int(hunk.group(1)), int(hunk.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 # TABLE
 def read_table():
     if not TABLE.exists():
@@ -127,6 +138,9 @@ def draw(args):
     rows = read_table() if TABLE.exists() else []
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = [c for path in args.files for c in candidates(path) if (c[0], c[1]) not in taken]
+    if args.changed_since:
+        changed = {path: changed_lines(path, args.changed_since) for path in args.files}
+        pool = [c for c in pool if c[1] in changed[c[0]]]
     rng = random.Random(args.seed)
     control = [c for c in pool if c[3] == "control"]
     data = [c for c in pool if c[3] == "data"]
@@ -145,8 +159,9 @@ def draw(args):
                          "old": code, "new": new, "test": args.test, "waiver": ""})
         print(f"m{next_id + offset:03d} {kind:7} {operator:13} {path}:{number}")
     write_rows(new_rows)
+    since = f", lines changed since {args.changed_since}" if args.changed_since else ""
     print(f"mutants: {len(new_rows)} rows added to {TABLE.relative_to(ROOT)} "
-          f"({want_control} control, {want_data} data, seed {args.seed})")
+          f"({want_control} control, {want_data} data, seed {args.seed}{since})")
 
 
 # RUN
@@ -275,6 +290,8 @@ def main():
     draw_parser.add_argument("--seed", type=int, required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--changed-since", metavar="COMMIT",
+                             help="draw only lines added or changed after this commit")
     draw_parser.add_argument("files", nargs="+")
     run_parser = commands.add_parser("run", help="make mutants, for the named rows or all")
     run_parser.add_argument("--jobs", type=int, default=4)
