@@ -285,6 +285,10 @@ deleted. Lines under ```ifndef SYNTHESIS``, declarations and loop headers are
 not drawn. Later draws only add rows. A row leaves the table only if its
 mutant does not build or its line is gone.
 
+A draw over a file that existed before can be held to the lines added or
+changed since a commit with ``--changed-since COMMIT``, which reads the line
+numbers from ``git diff`` against that commit.
+
 ``make mutants`` applies every row to its own copy of the repository in
 ``build/mutants/ID/`` and runs the named test with seed 1 under the simulator.
 The copy takes the test's generated inputs from the main test folder, since
@@ -297,6 +301,103 @@ when the test fails through a check, an assertion or the cycle watchdog. A
 build error, a wall-clock timeout or a crash is no kill and fails the step, as
 does a survivor, unless the row carries a waiver with its reason. At most two
 rows may be waived.
+
+The table holds 40 rows, 26 in control logic and 14 in data paths, of which
+one (m005) is waived. The first 30 were killed or waived in the CI runs
+recorded below, the last of them on ``bef8682``, before the job ordering
+change moved the lines of m013, m014, m016 and m018. Those four and m017,
+the rows of the changed job-control files, were killed again on ``66721ed``
+by ``make -j3 mutants MUTANT_IDS="m013 m014 m016 m017 m018"``.
+
+Rows m035 to m044 were drawn for the LDPC encoder and for the job-control
+lines changed since release 1.0 (commit ``09bef62``), with the table
+committed first::
+
+    scripts/mutants.py draw --seed 35 --count 8 --test ldpc_enc_basic \
+        rtl/abj_ldpc_enc.sv rtl/abj_enc_intake.sv rtl/abj_enc_table.sv rtl/abj_enc_setup.sv \
+        rtl/abj_enc_out.sv rtl/abj_enc_parity.sv rtl/abj_enc_rm.sv
+    scripts/mutants.py draw --seed 36 --count 2 --changed-since 09bef62 --test top_order_turbo_ldpc \
+        rtl/abj_job_ctrl.sv rtl/abj_cpl.sv rtl/abj_queue.sv rtl/abj_queue_arb.sv \
+        rtl/abj_queue_fetch.sv rtl/abj_desc_check.sv
+
+The encoder gave eight rows and the changed job-control lines two, and five
+of the ten are in control logic. Each row was then given the fastest unit test that
+should catch it. All ten were killed in one ``make -j3 mutants
+MUTANT_IDS="m035 m036 m037 m038 m039 m040 m041 m042 m043 m044"`` on commit
+``66721ed``, under the simulator with seed 1, every unchanged test passing.
+
+.. list-table:: Mutants of the encoder and the changed job-control lines
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Kind
+     - Fault
+     - Test
+     - Caught by
+   * - m035
+     - ``abj_enc_out.sv:151``
+     - control
+     - ``unreq_q`` resets to all ones
+     - ``ldpc_enc_basic``
+     - assertion ``beats_counted_a``, then the cycle watchdog
+   * - m036
+     - ``abj_enc_intake.sv:442``
+     - control
+     - ``block_first_q`` never set for a new block
+     - ``ldpc_enc_basic``
+     - codeword check, job 1 of two code blocks
+   * - m037
+     - ``abj_enc_rm.sv:209``
+     - control
+     - stage A takes a stream start outside its states
+     - ``enc_core_bg2``
+     - rate-matcher phase watchdog
+   * - m038
+     - ``abj_ldpc_enc.sv:629``
+     - control
+     - a block's sequence never marked done
+     - ``ldpc_enc_basic``
+     - cycle watchdog
+   * - m039
+     - ``abj_enc_rm.sv:262``
+     - data
+     - stream start wraps only above the lap
+     - ``enc_core_rate``
+     - read-row check and output compare
+   * - m040
+     - ``abj_enc_table.sv:297``
+     - data
+     - edge slot counts to 23 before it wraps, not to 21
+     - ``ldpc_enc_basic``
+     - edge-record check
+   * - m041
+     - ``abj_enc_rm.sv:485``
+     - data
+     - a chunk option selected by Qm or chunk alone
+     - ``enc_core_bg2``
+     - output byte compare
+   * - m042
+     - ``abj_enc_intake.sv:431``
+     - data
+     - payload word index starts at 3
+     - ``ldpc_enc_basic``
+     - codeword check
+   * - m043
+     - ``abj_job_ctrl.sv:413``
+     - control
+     - decoder result taken by every other slot
+     - ``formal_sva_jobs``
+     - assertions of ``abj_job_ctrl`` on results for idle slots
+   * - m044
+     - ``abj_job_ctrl.sv:135``
+     - data
+     - jobs other than LDPC_ENC never counted
+     - ``formal_sva_jobs``
+     - slot-offer assertion of ``abj_jobs_sva``
+
+Only the simulator ran these rows, as ``make mutants`` does. The other 25
+rows have not run on this RTL, and no CI pass has run all 40.
 
 Coverage
 --------
