@@ -267,13 +267,13 @@ def main():
     total = standard + macros
 
     # TABLE
-    print(f"{'Unit':<32} {'Area um^2':>12} {'Share':>7}")
+    print(f"{'Unit':<32} {'Area um^2':>12} {'Share':>7} {'Registers':>10}")
     for row, _ in ROWS:
         if area[row] == 0 and held[row] == 0:
-            print(f"{row:<32} {'-':>12} {'-':>7}  no cells of its own: no registers, its gates go with their loads")
+            print(f"{row:<32} {'-':>12} {'-':>7} {'-':>10}  no cells of its own: no registers, its gates go with their loads")
         else:
-            print(f"{row:<32} {area[row]:>12.1f} {100 * area[row] / standard:>6.1f}%")
-    print(f"{'Standard cells':<32} {standard:>12.1f} {100.0:>6.1f}%")
+            print(f"{row:<32} {area[row]:>12.1f} {100 * area[row] / standard:>6.1f}% {held[row]:>10d}")
+    print(f"{'Standard cells':<32} {standard:>12.1f} {100.0:>6.1f}% {sum(held.values()):>10d}")
     for kind in sorted(macro_area):
         print(f"{kind + ' x ' + str(macro_count[kind]):<32} {macro_area[kind]:>12.1f}")
     print(f"{'Macros':<32} {macros:>12.1f}  {sum(macro_count.values())} macros")
