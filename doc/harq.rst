@@ -315,3 +315,173 @@ Known limits
   a later column still has to read.
 * ``land_next_q`` keeps one early ``land_done_i`` pulse. A second one before
   the next block is taken is a protocol error (``land_pulse_kept_a``).
+
+Row organization
+----------------
+
+This section plans the combiner for the landing rows of ``rate_rec.rst`` (Row
+organization), where a landing row holds 128 consecutive positions of the
+circular buffer. It is not built, and the sections above still describe the
+RTL.
+
+Position p occupies bits 6p to 6p + 5 of the soft buffer, so landing row r is
+exactly bytes 96r to 96r + 95 of the block's buffer, three bus beats. The last
+row, r = ceil(Ncb/128) − 1, ends at byte T − 1 with T = ceil(6·Ncb/8). No bit
+shift is left and no tail bits are carried from one request to the next,
+because every row starts on a byte.
+
+Datapath
+~~~~~~~~
+
+The combiner works one row at a time with three row registers:
+
+* The stored row holds the first two read beats of a row (512 bits). The third
+  beat is used straight from the read port in the cycle it is added, so the
+  register takes the next row's first beat in the following cycle.
+* The landing row holds row r as read from the landing buffer (768 bits). The
+  read is made ahead of the row's beats, so that the row is held when its
+  third beat arrives.
+* The write-out row holds a combined row read back from the landing buffer
+  (768 bits). It is sent as three write beats, with 0 at filler positions and
+  at positions from Ncb up.
+
+When the third beat is at the read port and the landing row is held, the
+combiner writes sat6(landing + stored) into landing row r. A row thus takes
+three read beats, one landing read and one landing write for combining, one
+landing read for the write-out and three write beats, so it needs three cycles
+when the DMA keeps up. All its landing accesses use the same row address on
+the four quarters of the loader's port.
+
+.. list-table:: Modes
+   :header-rows: 1
+
+   * - HARQ
+     - E_r
+     - Read buffer
+     - Landing rows
+     - Write buffer
+   * - 2
+     - above 0
+     - read
+     - read, sat6(row + stored) written back
+     - combined values
+   * - 1
+     - above 0
+     - not read
+     - read by the write-out only
+     - rate recovery's values
+   * - 2
+     - 0
+     - read
+     - not read, sat6(stored) written
+     - stored values, saturated to ±31
+   * - 1
+     - 0
+     - not read
+     - written with 0
+     - zeros, sent without a landing read
+
+With E_r above 0 the combiner reads only rows that rate recovery has made
+final, including the zeros of its final pass. With E_r = 0 rate recovery does
+not run and the landing rows are stale, so the combiner reads none of them.
+Filler values in the landing rows are left as they come, because the landing
+copy writes +31 there.
+
+Requests
+~~~~~~~~
+
+Read requests cover whole rows, 96 bytes each, and the last one ends at byte
+T − 1. While rate recovery runs, a request covers at most 5 rows (480 bytes,
+at most 16 bus beats), within the 16-beat prefetch reservation. Afterwards it
+covers up to 16 rows (1,536 bytes, at most 49 bus beats), within the 112-beat
+reservation, which keeps more than 100 beats in flight.
+
+A write request covers only rows that are already combined in the landing
+buffer (all rows with HARQ = 1), up to 16 rows, and leaves once 16 rows are
+ready or the block's last row is. The DMA cuts it into bursts of 16 beats, so
+the 8 open write bursts carry 128 beats, enough for 100 cycles of latency. A
+block of BG1 at Z = 384 needs 13 write requests, within the 16 that the tag
+FIFO keeps open.
+
+Every beat of a write request is read from the landing buffer, never from a
+register that combining fills. A request that the DMA has accepted can
+therefore be finished with its true values whatever happens to the reads, and
+the stored values never have to outlive an abort.
+
+Throughput
+~~~~~~~~~~
+
+For BG1 at Z = 384 and Ncb = N, 198 rows at three cycles each take 594
+cycles. The write-out of the last request adds up to 48 cycles, and the first
+rows are read during rate recovery, so we expect about 650 to 700 cycles from
+the final rows to ``cb_done_o``, against 1,080 cycles in ``harq_rate`` today.
+This is an estimate, and ``harq_rate`` decides it. With 16-beat write bursts
+the known issue of write-back at about 0.6 beats per cycle should go, which
+``harq_rate`` and the ``top_ldpc_loader*`` runs with combining must show.
+
+Abort
+~~~~~
+
+An abort in the block setup (sizes, stride, offset, base) returns to idle at
+once, because no request has been made. In the run it stops new read and
+write requests and stops combining, and the beats of issued reads are taken
+and dropped. A write request that is on offer or accepted is finished, as
+today. Its rows are combined and in the landing buffer, so the write-out reads
+them and sends their true values, and the DMA drops the beats of bursts that
+the kill marked. The bytes of an interrupted write-back therefore hold their
+old or their new values, and a block that was cut short is not counted in
+``blocks_ok_o``. ``cb_ready_o`` returns when only write responses are open.
+The landing buffer stays with the loader until then, because the loader
+starts the next block only when the combiner is idle and the buffer is empty.
+
+Bits and area
+~~~~~~~~~~~~~
+
+The first column counts the registers of ``make area-units`` on commit
+``e18de8e`` by the instance names of the stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Combiner stage
+     - Registers now
+     - Bits planned
+   * - Read beats of a column (gather)
+     - 2,310
+     - 0
+   * - Stored values of a column
+     - 2,304
+     - 0
+   * - Combined values of a column
+     - 2,304
+     - 0
+   * - Landing rows in flight while combining
+     - 2,304
+     - 0
+   * - Write string of a column (pack)
+     - 2,310
+     - 0
+   * - Stored row (two beats)
+     - 0
+     - 512
+   * - Landing row
+     - 0
+     - 768
+   * - Write-out row
+     - 0
+     - 768
+   * - Walkers, gather and pack control
+     - 648
+     - 300
+   * - Block sizes, bases, job bookkeeping and write tags
+     - 542
+     - 400
+   * - Total
+     - 12,722
+     - 2,748
+
+At the combiner's 0.790 um² per register, logic included, the planned bits
+give about 2,170 um² against 10,053 um². The row builder of the combiner
+(``abj_rr_row``) goes, because the landing copy builds the chunk rows. The
+estimate of the whole organization is in ``rate_rec.rst`` (Row organization,
+Bits and area).

@@ -413,6 +413,411 @@ of cells on ``a3df16b``, 127,250 um² with the RTL of ``5b86682`` and
 127,293 um² just before it. ``doc/physical.rst`` gives the area of this
 build.
 
+Row organization
+----------------
+
+This section plans a replacement of the column storage above. It is not
+built, and the sections above still describe the RTL. ``make area-units`` on
+commit ``e18de8e``, whose netlist is the one of the release (SHA-256 beginning
+``a9eb5f32332e``), gives rate recovery 24,323 um² in 34,177 registers and the
+HARQ combiner 10,053 um² in 12,722 registers, together 39.4 % of the standard
+cells. 27,024 of the rate-recovery registers are the column slots, their saves
+and the spares, because a chunk row can be written only once its whole column
+is known.
+
+In the row organization a landing row holds 128 consecutive positions of the
+circular buffer instead of one chunk of a block column. A stream then meets
+its positions in landing order and writes them a quarter row at a time, so it
+holds one row instead of a column. The chunk interleave, the lane replication
+and the filler values move into the landing copy of the decoder core, which
+gathers each column into a column register and writes its C pool rows. The
+HARQ combiner works on the same rows (``harq.rst``, Row organization).
+
+Landing layout
+~~~~~~~~~~~~~~
+
+Row r holds positions 128r to 128r + 127, with position 128r + i in lane i
+(bits 6i to 6i + 5). A block uses rows 0 to ceil(Ncb/128) − 1. The largest
+block, BG1 at Z = 384 with Ncb = N, takes 198 rows, and no BG2 block takes
+more than 150, so every block fits the 256 rows. Z = 320 and 352 take at most
+165 and 182 rows, so the rows from 256 up and the rotated slice map of four
+chunks (``ldpc.rst``, Four chunks) are no longer needed.
+
+A quarter row q holds elements 32q to 32q + 31, which are 192 bits and so
+exactly the three macros 3q to 3q + 2. The landing port of the loader carries
+one row address, enable and write enable per quarter, so the four quarters of
+a cycle can belong to four different rows. Read data still returns one cycle
+after the read. The copy and the combiner access whole rows, with the same
+address on all four quarters.
+
+Only the values at non-filler positions below Ncb are used. The copy writes
++31 at filler positions and 0 from Ncb up whatever the row holds there, and
+the combiner writes 0 there to the soft buffer. Rate recovery therefore never
+writes no +31, and the final pass writes only what the streams left
+unwritten below Ncb.
+
+Streams
+~~~~~~~
+
+The input stage keeps its saturation and its counts, but a FIFO entry holds
+the 32 saturated values of the beat (192 bits) with the count of each stream
+and the Qm = 6 phase, 243 bits instead of 577. The de-interleave into the runs
+of the streams moves behind the FIFO, into the write stage. Stream i starts at
+the position of e_(i·E/Qm), which the setup finds as today, and takes 32/Qm
+values of each beat (5 or 6 at Qm = 6).
+
+Each slot holds a row register of 128 values, kept as four quarter buffers in
+words of 32, 16, 8 or 4 values as today. Buffer q belongs to quarter position
+q, so it holds quarter q of the row the stream is in, or of an earlier row
+until that quarter is written. A stream's position is kept as row and element,
+which are the bits of the position, so the setup needs no divide by Z for the
+stream starts.
+
+A segment ends at the first filler position and at Ncb. The stream then jumps
+to the first position after the filler (K − 2Z, or 0 when the filler runs up
+to Ncb) or to 0. Both targets and the lengths of the segments after them are
+constants of the block. In one cycle a stream can:
+
+* write its take values at its element, through the take rotator of its slot,
+  which may run from one quarter into the next or from element 127 of one row
+  into element 0 of the next,
+* write its carry values after a jump at the target element, through a second
+  rotator (the target is 0 or (K − 2Z) mod 128, so the two placements differ),
+* close the quarters it leaves, at a quarter boundary and at a jump, which
+  are two different quarter positions when both happen in one cycle.
+
+A jump whose target lies in the quarter being left does not close it when the
+block has no repetition, because the two parts of the quarter then hold
+different positions. With repetition every jump closes, because a lap can
+bring the stream back to positions the buffer already holds.
+
+A stream enters a quarter only when its buffer is free, that is, when the
+buffer's previous quarter has been written. The buffer is cleared on entry
+apart from the values written in that cycle, so every element that the stream
+does not write reads 0. After the last beat the flush closes every open
+quarter.
+
+Quarter ports
+~~~~~~~~~~~~~
+
+Each quarter position has a port of its own that makes one landing access per
+cycle. The write of a closed quarter depends on whether that quarter was
+written before in the block, which a flag per quarter records (198 × 4 flags,
+set when the port serves a write and cleared when a block starts):
+
+* A first write writes the quarter as the buffer holds it, zeros included. It
+  takes the port in the cycle after the close decision, with the data taken
+  from the next state of the buffer, so the buffer can take carry values in
+  that same cycle.
+* A later write reads the quarter, adds the buffer element by element with
+  6-bit saturation and writes the sum back. The read is captured in a register
+  of the port (192 bits) and the write follows two cycles after the read, from
+  the buffer.
+
+.. list-table:: Users of a quarter port, in priority order
+   :header-rows: 1
+
+   * - User
+     - Access
+   * - Read-modify-write whose read was two cycles before
+     - write of the sum
+   * - Quarter closed in the previous cycle, the close of a jump first
+     - first write, or the read of a read-modify-write
+   * - Closed quarters that found the port taken, oldest first
+     - first write, or the read of a read-modify-write
+   * - Final pass
+     - write of zeros
+
+Closes of one quarter position are served in the order they were made. A
+first write of the previous cycle may pass older waiting closes only when none
+of them is for the same row. A read for a read-modify-write waits while a
+write of the same quarter is still to come, so it always reads the latest
+value. A port has one read-modify-write in flight at a time. A stream has at
+most one closed quarter waiting per port, because its buffer is not entered
+again before it is written.
+
+After the last pass the final pass writes zeros into the quarters below Ncb
+that hold a non-filler position and were not written. It looks only at the
+rows of the positions that no stream reached, from the position after the
+last value, past Ncb if needed, up to p_0, and takes one cycle per such row.
+With E at least Ncb − F every position was reached and the pass is skipped.
+
+Repetition
+~~~~~~~~~~
+
+Up to two laps the block still runs in one pass. A position takes at most two
+values, and whichever arrives second finds the quarter flagged and adds itself
+by read-modify-write, so the order does not matter. E = Ncb with filler is
+such a block.
+
+Past two laps the organization keeps one read of the block per stream (Qm
+passes). Pass p writes stream p alone, so its values of one position arrive in
+increasing k, and each later write of a quarter adds to the sums of the
+streams before it. Accumulating all streams in one pass would need the values
+of each position in stream order, which a landing image per stream could give,
+but Qm images of up to 198 rows do not fit the 256 rows. The known issue of
+Qm reads past two laps therefore stays.
+
+Throughput
+~~~~~~~~~~
+
+The target stays one input beat per cycle for every block without
+repetition. A beat carries 32 positions and a quarter holds 32, so the ports
+see about one close per beat together, whatever Z is. The argument for a block
+without repetition:
+
+* Every quarter closed during a pass is a first write. Two streams share a
+  quarter only where one ends and the next begins, and the end closes in the
+  flush. A stream comes back into a quarter it has left only after a wrap to
+  position 0, which without repetition brings it to positions before its own
+  start, so it ends in that quarter and closes it in the flush as well. A jump
+  within a quarter does not close it.
+* A stream enters buffer q again at the same quarter position of a later
+  row, at least 96 positions on, which is 3·Qm beats. A first write takes the
+  port in the cycle after the close, or waits behind at most Qm − 1 closes of
+  the other streams at the same quarter position, so the buffer is free
+  within Qm cycles.
+* After a jump the carry enters the target quarter in the same cycle as the
+  take closes the old one. When both are the same quarter position, the first
+  write of the old quarter frees the buffer in that cycle.
+
+Three cases are not covered:
+
+* A beat that holds two segment ends of one stream (the filler start and Ncb
+  within 32/Qm positions) takes two cycles, as today. Without repetition this
+  happens at most once per block.
+* A jump whose target buffer still waits at its port, behind closes of other
+  streams at the same quarter position, holds the stream until it is written.
+* With repetition, read-modify-writes take their port for two accesses each,
+  and a burst of them can hold a stream. No rate is planned for repeated
+  blocks, as today.
+
+The FIFO keeps its four entries, two more than its registered ready needs,
+for these cycles. Below Z = 32 the block no longer has more landing writes
+than beats, so we expect ``rate_rec_rate_small`` to reach one beat per cycle.
+That test decides it under both simulators, and until it passes the known
+issue stays.
+
+The setup loses its divides of the stream starts by Z, which took 9 cycles
+per stream, and takes about 2 cycles per stream instead.
+
+Abort
+~~~~~
+
+An abort is taken in every state but idle, as today. The setup clears its
+divider. In the pass, the flush and the final pass the unit stops its read
+requests, drops the beats of issued ones, drops every waiting close and the
+read-modify-write in flight, and makes no landing access after the abort
+cycle, so no write of the aborted block can land in the next one.
+``cb_ready_o`` returns once the issued reads have drained, as today. Buffers,
+flags and waiting closes are cleared when the next block starts, and its
+first writes and final pass cover every quarter that block uses, so the rows
+the aborted block left behind are never read.
+
+Landing copy
+~~~~~~~~~~~~
+
+The copy in ``abj_mem`` builds each pool row from a column register instead
+of a landing row. Column col (col ≥ 2) starts at position b = (col − 2)·Z, in
+row b/128 at element b mod 128. Two column registers of 384 values alternate.
+One is read out into the C pool rows of a column while the landing rows of the
+next column are read into the other through a rotator by b mod 128, so that
+element x of the column lands at register element x. A register is
+overwritten from the end of the cycle in which it builds the last pool row of
+its previous column, so the first landing read for it is made one cycle
+before, and the pool rows of a column start in the cycle after its last
+landing row arrives. A landing row that two columns share is read once for
+each of them.
+
+Pool row chunk k is built from the register as the row engine builds it today
+(``abj_rr_row``). Lane l takes element l·C + k, and for C = 1 and Z below 128
+lane i takes element i mod Z up to M. Lanes from M up are 0. From element t on
+the column is replaced, by +31 when t is the first filler element of the
+column and by 0 when t = Ncb − b. A column holds at most one of the two ends,
+because the filler ends at the column boundary K − 2Z and Ncb is at least
+K − 2Z. Columns 0 and 1, columns that start at or past Ncb and columns inside
+the filler are written without a landing read. The code-block start of the
+core therefore carries Ncb and K' − 2Z in place of the landed column count.
+
+Degree-1 columns at four chunks are written into the record rows as today.
+They do not stay in the landing buffer, which the copy releases at its end at
+every size, so no row is rewritten in place.
+
+.. list-table:: Copy cycles per code block at Ncb = N
+   :header-rows: 1
+
+   * - Block
+     - Landing rows
+     - Now
+     - Row organization
+     - With the shared row kept
+   * - BG1, Z = 384 (C = 3)
+     - 198
+     - 206
+     - 206
+     - 206
+   * - BG1, Z = 352 and 320 (C = 4)
+     - 182 and 165
+     - 290
+     - 290
+     - 290
+   * - BG1, Z = 288 (C = 3)
+     - 149
+     - 206
+     - 206
+     - 206
+   * - BG1, Z = 240 (C = 2)
+     - 124
+     - 138
+     - 186
+     - 138
+   * - BG1, Z = 256, 192, 160 and 144 (C = 2)
+     - 75 to 132
+     - 138
+     - 138
+     - 138
+   * - BG1, Z = 120 (C = 1)
+     - 62
+     - 70
+     - 127
+     - 70
+   * - BG1, Z = 36 (C = 1)
+     - 19
+     - 70
+     - 86
+     - 70
+   * - BG1, Z = 2, 4, 8, 16, 32, 64 and 128 (C = 1)
+     - 2 to 66
+     - 70
+     - 70
+     - 70
+   * - BG2, Z = 384 (C = 3)
+     - 150
+     - 158
+     - 158
+     - 158
+   * - BG2, Z = 240 and 120 (C = 2 and 1)
+     - 94 and 47
+     - 106 and 54
+     - 142 and 97
+     - 106 and 54
+
+The figures are counts of the schedule above by
+``scripts/landing_copy_cycles.py``, which lists every lifting size, and not
+simulations. The copy adds no cycle at Z = 384, 352, 320 and 288, at every Z
+that divides 128 or is a multiple of it, and at Z = 144, 160 and 192, where a
+column needs no more landing reads than it has pool rows, shared rows
+included. Other sizes read their shared rows twice and take up to 57 more
+cycles per block (BG1, Z = 120). Keeping the shared row and rotating it again
+for the next column removes these cycles (the last column of the table), for
+768 more bits and a second rotator.
+
+Bits and area
+~~~~~~~~~~~~~
+
+The first column counts the registers of the netlist above, grouped by the
+instance names of the stages. The second gives the bits we plan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate recovery stage
+     - Registers now
+     - Bits planned
+   * - Column slots (eight of 384 values)
+     - 18,432
+     - 0
+   * - Saves
+     - 6,672
+     - 0
+   * - Spare columns
+     - 1,920
+     - 0
+   * - Row registers (eight of 128 values)
+     - 0
+     - 6,144
+   * - Input FIFO, head registers and lane layout
+     - 2,192
+     - 1,040
+   * - Write stage (head runs or head beat, decisions)
+     - 695
+     - 390
+   * - Pass loop
+     - 1,798
+     - 600
+   * - Row engine (row register, written rows, queue)
+     - 1,648
+     - 0
+   * - Quarter ports (read capture, waiting closes, flags)
+     - 0
+     - 1,922
+   * - Setup, divider and stream starts
+     - 645
+     - 560
+   * - Block parameters, requests and main sequence
+     - 175
+     - 160
+   * - Total
+     - 34,177
+     - 10,816
+
+The area of a unit divided by its registers gives 0.712 um² per register for
+rate recovery and 0.790 for the combiner, logic included (a register cell
+alone is 0.294 um²). We take the planned bits at the same ratio. The copy
+holds its two column registers (4,608 bits) and about 90 bits of control in
+the decoder core, where ``abj_mem`` holds 57 registers today, and we take it
+at the rate-recovery ratio because it has the same mix of registers, a rotator
+and the row builder.
+
+.. list-table:: Area estimate
+   :header-rows: 1
+
+   * - Unit
+     - Now (``make area-units``)
+     - Planned bits
+     - Estimate
+   * - Rate recovery
+     - 24,323 um²
+     - 10,816
+     - 7,700 um²
+   * - HARQ combiner (``harq.rst``)
+     - 10,053 um²
+     - 2,750
+     - 2,170 um²
+   * - Landing copy, added to LDPC memories glue
+     - 0 um²
+     - 4,700
+     - 3,350 um²
+   * - Total
+     - 34,376 um²
+     -
+     - 13,220 um²
+
+The estimate takes 21,150 um² off the 87,207 um² of standard cells (24 %).
+It does not credit the slice rotation of four chunks, which ``abj_mem`` drops.
+The ratio carries the logic of the units as built, so the estimate holds only
+as far as the new units keep that mix of registers and logic, and
+``make area-units`` on the new RTL decides.
+The kept shared row would add about 700 um². No macro is added, so SRAM stays
+at 988,544 bits.
+
+Open points
+~~~~~~~~~~~
+
+* The copy needs two column registers, not one, to keep one pool row per
+  cycle at Z = 384, because every pool row of a column needs all of its
+  landing rows and the next column must be read in meanwhile.
+* The landing port of ``abj_ldpc_core`` gets a row address per quarter, and
+  its code-block start takes Ncb and K' − 2Z. Both change the core's ports.
+* Whether to keep the shared row in the copy (no added copy cycles at any Z)
+  or to read it twice (less area) is open.
+* Rate recovery and the combiner never run at the same time, so one set of
+  registers could serve both and save about 2,000 bits more. We have not
+  planned it, because it ties the two units together.
+* The idle landing rows from 198 up could hold gathered values, but every
+  landing access of the loader is already planned on the quarter ports, so we
+  have not used them.
+
 CRC
 ---
 
