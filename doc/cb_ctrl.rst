@@ -190,7 +190,8 @@ figure was taken with 100 cycles of read latency.
      - 0
      - ``make test TESTS=cb_ctrl_loader_mix``
 
-Past two laps of the circular buffer (E above 2·Ncb) the engine reads every
+Past two laps of the circular buffer (E above 2·(Ncb − F), which includes
+E = Ncb when the filler F is more than half of Ncb) the engine reads every
 LLR beat of a code block Qm times, as seen at Qm = 2 and 8, so loading a
 block takes about Qm·E/32 cycles and 390 to 560 more. This is longer than the
 decoder spends on a block at two iterations, so the decoder waits for the
@@ -201,7 +202,9 @@ LOADER_WAIT per block after the first was about 480 at 2.05·Ncb (BG1), 1,200
 at 2.5·Ncb and 3,000 (BG2) to 3,570 (BG1) at 4·Ncb with Qm = 2, 770 to 990
 more with HARQ combining, and 10,230 to 22,530 with Qm = 8
 (``top_ldpc_loader_repetition``). The specification gives a loader figure for
-E = Ncb only, and there the decoder did not wait, at Qm = 8 as well.
+E = Ncb only, and there the decoder did not wait, at Qm = 8 as well. A block
+with E = Ncb and F above Ncb/2 is past two laps, and no such block was run for
+the loader figure.
 
 Output bytes
 ------------

@@ -326,9 +326,10 @@ RTL.
 
 Position p occupies bits 6p to 6p + 5 of the soft buffer, so landing row r is
 exactly bytes 96r to 96r + 95 of the block's buffer, three bus beats. The last
-row, r = ceil(Ncb/128) − 1, ends at byte T − 1 with T = ceil(6·Ncb/8). No bit
-shift is left and no tail bits are carried from one request to the next,
-because every row starts on a byte.
+row, r = ceil(Ncb/128) − 1, ends at byte T − 1 with T = ceil(6·Ncb/8), and
+takes ceil((T − 96r)/32) beats, 1 to 3. No bit shift is left and no tail bits
+are carried from one request to the next, because every row starts on a
+byte.
 
 Datapath
 ~~~~~~~~
@@ -345,12 +346,23 @@ The combiner works one row at a time with three row registers:
   (768 bits). It is sent as three write beats, with 0 at filler positions and
   at positions from Ncb up.
 
-When the third beat is at the read port and the landing row is held, the
-combiner writes sat6(landing + stored) into landing row r. A row thus takes
-three read beats, one landing read and one landing write for combining, one
-landing read for the write-out and three write beats, so it needs three cycles
-when the DMA keeps up. All its landing accesses use the same row address on
-the four quarters of the loader's port.
+When the last beat of the row is at the read port and the landing row is
+held, the combiner writes sat6(landing + stored) into landing row r. A full
+row thus takes three read beats, one landing read and one landing write for
+combining, one landing read for the write-out and three write beats, so it
+needs three cycles when the DMA keeps up. All its landing accesses use the
+same row address on the four quarters of the loader's port.
+
+The last row of a block can be short. BG1 at Z = 384 with Ncb = 25220 has
+T = 18,915, so row 197 holds bytes 18,912 to 18,914 only, one beat. The
+combiner counts the beats of every row and combines on the row's last beat,
+with the stored values of the beats that do not exist taken as 0. Its
+write-out sends exactly the beats of the last write request, which ends at
+byte T − 1 with the strobes of the final beat cut there, and writes 0 at
+every position from Ncb up. Neither the bytes from T to S − 1 nor the next
+block's buffer at (r + 1)·S are written. Landing values past Ncb or in a
+quarter that no block has written can be unknown in simulation. They are
+replaced by 0 through a multiplexer on the way out and never reach the bus.
 
 .. list-table:: Modes
    :header-rows: 1
@@ -382,10 +394,17 @@ the four quarters of the loader's port.
      - zeros, sent without a landing read
 
 With E_r above 0 the combiner reads only rows that rate recovery has made
-final, including the zeros of its final pass. With E_r = 0 rate recovery does
-not run and the landing rows are stale, so the combiner reads none of them.
-Filler values in the landing rows are left as they come, because the landing
-copy writes +31 there.
+final, including the zeros of its final pass. This holds also when E_r is
+below Qm, so that rate recovery takes no value: its final pass then writes
+zeros into every row of the block (``rate_rec.rst``, Quarter ports). With
+E_r = 0 rate recovery does not run and the landing rows are stale, so the
+combiner reads none of them. Filler values in the landing rows are left as
+they come, because the landing copy writes +31 there.
+
+A position that received no value enters the combine as 0, so with HARQ = 2
+it leaves as sat6(stored). This is the reading of the specification's HARQ
+rule (the combine comes before step 5) that the reference model follows and
+the RTL of today implements, and the row organization keeps it.
 
 Requests
 ~~~~~~~~
@@ -393,8 +412,24 @@ Requests
 Read requests cover whole rows, 96 bytes each, and the last one ends at byte
 T − 1. While rate recovery runs, a request covers at most 5 rows (480 bytes,
 at most 16 bus beats), within the 16-beat prefetch reservation. Afterwards it
-covers up to 16 rows (1,536 bytes, at most 49 bus beats), within the 112-beat
-reservation, which keeps more than 100 beats in flight.
+covers at most 4 rows (384 bytes, at most 13 bus beats) within the 112-beat
+reservation. A request leaves as soon as 13 beats of the reservation are
+free, so 99 to 112 beats stay in flight, which carries one beat per cycle at
+100 cycles of latency. Requests of 16 rows would leave only when 48 beats are
+free, so the beats in flight would swing between 64 and 112, about 0.88 beats
+per cycle on average.
+
+Read requests keep the ordering rule of today. A request of a block waits
+while any other job has a HARQ write without its response, and this holds
+for the prefetch during rate recovery as well, so the request logic and its
+formal proof (``abj_harq_order``) stay as they are. ``cb_ready_o`` may return
+while write responses are open, and the next block's reads then wait only if
+it belongs to another job.
+
+An SLVERR or DECERR on a read beat is handled as today. The beat is combined
+as it came, the error is reported on ``rd_err_valid_o`` with the current
+block, and the code-block control stops the job, so the block's values are
+never used.
 
 A write request covers only rows that are already combined in the landing
 buffer (all rows with HARQ = 1), up to 16 rows, and leaves once 16 rows are
@@ -412,12 +447,24 @@ Throughput
 ~~~~~~~~~~
 
 For BG1 at Z = 384 and Ncb = N, 198 rows at three cycles each take 594
-cycles. The write-out of the last request adds up to 48 cycles, and the first
-rows are read during rate recovery, so we expect about 650 to 700 cycles from
-the final rows to ``cb_done_o``, against 1,080 cycles in ``harq_rate`` today.
-This is an estimate, and ``harq_rate`` decides it. With 16-beat write bursts
-the known issue of write-back at about 0.6 beats per cycle should go, which
+cycles. The prefetch holds at most 16 beats, about 5 rows, so after rate
+recovery the combiner waits about 85 of the 100 cycles of latency for the
+next beat. The write-out of the last request adds up to 48 cycles. We
+therefore expect at least about 730 cycles from the final rows to
+``cb_done_o``, against 1,080 cycles in ``harq_rate`` today. This is an
+estimate, and ``harq_rate`` decides it. With 16-beat write bursts the known
+issue of write-back at about 0.6 beats per cycle should go, which
 ``harq_rate`` and the ``top_ldpc_loader*`` runs with combining must show.
+
+The decoder core took 3,239 cycles for three iterations in
+``ldpc_core_util``, so about 2,160 for two. Against it the loader spends
+about 900 cycles in rate recovery and about 730 in the combiner, about 1,630
+in all, where it spends about 1,980 today. The landing copy runs in the
+decoder's time, ahead of its first iteration. It takes no more cycles than
+today at Z = 384, so the margin there grows. Where the copy grows (57 cycles
+more per block at BG1, Z = 120, and 48 at Z = 240) the decoder's block gets
+longer, which can lower the decoder's rate at those sizes but cannot make it
+wait for the loader.
 
 Abort
 ~~~~~
@@ -470,18 +517,18 @@ The first column counts the registers of ``make area-units`` on commit
    * - Write-out row
      - 0
      - 768
-   * - Walkers, gather and pack control
+   * - Walkers, gather and pack control, beats of the current row
      - 648
-     - 300
+     - 312
    * - Block sizes, bases, job bookkeeping and write tags
      - 542
      - 400
    * - Total
      - 12,722
-     - 2,748
+     - 2,760
 
 At the combiner's 0.790 um² per register, logic included, the planned bits
-give about 2,170 um² against 10,053 um². The row builder of the combiner
+give about 2,180 um² against 10,053 um². The row builder of the combiner
 (``abj_rr_row``) goes, because the landing copy builds the chunk rows. The
 estimate of the whole organization is in ``rate_rec.rst`` (Row organization,
 Bits and area).

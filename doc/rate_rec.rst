@@ -433,6 +433,11 @@ and the filler values move into the landing copy of the decoder core, which
 gathers each column into a column register and writes its C pool rows. The
 HARQ combiner works on the same rows (``harq.rst``, Row organization).
 
+Concrete cases worked through an earlier version of this plan by a reviewer
+who had not taken part in it found ten faults. They are listed with their
+fixes in ``design_review.rst`` (Loader row organization), and the text below
+includes the fixes.
+
 Landing layout
 ~~~~~~~~~~~~~~
 
@@ -453,8 +458,8 @@ address on all four quarters.
 Only the values at non-filler positions below Ncb are used. The copy writes
 +31 at filler positions and 0 from Ncb up whatever the row holds there, and
 the combiner writes 0 there to the soft buffer. Rate recovery therefore never
-writes no +31, and the final pass writes only what the streams left
-unwritten below Ncb.
+writes +31, and its final pass writes only what the streams left unwritten
+below Ncb.
 
 Streams
 ~~~~~~~
@@ -468,10 +473,13 @@ values of each beat (5 or 6 at Qm = 6).
 
 Each slot holds a row register of 128 values, kept as four quarter buffers in
 words of 32, 16, 8 or 4 values as today. Buffer q belongs to quarter position
-q, so it holds quarter q of the row the stream is in, or of an earlier row
-until that quarter is written. A stream's position is kept as row and element,
-which are the bits of the position, so the setup needs no divide by Z for the
-stream starts.
+q. It holds quarter q of the row the stream is in, or of another row until
+that quarter is written. The other row is usually an earlier one, but after
+the wrap at Ncb it is a later one (row 197 while the stream is in row 0 at
+BG1, Z = 384). Each buffer keeps its row address and its state (free, open,
+closed) beside it. A stream's position is kept as row and element, which are
+the bits of the position, so the setup needs no divide by Z for the stream
+starts.
 
 A segment ends at the first filler position and at Ncb. The stream then jumps
 to the first position after the filler (K − 2Z, or 0 when the filler runs up
@@ -483,8 +491,24 @@ constants of the block. In one cycle a stream can:
   into element 0 of the next,
 * write its carry values after a jump at the target element, through a second
   rotator (the target is 0 or (K − 2Z) mod 128, so the two placements differ),
-* close the quarters it leaves, at a quarter boundary and at a jump, which
-  are two different quarter positions when both happen in one cycle.
+  which may also run from one quarter into the next,
+* close every quarter it leaves. Each buffer closes on its own at the port of
+  its quarter position, so one cycle can close up to three buffers of a
+  stream: the quarter the take runs out of, the quarter left at the jump and
+  the quarter the carry runs out of.
+
+The carry crosses a quarter boundary only after the jump over the filler,
+whose target (K − 2Z) mod 32 is not 0 when Z is not a multiple of 8 at BG1
+or of 4 at BG2. An example is BG1, Z = 36, K' = 746, Ncb = 800, E = 700,
+Qm = 1, rv 1, whose beat 15 takes positions 660 to 673 (row 5, quarters 0
+and 1), jumps to 720 and carries 720 to 737 (row 5, quarters 2 and 3). It
+closes quarters 0, 1 and 2 of row 5 in one cycle. The carry after the jump to
+0 never crosses, because it holds fewer than 32 values from element 0.
+
+A buffer cannot be closed and entered in the same cycle. When the carry
+needs a buffer that the stream closes in that cycle (a target in another row
+at the same quarter position as the quarter being left), the carry is written
+in the next cycle and the head beat is held for that cycle.
 
 A jump whose target lies in the quarter being left does not close it when the
 block has no repetition, because the two parts of the quarter then hold
@@ -505,10 +529,10 @@ cycle. The write of a closed quarter depends on whether that quarter was
 written before in the block, which a flag per quarter records (198 × 4 flags,
 set when the port serves a write and cleared when a block starts):
 
-* A first write writes the quarter as the buffer holds it, zeros included. It
-  takes the port in the cycle after the close decision, with the data taken
-  from the next state of the buffer, so the buffer can take carry values in
-  that same cycle.
+* A first write writes the quarter as the buffer holds it, zeros included.
+  At the earliest it takes the port in the cycle after the close decision,
+  with the data taken from the buffer's registers, so the buffer can be
+  entered again in the cycle in which the port serves it.
 * A later write reads the quarter, adds the buffer element by element with
   6-bit saturation and writes the sum back. The read is captured in a register
   of the port (192 bits) and the write follows two cycles after the read, from
@@ -521,6 +545,9 @@ set when the port serves a write and cleared when a block starts):
      - Access
    * - Read-modify-write whose read was two cycles before
      - write of the sum
+   * - Closed quarter of a stream near a segment end (see below), oldest
+       first
+     - first write, or the read of a read-modify-write
    * - Quarter closed in the previous cycle, the close of a jump first
      - first write, or the read of a read-modify-write
    * - Closed quarters that found the port taken, oldest first
@@ -528,27 +555,78 @@ set when the port serves a write and cleared when a block starts):
    * - Final pass
      - write of zeros
 
-Closes of one quarter position are served in the order they were made. A
-first write of the previous cycle may pass older waiting closes only when none
-of them is for the same row. A read for a read-modify-write waits while a
-write of the same quarter is still to come, so it always reads the latest
-value. A port has one read-modify-write in flight at a time. A stream has at
-most one closed quarter waiting per port, because its buffer is not entered
-again before it is written.
+Whether a close is a first write or a read-modify-write is decided when the
+port serves it, from the flag as it stands after every access the port has
+served before, and not when the stream closes. Two closes of one quarter can
+therefore follow each other at any distance, and the second always adds to
+the first. Two cases need this:
 
-After the last pass the final pass writes zeros into the quarters below Ncb
-that hold a non-filler position and were not written. It looks only at the
-rows of the positions that no stream reached, from the position after the
-last value, past Ncb if needed, up to p_0, and takes one cycle per such row.
-With E at least Ncb − F every position was reached and the pass is skipped.
+* E = 2·(Ncb − F) with Qm = 2, rv 0 and F = 0 runs streams 0 and 1 over the
+  same positions in step, so both close the same quarter in the same cycle.
+  The port serves one of them as a first write and the other, a cycle later,
+  as a read-modify-write.
+* BG1, Z = 36, K' = 782, Ncb = 725, E = 720, Qm = 1, rv 0. Beat 22 holds 704
+  to 709, 720 to 724 and 0 to 4. The jump over the filler closes quarter 2 of
+  row 5, and the jump at Ncb closes it again one cycle later. The second close
+  finds the flag set and adds 720 to 724 to what the first wrote, so 704 to
+  709 keep their values.
+
+Closes of one quarter position are served in the order they were made, with
+one exception. A stream is near a segment end when its positions left in the
+segment are at most three beats of its values (96/Qm). Its waiting closes go
+ahead of all others at their ports, unless an older close of the same row
+waits there. The flag is a register, set from the segment register one beat
+ahead, so it adds no logic to the port's decision. Without it, the target
+buffer of a jump can wait behind the closes of every other stream. In BG1,
+Z = 384, K' = 7972, Ncb = N, E = 8192, Qm = 8, rv 0 every stream starts at
+element 0 of a row, so all eight close quarter 0 in the same cycle. Stream 7
+reaches the filler start (7204) in the next beat and jumps to 7680, quarter 0
+of row 60, and would wait up to 7 cycles for buffer 0 in stream order. With
+the flag its close is served first and the jump takes no extra cycle. Without
+repetition at most two streams are near a segment end in one block, one at
+the filler and one at Ncb, so a jump waits at most one cycle.
+
+A read for a read-modify-write waits while a write of the same quarter is
+still to come, so it always reads the latest value. A port has one
+read-modify-write in flight at a time. A stream has at most one closed
+quarter waiting per port, because its buffer is not entered again before it
+is written. A buffer that closes as a read-modify-write is free once the sum
+is written, because the sum is formed from it.
+
+Rate recovery takes V = floor(E/Qm)·Qm values, which reach positions p_0 to
+p_(V−1). After the last pass and the flush, once every port has served its
+waiting closes and written its last sum, the final pass writes zeros into the
+quarters below Ncb that hold a non-filler position and were not written. It
+looks only at the rows of the positions that no value reached, from p_V, past
+Ncb if needed, up to p_0, and takes one cycle per such row on all four ports
+at one row address. The ports are idle then, so it never waits. The pass is
+skipped only when V is at least Ncb − F, and it runs on the number of values
+taken, never on E:
+
+* With V = 0 (E = 0 is never given to rate recovery, but E below Qm is, for
+  example E = 5 at Qm = 6) no value is taken, p_V is p_0 and the final pass
+  writes zeros into every non-filler quarter below Ncb, one cycle per row.
+  The landing rows then hold the soft values of a block that received nothing,
+  whatever the block before left there.
+* With BG1, Z = 384, K' = K, Ncb = 25220, E = 25220, Qm = 8 and rv 0, V is
+  25216. Positions 25216 to 25219 (row 197, elements 0 to 3) receive no value,
+  and no stream enters that quarter, because position 25215 is the last
+  element of row 196. E = Ncb − F here, but the final pass still runs for
+  row 197 and writes zeros into its quarter 0, which the copy reads for
+  column 67.
 
 Repetition
 ~~~~~~~~~~
 
-Up to two laps the block still runs in one pass. A position takes at most two
-values, and whichever arrives second finds the quarter flagged and adds itself
-by read-modify-write, so the order does not matter. E = Ncb with filler is
-such a block.
+Up to two laps (E at most 2·(Ncb − F)) the block still runs in one pass. A
+position takes at most two values, and whichever arrives second finds the
+quarter flagged and adds itself by read-modify-write, so the order does not
+matter. E = Ncb with filler is such a block only while F is at most Ncb/2.
+With a long filler and Ncb near K − 2Z it is not. BG1, Z = 384, K' = 3000
+(F = 5448), Ncb = 7680 and E = 7680 has a lap of 2,232 positions, so E is 3.44
+laps, and the block takes Qm passes (eight reads of 240 beats at Qm = 8). This
+holds for the RTL of today as well, and the known issue of Qm reads past two
+laps covers it.
 
 Past two laps the organization keeps one read of the block per stream (Qm
 passes). Pass p writes stream p alone, so its values of one position arrive in
@@ -578,25 +656,41 @@ without repetition:
   the other streams at the same quarter position, so the buffer is free
   within Qm cycles.
 * After a jump the carry enters the target quarter in the same cycle as the
-  take closes the old one. When both are the same quarter position, the first
-  write of the old quarter frees the buffer in that cycle.
+  take closes the old one, unless the target buffer is closed in that cycle
+  or still waits at its port. Both cases are counted below.
 
-Three cases are not covered:
+A block without repetition can still lose cycles at its two jumps, and each
+loss is bounded:
 
 * A beat that holds two segment ends of one stream (the filler start and Ncb
-  within 32/Qm positions) takes two cycles, as today. Without repetition this
-  happens at most once per block.
-* A jump whose target buffer still waits at its port, behind closes of other
-  streams at the same quarter position, holds the stream until it is written.
-* With repetition, read-modify-writes take their port for two accesses each,
-  and a burst of them can hold a stream. No rate is planned for repeated
-  blocks, as today.
+  within 32/Qm positions) takes two cycles, as today. This happens at most
+  once per block.
+* A carry whose buffer the stream closes in the same cycle is written one
+  cycle later. This happens at most once per jump.
+* A jump whose target buffer still waits at its port is served first at that
+  port by the near-end rule, and waits at most one cycle, behind the close of
+  the one other stream near a segment end.
 
-The FIFO keeps its four entries, two more than its registered ready needs,
-for these cycles. Below Z = 32 the block no longer has more landing writes
-than beats, so we expect ``rate_rec_rate_small`` to reach one beat per cycle.
-That test decides it under both simulators, and until it passes the known
-issue stays.
+The second and third case overlap when they meet at one jump, because the
+held cycle is the one in which the port serves the close. We count at most
+three lost cycles per block. The FIFO gets five entries, three more than its
+registered ready needs, to take them up, so the input stays at one beat per
+cycle while the DMA keeps up. ``rate_rec_rate`` is to be extended with the
+three blocks of the examples above (BG1, Z = 384, K' = 7972, E = 8192,
+Qm = 8; BG1, Z = 36, K' = 746, Ncb = 800, E = 700, Qm = 1, rv 1; BG1,
+Z = 384, Ncb = 25220, E = 25220, Qm = 8) when the RTL is written.
+
+With repetition, read-modify-writes take their port for two accesses each,
+and a burst of them can hold a stream. No rate is planned for repeated
+blocks, as today. A beat that holds more than two segment ends of one stream
+is possible only with a lap shorter than 32/Qm positions (BG2, Z = 2,
+K' = 5, Ncb = 16 has a lap of one position, so E = 3 at Qm = 1 gives three
+values of position 0 in one beat). Such a block always repeats. The stream
+handles one segment end per cycle, so the beat takes one cycle per end.
+
+Below Z = 32 the block no longer has more landing writes than beats, so we
+expect ``rate_rec_rate_small`` to reach one beat per cycle. That test decides
+it under both simulators, and until it passes the known issue stays.
 
 The setup loses its divides of the stream starts by Z, which took 9 cycles
 per stream, and takes about 2 cycles per stream instead.
@@ -628,6 +722,10 @@ its previous column, so the first landing read for it is made one cycle
 before, and the pool rows of a column start in the cycle after its last
 landing row arrives. A landing row that two columns share is read once for
 each of them.
+
+Landing quarters that no block has written since reset (filler only, or past
+Ncb) hold unknown values in simulation. The copy replaces them through a
+multiplexer and never adds them, so they do not reach the pool.
 
 Pool row chunk k is built from the register as the row engine builds it today
 (``abj_rr_row``). Lane l takes element l·C + k, and for C = 1 and Z below 128
@@ -738,7 +836,7 @@ instance names of the stages. The second gives the bits we plan.
      - 6,144
    * - Input FIFO, head registers and lane layout
      - 2,192
-     - 1,040
+     - 1,283
    * - Write stage (head runs or head beat, decisions)
      - 695
      - 390
@@ -748,6 +846,9 @@ instance names of the stages. The second gives the bits we plan.
    * - Row engine (row register, written rows, queue)
      - 1,648
      - 0
+   * - Buffer rows and states (32 buffers)
+     - 0
+     - 320
    * - Quarter ports (read capture, waiting closes, flags)
      - 0
      - 1,922
@@ -759,7 +860,16 @@ instance names of the stages. The second gives the bits we plan.
      - 160
    * - Total
      - 34,177
-     - 10,816
+     - 11,379
+
+The input stage's 2,192 registers are four FIFO entries of 536 flops and 48
+registers of head, pointers and lane layout. An entry is 577 bits in the RTL,
+and synthesis removes 41 of them in each entry as constant, because a stream
+count never exceeds the run lanes of its slot. The planned entry is 243 bits
+(the 32 values of the beat, eight counts of 6 bits, the Qm = 6 phase and the
+last flag), and the FIFO has five entries (Throughput above). The buffer rows
+and states are a row address of 8 bits and a state of 2 bits for each of the
+four buffers of the eight slots.
 
 The area of a unit divided by its registers gives 0.712 um² per register for
 rate recovery and 0.790 for the combiner, logic included (a register cell
@@ -778,12 +888,12 @@ and the row builder.
      - Estimate
    * - Rate recovery
      - 24,323 um²
-     - 10,816
-     - 7,700 um²
+     - 11,379
+     - 8,100 um²
    * - HARQ combiner (``harq.rst``)
      - 10,053 um²
-     - 2,750
-     - 2,170 um²
+     - 2,760
+     - 2,180 um²
    * - Landing copy, added to LDPC memories glue
      - 0 um²
      - 4,700
@@ -791,9 +901,9 @@ and the row builder.
    * - Total
      - 34,376 um²
      -
-     - 13,220 um²
+     - 13,630 um²
 
-The estimate takes 21,150 um² off the 87,207 um² of standard cells (24 %).
+The estimate takes 20,750 um² off the 87,207 um² of standard cells (24 %).
 It does not credit the slice rotation of four chunks, which ``abj_mem`` drops.
 The ratio carries the logic of the units as built, so the estimate holds only
 as far as the new units keep that mix of registers and logic, and
@@ -811,9 +921,11 @@ Open points
   its code-block start takes Ncb and K' − 2Z. Both change the core's ports.
 * Whether to keep the shared row in the copy (no added copy cycles at any Z)
   or to read it twice (less area) is open.
-* Rate recovery and the combiner never run at the same time, so one set of
-  registers could serve both and save about 2,000 bits more. We have not
-  planned it, because it ties the two units together.
+* The combiner combines only after rate recovery has finished a block, but
+  its read requests and its stored-row register start during rate recovery
+  (the prefetch of ``harq.rst``). One set of registers could serve the row
+  registers of both and save about 2,000 bits more, if the prefetch path kept
+  its own. We have not planned it, because it ties the two units together.
 * The idle landing rows from 198 up could hold gathered values, but every
   landing access of the loader is already planned on the quarter ports, so we
   have not used them.

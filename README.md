@@ -136,7 +136,7 @@ Each entry is a limit of this build. None is a data corruption or a hang.
 * The equivalence checks of five units let any value stand for an x of the
   reference, so for those bits they prove less (`tools/README.rst`,
   Equivalence notes).
-* Past two laps of the circular buffer (E above 2·Ncb) every LLR beat is read
+* Past two laps of the circular buffer (E above 2·(Ncb − F)) every LLR beat is read
   Qm times and the decoder waits for the loader (`top_ldpc_loader_repetition`,
   `doc/cb_ctrl.rst`, Loader wait). The specification gives a loader figure for
   E = Ncb only.
