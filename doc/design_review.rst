@@ -217,3 +217,130 @@ LDPC_ENC job into an engine.
        ``abj_jobs_order`` (``table_after_load_c``, cover ``load_passes_k``).
        A CODE_LOAD while an encode job waits, with the waiting job's output
        against both tables, needs the encoder.
+
+Loader row organization
+=======================
+
+The planned row organization of the loader (``rate_rec.rst`` and
+``harq.rst``, Row organization) was given to a reviewer who had not worked on
+it, with the task of breaking it with concrete blocks. The cases were worked
+by hand and with small models of the bit selection, the landing copy and the
+HARQ read channel, not in RTL. The table keeps each fault, the fix now in the
+plan and the test that must cover it. The review's open questions are
+answered in the same sections of the notes: when a close is classified as a
+first write, when the final pass may start, how a HARQ read error and the
+HARQ read order are handled, whether the decoder can wait with combining, and
+how a position without a value combines with HARQ = 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Checked by
+   * - 1
+     - A block with E below Qm (E = 5 at Qm = 6) takes no value. The plan
+       skipped the final pass on E and filed the block under E_r above 0, so
+       the copy and the combiner read the previous block's landing rows.
+     - high
+     - The final pass runs on the number of values taken, V = floor(E/Qm)·Qm.
+       With V = 0 it writes zeros into every non-filler quarter below Ncb.
+       E = 0 with HARQ off is not decoded, and with HARQ on rate recovery does
+       not run and the combiner reads no landing row, as before.
+     - ``rate_rec_all`` with a directed block of E = 5 and Qm = 6 behind a
+       full block, and ``harq_sizes`` with such a block at HARQ = 1 and 2
+       (both to be added with the RTL).
+   * - 2
+     - BG1, Z = 384, Ncb = 25220, E = 25220, Qm = 8. V = 25216, so positions
+       25216 to 25219 (quarter 0 of row 197) receive no value, no stream
+       enters that quarter, and the plan skipped the final pass because
+       E = Ncb − F. The copy read stale values for column 67.
+     - high
+     - The final pass is skipped only when V is at least Ncb − F, and runs
+       from p_V, the position after the last value taken.
+     - ``rate_rec_all`` with this block behind a full block (to be added with
+       the RTL).
+   * - 3
+     - BG1, Z = 384, K' = 7972, E = 8192, Qm = 8, no repetition. All eight
+       streams close quarter 0 in one cycle, and stream 7 jumps over the
+       filler into quarter 0 of row 60 in the next beat. In stream order its
+       buffer waits up to 7 cycles, and the two spare FIFO entries hide two.
+     - medium
+     - A stream within three beats of a segment end is flagged, and its
+       closes go first at their ports. A jump then waits at most one cycle.
+       The lost cycles of a block without repetition are counted (at most
+       three), and the FIFO gets five entries, three of them spare.
+     - ``rate_rec_rate`` with this block (to be added with the RTL).
+   * - 4
+     - BG1, Z = 384, Ncb = 25220, HARQ 1 or 2. The last HARQ row has one
+       beat (T = 18,915). The combiner waited for a third beat that never
+       came, and a whole-row write would cover bytes T to S − 1 and the first
+       64 bytes of the next block's buffer.
+     - high
+     - Each row counts ceil((T − 96r)/32) beats, and the combine is made on
+       the row's last beat. The last write request ends at byte T − 1, with
+       its final strobes cut there, and sends exactly its beats.
+     - ``harq_sizes`` (random Ncb gives short last rows, and the bytes
+       around every write buffer are compared), ``harq_chain`` (in-place
+       jobs of several blocks), and a directed block of this size in
+       ``harq_sizes`` (to be added with the RTL).
+   * - 5
+     - BG1, Z = 384, HARQ 2, 100 cycles of latency. Read requests of 16 rows
+       leave only when 48 beats of the 112-beat reservation are free, so 64
+       to 112 beats are in flight, about 0.88 beats per cycle, and the
+       combining pass takes about 860 cycles instead of 594.
+     - medium
+     - After rate recovery a read request covers at most 4 rows (13 beats),
+       so 99 to 112 beats stay in flight. The estimate is restated as at
+       least about 730 cycles, because the 16-beat prefetch cannot cover the
+       latency after rate recovery.
+     - ``harq_rate`` (cycles from the final rows to ``cb_done_o``).
+   * - 6
+     - BG1, Z = 384, K' = 3000, Ncb = 7680, E = 7680. The plan said that
+       E = Ncb with filler stays within two laps, but the lap is 2,232
+       positions and E is 3.44 laps, so the block takes Qm reads.
+     - low
+     - The two-lap condition is E at most 2·(Ncb − F). E = Ncb with F above
+       Ncb/2 is past two laps, in the plan and in the RTL of today, and is
+       listed with the known issue of Qm reads past two laps.
+     - ``rate_rec_all`` with this block for its values (to be added with the
+       RTL). Its rate is not measured.
+   * - 7
+     - BG1, Z = 36, K' = 746, Ncb = 800, E = 700, Qm = 1, rv 1. Beat 15 takes
+       660 to 673 across quarters 0 and 1 of row 5, jumps to 720 and carries
+       720 to 737 across quarters 2 and 3. The stream must close three
+       quarters in one cycle, and the plan provided two closes and a carry
+       inside one quarter.
+     - low
+     - Every buffer closes at its own port, so a stream can close up to three
+       quarters in one cycle, and the carry rotator may cross one quarter
+       boundary like the take rotator. A carry into a buffer that closes in
+       the same cycle is written one cycle later.
+     - ``rate_rec_all`` and ``rate_rec_rate`` with this block (to be added
+       with the RTL).
+   * - 8
+     - The input FIFO was given as four entries of 577 bits (2,308), more
+       than the 2,192 registers counted for the whole input stage.
+     - low
+     - Both figures hold. Synthesis removes 41 constant bits of each entry,
+       because a stream count never exceeds its slot's run lanes, which
+       leaves 536 flops per entry and 48 more for head, pointers and lane
+       layout. The notes now say so.
+     - The flop names of ``u_rate_rec.u_input`` in the netlist of
+       ``make synth`` that ``make area-units`` splits.
+   * - 9
+     - The plan said that rate recovery and the combiner never run at the
+       same time, but the combiner prefetches rows during rate recovery.
+     - low
+     - The statement is corrected. A shared register set would have to keep
+       the prefetch path apart, and it is not planned.
+     - None (wording of the notes).
+   * - 10
+     - A double negative ("never writes no +31"), and a buffer said to hold
+       an earlier row, where after the wrap at Ncb it holds a later one.
+     - low
+     - Both sentences are corrected.
+     - None (wording of the notes).
