@@ -483,10 +483,11 @@ module abj_ldpc_enc_tb;
   end
 
   // STORE MONITOR
-  // Every systematic and edge row written is compared with the code-block bits of the case and
-  // with the edge list of the registered table.
+  // Every systematic row written, and every edge row written before the kill of its job, is
+  // compared with the code-block bits of the case and with the edge list of the registered table.
   int sys_rows_checked = 0;
   int edge_rows_checked = 0;
+  int edge_rows_skipped = 0;  // rows written after the kill of their job
 
   // Job of a slot among those started and not reported
   function automatic int job_of_slot(job_id_t slot);
@@ -569,8 +570,12 @@ module abj_ldpc_enc_tb;
       n     = job_of_slot(u_dut.u_table.job_q);
       row   = int'(u_dut.table_wr_addr) - EdgeBase;
       edges = (n >= 0 && jobs[n].bg == 1) ? Bg1Edges : Bg2Edges;
+      // A stopped reader may still write the row it was filling, with slots of the row before.
+      // Such a row is never read, so rows written after the job's kill are not compared.
       if (n < 0) begin
         check(1'b0, "edge row of an unknown job");
+      end else if (job_kill[jobs[n].slot]) begin
+        edge_rows_skipped++;
       end else begin
         for (int i = 0; i < EdgesPerRow; i++) begin
           logic [EdgeRecBits-1:0] want;
@@ -640,6 +645,54 @@ module abj_ldpc_enc_tb;
     end
   end
 
+  // COVER POINTS
+  // Block shapes are sampled as the rate matcher takes a block. A stop counts as a kill when the
+  // job has no error status of its own.
+  int   job_bits = 0;  // codeword bits of the job ahead of the current block
+  logic window_filler;
+  logic long_e;
+  logic qm6_phase;
+  logic kill_stop;
+
+  always_comb begin
+    int lo;
+    int gap;
+    int lap;
+    int first;
+    lo    = int'(u_dut.blk_q.fill_start < u_dut.blk_q.ncb ? u_dut.blk_q.fill_start : u_dut.blk_q.ncb);
+    gap   = int'(u_dut.blk_q.fill_end < u_dut.blk_q.ncb ? u_dut.blk_q.fill_end : u_dut.blk_q.ncb) - lo;
+    lap   = int'(u_dut.blk_q.ncb) - gap;
+    first = int'(u_dut.blk_q.k0);
+    if (first >= lo + gap) first -= gap;
+    else if (first >= lo) first = lo;
+    if (first == lap) first = 0;
+    // The selection steps over the filler when it takes non-filler index lo - 1 and then lo.
+    window_filler = gap > 0 && lap > 0 && u_dut.blk_q.e > 1 &&
+                    ((lo - 1 - first) % lap + lap) % lap < int'(u_dut.blk_q.e) - 1;
+    long_e    = int'(u_dut.blk_q.e) > 2 * int'(u_dut.blk_q.ncb);
+    qm6_phase = u_dut.blk_q.qm == 4'd6 && (u_dut.blk_q.first ? 0 : job_bits) % 8 != 0;
+    kill_stop = u_dut.seq_stop && u_dut.status_q[u_dut.seq_e] == StOk;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rm_start) job_bits <= (u_dut.blk_q.first ? 0 : job_bits) + int'(u_dut.blk_q.e);
+  end
+
+  c_filler_in_window: cover property (@(posedge clk) disable iff (!rst_n) u_dut.rm_start && window_filler);
+  c_e_above_2ncb: cover property (@(posedge clk) disable iff (!rst_n) u_dut.rm_start && long_e);
+  c_qm6_bit_phase: cover property (@(posedge clk) disable iff (!rst_n) u_dut.rm_start && qm6_phase);
+  c_kill_intake: cover property (@(posedge clk) disable iff (!rst_n)
+                                 u_dut.u_intake.state_q != u_dut.u_intake.StIdle && job_kill[u_dut.u_intake.job_q]);
+  c_kill_table: cover property (@(posedge clk) disable iff (!rst_n)
+                                u_dut.u_table.state_q != u_dut.u_table.StIdle && job_kill[u_dut.u_table.job_q]);
+  c_kill_wait: cover property (@(posedge clk) disable iff (!rst_n) kill_stop && u_dut.seq_q == u_dut.SeqIdle);
+  c_kill_load: cover property (@(posedge clk) disable iff (!rst_n) kill_stop && u_dut.seq_q == u_dut.SeqLoad);
+  c_kill_parity: cover property (@(posedge clk) disable iff (!rst_n) kill_stop && u_dut.seq_q == u_dut.SeqParity);
+  c_kill_rm_wait: cover property (@(posedge clk) disable iff (!rst_n) kill_stop && u_dut.seq_q == u_dut.SeqRmWait);
+  c_kill_rm: cover property (@(posedge clk) disable iff (!rst_n) kill_stop && u_dut.seq_q == u_dut.SeqRm);
+  c_kill_out: cover property (@(posedge clk) disable iff (!rst_n)
+                              u_dut.u_out.state_q == u_dut.u_out.StRun && job_kill[u_dut.u_out.job_q]);
+
   // SCENARIOS
   initial begin
     bit    perf;
@@ -689,7 +742,8 @@ module abj_ldpc_enc_tb;
     check(sys_rows_checked > 0 && edge_rows_checked > 0, $sformatf(
           "store monitor saw %0d systematic and %0d edge rows", sys_rows_checked, edge_rows_checked
           ));
-    $display("store rows checked: %0d systematic, %0d edge", sys_rows_checked, edge_rows_checked);
+    $display("store rows checked: %0d systematic, %0d edge, %0d edge rows of killed jobs not compared",
+             sys_rows_checked, edge_rows_checked, edge_rows_skipped);
     if (rm_steady_count > 0) begin
       $display("code blocks %0d, cycles per block in steady state: max %0d, mean %0d (%0d gaps)",
                rm_blocks, rm_steady_max, int'(rm_steady_sum / rm_steady_count), rm_steady_count);
