@@ -443,6 +443,25 @@ module abj_jobs_sva_tb;
     end
   end
 
+  // COVER POINTS
+  logic start_load;
+  logic enc_waiting;  // an LDPC_ENC job holds a slot and has not reached the encoder
+
+  always_comb begin
+    start_load  = start_fire && start_runs && start_desc[7:0] == 8'(OpCodeLoad);
+    enc_waiting = 1'b0;
+    for (int s = 0; s < Slots; s++)
+      enc_waiting |= u_sva.open_q[s] && u_sva.encode_q[s] && !ended[s] && !u_sva.enc_open_q[s];
+  end
+
+  c_held_start: cover property (@(posedge clk) disable iff (!rst_n) start_fire && ring_held != '0);
+  c_encode_side: cover property (@(posedge clk) disable iff (!rst_n) start_fire && start_encode && !slot_free[0]);
+  c_two_ready: cover property (@(posedge clk) disable iff (!rst_n) u_sva.ready_step >= 3'd2);
+  c_table_wait: cover property (@(posedge clk) disable iff (!rst_n)
+                                table_taken && waited_q[table_job] && u_job_ctrl.loaded_q != '0);
+  c_load_beside_decode: cover property (@(posedge clk) disable iff (!rst_n) start_load && u_sva.dec_open_q != '0);
+  c_load_beside_encode: cover property (@(posedge clk) disable iff (!rst_n) start_load && enc_waiting);
+
   // STIMULUS
   initial begin
     quiesce = 1'b0;
