@@ -21,10 +21,11 @@ COLS = {1: 68, 2: 52}
 K0_FACTOR = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
 TABLE_ADDR = {1: 0x0001_0000, 2: 0x0002_0000}
 IN_BASE = 0x0010_0000
-OUT_BASE = 0x0100_0000
+OUT_BASE = 0x1000_0000
 JOB_SPAN = 0x0004_0000
 QMS = (1, 2, 4, 6, 8)
 LIFTING = sorted(z for sizes in getZarray() for z in sizes)
+KILL_EARLY, KILL_LATE = 400, 3000  # cycles from the start of a job to its kill
 
 # Kinds of injected faults, as the testbench numbers them
 ERR_NONE, ERR_IN, ERR_OUT, ERR_TABLE = 0, 1, 2, 3
@@ -194,6 +195,21 @@ def cases_kill(rng):
     return jobs
 
 
+def cases_kill_sweep(rng):
+    """Short jobs of small blocks, killed every few cycles through the intake and the edge list
+    and then at random through the blocks, so that stops land in the one-cycle states of the
+    intake, the table reader and the block sequencer. Every fourth job runs to its end, and its
+    codeword shows what a stop left behind for the next job."""
+    jobs = []
+    offsets = list(range(0, KILL_EARLY, 4)) + [int(k) for k in rng.integers(KILL_EARLY, KILL_LATE, 600)]
+    for count, offset in enumerate(offsets):
+        bg = 1 + count % 2
+        job = new_job(rng, bg, 2 if bg == 1 else 4, 8, ncb=0, e0=120, e1=96, e_switch=3)
+        job["kill"] = offset if count % 4 != 3 else -1
+        jobs.append(job)
+    return jobs
+
+
 def with_error(rng, job, kind, resp):
     job["err"] = kind
     job["err_resp"] = resp
@@ -226,7 +242,7 @@ def cases_perf(rng):
 
 
 CASES = {"basic": cases_basic, "sizes": cases_sizes, "rate_match": cases_rate_match,
-         "crc": cases_crc, "multi": cases_multi, "kill": cases_kill,
+         "crc": cases_crc, "multi": cases_multi, "kill": cases_kill, "kill_sweep": cases_kill_sweep,
          "axi_error": cases_axi_error, "backpressure": cases_multi, "perf": cases_perf}
 
 
