@@ -217,7 +217,9 @@ chosen beats. ``dv/ldpc_enc/enc_cases.py`` writes the jobs, their memory
 image and a py3gpp codeword for each job. The testbench compares the written
 codeword bytes with the C model (``abj_model_enc_job_dpi``) and fails when
 the C model and py3gpp disagree. A store monitor compares every systematic
-row and every edge row with the code blocks and the table.
+row, and every edge row written before the kill of its job, with the code
+blocks and the table. A stopped edge-list reader can still write the row it
+was filling, which no block of the stopped job reads.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +239,11 @@ row and every edge row with the code blocks and the table.
      - jobs of two to five blocks back to back
    * - ``ldpc_enc_kill``
      - every second job of ``multi`` killed at a random time
+   * - ``ldpc_enc_kill_sweep``
+     - 700 jobs of eight small blocks (BG1 at Z = 2, BG2 at Z = 4), three in
+       four killed, every fourth cycle up to 400 cycles after the start and
+       then at random up to 3,000 cycles, so that a kill meets each state of
+       the intake, the edge-list reader and the block sequencer
    * - ``ldpc_enc_axi_error``
      - SLVERR and DECERR on a payload read, a table read and a codeword write,
        each followed by a clean job

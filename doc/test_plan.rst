@@ -704,9 +704,9 @@ Cover points
 
 The top-level testbench prints ``cover`` lines at the end of every test, and
 no make target sums them over the suite. The testbenches of the SISO array,
-the turbo core, the LDPC core, the HARQ combiner and rate recovery hold
-covergroups or cover properties, as does the port collector of the top-level
-testbench, and ``make coverage`` fails on any of their bins that no Verilator
+the turbo core, the LDPC core, the HARQ combiner, rate recovery, the LDPC
+encoder and the job slots hold covergroups or cover properties, as does the
+port collector of the top-level testbench, and ``make coverage`` fails on any of their bins that no Verilator
 run hits (``doc/verification.rst``).
 
 .. list-table::
@@ -741,18 +741,43 @@ run hits (``doc/verification.rst``).
    * - Entry written ahead of an older start of another ring
      - ``top_order_desc_error`` (at least ten), ``top_order_abort``, and in
        ``formal_sva_jobs``
-   * - Ring held by an ended job that waits for an older job of its ring
-     - ``abj_jobs_order`` cover (``held_start_k``) and ``formal_sva_jobs``
+   * - Start while a ring is held by an ended job that waits for an older
+       job of its ring
+     - ``formal_sva_jobs`` (``c_held_start``), ``abj_jobs_order`` cover
+       (``held_start_k``)
    * - LDPC_ENC start on the slot that the other side cannot take
-     - ``abj_jobs_order`` cover (``encode_side_k``) and ``formal_sva_jobs``.
-       Top-level tests submit no LDPC_ENC job until the encoder is in the
-       build
+     - ``formal_sva_jobs`` (``c_encode_side``), ``abj_jobs_order`` cover
+       (``encode_side_k``)
    * - Entries of two rings ready in one cycle
-     - ``abj_jobs_order`` cover (``two_ready_k``) and ``formal_sva_jobs``
+     - ``formal_sva_jobs`` (``c_two_ready``), ``abj_jobs_order`` cover
+       (``two_ready_k``)
    * - Code table taken after a wait for a CODE_LOAD that started earlier
-     - ``abj_jobs_order`` cover (``table_wait_k``) and ``formal_sva_jobs``
+     - ``formal_sva_jobs`` (``c_table_wait``), ``abj_jobs_order`` cover
+       (``table_wait_k``)
    * - CODE_LOAD started while a decode job is open
-     - ``top_order_code_load``, ``abj_jobs_order`` cover (``load_passes_k``)
+     - ``formal_sva_jobs`` (``c_load_beside_decode``), ``top_order_code_load``,
+       ``abj_jobs_order`` cover (``load_passes_k``)
+   * - CODE_LOAD started while an LDPC_ENC job holds a slot and has not
+       reached the encoder
+     - ``formal_sva_jobs`` (``c_load_beside_encode``)
+   * - Encoder: a block whose E selected positions step over the filler
+     - every ``ldpc_enc_*`` test but ``ldpc_enc_perf`` (``c_filler_in_window``)
+   * - Encoder: E above 2 Ncb
+     - ``ldpc_enc_sizes``, ``ldpc_enc_rate_match``, ``ldpc_enc_multi``,
+       ``ldpc_enc_axi_error`` (``c_e_above_2ncb``)
+   * - Encoder: a Qm = 6 block that starts inside a byte of the codeword
+     - ``ldpc_enc_sizes``, ``ldpc_enc_rate_match``, ``ldpc_enc_crc``,
+       ``ldpc_enc_multi``, ``ldpc_enc_backpressure``, ``ldpc_enc_axi_error``
+       (``c_qm6_bit_phase``)
+   * - Encoder: kill while the intake, the edge-list reader or the writer
+       holds the job
+     - ``ldpc_enc_kill_sweep``, ``ldpc_enc_kill`` (``c_kill_intake``,
+       ``c_kill_table``, ``c_kill_out``)
+   * - Encoder: kill in each sequencer state (waiting for banks, load,
+       parity, waiting for the rate matcher, rate matching)
+     - ``ldpc_enc_kill_sweep`` (``c_kill_wait``, ``c_kill_load``,
+       ``c_kill_parity``, ``c_kill_rm_wait``, ``c_kill_rm``), and
+       ``ldpc_enc_kill`` for the waiting, parity and rate-matching states
    * - SISO: K = 40, K from each step size of the size table (8, 16, 32
        and 64), K = 6144
      - ``turbo_siso_sizes``, ``turbo_siso_short``, ``turbo_siso_scale``,
@@ -992,5 +1017,10 @@ Limits
   test rather than pass it.
 * The encoder window bins are counted for the first code block of each E
   value, not for every code block.
+* A kill in the one-cycle load state and in the wait for the rate matcher is
+  rare in ``ldpc_enc_kill_sweep``. In one Verilator run of seeds 1 to 4,
+  ``c_kill_load`` was hit once (seed 4) and ``c_kill_rm_wait`` three times
+  (seeds 1 and 4). Seeds 2 and 3 fail as a listed known issue and leave no
+  data.
 * The SNR of a loopback case is raised until the LDPC model decodes the
   reference codeword, so the test says nothing about decoding margins.
