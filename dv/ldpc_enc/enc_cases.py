@@ -210,6 +210,17 @@ def cases_kill_sweep(rng):
     return jobs
 
 
+def cases_backpressure(rng):
+    # A job whose first block sends nothing reaches the rate matcher at once, and waits there
+    # while the writer still drains the long job ahead.
+    jobs = cases_multi(rng)
+    for _ in range(3):
+        jobs.append(new_job(rng, 1, 384, 1, kprime=8448, rv=0, qm=2, ncb=0, e0=25344, e1=25344,
+                            e_switch=1))
+        jobs.append(new_job(rng, 2, 16, 2, e0=0, e1=300, e_switch=1, qm=2))
+    return [job for job in jobs if job is not None]
+
+
 def with_error(rng, job, kind, resp):
     job["err"] = kind
     job["err_resp"] = resp
@@ -243,7 +254,7 @@ def cases_perf(rng):
 
 CASES = {"basic": cases_basic, "sizes": cases_sizes, "rate_match": cases_rate_match,
          "crc": cases_crc, "multi": cases_multi, "kill": cases_kill, "kill_sweep": cases_kill_sweep,
-         "axi_error": cases_axi_error, "backpressure": cases_multi, "perf": cases_perf}
+         "axi_error": cases_axi_error, "backpressure": cases_backpressure, "perf": cases_perf}
 
 
 def hex_lines(base, data, width=64):
