@@ -818,7 +818,12 @@ The encoder tests print ``cover enc_NAME COUNT`` lines over their encode
 jobs, OK ones for the shape bins and stopped ones for the status bins. The
 window bins are computed from k0, Ncb, K' and E of the first block of each
 E value. The last column names the tests whose cases are built to hit the
-bin, which no run has confirmed yet (see Limits).
+bin. One Verilator run of every ``top_enc_*`` test and seed with
+``make test SIMS=verilator`` printed every bin with a count above zero, summed
+over the runs, while ``top_enc_limited_ncb``, ``top_enc_code_load`` and seed 2
+of ``top_enc_two_instances`` failed. These lines are not read by
+``make coverage``, so the encoder's shapes and kills are also cover
+properties of the encoder unit testbench (``c_*`` in the table above).
 
 .. list-table::
    :header-rows: 1

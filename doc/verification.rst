@@ -391,6 +391,71 @@ in which the coverage step passed. ``README.md`` (Measured results) gives the
 totals of the run on ``09bef62``, and the per-file figures were not copied
 here.
 
+The encoder and the job order rules were measured apart, before a full run,
+from the Verilator runs of their own tests: ``formal_sva_jobs``,
+``desc_check_random``, every ``ldpc_enc_*`` and ``enc_core_*`` test,
+``top_irq_ack_race``, ``top_order_*`` and ``top_enc_*``, each run with
+``make test SIMS=verilator``. The functions of ``scripts/coverage.py`` merged
+their data files with the exclusions of ``dv/coverage_exclusions.list``, kept to
+the files below. Runs that failed left no data: seeds 2 and 3 of
+``ldpc_enc_kill_sweep`` (a listed known issue), ``top_enc_limited_ncb``,
+``top_enc_code_load`` and seed 2 of ``top_enc_two_instances``.
+``abj_queue.sv`` and ``abj_top.sv`` hold no line or branch that Verilator
+counts.
+
+.. list-table:: Coverage of the encoder and the order rules by their own tests
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``abj_ldpc_enc.sv``
+     - 171 of 171
+     - 84 of 84
+   * - ``abj_enc_intake.sv``
+     - 147 of 147
+     - 115 of 116
+   * - ``abj_enc_out.sv``, ``abj_enc_parity.sv``, ``abj_enc_rm.sv``,
+       ``abj_enc_setup.sv``
+     - 735 of 735
+     - 292 of 292
+   * - ``abj_enc_table.sv``
+     - 108 of 109
+     - 51 of 52
+   * - ``abj_job_ctrl.sv``
+     - 201 of 204
+     - 70 of 72
+   * - ``abj_cpl.sv``
+     - 88 of 89
+     - 35 of 36
+   * - ``abj_queue_fetch.sv``
+     - 126 of 145
+     - 60 of 66
+   * - ``abj_desc_check.sv``
+     - 60 of 74
+     - 21 of 22
+   * - Total
+     - 1,636 of 1,674 (97.7 %)
+     - 728 of 740 (98.4 %)
+
+The lines and branches left are these:
+
+* ``abj_enc_intake.sv`` line 374 and ``abj_enc_table.sv`` lines 242 and 243
+  take a stop in one cycle of a read request, while the intake's block request
+  waits for its grant and in the first cycle of the edge-list request. The
+  kill sweep does not meet these cycles, so they stay a test gap.
+* ``abj_job_ctrl.sv`` lines 505 to 507, 603 and 604 (drain time-out) and
+  ``abj_cpl.sv`` lines 262 and 263 (interrupt timer) are not driven by these
+  tests. Runs of ``top_drain_timeout`` and ``top_errors`` at seed 1 outside
+  the set above reached the ``abj_job_ctrl.sv`` lines and every line of
+  ``abj_queue_fetch.sv`` but 167, 381, 382 and 385 to 387. ``top_irq`` was
+  not run.
+* The other ``abj_queue_fetch.sv`` lines are fetch-error and retry paths of
+  the release, and line 167 takes a descriptor address whose offset carries
+  into the upper base bits. The release's tests of these were not run.
+* ``abj_desc_check.sv`` misses only arms that return from functions, which
+  Verilator does not count.
+
 Formal
 ------
 
