@@ -1023,9 +1023,9 @@ Limits
 * The encoder window bins are counted for the first code block of each E
   value, not for every code block.
 * A kill in the one-cycle load state and in the wait for the rate matcher is
-  rare in ``ldpc_enc_kill_sweep``. In one Verilator run of seeds 1 to 4,
-  ``c_kill_load`` was hit once (seed 4) and ``c_kill_rm_wait`` three times
-  (seeds 1 and 4). Seeds 2 and 3 fail as a listed known issue and leave no
-  data.
+  rare in ``ldpc_enc_kill_sweep``, so it runs six seeds. In one Verilator run
+  of seeds 1 to 8, ``c_kill_load`` was hit in seeds 4 (once) and 5 (twice),
+  and ``c_kill_rm_wait`` in seeds 1, 4, 7 and 8. Seeds 2 and 3 fail as a
+  listed known issue and leave no data.
 * The SNR of a loopback case is raised until the LDPC model decodes the
   reference codeword, so the test says nothing about decoding margins.

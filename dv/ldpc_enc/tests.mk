@@ -53,7 +53,7 @@ ldpc_enc_kill_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/ldpc_enc.lock $(P
 TESTS += ldpc_enc_kill_sweep
 ldpc_enc_kill_sweep_FILES := dv/ldpc_enc/tb.f
 ldpc_enc_kill_sweep_TOP := abj_ldpc_enc_tb
-ldpc_enc_kill_sweep_SEEDS := 1 2 3 4
+ldpc_enc_kill_sweep_SEEDS := 1 2 3 4 5 6
 ldpc_enc_kill_sweep_ARGS = +test=kill_sweep +cases=$(TEST_DIR)/ldpc_enc/kill_sweep/$(TB_SEED)
 ldpc_enc_kill_sweep_C := $(LDPC_ENC_C)
 ldpc_enc_kill_sweep_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/ldpc_enc.lock $(PYTHON) dv/ldpc_enc/enc_cases.py --out $(TEST_DIR)/ldpc_enc kill_sweep --seeds $(ldpc_enc_kill_sweep_SEEDS)
