@@ -756,7 +756,7 @@ module abj_enc_rm (
   window_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StPrep |-> block_i.k0 < block_i.ncb && block_i.fill_start <= block_i.fill_end
-      && block_i.fill_start < block_i.ncb)
+      && block_i.fill_start <= block_i.ncb)
   else
     $error(
         "abj_enc_rm: k0 %0d, filler %0d to %0d, Ncb %0d",

@@ -185,7 +185,9 @@ module abj_enc_table
   logic            flush;
 
   assign flush = held_q && out_left_q == '0;
-  assign emit  = advance && !stopping_q && ((stage_valid[Stages] && held_q) || flush);
+  // A record held from a stopped job is dropped, never written in the idle state after the stop.
+  assign emit = advance && state_q == StRun && !stopping_q
+                && ((stage_valid[Stages] && held_q) || flush);
 
   always_comb begin
     emit_rec = held_rec_q;

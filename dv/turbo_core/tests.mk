@@ -1,4 +1,4 @@
-TURBO_CORE_C := dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c dv/model/abj_model_turbo.c \
+TURBO_CORE_C := dv/model/abj_model_fe.c dv/model/abj_model_ldpc.c dv/model/abj_model_enc.c dv/model/abj_model_turbo.c \
                 dv/model/abj_model_turbo_dpi.c
 
 TESTS += turbo_core_sizes
