@@ -477,8 +477,9 @@ $(GATE_DIR)/abj_gate_xprobe.sv: $(GATE_DIR)/abj_top_netlist.v dv/gate/xprobe.py 
 	$(PYTHON) dv/gate/xprobe.py $< $@ $(if $(GATE_XPROBE_SKIP),--skip '$(GATE_XPROBE_SKIP)')
 
 # The RTL top of the test's file list is swapped for the package files, the netlist and its wrapper.
-# The unknown-value checks bind into RTL modules that the flat netlist does not have, so they stay out.
-GATE_RTL_ONLY := dv/common/abj_xcheck.sv
+# The unknown-value checks and the job start tap bind into RTL modules that the flat netlist does
+# not have, so they stay out.
+GATE_RTL_ONLY := dv/common/abj_xcheck.sv dv/common/abj_start_tap.sv
 $(GATE_DIR)/%.f: $(GATE_DIR)/abj_top_netlist.v $(if $(GATE_XPROBE),$(GATE_DIR)/abj_gate_xprobe.sv) FORCE
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	@grep -qx -- '-f rtl/abj_top.f' $($*_RTL) || { echo "gate: $($*_RTL) does not list rtl/abj_top.f"; exit 1; }

@@ -5,8 +5,10 @@ One testbench, ``abj_top_tb`` in ``dv/top``, drives ``abj_top`` through its
 ports only. It holds two instances on one memory model, an AXI4-Lite bus
 model per instance and the DPI binding to the C models, all from
 ``dv/common``. It reads one internal signal, the job start handshake of
-``abj_queue``, because no port shows when a job starts, and the front-end
-model checks the start order on it. The tests come in two kinds:
+``abj_queue``, because no port shows when a job starts. A module bound into
+``abj_queue`` (``dv/common/abj_start_tap.sv``) hands each start to the
+front-end model, which checks the start order on it. The gate-level runs
+leave it out, as they do the unknown-value checks. The tests come in two kinds:
 
 * Front-end tests (``dv/top/abj_top_tests.svh``) test the rings, registers,
   errors and two instances. The front-end model follows every register

@@ -88,24 +88,6 @@ module abj_top_tb;
     .rsp_o (axi_rsp)
   );
 
-  // JOB STARTS
-  // No port shows when a job starts, so the start handshake is taken from inside the queue. The
-  // front-end model checks the start order of each ring and the arbitration order on it. It is
-  // sampled between the clock edges and stamped with the cycle count of the memory port at the
-  // edge that takes it.
-  for (genvar i = 0; i < Instances; i++) begin : g_start_tap
-    initial begin
-      forever begin
-        @(negedge clk_inst[i]);
-        #2ns;
-        if (rst_n[i] && u_mem.fe_model[i] && g_inst[i].u_dut.u_queue.start_valid && g_inst[i].u_dut.u_queue.start_ready)
-          abj_model_job_start(i, int'(g_inst[i].u_dut.u_queue.start_ring),
-                              int'(g_inst[i].u_dut.u_queue.ring_index[g_inst[i].u_dut.u_queue.start_ring]),
-                              u_mem.cycle[i] + 1);
-      end
-    end
-  end
-
   // STATE
   longint cycle = 0;
   longint watchdog_limit = 600_000;

@@ -5,5 +5,6 @@ dv/common/abj_tb_pkg.sv
 dv/common/abj_axil_bfm.sv
 dv/common/abj_top_cover.sv
 dv/common/abj_xcheck.sv
+dv/common/abj_start_tap.sv
 dv/common/abj_axi_mem.sv
 dv/top/abj_top_tb.sv
