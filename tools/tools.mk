@@ -40,9 +40,9 @@ PNR_EXE := /usr/local/bin/laypnr
 
 # Without a skew limit, laypnr's clock tree gives the macro clock pins of abj_ldpc_core skew on
 # purpose, up to 370 ps ahead of the flops, and hold repair then pads every macro read. Under
-# -max_skew 60 it builds a tree of 9 levels with 45.5 ps of skew. Both units with macros take the
+# -max_skew 60 it builds a tree of 9 levels with 45.5 ps of skew. Every unit with macros takes the
 # limit. The flow's own two options stay, because CTS_ARGS replaces them.
-PNR_MACRO_UNITS := abj_ldpc_core abj_dma
+PNR_MACRO_UNITS := abj_ldpc_core abj_dma abj_ldpc_enc
 $(foreach unit,$(PNR_MACRO_UNITS),$(eval PNR_CTS_ARGS_$(unit) := -sink_clustering_enable -repair_clock_nets -max_skew 60))
 PNR_FLOW_VARS = $(if $(PNR_CTS_ARGS_$(BLOCK)),CTS_ARGS='$(PNR_CTS_ARGS_$(BLOCK))')
 
