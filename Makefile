@@ -497,7 +497,7 @@ gate: $(GATE_RUNS)
 # The top is over 600,000 cells, so it is laid out unit by unit from the same config and SDC, for
 # example make pnr BLOCK=abj_dma. make pnr-all lays out every unit in turn.
 BLOCK      ?= abj_top
-PNR_BLOCKS := abj_regs abj_queue abj_dispatch abj_dma abj_turbo_core abj_ldpc_core abj_cb_ctrl
+PNR_BLOCKS := abj_regs abj_queue abj_dispatch abj_dma abj_turbo_core abj_ldpc_core abj_cb_ctrl abj_ldpc_enc
 PNR_DIR     = build/pnr/$(BLOCK)
 PNR_LOGS    = $(PNR_DIR)/logs/asap7/$(BLOCK)/base
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(BLOCK)/base

@@ -51,10 +51,12 @@ ABJ_GRT_abj_ldpc_core    = -allow_congestion
 # after detailed routing can take some of that back at BC: abj_cb_ctrl missed hold by 0.9 ps at
 # two output ports, and abj_ldpc_core, repaired to +10.0 ps, ended at -5.5 ps between two flops of
 # one check-node lane on different clock leaves. Their last repair therefore keeps a margin in
-# hand, which the core's setup slack of about 190 ps at WC can afford.
+# hand, which the core's setup slack of about 190 ps at WC can afford. The encoder took the 5 ps
+# of abj_cb_ctrl from its first layout on, before any run of its own had missed.
 export HOLD_SLACK_MARGIN = $(ABJ_HOLD_MARGIN_$(DESIGN_NAME))
 ABJ_HOLD_MARGIN_abj_cb_ctrl   = 5
 ABJ_HOLD_MARGIN_abj_ldpc_core = 25
+ABJ_HOLD_MARGIN_abj_ldpc_enc  = 5
 
 # DESIGN REPAIR
 # syn/post_global_route.tcl repairs slew, capacitance and fanout after the last hold repair. The
