@@ -397,24 +397,30 @@ synth: FORCE
 	exit $$status
 
 # The reference rotator is built with the same libraries, constraints and options as the shifter
-# and the two turbo networks.
+# and the two turbo networks. The encoder's rotator is a third network, printed beside the ratio
+# and kept out of it.
 AREA_LIMIT := 1.5
 
 area: FORCE
 	@test -f rtl/abj_ldpc_shift.f || { echo "area: rtl/abj_ldpc_shift.f is missing" >&2; exit 1; }
 	@test -f syn/abj_ref_barrel.sv || { echo "area: syn/abj_ref_barrel.sv is missing" >&2; exit 1; }
 	@test -f syn/abj_turbo_nets.sv || { echo "area: syn/abj_turbo_nets.sv is missing" >&2; exit 1; }
+	@test -f syn/abj_enc_rotator.sv || { echo "area: syn/abj_enc_rotator.sv is missing" >&2; exit 1; }
 	@$(call syn_list,abj_ldpc_shift)
 	@printf 'rtl/abj_pkg.sv\nsyn/abj_ref_barrel.sv\n' > $(SYN_DIR)/abj_ref_barrel.f
 	@printf 'rtl/abj_pkg.sv\nrtl/abj_turbo_il_pkg.sv\nrtl/abj_turbo_net.sv\nsyn/abj_turbo_nets.sv\n' > $(SYN_DIR)/abj_turbo_nets.f
-	$(MAKE) --no-print-directory $(SYN_DIR)/abj_ldpc_shift.stat $(SYN_DIR)/abj_ref_barrel.stat $(SYN_DIR)/abj_turbo_nets.stat
+	@printf 'rtl/abj_enc_pkg.sv\nsyn/abj_enc_rotator.sv\n' > $(SYN_DIR)/abj_enc_rotator.f
+	$(MAKE) --no-print-directory $(SYN_DIR)/abj_ldpc_shift.stat $(SYN_DIR)/abj_ref_barrel.stat $(SYN_DIR)/abj_turbo_nets.stat \
+	  $(SYN_DIR)/abj_enc_rotator.stat
 	@shifter=$$($(call SYNTH_AREA,abj_ldpc_shift,$(SYN_DIR)/abj_ldpc_shift.stat)) && \
 	nets=$$($(call SYNTH_AREA,abj_turbo_nets,$(SYN_DIR)/abj_turbo_nets.stat)) && \
 	barrel=$$($(call SYNTH_AREA,abj_ref_barrel,$(SYN_DIR)/abj_ref_barrel.stat)) && \
+	encoder=$$($(call SYNTH_AREA,abj_enc_rotator,$(SYN_DIR)/abj_enc_rotator.stat)) && \
 	echo "abj_ldpc_shift $$shifter um^2, abj_turbo_nets $$nets um^2, abj_ref_barrel $$barrel um^2" && \
-	awk -v s=$$shifter -v n=$$nets -v b=$$barrel -v limit=$(AREA_LIMIT) 'BEGIN { \
-	  if (s <= 0 || n <= 0 || b <= 0) { print "area: an area is zero"; exit 1 } \
+	awk -v s=$$shifter -v n=$$nets -v b=$$barrel -v e=$$encoder -v limit=$(AREA_LIMIT) 'BEGIN { \
+	  if (s <= 0 || n <= 0 || b <= 0 || e <= 0) { print "area: an area is zero"; exit 1 } \
 	  printf "ratio %.3f (shifter and turbo networks against the plain rotator), specification limit %.1f\n", (s + n) / b, limit; \
+	  printf "abj_enc_rotator %s um^2 (the encoder rotator, not part of the ratio)\n", e; \
 	  exit ((s + n) / b > limit) }'
 
 # AREA BY UNIT
