@@ -32,6 +32,7 @@ ROWS = [
     ("Queue", ["u_queue"]),
     ("Registers", ["u_regs"]),
     ("Dispatch", ["u_dispatch"]),
+    ("LDPC encoder", ["u_enc"]),
     ("Top glue", [""]),
 ]
 
