@@ -475,6 +475,9 @@ and goes on from the first one missing.
      - LDPC loader, rate recovery, HARQ, output pass, packer and CRC, with the
        LDPC core's ports
      - ``rtl/abj_cb_ctrl.f``
+   * - ``abj_ldpc_enc``
+     - LDPC encoder with its store and beat buffer (12 macros)
+     - ``rtl/abj_ldpc_enc.f``
 
 The units add up to the top. ``abj_ldpc`` holds ``abj_cb_ctrl`` and
 ``abj_ldpc_core`` side by side with no logic of its own, and every other
@@ -506,8 +509,11 @@ Tcl hooks beside it.
   channel on that side (10 um, 14 um in ``abj_ldpc_core``). A column holds as
   many macros of one kind as fit in the band height of the unit. Units other
   than the LDPC core have no band height, so each of their macros stands alone
-  at the bottom edge. Each pin edge sits 4.6 um past a pair of M5 power straps
-  (every 5.4 um), so the next pair runs over the macro. The via stacks that tie
+  at the bottom edge, and the macros that do not fit there stand along the
+  top edge (in ``abj_ldpc_enc`` the six beat-buffer macros and two store
+  macros at the bottom and four store macros at the top). Each pin edge sits
+  4.6 um past a pair of M5 power straps (every 5.4 um), so the next pair runs
+  over the macro. The via stacks that tie
   each strap to the rails have M4 landings, and the pin wires must turn onto M5
   before they reach them. ``MACRO_PLACE_HALO`` is 2 um each way, and macros of
   one column are 4 um apart. The fake macros have no layout, so
@@ -521,9 +527,11 @@ Tcl hooks beside it.
   ahead of the flops on purpose. ``tools/README.rst`` gives the option.
 * ``syn/post_cts.tcl`` sets the port delays against the finished clock tree
   and runs the timing repair of that step in place of the flow's, see below.
-* ``HOLD_SLACK_MARGIN`` is 5 ps for ``abj_cb_ctrl`` and 25 ps for
-  ``abj_ldpc_core``, so that the hold repair after global routing leaves room
-  for the extraction after detailed routing. The other units repair to 0 ps.
+* ``HOLD_SLACK_MARGIN`` is 5 ps for ``abj_cb_ctrl`` and ``abj_ldpc_enc`` and
+  25 ps for ``abj_ldpc_core``, so that the hold repair after global routing
+  leaves room for the extraction after detailed routing. The encoder got its
+  margin before its first layout, not after a miss. The other units repair to
+  0 ps.
 * ``syn/post_global_route.tcl`` repairs slew, capacitance and fanout again
   after that hold repair, because the flow's own design repair runs only
   before it. ``abj_ldpc_core`` keeps 30% of each slew limit in hand there
@@ -729,6 +737,65 @@ Against the release run of ``make pnr-all`` on ``09bef62``, which took
   ``make pnr BLOCK=abj_turbo_core`` missed hold at BC by 10.9 ps at 318 output ports, because
   the port clock was set from placement parasitics and arrived 18.6 ps late
   against the extracted tree.
+
+Encoder and changed units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After ``fae9f26`` the LDPC encoder was added as an eighth unit, and the DMA
+grew from ten to twelve clients for the encoder's read and write ports. We
+laid out these units again with ``make pnr BLOCK=NAME JOBS=4``, one at a time,
+with the settings above. The columns are those of Layout results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, commit
+     - Cells, macros
+     - Area, utilization
+     - Setup WC, BC
+     - Hold WC, BC
+     - Reset removal, recovery
+     - Worst slew WC, BC
+     - Capacitance slack WC, BC
+     - DRC
+     - Equivalence
+   * - ``abj_ldpc_enc``, ``f5f5497``
+     - 60,653, 12
+     - 9,966 um², 46%
+     - 346.4 ps, 658.7 ps
+     - 11.7 ps, 3.9 ps
+     - 19.3 ps, 1,380.3 ps
+     - 219.3 ps, 142.5 ps
+     - 14.5 fF, 14.3 fF
+     - 0
+     - equivalent
+   * - ``abj_dma``, ``510beb0``
+     - 104,416, 4
+     - 14,120 um², 49%
+     - 594.3 ps, 791.2 ps
+     - 15.9 ps, 3.0 ps
+     - 18.6 ps, 1,263.0 ps
+     - 249.5 ps, 129.5 ps
+     - 11.8 fF, 11.1 fF
+     - 0
+     - equivalent
+
+Both units met every rule in their first run. The encoder took 3 minutes
+from the floorplan to the end of its equivalence check, on a netlist
+synthesized just before with ``SYN_STAGES=1`` and ``JOBS=3`` and laid out
+with ``PNR_KEEP_NETLIST=1``. The DMA took 4 minutes, its synthesis included.
+The load average of the machine was near 30 on eight cores.
+
+* In ``abj_ldpc_enc`` the hold repair after global routing left 20.6 ps at WC
+  and 8.0 ps at BC on the estimate, and extraction took BC to 3.9 ps, on the
+  path from ``start_i[66]`` to the job record ``rec_q[0][240]``. The design
+  repair after it found no pin past a limit and changed nothing.
+* The equivalence check of ``abj_ldpc_enc`` lets any value stand for an x of
+  the reference, as for ``abj_dma``, because the reference holds one constant
+  x in ``abj_ldpc_enc`` itself (``ref.findings``). We did not trace it to its
+  line of the RTL.
+* ``abj_dma`` has 14,060 cells and 1,811 um² more than in ``make pnr-all`` on
+  ``fae9f26``, for the two new clients.
 
 Slew, capacitance and fanout limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
