@@ -4,7 +4,9 @@ Top-level test plan
 One testbench, ``abj_top_tb`` in ``dv/top``, drives ``abj_top`` through its
 ports only. It holds two instances on one memory model, an AXI4-Lite bus
 model per instance and the DPI binding to the C models, all from
-``dv/common``. The tests come in two kinds:
+``dv/common``. It reads one internal signal, the job start handshake of
+``abj_queue``, because no port shows when a job starts, and the front-end
+model checks the start order on it. The tests come in two kinds:
 
 * Front-end tests (``dv/top/abj_top_tests.svh``) test the rings, registers,
   errors and two instances. The front-end model follows every register
@@ -17,12 +19,18 @@ model per instance and the DPI binding to the C models, all from
   folder, and ``harq_faults`` runs the fault case folder of the HARQ tests.
   An ``ldpc_`` name with no test of its own runs the jobs of its case folder
   in order.
+* Encoder tests (``abj_top_enc_tests.svh``, cases written by
+  ``dv/top/enc_cases.py``) run LDPC_ENC jobs beside decode jobs on instance 0
+  against the encoder model. Their names start with ``enc_``, and
+  ``decode_fairness`` runs there too. ``two_instances_enc`` is a front-end
+  test.
 
 The tests are registered in ``dv/top*/tests.mk`` under names that start
 with ``top_``, and each names its testbench test with ``+test=``
 (``top_reg_reset`` runs ``reg_reset``). Some tests share one testbench test
 and differ in their arguments. Every top-level HARQ test runs ``harq`` or
-``harq_faults`` on a case folder of its own, the ``top_ldpc_loader_*`` tests
+``harq_faults`` on a case folder of its own, ``top_enc_basic_0`` to
+``top_enc_basic_3`` and ``top_enc_limited_ncb`` run ``enc_directed``, the ``top_ldpc_loader_*`` tests
 run ``ldpc_loader`` on theirs, ``top_turbo_sizes_0`` to ``top_turbo_sizes_3``
 run one group each of ``turbo_sizes``, and ``top_ldpc_stop_next_small`` runs
 ``ldpc_stop_next`` with its own stop list. The tables below give the
@@ -37,6 +45,10 @@ The front-end model (``dv/model/abj_model_fe.c``) keeps a shadow of every
 register and a list of posted descriptors per ring, taken at the doorbell
 write. The LDPC model (``dv/model/abj_model_ldpc.c``) runs a descriptor of any
 opcode and makes the writes the engine makes, except the performance words.
+The encoder model (``dv/model/abj_model_enc.c``) turns an LDPC_ENC
+descriptor, its payload and the image of a code table into the codeword
+bytes and the status. The testbench follows the table registration of the
+CODE_LOAD jobs it posts and hands the model the registered image.
 The turbo model (``dv/model/abj_model_turbo.c``) does the same for TURBO
 descriptors, and the front-end model calls it for their entries.
 
@@ -112,10 +124,18 @@ For a decoded TURBO job, both kinds of test check:
 
 Where the specification leaves timing free, the models check the rule:
 
-* Completions of each ring come in ring order, exactly once per descriptor.
-* A start never passes a ready ring of higher priority, or of equal priority
-  earlier in round-robin order. Starts that fetch timing leaves open are
-  counted, not judged.
+* Each ring starts its descriptors in ring order, and completions of each
+  ring come in ring order, exactly once per descriptor and only after a
+  start. Entries of different rings may come in any order, and the model
+  counts those written ahead of an older start of another ring.
+* A start never passes a ring of higher priority, or of equal priority
+  earlier in round-robin order, whose head was ready (8 cycles or more after
+  its last descriptor beat). A start is left open, counted and not judged,
+  when that head arrived later or may have had to wait: its ring had two or
+  more started jobs without an entry, so one of them may have been held
+  behind an older one, its side of the slots differs from the started job's,
+  or it is an LDPC_ENC job or a CODE_LOAD while another CODE_LOAD has no
+  entry yet.
 * A job that an abort may have caught completes with its normal status or
   ABORTED. Jobs of a ring that was never enabled complete ABORTED.
 * After a failed completion write, the three following entries may still
@@ -127,6 +147,10 @@ Where the specification leaves timing free, the models check the rule:
   bit may rise before the entry is written.
 * A HARQ read of a job never starts while a HARQ write of a job started
   before it has no B response.
+* Entries of different rings are not ordered against each other. Only the
+  encoder ordering tests judge the time of an entry, where the specification
+  makes it certain (an encode entry before the entry of a long decode job of
+  another ring).
 
 Every test has a cycle watchdog and a fixed seed per run, and prints
 ``PASS <test>`` only when every check passed.
@@ -184,6 +208,33 @@ Front-end tests
      - Priority and round-robin order over five priority settings
    * - ``top_irq``
      - Count threshold, timer expiry and restart, masking, ERR interrupt
+   * - ``top_order_turbo_ldpc``
+     - Ring 0 always holds LDPC jobs and ring 1 six TURBO jobs of K = 1024 to
+       1344, at equal priority. Every TURBO job must complete within three of
+       the longest gaps between LDPC completions plus 8,000 cycles of its
+       gap to the previous TURBO completion, and ring 0 must never run dry
+       while TURBO jobs are pending (design review E3)
+   * - ``top_order_code_load``
+     - A long LDPC job on ring 1, then a TURBO job and a CODE_LOAD of a third
+       table copy on ring 0. The CODE_LOAD must read its header before
+       either decode job completes, and its entry follows the TURBO entry of
+       its ring
+   * - ``top_order_desc_error``
+     - Ten field errors on ring 1 posted while a long LDPC job of ring 0
+       decodes must all complete before it. A field error behind a TURBO job
+       on ring 2 completes after it. At least ten entries come ahead of an
+       older start of another ring
+   * - ``top_order_abort``
+     - Six rounds of LDPC, TURBO, CODE_LOAD and failing descriptors on all
+       four rings, each round with an abort of one ring, under the order
+       checks of the model. Some entry must come ahead of an older start of
+       another ring
+   * - ``top_irq_ack_race``
+     - A CPL_CONS write accepted in the cycle of the B response of one entry,
+       and of the second of two back-to-back responses, each acknowledging as
+       many entries, with IRQ_THRESHOLD entries left unacknowledged
+       (thresholds 1 to 4). ``irq_o`` must stay high for 40 cycles, and the
+       test fails when the two handshakes miss each other
    * - ``top_errors``
      - SLVERR and DECERR on a descriptor fetch, on a code table read and on a
        completion write, with RESTART
@@ -362,13 +413,17 @@ set-up of the test.
        and has another lifting size, Qm and E (and BG2 in two of its three
        shapes). It must match the model in every byte, and a case without its
        completions within 150,000 cycles counts as a hang. Each case line of the log gives the cycle at
-       which the stop landed, measured from the first read of the block
+       which the stop landed, measured from the first read of the block.
+       Each test runs its 110 stop lines in four shards, one a seed. Seed k
+       runs the lines whose index is k − 1 modulo 4, and every seed runs the
+       two unstopped lines, which give the timeouts and early aborts their
+       reference
    * - ``top_ldpc_abort_small_z``
      - Six jobs at Z = 4 to 8 on ring 0 (several code blocks, HARQ first
        transmissions and one combining retransmission, two iterations),
        repeated with ring 0 aborted 0 to 19,782 cycles after its doorbell in
-       steps of 314 (even steps in seed 1, odd ones in seed 2), and a clean
-       job on ring 1 announced with each abort.
+       steps of 314 (step k in seed k mod 4 + 1, 16 steps a seed), and a
+       clean job on ring 1 announced with each abort.
        Ring-0 jobs end OK, checked against the model, or ABORTED.
        Q_STATUS.ABORTING must clear within 20,000 cycles, FATAL must stay 0,
        and at least one job must end ABORTED
@@ -402,7 +457,8 @@ set-up of the test.
        combining). Each code block must be read before the block ahead of it
        has its result written, also across jobs. LOADER_WAIT and the LLR
        beats read per input beat are printed. A floor group at Qm = 8 must
-       read 0 after the first block
+       read 0 after the first block. The 15 groups run in three shards, one a
+       seed, and seed k runs the groups whose index is k − 1 modulo 3
    * - ``top_ldpc_lifting_classes``
      - Both graphs below Z = 128, at multiples of 128, at 320 and 352, and at
        other sizes from 144 to 288
@@ -484,6 +540,124 @@ HARQ tests
        HARQ_INCOMPLETE is expected for the jobs with HARQ on, and 0 for the
        others
 
+Encoder tests
+-------------
+
+``dv/top/enc_cases.py`` writes the payload of every encode job and the
+codeword that its own encoder gives: CRCs from py3gpp, parity from py3gpp's
+LDPC encoder on the base matrix of the set, with a parity-check test of every
+code block, and a bit selection and interleaver written from 38.212
+sections 5.4.2.1 and 5.4.2.2, which must equal py3gpp's rate matcher on every
+code block before a case is written. The testbench compares the model's
+codeword of every OK encode job with it (``model codewords equal to the
+reference encoder`` in the log), and compares the engine's codeword, the
+32 guard bytes on each side of it and the entry with the model. An expected
+byte starts as its complement. Payload and code table reads (ID 10) must lie
+in the payload of a running encode job or in a registered table, and codeword
+writes (ID 11) in the codeword of a running encode job.
+
+An OK encode entry has CB_DONE = NUM_CB and 0 in the flags, iterations and
+weight, which the model's entry gives, DECODE_CYCLES above 0 when G is above
+0 and at most the cycles since the job was posted, and 0 in words 6 and 7. A
+stopped encode job has CB_DONE 0 and HARQ_INCOMPLETE 0, and its codeword may
+hold any part of the output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Jobs
+   * - ``top_enc_basic_0`` to ``top_enc_basic_3``
+     - 38 jobs in four shards of every fourth job, rings in turn and a decode
+       job among them: both graphs, every lifting-size class and every set
+       index, Z = 2, 3 and 384, every rv and Qm, filler inside the window of
+       rv 0, 2 and 3, rv 3 with E below K − 2Z, limited Ncb down to K − 2Z,
+       E above Ncb, E not a multiple of 8 (E = 1 included), one to eight code
+       blocks with E_SWITCH inside, E = 0 blocks, a job with G = 0, CRC16 and
+       CRC24A, and every byte offset of IN_ADDR and OUT_ADDR in a beat
+   * - ``top_enc_limited_ncb``
+     - 12 jobs with limited Ncb at K − 2Z, K − 2Z + 1, N − 1 and N written
+       out, an Ncb where k0 of rv 2 rounds down by one Z, and E above Ncb with
+       filler inside, both graphs, one to four code blocks
+   * - ``top_enc_desc``
+     - 35 rows with one field at an illegal value (Z, QM, NUM_CB, K' below
+       2Z + 1 and above K, NCB below K − 2Z and above N, A not whole bytes and
+       below 8, K' of 24 or less with several code blocks, E_SWITCH above
+       NUM_CB, E0 or E1 not a multiple of QM where used, address bits 63 to
+       48) complete DESC_ERROR, and 25 legal rows next to a limit or with
+       reserved fields set (HARQ 3, MAXIT 0, LAYERS, the bytes from 0x2C, the
+       unused E of E_SWITCH 0 or NUM_CB, G = 0, NUM_CB 255) complete
+       NO_CODE_TABLE before any CODE_LOAD, NO_CODE_TABLE for BG2 with only
+       BG1 registered, and OK once registered. Each row runs alone, and only
+       the descriptor and completion IDs may move for a row that is not OK.
+       The model's field check must agree with every row
+   * - ``top_enc_loopback``
+     - Six jobs are encoded, and the engine's codeword is turned into LLR
+       bytes through a noise table of the case (BPSK over AWGN, scaled and
+       saturated as in the LDPC cases, positive for bit 0). An LDPC job with
+       the same rv, Qm, Ncb and E decodes them. The model must predict both
+       CRC flags, the engine must match the model, and the output must be the
+       transport block sent. The generator raises the SNR of a case until the
+       LDPC model decodes its reference codeword
+   * - ``top_enc_long_decode``
+     - Design review E1. Ring 0 holds a decode job of 16 code blocks at
+       MAXIT 8 without a stop and four encode jobs, ring 1 six encode jobs.
+       Every ring-1 entry comes before the decode entry, and the first encode
+       job of ring 0 commits before it
+   * - ``top_enc_start_order``
+     - Design review E2. D1 (decode) and E2 (encode) on ring 0, E3 (encode) on
+       ring 1 once E2 has read its payload. E2 commits before D1's entry and
+       its entry follows D1's, E3's entry comes before D1's, and every entry
+       arrives once
+   * - ``top_decode_fairness``
+     - Design review E3. Ring 0 holds three or more LDPC jobs at all times and
+       ring 1 posts six TURBO jobs one at a time at the same priority. Each
+       turbo entry must come within four LDPC jobs, two turbo jobs (each
+       measured alone first) and 2,000 cycles of its doorbell
+   * - ``top_enc_code_load``
+     - Design review E4. A job at Z = 56 waits behind a BG1 job of eight code
+       blocks when a CODE_LOAD of another BG1 table (set 3 differs in one
+       shift) starts on ring 1, and a BG1 decode job at Z = 36 (set 4) on ring
+       2 behind it. The CODE_LOAD and decode entries come before the encode entries,
+       the waiting job's codeword is that of either table (both predicted by
+       the model and checked against the generator), and a job posted after
+       the load uses the new table
+   * - ``top_enc_stop``
+     - An abort of ring 0 at the first codeword write of an eight-block job
+       with an encode job behind it, and a JOB_TIMEOUT of 8,000 cycles on an
+       eight-block job whose payload past its fourth block is held back
+       30,000 cycles. The decode and encode jobs of other rings, one started
+       before the limit was written and one posted after it was cleared,
+       match the model
+   * - ``top_enc_faults``
+     - SLVERR and DECERR on a payload beat, on a beat of the job's edge array
+       and on every codeword write of a BG2 job, each with a decode and an
+       encode job of other rings. The job ends with the error, AXI_JOB of
+       ring 0 is set and FATAL is not
+   * - ``top_enc_reset_mid``
+     - Design review E7. A HARQ first transmission and two encode jobs
+       complete, then a reset lands after the first codeword write of an
+       eight-block job while a combining retransmission on ring 1 reads the
+       buffer of the first transmission. The outputs of the completed jobs
+       and that buffer keep every byte, no address is issued for 2,000 cycles,
+       and STATUS, CPL_PROD, every Q_STATUS and Q_TAIL read 0. Both jobs then
+       run again
+   * - ``top_enc_backpressure``
+     - 24 encode and decode jobs on four rings in three phases: every channel
+       ready or valid 35 % of cycles with up to 150 cycles of latency, slow
+       AW, W and B with fast reads, and slow AR and R with fast writes
+   * - ``top_enc_two_instances``
+     - Both instances on one memory run encode, decode and short jobs, then
+       instance 1 is quiesced and reset while instance 0 encodes. The
+       front-end model checks the entries, and the codeword and guard bytes of
+       every encode job are compared with the encoder model
+   * - ``top_enc_throughput``
+     - BG1, Z = 384, E = 25,344, 100 cycles of memory latency and decode jobs
+       kept on ring 1. The cycles per code block are taken from DECODE_CYCLES
+       of an eight-block and a two-block job, and from the codeword write of
+       the last byte of blocks 1 to 7 of the eight-block job. Both must be at
+       most the specification's 842
+
 Soak test
 ---------
 
@@ -492,7 +666,10 @@ Soak test
 HARQ processes of two or three transmissions, at lifting sizes from the whole
 table (Z of 208 and above for a fifth of the jobs), both graphs, one to four
 code blocks, filler, limited buffers, every modulation order and rv, E = 0
-blocks, partial layers and shuffled order tables. B is kept at 40 bits or
+blocks, partial layers and shuffled order tables. The pool also holds 24
+encode jobs that ``dv/top/enc_cases.py`` draws from a stream of its own, so
+the LDPC pool of a seed is unchanged, and about one job in seven of the
+stream is one of them. B is kept at 40 bits or
 more, so the pool holds no BG2 job at Z = 2 or 3. The seed also sets the ring
 of each job, the mix and the events:
 
@@ -520,7 +697,7 @@ when it made no input read, HARQ read or data write, or when its whole write
 buffer holds the model's values. At the end every ring is enabled with
 Q_TAIL at its head, ERR_STATUS is 0 and STATUS shows both tables and no
 FATAL, CPL_STOPPED or BUSY. The test fails when 200,000 cycles pass with jobs
-pending and no completion.
+pending and no completion, or when no encode job completed OK.
 
 Cover points
 ------------
@@ -561,6 +738,21 @@ run hits (``doc/verification.rst``).
    * - Reset with transactions open, and access in the first cycle after
      - ``top_quiesce_reset``, ``top_two_instances``, ``top_reg_reset``,
        ``top_drain_timeout``
+   * - Entry written ahead of an older start of another ring
+     - ``top_order_desc_error`` (at least ten), ``top_order_abort``, and in
+       ``formal_sva_jobs``
+   * - Ring held by an ended job that waits for an older job of its ring
+     - ``abj_jobs_order`` cover (``held_start_k``) and ``formal_sva_jobs``
+   * - LDPC_ENC start on the slot that the other side cannot take
+     - ``abj_jobs_order`` cover (``encode_side_k``) and ``formal_sva_jobs``.
+       Top-level tests submit no LDPC_ENC job until the encoder is in the
+       build
+   * - Entries of two rings ready in one cycle
+     - ``abj_jobs_order`` cover (``two_ready_k``) and ``formal_sva_jobs``
+   * - Code table taken after a wait for a CODE_LOAD that started earlier
+     - ``abj_jobs_order`` cover (``table_wait_k``) and ``formal_sva_jobs``
+   * - CODE_LOAD started while a decode job is open
+     - ``top_order_code_load``, ``abj_jobs_order`` cover (``load_passes_k``)
    * - SISO: K = 40, K from each step size of the size table (8, 16, 32
        and 64), K = 6144
      - ``turbo_siso_sizes``, ``turbo_siso_short``, ``turbo_siso_scale``,
@@ -593,6 +785,51 @@ run hits (``doc/verification.rst``).
        and the row engine, and an abort while the read request waits for
        ready
      - ``rate_rec_all``
+
+Encoder cover points
+~~~~~~~~~~~~~~~~~~~~
+
+The encoder tests print ``cover enc_NAME COUNT`` lines over their encode
+jobs, OK ones for the shape bins and stopped ones for the status bins. The
+window bins are computed from k0, Ncb, K' and E of the first block of each
+E value. The last column names the tests whose cases are built to hit the
+bin, which no run has confirmed yet (see Limits).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Built into
+   * - Base graph x lifting size
+     - ``enc_bg1_*`` and ``enc_bg2_*`` for Z below 128, multiple of 128, 320
+       or 352, and the other sizes
+     - ``top_enc_basic_*``
+   * - rv and Qm
+     - ``enc_rv0`` to ``enc_rv3``, ``enc_qm1`` to ``enc_qm8``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
+   * - Buffer
+     - ``enc_ncb_full``, ``enc_ncb_limited``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
+   * - Window
+     - ``enc_filler_in_window`` (a filler position inside the E selected
+       bits), ``enc_rv3_short_e`` (rv 3 with E below K − 2Z),
+       ``enc_repetition`` (E above Ncb − F), ``enc_e_not_byte``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
+   * - Code blocks
+     - ``enc_one_cb``, ``enc_multi_cb_switch`` (E_SWITCH between 0 and C),
+       ``enc_e_zero_block``, ``enc_g_zero``
+     - ``top_enc_basic_*``, ``top_enc_desc``
+   * - CRC
+     - ``enc_crc16``, ``enc_crc24a``
+     - ``top_enc_basic_*``
+   * - Stopped encode job
+     - ``enc_aborted``, ``enc_timeout``, ``enc_slverr``, ``enc_decerr``
+     - ``top_enc_stop``, ``top_enc_faults``
+   * - Address alignment
+     - ``enc_in_addr_alignments`` and ``enc_out_addr_alignments``, the count
+       of distinct offsets in a beat (32 over the four basic shards together)
+     - ``top_enc_basic_*``
 
 Port cover points
 ~~~~~~~~~~~~~~~~~
@@ -670,11 +907,12 @@ seed 1 alone miss it.
      - ``top_abort_timeout``, ``top_turbo_abort``, ``top_harq_faults``,
        ``top_harq_abort``, ``top_ldpc_faults``
    * - DMA error
-     - SLVERR and DECERR on each of the ten AXI IDs
+     - SLVERR and DECERR on each of the twelve AXI IDs
      - Each R beat and B response with that code
      - ``top_errors``, ``top_cpl_decerr``, ``top_harq_faults``,
        ``top_harq_slverr``, ``top_turbo_slverr``, ``top_turbo_faults``,
-       ``top_ldpc_faults``
+       ``top_ldpc_faults``, and ``top_enc_faults`` for IDs 10 and 11 (not
+       yet run against the engine with the encoder)
    * - Queue x priority
      - Each ring at each Q_CTRL.PRIORITY
      - Descriptor fetch
@@ -723,6 +961,19 @@ Limits
   HARQ reads wait for the write-back of the job ahead.
 * A hardware set and a software clear of one ERR_STATUS bit in the same cycle
   is not aimed at.
+* The 8 cycles after which the order check takes a fetched head as ready are
+  the shortest delay seen in ``top_arbitration``, not a figure of the
+  specification. A head that the DMA delivers later than that would make the
+  check fail a legal start, not pass a wrong one.
+* The front-end model registers a code table when the CODE_LOAD's entry
+  arrives. An LDPC job that takes a table after a CODE_LOAD of a graph with
+  no registration yet, and completes before that CODE_LOAD's entry, would be
+  predicted NO_CODE_TABLE, so the tests register both graphs before they
+  start such CODE_LOADs.
+* Top-level tests submit no LDPC_ENC job that passes its checks, because
+  this build has no encoder. The encode side of the slot rule and the
+  encoder's places are checked by ``abj_jobs_order`` and ``formal_sva_jobs``
+  only.
 * The port collector counts a shift value for every running job of the same
   graph and set index, so a table read of one job can count for another.
 * The collector's Q_TAIL is the count of descriptors fetched since reset. It
@@ -732,3 +983,14 @@ Limits
   reach IRQ_THRESHOLD as ``irq_o`` rises, and to the timer otherwise. The
   collector counts CPL_PROD from the B responses, which can lead the
   register by a cycle.
+* A read with ID 10 that lies in a registered code table is taken as a table
+  read of any running encode job, so a job that reads the table of the other
+  graph is not caught by the read check. Its codeword would then differ.
+* The table-read faults of ``top_enc_faults`` need the encoder to read the
+  edge array of each job. The specification does not say whether an encoder
+  may keep the array of an earlier job, and such a design would fail the
+  test rather than pass it.
+* The encoder window bins are counted for the first code block of each E
+  value, not for every code block.
+* The SNR of a loopback case is raised until the LDPC model decodes the
+  reference codeword, so the test says nothing about decoding margins.

@@ -165,12 +165,26 @@ module abj_top #(
       .client_i          (rd[DmaTable])
   );
 
+  // COMPLETION RESPONSES
+  // The interrupt count takes each completion entry at the B handshake of its write.
+  logic cpl_b_valid;
+  logic cpl_b_error;
+
+  assign cpl_b_valid = m_axi_rsp_i.b_valid && m_axi_req_o.b_ready
+                       && m_axi_rsp_i.b.id == AxiIdBits'(DmaCpl);
+  assign cpl_b_error = m_axi_rsp_i.b.resp[1];
+
   // QUEUES AND JOBS
   logic              dec_start_valid;
   logic              dec_start_ready;
   job_t              dec_start;
   logic              dec_result_valid;
   job_result_t       dec_result;
+  logic              enc_start_valid;
+  logic              enc_start_ready;
+  job_t              enc_start;
+  logic              enc_result_valid;
+  job_result_t       enc_result;
   axi_addr_t   [1:0] table_addr;
 
   abj_queue #(
@@ -189,6 +203,8 @@ module abj_top #(
       .cpl_cons_write_i   (cpl_cons_write),
       .cpl_enable_i       (cpl_enable),
       .cpl_restart_i      (cpl_restart),
+      .cpl_b_valid_i      (cpl_b_valid),
+      .cpl_b_error_i      (cpl_b_error),
       .q_base_i           (q_base),
       .q_size_i           (q_size),
       .q_head_i           (q_head),
@@ -215,6 +231,11 @@ module abj_top #(
       .dec_start_o        (dec_start),
       .dec_result_valid_i (dec_result_valid),
       .dec_result_i       (dec_result),
+      .enc_start_valid_o  (enc_start_valid),
+      .enc_start_ready_i  (enc_start_ready),
+      .enc_start_o        (enc_start),
+      .enc_result_valid_i (enc_result_valid),
+      .enc_result_i       (enc_result),
       .job_kill_o         (job_kill),
       .desc_req_valid_o   (rd_req_valid[DmaDesc]),
       .desc_req_ready_i   (rd_req_ready[DmaDesc]),
@@ -387,19 +408,6 @@ module abj_top #(
   );
 
   // ENCODER PATH
-  // The queue starts no encoder job yet, so the start port is held idle and the results are
-  // not read.
-  logic        enc_start_valid;
-  job_t        enc_start;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        enc_start_ready;
-  logic        enc_result_valid;
-  job_result_t enc_result;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign enc_start_valid = 1'b0;
-  assign enc_start       = '0;
-
   abj_ldpc_enc #(
       .Cfg(Cfg)
   ) u_enc (
@@ -490,6 +498,11 @@ module abj_top #(
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    turbo_start_valid |-> turbo_start.desc[7:0] == 8'(OpTurbo))
   else $error("abj_top: a job other than TURBO reached the turbo path");
+
+  enc_gets_enc_a :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   enc_start_valid |-> enc_start.desc[7:0] == 8'(OpLdpcEnc))
+  else $error("abj_top: a job other than LDPC_ENC reached the encoder");
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ module abj_top_tb;
   // These shadow the enumerations of abj_pkg, so that expected values come from the testbench.
   localparam int StOk = 0, StDescError = 1, StUnsupported = 2, StAborted = 3, StTimeout = 4;
   localparam int StSlvErr = 5, StDecErr = 6, StNoCodeTable = 7, StTableError = 8;
-  localparam int OpLdpc = 1, OpTurbo = 2, OpCodeLoad = 3;
+  localparam int OpLdpc = 1, OpTurbo = 2, OpCodeLoad = 3, OpLdpcEnc = 4;
 
   typedef logic [511:0] desc_t;
 
@@ -87,6 +87,24 @@ module abj_top_tb;
     .req_i (axi_req),
     .rsp_o (axi_rsp)
   );
+
+  // JOB STARTS
+  // No port shows when a job starts, so the start handshake is taken from inside the queue. The
+  // front-end model checks the start order of each ring and the arbitration order on it. It is
+  // sampled between the clock edges and stamped with the cycle count of the memory port at the
+  // edge that takes it.
+  for (genvar i = 0; i < Instances; i++) begin : g_start_tap
+    initial begin
+      forever begin
+        @(negedge clk_inst[i]);
+        #2ns;
+        if (rst_n[i] && u_mem.fe_model[i] && g_inst[i].u_dut.u_queue.start_valid && g_inst[i].u_dut.u_queue.start_ready)
+          abj_model_job_start(i, int'(g_inst[i].u_dut.u_queue.start_ring),
+                              int'(g_inst[i].u_dut.u_queue.ring_index[g_inst[i].u_dut.u_queue.start_ring]),
+                              u_mem.cycle[i] + 1);
+      end
+    end
+  end
 
   // STATE
   longint cycle = 0;
@@ -737,6 +755,7 @@ module abj_top_tb;
     $display("cover %0d most_writes_open %0d", inst, u_mem.most_writes[inst]);
     $display("cover %0d stalled_cycles %0d", inst, u_mem.stalled[inst]);
     $display("cover %0d order_checked_starts %0d", inst, abj_model_order_checked(inst));
+    $display("cover %0d entries_ahead_of_older_starts %0d", inst, abj_model_passed(inst));
     $display("cover %0d ldpc_decoded %0d", inst, abj_model_ldpc_decoded(inst));
     $display("cover %0d turbo_decoded %0d", inst, abj_model_turbo_decoded(inst));
   endtask
@@ -770,6 +789,7 @@ module abj_top_tb;
 `include "abj_top_cover_tests.svh"
 `include "abj_top_check_tests.svh"
 `include "abj_top_probe_tests.svh"
+`include "abj_top_order_tests.svh"
 
   // TEST SELECTION
   // Test names that start with ldpc_ or turbo_, harq and soak run jobs against the job models on
@@ -787,8 +807,8 @@ module abj_top_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ring_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("cases=%s", case_dir));
-    if (test_name.substr(0, 4) == "ldpc_" || test_name == "harq" || test_name == "harq_faults" ||
-        test_name == "soak") begin
+    if (test_name.substr(0, 4) == "ldpc_" || test_name.substr(0, 3) == "enc_" || test_name == "harq" ||
+        test_name == "harq_faults" || test_name == "soak" || test_name == "decode_fairness") begin
       watchdog_limit = 500_000;
       test_kind = KindLdpc;
     end else if (test_name.substr(0, 5) == "turbo_") begin
@@ -832,7 +852,7 @@ module abj_top_tb;
         rst_n[i] = 1'b0;
         mem_rst_n[i] = 1'b0;
       end
-      second_enable = test_name == "two_instances";
+      second_enable = test_name == "two_instances" || test_name == "two_instances_enc";
       repeat (5) @(posedge clk);
       @(negedge clk);
       for (int i = 0; i < Instances; i++) begin
@@ -846,10 +866,12 @@ module abj_top_tb;
         "ring_wrap_full": test_ring_wrap_full();
         "arbitration": test_arbitration();
         "irq": test_irq();
+        "irq_ack_race": test_irq_ack_race();
         "errors": test_errors();
         "abort_timeout": test_abort_timeout();
         "quiesce_reset": test_quiesce_reset();
         "two_instances": test_two_instances();
+        "two_instances_enc": test_two_instances_enc();
         "random": test_random();
         "cpl_counts": test_cpl_counts();
         "index_wrap": test_index_wrap();
@@ -867,6 +889,10 @@ module abj_top_tb;
         "probe_irq_limits": test_probe_irq_limits();
         "probe_ring_size_clamp": test_probe_ring_size_clamp();
         "probe_cpl_recover": test_probe_cpl_recover();
+        "order_turbo_ldpc": test_order_turbo_ldpc();
+        "order_code_load": test_order_code_load();
+        "order_desc_error": test_order_desc_error();
+        "order_abort": test_order_abort();
         default: $fatal(1, "FAIL: unknown test %s", test_name);
       endcase
     end
@@ -876,7 +902,8 @@ module abj_top_tb;
     wait (test_kind != KindNone);
     if (test_kind == KindLdpc) begin
       start_jobs();
-      run_ldpc_test();
+      if (test_name.substr(0, 3) == "enc_" || test_name == "decode_fairness") run_enc_test();
+      else run_ldpc_test();
       finish_jobs();
     end
   end
@@ -894,6 +921,7 @@ module abj_top_tb;
 `include "abj_top_ldpc_tests.svh"
 `include "abj_top_turbo_tests.svh"
 `include "abj_top_fault_tests.svh"
+`include "abj_top_enc_tests.svh"
 `include "abj_top_soak_tests.svh"
 
 endmodule

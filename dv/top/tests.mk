@@ -46,6 +46,46 @@ top_irq_ARGS = +test=irq $(TOP_ARGS)
 top_irq_C = $(TOP_C)
 top_irq_PREP = $(TOP_PREP)
 
+TESTS += top_irq_ack_race
+top_irq_ack_race_FILES := dv/top/top_tb.f
+top_irq_ack_race_TOP := abj_top_tb
+top_irq_ack_race_SEEDS := 1 2
+top_irq_ack_race_ARGS = +test=irq_ack_race $(TOP_ARGS)
+top_irq_ack_race_C = $(TOP_C)
+top_irq_ack_race_PREP = $(TOP_PREP)
+
+TESTS += top_order_turbo_ldpc
+top_order_turbo_ldpc_FILES := dv/top/top_tb.f
+top_order_turbo_ldpc_TOP := abj_top_tb
+top_order_turbo_ldpc_SEEDS := 1 2
+top_order_turbo_ldpc_ARGS = +test=order_turbo_ldpc $(TOP_ARGS)
+top_order_turbo_ldpc_C = $(TOP_C)
+top_order_turbo_ldpc_PREP = $(TOP_PREP)
+
+TESTS += top_order_code_load
+top_order_code_load_FILES := dv/top/top_tb.f
+top_order_code_load_TOP := abj_top_tb
+top_order_code_load_SEEDS := 1 2
+top_order_code_load_ARGS = +test=order_code_load $(TOP_ARGS)
+top_order_code_load_C = $(TOP_C)
+top_order_code_load_PREP = $(TOP_PREP)
+
+TESTS += top_order_desc_error
+top_order_desc_error_FILES := dv/top/top_tb.f
+top_order_desc_error_TOP := abj_top_tb
+top_order_desc_error_SEEDS := 1 2
+top_order_desc_error_ARGS = +test=order_desc_error $(TOP_ARGS)
+top_order_desc_error_C = $(TOP_C)
+top_order_desc_error_PREP = $(TOP_PREP)
+
+TESTS += top_order_abort
+top_order_abort_FILES := dv/top/top_tb.f
+top_order_abort_TOP := abj_top_tb
+top_order_abort_SEEDS := 1 2
+top_order_abort_ARGS = +test=order_abort $(TOP_ARGS)
+top_order_abort_C = $(TOP_C)
+top_order_abort_PREP = $(TOP_PREP)
+
 TESTS += top_errors
 top_errors_FILES := dv/top/top_tb.f
 top_errors_TOP := abj_top_tb
@@ -98,7 +138,6 @@ TESTS += top_index_wrap
 top_index_wrap_FILES := dv/top/top_tb.f
 top_index_wrap_TOP := abj_top_tb
 top_index_wrap_SEEDS := 1
-top_index_wrap_TIMEOUT := 1800
 top_index_wrap_ARGS = +test=index_wrap $(TOP_ARGS)
 top_index_wrap_C = $(TOP_C)
 top_index_wrap_PREP = $(TOP_PREP)
@@ -234,9 +273,10 @@ top_ldpc_stopped_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.loc
 TESTS += top_ldpc_abort_small_z
 top_ldpc_abort_small_z_FILES := dv/top/top_tb.f
 top_ldpc_abort_small_z_TOP := abj_top_tb
-top_ldpc_abort_small_z_SEEDS := 1 2
-# The two seeds sweep alternate abort points, 314 cycles apart between them.
-top_ldpc_abort_small_z_ARGS = +test=ldpc_abort_small_z +cases=$(TEST_DIR)/top_faults/abort_small_z +abort_first=$(if $(filter 2,$(TB_SEED)),314,0) +abort_stride=628 +abort_steps=32 +watchdog=6000000
+top_ldpc_abort_small_z_SEEDS := 1 2 3 4
+# The sweep runs its 64 abort points 314 cycles apart, and seed k takes every fourth from 314 (k - 1).
+top_ldpc_abort_small_z_ARGS = +test=ldpc_abort_small_z +cases=$(TEST_DIR)/top_faults/abort_small_z \
+  +abort_first=$(or $(word $(TB_SEED),0 314 628 942),0) +abort_stride=1256 +abort_steps=16 +watchdog=6000000
 top_ldpc_abort_small_z_C = $(TOP_C)
 top_ldpc_abort_small_z_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults abort_small_z
 
@@ -252,21 +292,92 @@ top_soak_PREP = mkdir -p $(TEST_DIR) && for seed in $(call test_seeds,top_soak);
   flock $(TEST_DIR)/top_soak.lock $(PYTHON) dv/top/soak_cases.py --out $(TEST_DIR)/top_soak/seed$$seed \
   --seed $$seed || exit 1; done
 
+# Each seed runs one shard of the 110 stop lines, every fourth line and the two unstopped ones,
+# so that the seeds together run every line. A run of all 110 took up to 1,585 s under Verilator.
 TESTS += top_ldpc_stop_next
 top_ldpc_stop_next_FILES := dv/top/top_tb.f
 top_ldpc_stop_next_TOP := abj_top_tb
-top_ldpc_stop_next_SEEDS := 1
-# The longest run of the suite: 1,585 s under Verilator in one CI run and past 1,800 s in the next
-top_ldpc_stop_next_TIMEOUT := 3600
-top_ldpc_stop_next_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a384.txt +watchdog=8000000
+top_ldpc_stop_next_SEEDS := 1 2 3 4
+top_ldpc_stop_next_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a384.txt \
+  +stop_shards=$(words $(top_ldpc_stop_next_SEEDS)) +stop_shard=$(TB_SEED) +watchdog=8000000
 top_ldpc_stop_next_C = $(TOP_C)
 top_ldpc_stop_next_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_faults.lock $(PYTHON) dv/top/fault_cases.py --out $(TEST_DIR)/top_faults stop_next
 
 TESTS += top_ldpc_stop_next_small
 top_ldpc_stop_next_small_FILES := dv/top/top_tb.f
 top_ldpc_stop_next_small_TOP := abj_top_tb
-top_ldpc_stop_next_small_SEEDS := 1
-top_ldpc_stop_next_small_TIMEOUT := 1800
-top_ldpc_stop_next_small_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a36.txt +watchdog=8000000
+top_ldpc_stop_next_small_SEEDS := 1 2 3 4
+top_ldpc_stop_next_small_ARGS = +test=ldpc_stop_next +cases=$(TEST_DIR)/top_faults/stop_next +stops=stops_a36.txt \
+  +stop_shards=$(words $(top_ldpc_stop_next_small_SEEDS)) +stop_shard=$(TB_SEED) +watchdog=8000000
 top_ldpc_stop_next_small_C = $(TOP_C)
 top_ldpc_stop_next_small_PREP = $(top_ldpc_stop_next_PREP)
+
+# ENCODER
+# The case generator encodes every job with a reference encoder of its own, and the tests compare
+# the model's codeword with it. It imports the LDPC model, so the preparations take turns.
+ENC_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_enc.lock $(PYTHON) dv/top/enc_cases.py --out $(TEST_DIR)/top_enc
+ENC_SHARDS := 0 1 2 3
+
+# The basic cases run in four shards of every fourth job, each a few minutes under Verilator.
+define enc_basic_shard
+TESTS += top_enc_basic_$(1)
+top_enc_basic_$(1)_FILES := dv/top/top_tb.f
+top_enc_basic_$(1)_TOP := abj_top_tb
+top_enc_basic_$(1)_SEEDS := 1
+top_enc_basic_$(1)_ARGS = +test=enc_directed +cases=$$(TEST_DIR)/top_enc/basic +shard=$(1) +shards=$(words $(ENC_SHARDS)) +watchdog=2000000
+top_enc_basic_$(1)_C = $$(TOP_C)
+top_enc_basic_$(1)_PREP = $$(ENC_PREP) basic
+endef
+$(foreach shard,$(ENC_SHARDS),$(eval $(call enc_basic_shard,$(shard))))
+
+TESTS += top_enc_limited_ncb
+top_enc_limited_ncb_FILES := dv/top/top_tb.f
+top_enc_limited_ncb_TOP := abj_top_tb
+top_enc_limited_ncb_SEEDS := 1
+top_enc_limited_ncb_ARGS = +test=enc_directed +cases=$(TEST_DIR)/top_enc/limited_ncb +watchdog=2000000
+top_enc_limited_ncb_C = $(TOP_C)
+top_enc_limited_ncb_PREP = $(ENC_PREP) limited_ncb
+
+TESTS += top_enc_desc
+top_enc_desc_FILES := dv/top/top_tb.f
+top_enc_desc_TOP := abj_top_tb
+top_enc_desc_SEEDS := 1
+top_enc_desc_ARGS = +test=enc_desc +cases=$(TEST_DIR)/top_enc/basic +watchdog=4000000
+top_enc_desc_C = $(TOP_C)
+top_enc_desc_PREP = $(ENC_PREP) basic
+
+TESTS += top_enc_loopback
+top_enc_loopback_FILES := dv/top/top_tb.f
+top_enc_loopback_TOP := abj_top_tb
+top_enc_loopback_SEEDS := 1
+top_enc_loopback_ARGS = +test=enc_loopback +cases=$(TEST_DIR)/top_enc/loopback +watchdog=2000000
+top_enc_loopback_C = $(TOP_C)
+top_enc_loopback_PREP = $(ENC_PREP) loopback
+
+# Ordering, stops, faults, reset, backpressure and throughput share the folder of named jobs.
+define enc_mixed_test
+TESTS += top_$(1)
+top_$(1)_FILES := dv/top/top_tb.f
+top_$(1)_TOP := abj_top_tb
+top_$(1)_SEEDS := $(2)
+top_$(1)_ARGS = +test=$(1) +cases=$$(TEST_DIR)/top_enc/mixed +watchdog=2000000
+top_$(1)_C = $$(TOP_C)
+top_$(1)_PREP = $$(ENC_PREP) mixed
+endef
+$(eval $(call enc_mixed_test,enc_long_decode,1))
+$(eval $(call enc_mixed_test,enc_start_order,1))
+$(eval $(call enc_mixed_test,decode_fairness,1))
+$(eval $(call enc_mixed_test,enc_code_load,1))
+$(eval $(call enc_mixed_test,enc_stop,1))
+$(eval $(call enc_mixed_test,enc_faults,1))
+$(eval $(call enc_mixed_test,enc_reset_mid,1))
+$(eval $(call enc_mixed_test,enc_backpressure,1 2))
+$(eval $(call enc_mixed_test,enc_throughput,1))
+
+TESTS += top_enc_two_instances
+top_enc_two_instances_FILES := dv/top/top_tb.f
+top_enc_two_instances_TOP := abj_top_tb
+top_enc_two_instances_SEEDS := 1 2
+top_enc_two_instances_ARGS = +test=two_instances_enc $(TOP_ARGS)
+top_enc_two_instances_C = $(TOP_C)
+top_enc_two_instances_PREP = $(TOP_PREP)
