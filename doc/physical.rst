@@ -61,15 +61,28 @@ of macros are needed.
      - ``fakeregfile_128x64``
      - 4
      - 32,768
+   * - Encoder store
+     - ``abj_ram_1r1w`` 128 x 384
+     - ``fakeregfile_128x64``
+     - 6
+     - 49,152
+   * - Encoder beat buffer
+     - ``abj_ram_1r1w`` 32 x 256
+     - ``fakeregfile_32x46``
+     - 6
+     - 8,832
    * - Total
      -
      -
-     - 128
-     - 988,544
+     - 140
+     - 1,046,528
 
-The specification limits SRAM to under 1,048,576 bits per instance. The Q FIFO
-takes 26 macros because its entry holds the tag, edge position, three flags,
-128 hard bits and 128 posteriors of 8 bits.
+The specification limits SRAM to under 1,048,576 bits per instance, so 2,048
+bits are left. The Q FIFO takes 26 macros because its entry holds the tag, edge
+position, three flags, 128 hard bits and 128 posteriors of 8 bits. The
+encoder's beat buffer of 8,192 bits is past the 4,096 bits that a wrapper
+keeps in flops, so it takes six register-file macros as well, and its last
+column carries 20 bits of padding.
 
 Macro models
 ------------
@@ -148,14 +161,26 @@ release commit ``09bef62``, in two fresh clones with ``JOBS=3`` and
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
      - 1,285 um² and 56 um² against 935 um², ratio 1.435 (on ``15f896f``,
-       not rerun since)
+       and the same areas on ``f5f5497``)
      - 1.5 or less
+     - ``make area``
+   * - Encoder rotator, beside the ratio and not part of it
+     - 776 um² (on ``f5f5497``)
+     -
      - ``make area``
    * - Layout of each unit
      - every unit met every rule, the slew, capacitance and fanout limits
        included, in one run on ``fae9f26``, see Layout results
      - no violation, equivalent
      - ``make pnr-all``
+
+``make area`` synthesizes the encoder rotator from ``syn/abj_enc_rotator.sv``,
+which repeats the input mask and the two shifters of the rotator stage of
+``abj_enc_parity`` (384 bits, shifts of 9 bits, no register), because the
+stage is written inline in that module. A change to the rotator must therefore
+be made in both files. The encoder rotator is reported beside the ratio and is
+not part of it, so the target still compares the LDPC shifter and the turbo
+networks with the plain rotator.
 
 Clock sign-off
 ~~~~~~~~~~~~~~
