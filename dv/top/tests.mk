@@ -330,6 +330,16 @@ top_enc_basic_$(1)_PREP = $$(ENC_PREP) basic
 endef
 $(foreach shard,$(ENC_SHARDS),$(eval $(call enc_basic_shard,$(shard))))
 
+# The first basic job alone (one BG1 block at Z = 384 and rate 1/3), since shard 0 of 64 holds
+# no other. make gate runs it on the netlist, so its arguments set no watchdog of their own.
+TESTS += top_enc_single_cb
+top_enc_single_cb_FILES := dv/top/top_tb.f
+top_enc_single_cb_TOP := abj_top_tb
+top_enc_single_cb_SEEDS := 1
+top_enc_single_cb_ARGS = +test=enc_directed +cases=$(TEST_DIR)/top_enc/basic +shard=0 +shards=64
+top_enc_single_cb_C = $(TOP_C)
+top_enc_single_cb_PREP = $(ENC_PREP) basic
+
 TESTS += top_enc_limited_ncb
 top_enc_limited_ncb_FILES := dv/top/top_tb.f
 top_enc_limited_ncb_TOP := abj_top_tb
