@@ -464,7 +464,8 @@ GATE_DIR      := build/gate
 GATE_CELLS    := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_TIMEOUT  := 14400
 GATE_WATCHDOG := 100000
-GATE_JOBS     := gate_ldpc_single_cb:top_ldpc_single_cb gate_turbo_k40_k6144:top_turbo_k40_k6144
+GATE_JOBS     := gate_ldpc_single_cb:top_ldpc_single_cb gate_turbo_k40_k6144:top_turbo_k40_k6144 \
+                 gate_enc_single_cb:top_enc_single_cb
 GATE_FROM     := $(GATE_JOBS) $(subst :,_2state:,$(GATE_JOBS))
 GATE_TESTS    := gate_reset $(foreach pair,$(GATE_FROM),$(firstword $(subst :, ,$(pair))))
 GATE_RUNS     := $(GATE_TESTS:%=$(TEST_DIR)/$(SIM_TAG)/%/1.result)
