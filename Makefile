@@ -510,7 +510,7 @@ $(GATE_DIR)/%.f: $(GATE_DIR)/abj_top_netlist.v $(if $(GATE_XPROBE),$(GATE_DIR)/a
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	@grep -qx -- '-f rtl/abj_top.f' $($*_RTL) || { echo "gate: $($*_RTL) does not list rtl/abj_top.f"; exit 1; }
 	@{ echo $(SIM_GATE_OPTIONS); printf '%s\n' $(GATE_CELLS); ls rtl/macros/*.sv; grep '_pkg\.sv$$' rtl/abj_top.f; \
-	  echo $(GATE_DIR)/abj_top_netlist.v; \
+	  echo +define+ABJ_GATE_NETLIST; echo $(GATE_DIR)/abj_top_netlist.v; \
 	  $(if $(GATE_XPROBE),echo +define+ABJ_GATE_XPROBE; echo $(GATE_DIR)/abj_gate_xprobe.sv;) \
 	  echo dv/gate/abj_top.sv; grep -vx -e '-f rtl/abj_top.f' $(addprefix -e ,$(GATE_RTL_ONLY)) $($*_RTL); } > $@
 

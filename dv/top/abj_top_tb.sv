@@ -93,15 +93,23 @@ module abj_top_tb;
   // front-end model checks the start order of each ring and the arbitration order on it. It is
   // sampled between the clock edges and stamped with the cycle count of the memory port at the
   // edge that takes it.
+  // The netlist keeps no handshake, so its wrapper reports a start half a cycle after the edge that
+  // took it, already counted in the cycle of the memory port.
   for (genvar i = 0; i < Instances; i++) begin : g_start_tap
     initial begin
       forever begin
         @(negedge clk_inst[i]);
         #2ns;
+`ifdef ABJ_GATE_NETLIST
+        if (rst_n[i] && u_mem.fe_model[i] && g_inst[i].u_dut.start_tap_valid)
+          abj_model_job_start(i, int'(g_inst[i].u_dut.start_tap_ring), int'(g_inst[i].u_dut.start_tap_index),
+                              u_mem.cycle[i]);
+`else
         if (rst_n[i] && u_mem.fe_model[i] && g_inst[i].u_dut.u_queue.start_valid && g_inst[i].u_dut.u_queue.start_ready)
           abj_model_job_start(i, int'(g_inst[i].u_dut.u_queue.start_ring),
                               int'(g_inst[i].u_dut.u_queue.ring_index[g_inst[i].u_dut.u_queue.start_ring]),
                               u_mem.cycle[i] + 1);
+`endif
       end
     end
   end
