@@ -124,17 +124,14 @@ clocks.
 Results
 -------
 
-The top level holds both decoders, so ``make synth`` synthesizes it whole.
-Cell areas are at the slow corner and include the macros. The synthesis
-figures below come from ``make synth`` with ``JOBS=3`` on commit ``fef0fa6``.
-Its ``rtl/`` and ``syn/`` have not changed since. Since ``3786cf2`` the RTL
-changed in ``abj_cpl`` alone, where the completion ring takes its entry count
-modulo 2^16 before the space compare. The netlist's SHA-256 begins
-``a9eb5f32332e``, so it differs from that of ``3786cf2`` (``769022b110a4``).
-The synthesis took about 4 minutes of wall time on the shared machine, by the
-times of its output files, and 297 s of CPU time. ``make synth`` on the
-release commit ``09bef62``, in two fresh clones with ``JOBS=3`` and
-``JOBS=2``, gave the same netlist file (same SHA-256) and the same figures.
+The top level holds both decoders and the encoder, so ``make synth``
+synthesizes it whole. Cell areas are at the slow corner and include the
+macros. The synthesis figures below come from ``make synth`` with ``JOBS=3`` on
+commit ``86437ec``, the first with the encoder driven by the queue. The
+netlist's SHA-256 begins ``bd95f3021c0d``. It has 681,479 cells, 128,962 of
+them registers, and the synthesis took 3.5 minutes of wall time on the shared
+machine. The figures of the build before the encoder, on ``fef0fa6``, follow
+in Clock sign-off.
 
 .. list-table::
    :header-rows: 1
@@ -144,19 +141,19 @@ release commit ``09bef62``, in two fresh clones with ``JOBS=3`` and
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 127,601 um², of which 40,394 um² are 128 macros
+     - 137,864 um², of which 42,540 um² are 140 macros
      -
      - ``make synth``
    * - SRAM per instance
-     - 988,544 bits
-     - the specification's limit (see Memories)
+     - 1,046,528 bits
+     - under 1,048,576 bits, the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate of the whole top
-     - +6.4 ps
+     - +32.0 ps
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair (not a sign-off figure)
-     - -106.2 ps at 32 endpoints
+     - -606.1 ps at 648 endpoints
      -
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
@@ -170,9 +167,10 @@ release commit ``09bef62``, in two fresh clones with ``JOBS=3`` and
      - ``make area``
    * - Layout of each unit
      - every unit met every rule, the slew, capacitance and fanout limits
-       included, in one run on ``fae9f26``, see Layout results
+       included, the encoder in ``make pnr-all`` on ``2d49c74`` and the queue
+       again on ``86437ec``, see Encoder and changed units
      - no violation, equivalent
-     - ``make pnr-all``
+     - ``make pnr-all``, ``make pnr``
 
 ``make area`` synthesizes the encoder rotator from ``syn/abj_enc_rotator.sv``,
 which repeats the input mask and the two shifters of the rotator stage of
@@ -200,7 +198,26 @@ worst path below), and it moves with every change elsewhere,
 because synthesis spends the spare time of each path on area. We add no
 register stage only to move it.
 
-In that run of ``make synth`` on ``fef0fa6`` the layout estimate is
+In ``make synth`` on ``86437ec`` the layout estimate is +32.0 ps, on the
+path from ``fresh_q`` of the encoder's parity engine to its rotator shift
+``d_left_q[8]``. The next path runs from ``fill_q[2]`` of the encoder intake
+to its ``acc_bits_q[7]`` at +32.5 ps, and the first path outside the encoder
+from ``b_q_q[1]`` of the LDPC scheduler to ``col_bits_q[132]`` of the output
+pass at +36.3 ps. The release rule holds, with 32.0 ps in hand.
+
+Before repair, 648 endpoints miss, -131,381 ps in total. The encoder holds 515
+of them and the worst, -606.1 ps from ``fill_q[2]`` of the intake to its
+``acc_bits_q[6]``, where the row assembler places a word at the fill point.
+Outside the encoder the worst are -139.1 ps into the slot rows of rate
+recovery (``u_write``) and -135.1 ps from the slot states of ``abj_job_ctrl``
+to a path count. Of the encoder's endpoints, 366 are in the intake, 128 in
+the rate matcher, 5 each in the table fetch, the setup and the read share, and
+6 in the unit top. We did not trace them further. The layout of
+``abj_ldpc_enc`` on its own met setup by 346.4 ps at WC after repair.
+
+The build before the encoder gave the figures below.
+
+In the run of ``make synth`` on ``fef0fa6`` the layout estimate is
 +6.4 ps, on the path from ``cb_q[142]`` of the HARQ combiner to
 ``old_row_q[66]`` of its combining stage (``u_comb``). The other register
 paths that the estimate lists start at the same flop and end at
@@ -324,73 +341,73 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - Share
    * - Rate recovery
      - ``u_ldpc.u_ctrl.u_land.u_rate_rec``
-     - 24,323 um²
-     - 27.9%
+     - 24,357 um²
+     - 25.6%
    * - HARQ combiner
      - ``u_ldpc.u_ctrl.u_land.u_harq``
-     - 10,053 um²
-     - 11.5%
+     - 9,988 um²
+     - 10.5%
    * - Loader
      - ``u_ldpc.u_ctrl.u_land`` with ``u_load``, without the two above
-     - 273 um²
+     - 271 um²
      - 0.3%
    * - Output pass and packer
      - ``u_ldpc.u_ctrl.u_outpass``, ``u_ldpc.u_ctrl.u_pack``, without their
        CRC
-     - 2,538 um²
-     - 2.9%
+     - 2,547 um²
+     - 2.7%
    * - CRC of the output pass and packer
      - ``u_outpass.u_crc``, ``u_pack.u_crc``
-     - 880 um²
-     - 1.0%
+     - 903 um²
+     - 0.9%
    * - Code-block sequencer
      - ``u_ldpc.u_ctrl.u_seq``
-     - 572 um²
-     - 0.7%
+     - 575 um²
+     - 0.6%
    * - Code-block control glue
      - ``u_ldpc.u_ctrl`` (job and record FIFOs, table read share)
      - 337 um²
      - 0.4%
    * - LDPC intake
      - ``u_ldpc.u_core.u_intake``
-     - 2,224 um²
-     - 2.6%
+     - 2,233 um²
+     - 2.3%
    * - LDPC scheduler
      - ``u_ldpc.u_core.u_sched`` without the scoreboard
-     - 6,708 um²
-     - 7.7%
+     - 6,664 um²
+     - 7.0%
    * - LDPC scoreboard
      - ``u_ldpc.u_core.u_sched.u_board``
-     - 1,043 um²
-     - 1.2%
+     - 1,055 um²
+     - 1.1%
    * - Check-node array
      - ``u_ldpc.u_core.u_cn``
-     - 9,468 um²
-     - 10.9%
+     - 9,481 um²
+     - 9.9%
    * - Shifter
      - ``u_ldpc.u_core.u_shift``
      - no row, see above
      -
    * - LDPC memories glue
      - ``u_ldpc.u_core.u_mem``
-     - 3,588 um²
-     - 4.1%
+     - 3,558 um²
+     - 3.7%
    * - LDPC core glue
      - ``u_ldpc.u_core``
-     - 1,434 um²
-     - 1.6%
+     - 1,462 um²
+     - 1.5%
    * - LDPC glue
      - ``u_ldpc`` (logic feeding both the code-block control and the core)
-     - 711 um²
+     - 716 um²
      - 0.8%
    * - SISO array
      - ``u_turbo.u_siso``
-     - 6,374 um²
-     - 7.3%
+     - 6,373 um²
+     - 6.7%
    * - Turbo control
      - ``u_turbo.u_ctrl``
-     - 1,922 um²
-     - 2.2%
+     - 1,913 um²
+     - 2.0%
    * - Turbo interleaver
      - ``u_turbo.u_qpp``
      - 270 um²
@@ -401,65 +418,71 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Turbo memories
      - ``u_turbo.u_mem``
-     - 806 um²
-     - 0.9%
+     - 807 um²
+     - 0.8%
    * - Turbo core glue
      - ``u_turbo``
-     - 481 um²
-     - 0.6%
+     - 482 um²
+     - 0.5%
    * - DMA
      - ``u_dma``
-     - 8,097 um²
-     - 9.3%
+     - 9,479 um²
+     - 9.9%
    * - Queue (fetch, checks, arbitration, job control, completion)
      - ``u_queue``
-     - 4,273 um²
-     - 4.9%
+     - 4,451 um²
+     - 4.7%
    * - Registers
      - ``u_regs``
-     - 417 um²
-     - 0.5%
+     - 415 um²
+     - 0.4%
    * - Dispatch
      - ``u_dispatch``
      - 3 um²
      - 0.0%
+   * - LDPC encoder
+     - ``u_enc``
+     - 6,535 um²
+     - 6.9%
    * - Top glue
      - ``u_rst_sync``, ``u_table_share`` and logic feeding several units
-     - 417 um²
+     - 448 um²
      - 0.5%
    * - Standard cells
      -
-     - 87,207 um²
+     - 95,325 um²
      - 100%
    * - Macros
-     - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 24
-       ``fakeregfile_128x64``, 26 ``fakeregfile_32x46``
-     - 40,394 um² in 128 macros
+     - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 30
+       ``fakeregfile_128x64``, 32 ``fakeregfile_32x46``
+     - 42,540 um² in 140 macros
      -
    * - Total
      -
-     - 127,601 um²
+     - 137,864 um²
      -
 
-The figures come from ``make synth`` with ``JOBS=3`` on commit ``fef0fa6``,
+The figures come from ``make synth`` with ``JOBS=3`` on commit ``86437ec``,
 split by ``make area-units`` on the same commit, which fails unless the rows
 and macros add up to the cell area and macro count of the synthesis summary.
-They add up to 127,601.019 um² against 127,601.017 um² reported. The split
-took about a minute.
+They add up to 137,864.069 um² against 137,864.067 um² reported.
 
-Rate recovery is the largest unit, with 27.9% of the standard-cell area, and
-together with the HARQ combiner it holds 39.4%. The check-node array, the DMA,
-the LDPC scheduler and the SISO array come next, at 7 to 11% each. The macros
-are 31.7% of the total cell area. Against the split of ``3786cf2``, the
-standard cells shrank by 56 um², and no row moved by more than 65 um² (the
-HARQ combiner, which did not change). The queue's row, which holds the changed
-completion ring, grew by 10 um².
+The encoder is a row of its own, with 6.9% of the standard-cell area, and its
+12 macros (six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``) are
+counted with the other macros. Rate recovery is still the largest unit, with
+25.6%, and together with the HARQ combiner it holds 36.1%. The check-node
+array, the DMA, the LDPC scheduler, the encoder and the SISO array come next,
+at 6.7 to 9.9% each. The macros are 30.9% of the total cell area. Against the
+split of ``fef0fa6``, the standard cells grew by 8,118 um², of which the
+encoder takes 6,535 um², the DMA 1,382 um² for its two new clients and the
+queue 178 um² for the encoder's job starts and completion order. No other row
+moved by more than 65 um² (the HARQ combiner, which did not change).
 
 Layout
 ------
 
-``make synth`` on ``fef0fa6`` gives ``abj_top`` 624,851 cells, 128 of them macros. That is far
-past the 40,000 cells up to which we lay out the top whole, so the engine is
+``make synth`` on ``86437ec`` gives ``abj_top`` 681,479 cells, 140 of them
+macros. That is far past the 40,000 cells up to which we lay out the top whole, so the engine is
 laid out unit by unit, each unit from the same ``syn/config.mk`` and
 ``syn/abj.sdc``. ``make pnr BLOCK=NAME`` synthesizes one unit, places and
 routes it at WC and BC, proves the routed netlist equal to the unit's RTL and
@@ -538,9 +561,8 @@ Tcl hooks beside it.
   top edge (in ``abj_ldpc_enc`` the six beat-buffer macros and two store
   macros at the bottom and four store macros at the top). Each pin edge sits
   4.6 um past a pair of M5 power straps (every 5.4 um), so the next pair runs
-  over the macro. The via stacks that tie
-  each strap to the rails have M4 landings, and the pin wires must turn onto M5
-  before they reach them. ``MACRO_PLACE_HALO`` is 2 um each way, and macros of
+  over the macro. The via stacks that tie each strap to the rails have M4
+  landings, and the pin wires must turn onto M5 before they reach them. ``MACRO_PLACE_HALO`` is 2 um each way, and macros of
   one column are 4 um apart. The fake macros have no layout, so
   ``GDS_ALLOW_EMPTY`` names them. Their single Liberty file is read at both
   corners.
@@ -617,8 +639,8 @@ made it.
 Layout results
 ~~~~~~~~~~~~~~
 
-The rows come from one ``make pnr-all JOBS=4`` on commit ``fae9f26``, which
-lays out the seven units one after the other with the settings above. It took
+The rows come from one ``make pnr-all JOBS=4`` on commit ``fae9f26``, before
+the encoder, which lays out the seven units of that build one after the other with the settings above. It took
 43 minutes on a machine shared with simulation and build jobs, at a load
 average that reached 56 on eight cores. ``abj_ldpc_core`` took 20 minutes, its
 equivalence check of about 3 minutes included, and ``abj_cb_ctrl`` 14 minutes,
@@ -773,10 +795,22 @@ route of nets in violations (removed since) had nothing to do.
 Encoder and changed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After ``fae9f26`` the LDPC encoder was added as an eighth unit, and the DMA
-grew from ten to twelve clients for the encoder's read and write ports. We
-laid out these units again with ``make pnr BLOCK=NAME JOBS=4``, one at a time,
-with the settings above. The columns are those of Layout results.
+After ``fae9f26`` the LDPC encoder was added as an eighth unit, the DMA grew
+from ten to twelve clients for the encoder's read and write ports, and the
+queue took over the encoder's job starts and the completion order of the two
+engines. Against the release ``09bef62`` the RTL of ``abj_dma`` and
+``abj_queue`` changed, the shared package gained the encoder's opcode, clients
+and types, and the encoder is new. No other unit's own RTL changed.
+
+``make pnr-all JOBS=4`` on ``2d49c74``, before the queue drove the encoder,
+laid out all eight units in 41 minutes, and every unit met every rule. The
+rows of ``abj_regs``, ``abj_queue``, ``abj_dispatch``, ``abj_turbo_core``,
+``abj_ldpc_core`` and ``abj_cb_ctrl`` equal those of Layout results, figure for
+figure, so the package change did not reach their netlists. After the queue
+was connected (commit ``86437ec``, RTL of the merge ``52bf869``), ``make pnr
+BLOCK=abj_queue JOBS=4`` laid out the queue again in 4 minutes, its synthesis
+included. The encoder and the DMA did not change in that merge. The columns
+are those of Layout results.
 
 .. list-table::
    :header-rows: 1
@@ -791,7 +825,7 @@ with the settings above. The columns are those of Layout results.
      - Capacitance slack WC, BC
      - DRC
      - Equivalence
-   * - ``abj_ldpc_enc``, ``f5f5497``
+   * - ``abj_ldpc_enc``, ``2d49c74``
      - 60,653, 12
      - 9,966 um², 46%
      - 346.4 ps, 658.7 ps
@@ -801,7 +835,7 @@ with the settings above. The columns are those of Layout results.
      - 14.5 fF, 14.3 fF
      - 0
      - equivalent
-   * - ``abj_dma``, ``510beb0``
+   * - ``abj_dma``, ``2d49c74``
      - 104,416, 4
      - 14,120 um², 49%
      - 594.3 ps, 791.2 ps
@@ -811,23 +845,34 @@ with the settings above. The columns are those of Layout results.
      - 11.8 fF, 11.1 fF
      - 0
      - equivalent
+   * - ``abj_queue``, ``86437ec``
+     - 52,635, 0
+     - 6,752 um², 51%
+     - 459.6 ps, 865.6 ps
+     - 16.9 ps, 5.4 ps
+     - 18.8 ps, 1,296.7 ps
+     - 221.6 ps, 120.6 ps
+     - 17.9 fF, 17.6 fF
+     - 0
+     - equivalent
 
-Both units met every rule in their first run. The encoder took 3 minutes
-from the floorplan to the end of its equivalence check, on a netlist
-synthesized just before with ``SYN_STAGES=1`` and ``JOBS=3`` and laid out
-with ``PNR_KEEP_NETLIST=1``. The DMA took 4 minutes, its synthesis included.
-The load average of the machine was near 30 on eight cores.
+Each unit met every rule in its first run. ``make pnr BLOCK=abj_ldpc_enc`` and
+``make pnr BLOCK=abj_dma`` had given the same rows on ``f5f5497`` and
+``510beb0``, which hold the same RTL and settings, in 3 and 4 minutes. The
+load average of the machine was 20 to 35 on eight cores.
 
 * In ``abj_ldpc_enc`` the hold repair after global routing left 20.6 ps at WC
   and 8.0 ps at BC on the estimate, and extraction took BC to 3.9 ps, on the
   path from ``start_i[66]`` to the job record ``rec_q[0][240]``. The design
   repair after it found no pin past a limit and changed nothing.
-* The equivalence check of ``abj_ldpc_enc`` lets any value stand for an x of
-  the reference, as for ``abj_dma``, because the reference holds one constant
-  x in ``abj_ldpc_enc`` itself (``ref.findings``). We did not trace it to its
-  line of the RTL.
-* ``abj_dma`` has 14,060 cells and 1,811 um² more than in ``make pnr-all`` on
-  ``fae9f26``, for the two new clients.
+* The equivalence checks of ``abj_ldpc_enc`` and ``abj_queue`` let any value
+  stand for an x of the reference, as for ``abj_dma``, because the reference
+  holds a constant x in ``abj_ldpc_enc`` and in ``abj_queue`` itself
+  (``ref.findings``). We did not trace either to its line of the RTL.
+* ``abj_dma`` has 14,060 cells and 1,811 um² more than on ``fae9f26``, for the
+  two new clients, and ``abj_queue`` has 1,692 cells and 211 um² more. The
+  BC hold margins of the new rows, 3.0 to 5.4 ps, are as thin as those of the
+  other units.
 
 Slew, capacitance and fanout limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1169,12 +1214,90 @@ their timing.
   parameter list of the RTL top. Every flop starts at X. The watchdog is set
   to 100,000 cycles, about four times the 23,043 and 28,602 cycles of the RTL
   runs on ``09bef62``.
-* ``gate_ldpc_single_cb_2state`` and ``gate_turbo_k40_k6144_2state`` run the
-  same jobs with the netlist in the simulator's two-state mode, where every
-  flop and every macro word starts at a random 0 or 1 drawn from the run seed.
+* ``gate_enc_single_cb`` does the same with ``top_enc_single_cb``, which runs
+  the first job of the basic encoder cases alone (one BG1 code block at
+  Z = 384 and rate 1/3, E = 25,344) after the two CODE_LOAD jobs, and compares
+  the written codeword with the C model and the case generator's own encoder.
+* ``gate_ldpc_single_cb_2state``, ``gate_turbo_k40_k6144_2state`` and
+  ``gate_enc_single_cb_2state`` run the same jobs with the netlist in the
+  simulator's two-state mode, where every flop and every macro word starts at
+  a random 0 or 1 drawn from the run seed.
 * ``gate_reset`` holds reset for 16 cycles with both buses idle, and fails on
   any X on the AXI4 valid and ready outputs, ``irq_o`` and the AXI4-Lite ready
   and response valid outputs in each of the 400 cycles after reset.
+
+The top-level testbench takes each job start from the start handshake inside
+the queue (``start_valid`` and ``start_ready`` of ``abj_queue``) for the
+front-end model, which fails a completion without a start. The flat netlist
+keeps no such signals, so the gate-level file lists define
+``ABJ_GATE_NETLIST``, and ``dv/gate/abj_top.sv`` reports a start when a job
+slot of ``abj_job_ctrl`` leaves its free state, with the ring and ring index
+that the slot loaded. It reads these registers by their instance names in the
+netlist, so a run fails to build if synthesis renames them. The report comes
+half a cycle after the clock edge that took the job, and the testbench stamps
+it with the cycle of that edge, as it does the handshake.
+
+Results with the encoder
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below took the netlist of ``make synth`` on ``86437ec`` (SHA-256
+``bd95f3021c0d...``) and ran on commit ``353accb``, whose ``rtl/`` and
+``syn/`` are those of ``86437ec``, as
+``make build/test/$(SIM_TAG)/NAME/1.result``. The RTL runs of
+``top_enc_single_cb``, ``top_ldpc_single_cb`` and ``top_turbo_k40_k6144`` at
+seed 1 on the same commit gave every completion at the same cycle as the
+gate-level run of the same job (197, 235 and 1,643 for the encoder test, 190,
+210, 11,122, 16,009 and 22,828 for the LDPC test, and 392, 573, 722, 2,514,
+15,466, 23,580 and 28,367 for the turbo test) and ended at the same cycle. The
+cycles of the LDPC and turbo tests moved from those of the release, because
+the queue now orders job starts and completions. Run time is wall time,
+simulator build included, with up to three runs at a time on the shared
+machine. The two-state run built in about 8 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Start
+     - Result
+     - Cycles
+     - Run time
+   * - ``gate_reset``
+     - X
+     - passes, every control output known in each cycle
+     - 16 in reset, 400 after
+     - 10 s
+   * - ``gate_enc_single_cb``
+     - X
+     - passes, 3 completions and 3,168 written bytes equal to the C model,
+       the codeword equal to the reference encoder, DECODE_CYCLES 1,325
+     - 1,859
+     - 25 s
+   * - ``gate_ldpc_single_cb``
+     - X
+     - passes, 5 completions and 2,298 written bytes equal to the C model
+     - 23,030
+     - 4 min
+   * - ``gate_turbo_k40_k6144``
+     - X
+     - passes, 7 completions and 2,324 written bytes equal to the C model
+     - 28,573
+     - 4.5 min
+   * - ``gate_enc_single_cb_2state``
+     - random, seed 1
+     - passes, 3 completions and 3,168 written bytes equal to the C model,
+       the codeword equal to the reference encoder
+     - 1,859
+     - 10.5 min
+
+``gate_ldpc_single_cb_2state`` and ``gate_turbo_k40_k6144_2state`` were not
+run on this netlist, because they took 81 and 107 minutes on the release and
+did not fit the time left for these runs. Their last results are those of the
+release below. ``make gate`` as a whole was therefore not run, only its runs
+one by one.
+
+Results of the release
+~~~~~~~~~~~~~~~~~~~~~~
 
 Every run took the netlist of ``make synth`` of commit ``09bef62``
 (SHA-256 ``a9eb5f32332e...``, the same file as on ``fef0fa6``) and ran as
