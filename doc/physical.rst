@@ -1249,10 +1249,11 @@ seed 1 on the same commit gave every completion at the same cycle as the
 gate-level run of the same job (197, 235 and 1,643 for the encoder test, 190,
 210, 11,122, 16,009 and 22,828 for the LDPC test, and 392, 573, 722, 2,514,
 15,466, 23,580 and 28,367 for the turbo test) and ended at the same cycle. The
-cycles of the LDPC and turbo tests moved from those of the release, because
-the queue now orders job starts and completions. Run time is wall time,
+cycles of the LDPC and turbo tests differ from those of the release, whose
+queue did not yet order job starts and completions. We did not trace the
+difference. Run time is wall time,
 simulator build included, with up to three runs at a time on the shared
-machine. The two-state run built in about 8 minutes.
+machine.
 
 .. list-table::
    :header-rows: 1
