@@ -806,7 +806,7 @@ and types, and the encoder is new. No other unit's own RTL changed.
 laid out all eight units in 41 minutes, and every unit met every rule. The
 rows of ``abj_regs``, ``abj_queue``, ``abj_dispatch``, ``abj_turbo_core``,
 ``abj_ldpc_core`` and ``abj_cb_ctrl`` equal those of Layout results, figure for
-figure, so the package change did not reach their netlists. After the queue
+figure, so the package change left their layouts as they were. After the queue
 was connected (commit ``86437ec``, RTL of the merge ``52bf869``), ``make pnr
 BLOCK=abj_queue JOBS=4`` laid out the queue again in 4 minutes, its synthesis
 included. The encoder and the DMA did not change in that merge. The columns
@@ -858,7 +858,9 @@ are those of Layout results.
 
 Each unit met every rule in its first run. ``make pnr BLOCK=abj_ldpc_enc`` and
 ``make pnr BLOCK=abj_dma`` had given the same rows on ``f5f5497`` and
-``510beb0``, which hold the same RTL and settings, in 3 and 4 minutes. The
+``510beb0``, which hold the same RTL and settings, in 3 and 4 minutes (the
+encoder with ``PNR_KEEP_NETLIST=1`` on a netlist synthesized with ``JOBS=3``
+just before). The
 load average of the machine was 20 to 35 on eight cores.
 
 * In ``abj_ldpc_enc`` the hold repair after global routing left 20.6 ps at WC
