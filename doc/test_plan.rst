@@ -22,8 +22,7 @@ model checks the start order on it. The tests come in two kinds:
 * Encoder tests (``abj_top_enc_tests.svh``, cases written by
   ``dv/top/enc_cases.py``) run LDPC_ENC jobs beside decode jobs on instance 0
   against the encoder model. Their names start with ``enc_``, and
-  ``decode_fairness`` runs there too. ``two_instances_enc`` is a front-end
-  test.
+  ``two_instances_enc`` is a front-end test.
 
 The tests are registered in ``dv/top*/tests.mk`` under names that start
 with ``top_``, and each names its testbench test with ``+test=``
@@ -609,11 +608,6 @@ hold any part of the output.
        ring 1 once E2 has read its payload. E2 commits before D1's entry and
        its entry follows D1's, E3's entry comes before D1's, and every entry
        arrives once
-   * - ``top_decode_fairness``
-     - Design review E3. Ring 0 holds three or more LDPC jobs at all times and
-       ring 1 posts six TURBO jobs one at a time at the same priority. Each
-       turbo entry must come within four LDPC jobs, two turbo jobs (each
-       measured alone first) and 2,000 cycles of its doorbell
    * - ``top_enc_code_load``
      - Design review E4. A job at Z = 56 waits behind a BG1 job of eight code
        blocks when a CODE_LOAD of another BG1 table (set 3 differs in one

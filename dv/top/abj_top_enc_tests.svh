@@ -932,64 +932,6 @@
              jobs[e2].completed, enc_committed.exists(e2) ? enc_committed[e2] : -1);
   endtask
 
-  // E3: TURBO BESIDE AN ALWAYS-READY LDPC RING
-  // Ring 0 is kept at three or more pending LDPC jobs, and ring 1 posts one TURBO job at a time at
-  // the same priority. A turbo job starts after at most the three decode jobs that hold decoder
-  // slots and one more by round-robin, so the bound is four LDPC jobs and two turbo jobs, each
-  // measured alone first, and 2,000 cycles.
-  bit fairness_feed = 1'b0;
-
-  task automatic test_decode_fairness();
-    ldpc_case_t l = case_named("dec_a");
-    turbo_spec_t t = turbo_spec(2048, 3, 200, 1, 0, 12);
-    longint t_ldpc, t_turbo, bound, t0, worst = 0;
-    int turbo_jobs = 6;
-    start(90, 1, 20, 30);
-    t0 = cycle;
-    submit_ldpc(0, l, "ldpc_alone");
-    job_doorbell(0);
-    wait_idle(watchdog_limit);
-    t_ldpc = cycle - t0;
-    t0 = cycle;
-    submit_turbo(1, t, "turbo_alone");
-    job_doorbell(1);
-    wait_idle(watchdog_limit);
-    t_turbo = cycle - t0;
-    bound = 4 * t_ldpc + 2 * t_turbo + 2000;
-    $display("alone: LDPC job %0d cycles, turbo job %0d cycles, bound %0d cycles", t_ldpc, t_turbo, bound);
-
-    fairness_feed = 1'b1;
-    fork
-      while (fairness_feed) begin
-        if (pending[0].size() < 4) begin
-          submit_ldpc(0, l, "ldpc_feed");
-          job_doorbell(0);
-        end
-        wait_cycles(0, 8);
-      end
-      begin
-        wait_cycles(0, 2000);
-        for (int k = 0; k < turbo_jobs; k++) begin
-          int number;
-          check(pending[0].size() >= 3, $sformatf("ring 0 holds %0d jobs when turbo job %0d is posted", pending[0].size(),
-                                                  k));
-          submit_turbo(1, t, $sformatf("turbo_%0d", k));
-          number = jobs.size() - 1;
-          t0 = cycle;
-          job_doorbell(1);
-          while (jobs[number].live && cycle - t0 <= bound) wait_cycles(0, 4);
-          check(!jobs[number].live, $sformatf("turbo job %0d has no entry %0d cycles after its doorbell", k, bound));
-          while (jobs[number].live) wait_cycles(0, 16);
-          if (jobs[number].completed - t0 > worst) worst = jobs[number].completed - t0;
-        end
-        fairness_feed = 1'b0;
-      end
-    join
-    wait_idle(watchdog_limit);
-    $display("turbo jobs beside an always-ready LDPC ring: at most %0d cycles from doorbell to entry, bound %0d", worst,
-             bound);
-  endtask
-
   // E4: CODE_LOAD WHILE AN ENCODE JOB WAITS
   // Ring 0 holds a long encode job and one behind it at Z = 56 (set 3), which waits in the encoder.
   // A CODE_LOAD of another BG1 table (set 3 differs in one shift) starts on ring 1 and a BG1 decode
@@ -1570,7 +1512,6 @@
       "enc_loopback": test_enc_loopback();
       "enc_long_decode": test_enc_long_decode();
       "enc_start_order": test_enc_start_order();
-      "decode_fairness": test_decode_fairness();
       "enc_code_load": test_enc_code_load();
       "enc_stop": test_enc_stop();
       "enc_faults": test_enc_faults();

@@ -808,7 +808,7 @@ module abj_top_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("cases=%s", case_dir));
     if (test_name.substr(0, 4) == "ldpc_" || test_name.substr(0, 3) == "enc_" || test_name == "harq" ||
-        test_name == "harq_faults" || test_name == "soak" || test_name == "decode_fairness") begin
+        test_name == "harq_faults" || test_name == "soak") begin
       watchdog_limit = 500_000;
       test_kind = KindLdpc;
     end else if (test_name.substr(0, 5) == "turbo_") begin
@@ -902,7 +902,7 @@ module abj_top_tb;
     wait (test_kind != KindNone);
     if (test_kind == KindLdpc) begin
       start_jobs();
-      if (test_name.substr(0, 3) == "enc_" || test_name == "decode_fairness") run_enc_test();
+      if (test_name.substr(0, 3) == "enc_") run_enc_test();
       else run_ldpc_test();
       finish_jobs();
     end

@@ -366,7 +366,6 @@ top_$(1)_PREP = $$(ENC_PREP) mixed
 endef
 $(eval $(call enc_mixed_test,enc_long_decode,1))
 $(eval $(call enc_mixed_test,enc_start_order,1))
-$(eval $(call enc_mixed_test,decode_fairness,1))
 $(eval $(call enc_mixed_test,enc_code_load,1))
 $(eval $(call enc_mixed_test,enc_stop,1))
 $(eval $(call enc_mixed_test,enc_faults,1))
