@@ -649,7 +649,7 @@ hold any part of the output.
      - BG1, Z = 384, E = 25,344, 100 cycles of memory latency and decode jobs
        kept on ring 1. The cycles per code block are taken from DECODE_CYCLES
        of an eight-block and a two-block job, and from the codeword write of
-       the last byte of blocks 1 to 7 of the eight-block job. Both must be at
+       the last byte of blocks 1 to 6 of the eight-block job. Both must be at
        most the specification's 842
 
 Soak test

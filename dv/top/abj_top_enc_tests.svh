@@ -198,6 +198,7 @@
     ldpc_case_t ldpc;
     longint     in_addr;
     bit         either;  // the codeword may come from the current or the next registered table
+    bit         after_load;  // the job runs after the other table's CODE_LOAD, so its reference is that table's
     string      label;
   } enc_request_t;
 
@@ -214,13 +215,14 @@
     number = enc_last;
   endtask
 
-  task automatic submit_enc(int ring, enc_case_t s, string label = "", bit either = 1'b0);
+  task automatic submit_enc(int ring, enc_case_t s, string label = "", bit either = 1'b0, bit after_load = 1'b0);
     enc_request_t request;
     int number;
     request.kind = EncPlace;
     request.ring = ring;
     request.enc = s;
     request.either = either;
+    request.after_load = after_load;
     request.label = label;
     enc_submit(request, number);
   endtask
@@ -241,7 +243,8 @@
     forever begin
       wait (enc_issued > enc_served);
       request = enc_requests.pop_front();
-      if (request.kind == EncPlace) place_enc(request.ring, request.enc, request.label, request.either);
+      if (request.kind == EncPlace)
+        place_enc(request.ring, request.enc, request.label, request.either, request.after_load);
       else place_decode_from(request.ring, request.ldpc, request.in_addr, request.label);
       enc_last = jobs.size() - 1;
       enc_served++;
@@ -268,7 +271,7 @@
     if (differ == 0) enc_reference++;
   endfunction
 
-  task automatic place_enc(int ring, enc_case_t s, string label, bit either);
+  task automatic place_enc(int ring, enc_case_t s, string label, bit either, bit after_load);
     job_t j;
     logic [511:0] desc;
     logic [255:0] entry;
@@ -303,6 +306,7 @@
 
     // Expected codeword, and the generator's codeword beside it
     reference = alloc(out_bytes + 1);
+    if (after_load) s.cw_file = {s.label, "_alt.cw"};
     if (out_bytes > 0 && longint'(abj_mem_load({case_dir, "/", s.cw_file}, reference)) != out_bytes)
       $fatal(1, "FAIL %s: %s does not hold the %0d codeword bytes of %s", test_name, s.cw_file, out_bytes, label);
     check(status != StOk || longint'(codeword.size()) == out_bytes,
@@ -980,7 +984,7 @@
     $display("the waiting job used the %s table", old_table ? "old" : (new_table ? "new" : "no"));
 
     // After the load the model has the new table, and the reference of the new table must agree
-    submit_enc(0, enc_named("table_wait"), "table_after_load");
+    submit_enc(0, enc_named("table_wait"), "table_after_load", 1'b0, 1'b1);
     after = jobs.size() - 1;
     job_doorbell(0);
     wait_idle(watchdog_limit);
@@ -1202,8 +1206,9 @@
   // THROUGHPUT
   // BG1, Z = 384, E = 25,344 per block, 100 cycles of memory latency, with decode jobs kept on
   // ring 1. The steady-state figure is taken twice: from DECODE_CYCLES of an eight-block and a
-  // two-block job, and from the codeword write of the last byte of each block of the eight-block
-  // job, over blocks 1 to 7.
+  // two-block job, and from the codeword write of the last byte of blocks 1 to 6 of the
+  // eight-block job. Block 7 is left out of the second, because the rest of a job is written as
+  // soon as it is buffered while earlier bytes wait for a full request.
   bit throughput_feed = 1'b0;
 
   task automatic test_enc_throughput();
@@ -1251,11 +1256,11 @@
     foreach (enc_mark_cycle[r])
       check(enc_mark_cycle[r] >= 0, $sformatf("no codeword write seen for the last byte of block %0d", r));
     per_block_jobs = real'(enc_cycles[eight_job] - enc_cycles[two_job]) / 6.0;
-    per_block_bus = real'(enc_mark_cycle[7] - enc_mark_cycle[1]) / 6.0;
+    per_block_bus = real'(enc_mark_cycle[6] - enc_mark_cycle[1]) / 5.0;
     $display("throughput: DECODE_CYCLES %0d for 8 blocks and %0d for 2, %.1f cycles per block", enc_cycles[eight_job],
              enc_cycles[two_job], per_block_jobs);
-    $display("throughput: last codeword byte of blocks 1 and 7 written at cycles %0d and %0d, %.1f cycles per block",
-             enc_mark_cycle[1], enc_mark_cycle[7], per_block_bus);
+    $display("throughput: last codeword byte of blocks 1 and 6 written at cycles %0d and %0d, %.1f cycles per block",
+             enc_mark_cycle[1], enc_mark_cycle[6], per_block_bus);
     $display("throughput: specification %0d cycles per block at BG1 Z = 384 rate 1/3 with decode jobs running",
              EncBlockTarget);
     check(per_block_jobs <= real'(EncBlockTarget), $sformatf("%.1f cycles per block from the job counts, above %0d",
@@ -1392,6 +1397,11 @@
         fe_addr[1].delete();
         fe_byte[1].delete();
         fe_setup(1, 2);
+
+        // The reset cleared the model's decode counts, which the end of the test compares with
+        // the output writes since the start, so instance 1 decodes again.
+        post(1, 1, d_ldpc_good(1'b0, new_tag(1), 0));
+        post(1, 2, d_turbo(new_tag(1), 40, 2, 1));
         fe_traffic(1, 6);
         wait_done(1, 400_000);
       end
