@@ -1020,7 +1020,9 @@ Limits
 * A kill in the one-cycle load state and in the wait for the rate matcher is
   rare in ``ldpc_enc_kill_sweep``, so it runs six seeds. In one Verilator run
   of seeds 1 to 8, ``c_kill_load`` was hit in seeds 4 (once) and 5 (twice),
-  and ``c_kill_rm_wait`` in seeds 1, 4, 7 and 8. Seeds 2 and 3 fail as a
-  listed known issue and leave no data.
+  and ``c_kill_rm_wait`` in seeds 1, 4, 7 and 8. Seeds 2 and 3 left no data
+  in that run, because they failed on an edge row that the edge-list reader
+  wrote after a kill. That fault is fixed, and all six seeds pass under both
+  simulators.
 * The SNR of a loopback case is raised until the LDPC model decodes the
   reference codeword, so the test says nothing about decoding margins.

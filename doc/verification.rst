@@ -499,8 +499,9 @@ from the Verilator runs of their own tests: ``formal_sva_jobs``,
 ``make test SIMS=verilator``. The functions of ``scripts/coverage.py`` merged
 their data files with the exclusions of ``dv/coverage_exclusions.list``, kept to
 the files below, with seeds 1 to 4 of ``ldpc_enc_kill_sweep``. Runs that
-failed left no data: seeds 2 and 3 of ``ldpc_enc_kill_sweep`` (a listed
-known issue), ``top_enc_limited_ncb``,
+failed left no data: seeds 2 and 3 of ``ldpc_enc_kill_sweep`` (an edge row
+written after a kill, fixed since), ``top_enc_limited_ncb`` (a rate-matcher
+assertion that refused a filler starting at Ncb, fixed since),
 ``top_enc_code_load`` and seed 2 of ``top_enc_two_instances``.
 ``abj_queue.sv`` and ``abj_top.sv`` hold no line or branch that Verilator
 counts.

@@ -1,11 +1,12 @@
 # Abidjan-FEC
 
 Abidjan-FEC is an uplink channel-decoder engine for 5G NR LDPC and LTE turbo
-codes, written in SystemVerilog. Software talks to an instance through
-descriptors in four submission rings and one completion ring in host memory,
-and through a small AXI4-Lite register file. The engine reads LLRs and writes
-decoded bytes, per-code-block results and completions over a 256-bit AXI4
-manager port. Everything runs on one clock, 400 MHz in the ASAP7 reference
+codes, with a downlink 5G NR LDPC encoder beside the decoders, written in
+SystemVerilog. Software talks to an instance through descriptors in four
+submission rings and one completion ring in host memory, and through a small
+AXI4-Lite register file. The engine reads LLRs or payload bytes and writes
+decoded bytes, rate-matched codeword bits, per-code-block results and
+completions over a 256-bit AXI4 manager port. Everything runs on one clock, 400 MHz in the ASAP7 reference
 flow.
 
 ```
@@ -13,12 +14,18 @@ flow.
       |                                                         ^
 +-----v------+   +------------------------------+        +------+------+
 | abj_regs   |-->| abj_queue                    |<------>| abj_dma     |
-+------------+   |  fetch, checks, arbitration  |        | ten clients |
++------------+   |  fetch, checks, arbitration  |        | 12 clients  |
                  |  job slots, code load        |        +------+------+
                  |  completion ring, irq        |               ^
-                 +--------------+---------------+               |
-                                | jobs                          |
-                 +--------------v---------------+               |
+                 +------+----------------+------+               |
+                        | decode jobs    | encode jobs          |
+                        |        +-------v--------------+       |
+                        |        | abj_ldpc_enc         |       |
+                        |        |  intake, CRC, table  |<----->+
+                        |        |  parity, rate match  |       |
+                        |        |  store (128 x 384)   |       |
+                        |        +----------------------+       |
+                 +------v-----------------------+               |
                  | abj_dispatch                 |               |
                  +-------+---------------+------+               |
                          |               |                      |
@@ -43,7 +50,8 @@ The specification of everything seen at the ports and in memory is
 
 Every feature of the specification runs at the top level: LDPC transport
 blocks (both base graphs, every class of lifting size) with HARQ combining,
-LTE turbo code blocks (all 188 sizes), CODE_LOAD, and the rings, interrupts,
+LTE turbo code blocks (all 188 sizes), LDPC_ENC transport blocks encoded and
+rate matched beside the decoders, CODE_LOAD, and the rings, interrupts,
 errors, abort, timeout and quiesce of the front end. No descriptor that
 passes its checks completes with UNSUPPORTED. One top-level testbench
 (`dv/top`, with the memory model, bus model, testbench tasks and model
@@ -55,7 +63,12 @@ models.
 | AXI4-Lite registers, reset values, access types, LOADER_WAIT | `top_reg_reset`, `top_ldpc_loader` |
 | Four submission rings, prefetch, priority then round-robin, 16-bit index wrap | `top_ring_*`, `top_arbitration`, `top_random`, `top_index_wrap` |
 | Descriptor checks, order-table checks (split rows included), K' against L_CB with several code blocks, CODE_LOAD header check, NO_CODE_TABLE | `top_ring_basic`, `top_desc_fields`, `top_desc_kprime_lcb` |
-| Completion ring, coalesced interrupt, performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_cpl_counts`, `top_cpl_decerr` |
+| Completion ring, coalesced interrupt (no drop when CPL_CONS and an entry's B response meet), performance words, completion-write errors | `top_ring_wrap_full`, `top_irq`, `top_irq_ack_race`, `top_cpl_counts`, `top_cpl_decerr` |
+| Two job engines: slots held per side, completions in ring order and across rings in the order they became ready, CODE_LOAD beside pending jobs, rings that are always ready | `top_order_*`, `top_enc_start_order`, `top_enc_long_decode`, `top_enc_code_load`, `make formal` (`abj_jobs_order`), `formal_sva_jobs` |
+| Descriptor checks of LDPC_ENC against the model on random descriptors | `desc_check_random`, `top_enc_desc` |
+| LDPC encoding end to end against the C model: CRC24A and CRC16, segmentation with CRC24B, filler, both base graphs, every lifting-size class, every rv and Qm, limited Ncb, E not a multiple of 8, the E change, E = 0 blocks | `top_enc_basic_*`, `top_enc_limited_ncb`, `ldpc_enc_*`, `enc_core_*` |
+| Encode, AWGN on fixed seeds, decode: payload and both CRCs | `top_enc_loopback` |
+| Encoder aborts, timeouts, SLVERR and DECERR on both clients, reset in mid-encode, backpressure, two instances | `top_enc_stop`, `top_enc_faults`, `top_enc_reset_mid`, `top_enc_backpressure`, `top_enc_two_instances`, `ldpc_enc_kill`, `ldpc_enc_axi_error` |
 | Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job, the job behind a job stopped near the start of a code block, aborts swept over rings of small-Z LDPC and HARQ jobs | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_ldpc_stop_next*`, `top_ldpc_abort_small_z`, `top_turbo_faults`, `top_drain_timeout` |
 | Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
 | Long mixed traffic on four rings: LDPC, HARQ chains, turbo, code loads and failing descriptors with aborts, timeouts, changing memory timing and interrupt-driven acknowledges, every OK job bit-exact against the models | `top_soak` |
@@ -83,6 +96,7 @@ a list of names in quotes.
 | Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320 with and without HARQ combining, for Z = 352 and 384 jobs mixed, and at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
+| LDPC encoder, BG1, Z = 384, rate 1/3, 100 cycles of latency, decode jobs beside it (842 cycles per code block or less) | 763 cycles per code block | `top_enc_throughput` |
 | SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit 09bef62) | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from full sweeps of the LDPC and turbo scripts that `make accuracy` ran before commit 5019a28 merged them into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
 | 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +6.4 ps on commit 09bef62, and every unit met setup and hold at WC and BC after routing on commit fae9f26 | `make synth`, `make pnr-all` |
@@ -140,11 +154,10 @@ Each entry is a limit of this build. None is a data corruption or a hang.
   Qm times and the decoder waits for the loader (`top_ldpc_loader_repetition`,
   `doc/cb_ctrl.rst`, Loader wait). The specification gives a loader figure for
   E = Ncb only.
-* `irq_o` can fall for one cycle while IRQ_THRESHOLD entries stay
-  unacknowledged, when a CPL_CONS write and the B response of an entry are
-  accepted in the same cycle (`doc/interface.rst`, Interrupt). A
-  level-sensitive controller sees no change, and an edge-detecting one sees a
-  second edge.
+* Jobs other than LDPC_ENC share three job slots, which stay taken until
+  their entries are written, so descriptors that need no engine (field
+  errors) can wait for a long decode job of another ring. The specification
+  leaves the order across rings free (`doc/interface.rst`, Job start).
 
 The tests listed in `dv/known_issues.list` run in every CI pass and are
 reported apart, and so are the formal tasks in `formal/known_issues.list`.
@@ -177,6 +190,7 @@ model checks). Which tool carries out each step, with its version, is in
 | `doc/test_plan.rst` | top-level tests and cover points |
 | `doc/verification.rst` | how lint, tests, elaboration, mutants and coverage run, the release runs and the CI time |
 | `doc/ldpc.rst`, `doc/dma.rst`, `doc/rate_rec.rst`, `doc/cb_ctrl.rst`, `doc/harq.rst` | LDPC path unit notes |
+| `doc/ldpc_enc.rst`, `doc/ldpc_enc_core.rst` | LDPC encoder notes |
 | `doc/turbo.rst`, `doc/turbo_siso.rst`, `doc/turbo_il.rst` | turbo unit notes |
 | `doc/physical.rst` | memory macros, synthesis, layout and gate-level figures |
 | `doc/formal.rst` | formal proofs |
