@@ -149,10 +149,9 @@ Encoder
 -------
 
 A further review worked cases through the plan for the LDPC encoder, which
-adds a second job engine beside the decoder. The rows below are the cases
-that concern job start and completion order. Tests marked "needs the encoder"
-can run only once the encoder is in the build, because this build starts no
-LDPC_ENC job into an engine.
+adds a second job engine beside the decoder. Its rows cover job start and
+completion order, the encoder's budgets, its reference for limited Ncb and a
+reset in mid-encode.
 
 .. list-table::
    :header-rows: 1
@@ -176,9 +175,9 @@ LDPC_ENC job into an engine.
      - ``abj_jobs_order`` (``held_rule_c``, ``slot_rule_c``,
        ``side_slots_c``, covers ``held_start_k`` and ``encode_side_k``) and
        ``formal_sva_jobs``. At the top level ``top_order_desc_error`` holds
-       a ring behind a TURBO job while other rings complete. Mixed decode and
-       encode jobs on one ring beside encode-only traffic on another needs
-       the encoder.
+       a ring behind a TURBO job while other rings complete.
+       ``top_enc_long_decode`` runs decode and encode jobs on one ring beside
+       encode-only traffic on another.
    * - E2
      - D1 (ring 0, decode), E2 (ring 0, encode) and E3 (ring 1, encode) start
        in that order and commit E2, E3, D1. Start order within a ring, commit
@@ -191,8 +190,8 @@ LDPC_ENC job into an engine.
        ``free_in_ready_order_c``, cover ``e2_order_k`` with the entries E3,
        D1, E2) and its concurrent form ``formal_sva_jobs``. At the top level
        the same rule with decode jobs in ``top_order_desc_error`` and
-       ``top_order_abort``. The three jobs at the top level need the
-       encoder.
+       ``top_order_abort``, and the three jobs themselves in
+       ``top_enc_start_order``.
    * - E3
      - LDPC on ring 0 and TURBO on ring 1 at equal priority, with ring 0
        always ready. If room in the engine meant a decoder drained of LDPC,
@@ -215,8 +214,38 @@ LDPC_ENC job into an engine.
        software keeps the old table until those jobs complete.
      - ``top_order_code_load`` (a CODE_LOAD passes pending decode jobs),
        ``abj_jobs_order`` (``table_after_load_c``, cover ``load_passes_k``).
-       A CODE_LOAD while an encode job waits, with the waiting job's output
-       against both tables, needs the encoder.
+       ``top_enc_code_load`` starts a CODE_LOAD while an encode job waits and
+       checks the waiting job's output against both tables.
+   * - E5
+     - The budget row for the decoder memories disagreed with the memory table
+       of the first plan, and 845 cycles for 8,424 payload bits is below
+       4 Gbit/s at 400 MHz.
+     - minor
+     - The budget takes the built figure of the decoder memories, and the
+       target is 842 cycles per code block.
+     - ``make synth`` counts 1,046,528 macro bits with the encoder, which has
+       a 32-beat output buffer that the plan left out. ``top_enc_throughput``
+       measures 763 cycles per code block.
+   * - E6
+     - py3gpp's LDPC rate matching fixes Ncb = N, so the limited-buffer cases
+       would have no independent expected bits.
+     - minor
+     - A bit selection written in the test code from 38.212 section 5.4.2.1,
+       checked against py3gpp where Ncb = N.
+     - ``enc_check`` in the model checks, and ``top_enc_limited_ncb``,
+       ``enc_core_ncb`` and ``ldpc_enc_rate_match`` against the model and
+       that bit selection.
+   * - E7
+     - A reset clears every control state, so a decode job of another ring
+       loses its completion and can leave its HARQ write buffer partly
+       written. Every other job's results cannot stay intact after a reset.
+     - minor
+     - After a reset the outputs of completed jobs are unchanged, no HARQ read
+       buffer is written and the rings are idle. Abort and AXI errors keep the
+       stronger check.
+     - ``top_enc_reset_mid`` (reset in mid-encode while a combining
+       retransmission on another ring reads its HARQ buffer), and
+       ``top_enc_stop`` and ``top_enc_faults`` for the stronger check.
 
 Loader row organization
 =======================

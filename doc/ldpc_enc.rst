@@ -196,9 +196,12 @@ we have not measured it against one.
 Area
 ----
 
-The engine has not been synthesized yet. The store and the beat buffer are
-its only memories, six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``.
-By count of the declared registers, the largest flop groups are:
+In ``make area-units`` of the whole top on ``86437ec`` the encoder takes
+6,535 um², 6.9 % of the standard cells, and its rotator synthesized alone
+takes 776 um² (``make area``). The store and the beat buffer are its only
+memories, six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``
+(57,984 bits). By count of the declared registers, the largest flop groups
+are:
 
 * the two job records with their per-job results (about 800 flops),
 * the intake row register (384 flops), gearbox (128 flops) and the two CRC
@@ -256,8 +259,10 @@ Limits
 ------
 
 * The edge list is read again for every job, also when the next job has the
-  same base graph and set.
+  same base graph and set. This takes about 450 cycles at BG1 before the
+  first block of a job.
 * The two CRC units keep three remainders each, although each one uses one
   polynomial per job.
-* In the top level the encoder's start port is held idle until the queue
-  drives it.
+* At small Z the intake asks for a block's payload only once that block's
+  systematic bank is free, so each block can wait about one memory latency.
+  The specification gives no figure there, and it was not measured.

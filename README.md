@@ -96,12 +96,13 @@ a list of names in quotes.
 | Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320 with and without HARQ combining, for Z = 352 and 384 jobs mixed, and at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
-| LDPC encoder, BG1, Z = 384, rate 1/3, 100 cycles of latency, decode jobs beside it (842 cycles per code block or less) | 763 cycles per code block | `top_enc_throughput` |
-| SRAM per instance (under 1 Mbit) | 988,544 bits in 128 macros, shared by both decoders (on commit 09bef62) | `make synth` |
+| LDPC encoder rotator, reported beside the shifter target and not part of it | 776 um² (on commit f5f5497), against 935 um² for the plain 128-lane rotator | `make area` |
+| LDPC encoder, BG1, Z = 384, rate 1/3, 100 cycles of latency, several blocks per job, decode jobs beside it (842 cycles per code block or less) | 763 cycles per code block at the top level, 762 in the unit testbench | `top_enc_throughput`, `ldpc_enc_perf` |
+| SRAM per instance (under 1 Mbit) | 1,046,528 bits in 140 macros: 988,544 shared by both decoders and 57,984 in the encoder's store and beat buffer (on commit 86437ec) | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from full sweeps of the LDPC and turbo scripts that `make accuracy` ran before commit 5019a28 merged them into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +6.4 ps on commit 09bef62, and every unit met setup and hold at WC and BC after routing on commit fae9f26 | `make synth`, `make pnr-all` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all seven units in one run on commit fae9f26, with no pin past its slew, capacitance or fanout limit at WC or BC, `abj_ldpc_core` with its 124 macros included (hold at BC +1.5 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps in `make pnr BLOCK=abj_ldpc_core` on commit b74d864) | `make pnr-all` |
-| Synthesized top in the simulator: one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | both jobs and the reset check pass from unknown flops, and both jobs from a random two-state start, on the netlist of commit 09bef62, every completion at the cycle of the RTL run | `make gate` |
+| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +32.0 ps with the encoder on commit 86437ec (+6.4 ps on the release), and every unit met setup and hold at WC and BC after routing (`doc/physical.rst`, Layout results and Encoder and changed units) | `make synth`, `make pnr-all`, `make pnr` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all eight units, the encoder with its 12 macros included, in one run on commit 2d49c74, and the queue again on 86437ec once it drove the encoder, with no pin past its slew, capacitance or fanout limit at WC or BC, `abj_ldpc_core` with its 124 macros included (hold at BC +1.5 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps in `make pnr BLOCK=abj_ldpc_core` on commit b74d864) | `make pnr-all`, `make pnr` |
+| Synthesized top in the simulator: one encode, one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | on the netlist of commit 86437ec the reset check and the three jobs pass from unknown flops and the encode job from a random two-state start, every completion at the cycle of the RTL run. The LDPC and turbo jobs from a two-state start last passed on the release netlist (81 and 107 minutes) and were not rerun | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.6 % of branches (1,989 of 2,018), 191 of 191 cover points hit, on commit 09bef62 in `.ci/run` | `make coverage` |
 
 The clock is signed off by the layout estimate of `make synth` for the whole
@@ -147,9 +148,15 @@ Each entry is a limit of this build. None is a data corruption or a hang.
 * Some flops turn X after being known in the gate-level runs. Each is read
   only under a known qualifier, which `dv/common/abj_xcheck.sv` checks in the
   simulator only (`doc/physical.rst`, Flops that turn X after being known).
-* The equivalence checks of five units let any value stand for an x of the
-  reference, so for those bits they prove less (`tools/README.rst`,
-  Equivalence notes).
+* The equivalence checks of six units, the encoder among them, let any value
+  stand for an x of the reference, so for those bits they prove less
+  (`tools/README.rst`, Equivalence notes).
+* The encoder reads the edge list of its job from the code table for every
+  job, about 450 cycles at BG1, and its throughput at small Z is neither
+  specified nor measured (`doc/ldpc_enc.rst`, Limits).
+* SRAM is 2,048 bits under the specification's limit of 1,048,576 bits,
+  because the encoder's 32-beat output buffer takes six more macros than
+  the plan counted (`doc/physical.rst`, Memories).
 * Past two laps of the circular buffer (E above 2·(Ncb − F)) every LLR beat is read
   Qm times and the decoder waits for the loader (`top_ldpc_loader_repetition`,
   `doc/cb_ctrl.rst`, Loader wait). The specification gives a loader figure for
