@@ -856,6 +856,14 @@ are those of Layout results.
      - 0
      - equivalent
 
+The edge-list reader of the encoder changed after these runs (commit
+``b1a2ab4``, no edge row written after a stop). ``make pnr
+BLOCK=abj_ldpc_enc JOBS=3`` on ``ad66106``, which holds that RTL, gave
+60,103 cells and 12 macros, 9,966 um² at 46 %, setup 273.1 ps and 648.5 ps,
+hold 29.3 ps and 4.0 ps (WC, BC), 0 DRC, 0 unrouted nets, no pin past a slew,
+capacitance or fanout limit (worst slew slack 75.7 ps at WC), and the routed
+netlist equivalent to the RTL.
+
 Each unit met every rule in its first run. ``make pnr BLOCK=abj_ldpc_enc`` and
 ``make pnr BLOCK=abj_dma`` had given the same rows on ``f5f5497`` and
 ``510beb0``, which hold the same RTL and settings, in 3 and 4 minutes (the

@@ -101,7 +101,7 @@ a list of names in quotes.
 | SRAM per instance (under 1 Mbit) | 1,046,528 bits in 140 macros: 988,544 shared by both decoders and 57,984 in the encoder's store and beat buffer (on commit 86437ec) | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from full sweeps of the LDPC and turbo scripts that `make accuracy` ran before commit 5019a28 merged them into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
 | 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +32.0 ps with the encoder on commit 86437ec (+6.4 ps on the release), and every unit met setup and hold at WC and BC after routing (`doc/physical.rst`, Layout results and Encoder and changed units) | `make synth`, `make pnr-all`, `make pnr` |
-| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all eight units, the encoder with its 12 macros included, in one run on commit 2d49c74, and the queue again on 86437ec once it drove the encoder, with no pin past its slew, capacitance or fanout limit at WC or BC, `abj_ldpc_core` with its 124 macros included (hold at BC +1.5 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps in `make pnr BLOCK=abj_ldpc_core` on commit b74d864) | `make pnr-all`, `make pnr` |
+| Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all eight units, the encoder with its 12 macros included, in one run on commit 2d49c74, the queue again on 86437ec once it drove the encoder, and the encoder again on ad66106 after its last RTL change, with no pin past its slew, capacitance or fanout limit at WC or BC, `abj_ldpc_core` with its 124 macros included (hold at BC +1.5 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps in `make pnr BLOCK=abj_ldpc_core` on commit b74d864) | `make pnr-all`, `make pnr` |
 | Synthesized top in the simulator: one encode, one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | on the netlist of commit 86437ec the reset check and the three jobs pass from unknown flops and the encode job from a random two-state start, every completion at the cycle of the RTL run. The LDPC and turbo jobs from a two-state start last passed on the release netlist (81 and 107 minutes) and were not rerun | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.6 % of branches (1,989 of 2,018), 191 of 191 cover points hit, on commit 09bef62 in `.ci/run` | `make coverage` |
 
