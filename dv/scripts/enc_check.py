@@ -794,6 +794,7 @@ def _load_front_end():
         getattr(lib, name).argtypes = [ctypes.c_int64] + [ctypes.c_int] * (name.endswith("write8"))
     lib.abj_model_fetch_beat.argtypes = [ctypes.c_int, ctypes.c_int64, ctypes.c_int, ctypes.c_int64]
     lib.abj_model_cpl_write.argtypes = [ctypes.c_int, ctypes.c_int64, ctypes.c_int, ctypes.c_int64]
+    lib.abj_model_job_start.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int64]
     return lib
 
 
@@ -840,6 +841,9 @@ def run_front_end(rng):
         for half in range(2):
             cycle[0] += 3
             fe.abj_model_fetch_beat(0, RING_BASE + 0x1000 * q + 64 * index + 32 * half, 0, cycle[0])
+        # The model takes a completion only for a started job, so each job starts as it is posted.
+        cycle[0] += 10
+        fe.abj_model_job_start(0, q, index, cycle[0])
         return index
 
     def encode_job(q, bg, z, kprime, num_cb, g, rv, qm, tag, base):
