@@ -29,8 +29,8 @@ with ``top_``, and each names its testbench test with ``+test=``
 (``top_reg_reset`` runs ``reg_reset``). Some tests share one testbench test
 and differ in their arguments. Every top-level HARQ test runs ``harq`` or
 ``harq_faults`` on a case folder of its own, ``top_enc_basic_0`` to
-``top_enc_basic_3`` and ``top_enc_limited_ncb`` run ``enc_directed``, the ``top_ldpc_loader_*`` tests
-run ``ldpc_loader`` on theirs, ``top_turbo_sizes_0`` to ``top_turbo_sizes_3``
+``top_enc_basic_3`` and ``top_enc_limited_ncb`` run ``enc_directed``, the
+``top_ldpc_loader_*`` tests run ``ldpc_loader`` on theirs, ``top_turbo_sizes_0`` to ``top_turbo_sizes_3``
 run one group each of ``turbo_sizes``, and ``top_ldpc_stop_next_small`` runs
 ``ldpc_stop_next`` with its own stop list. The tables below give the
 registered names.
@@ -44,12 +44,13 @@ The front-end model (``dv/model/abj_model_fe.c``) keeps a shadow of every
 register and a list of posted descriptors per ring, taken at the doorbell
 write. The LDPC model (``dv/model/abj_model_ldpc.c``) runs a descriptor of any
 opcode and makes the writes the engine makes, except the performance words.
-The encoder model (``dv/model/abj_model_enc.c``) turns an LDPC_ENC
-descriptor, its payload and the image of a code table into the codeword
-bytes and the status. The testbench follows the table registration of the
-CODE_LOAD jobs it posts and hands the model the registered image.
 The turbo model (``dv/model/abj_model_turbo.c``) does the same for TURBO
-descriptors, and the front-end model calls it for their entries.
+descriptors, and the front-end model calls it for their entries. The encoder
+model (``dv/model/abj_model_enc.c``) turns an LDPC_ENC descriptor, its
+payload and the image of a code table into the codeword bytes and the
+status. The front-end model calls it for LDPC_ENC entries, and the encoder
+tests call it at posting with the image of the table that the CODE_LOAD
+jobs they posted registered.
 
 The models run every opcode and HARQ mode of the specification. A
 descriptor that passes its checks is decoded, and UNSUPPORTED is never
@@ -786,19 +787,20 @@ Encoder cover points
 The encoder tests print ``cover enc_NAME COUNT`` lines over their encode
 jobs, OK ones for the shape bins and stopped ones for the status bins. The
 window bins are computed from k0, Ncb, K' and E of the first block of each
-E value. The last column names the tests whose cases are built to hit the
-bin, which no run has confirmed yet (see Limits).
+E value. The last column lists the tests that hit each bin in one run of
+every encoder test under the simulator on commit ``4fa9f2e``.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Bins
-     - Built into
+     - Hit by
    * - Base graph x lifting size
      - ``enc_bg1_*`` and ``enc_bg2_*`` for Z below 128, multiple of 128, 320
        or 352, and the other sizes
-     - ``top_enc_basic_*``
+     - ``top_enc_basic_*`` (every bin over the four shards),
+       ``top_enc_limited_ncb``
    * - rv and Qm
      - ``enc_rv0`` to ``enc_rv3``, ``enc_qm1`` to ``enc_qm8``
      - ``top_enc_basic_*``, ``top_enc_limited_ncb``
@@ -809,21 +811,24 @@ bin, which no run has confirmed yet (see Limits).
      - ``enc_filler_in_window`` (a filler position inside the E selected
        bits), ``enc_rv3_short_e`` (rv 3 with E below K − 2Z),
        ``enc_repetition`` (E above Ncb − F), ``enc_e_not_byte``
-     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``, ``enc_rv3_short_e`` in
+       ``top_enc_basic_0`` and ``top_enc_basic_3`` only
    * - Code blocks
      - ``enc_one_cb``, ``enc_multi_cb_switch`` (E_SWITCH between 0 and C),
        ``enc_e_zero_block``, ``enc_g_zero``
-     - ``top_enc_basic_*``, ``top_enc_desc``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``, ``enc_g_zero`` in
+       ``top_enc_basic_0`` only
    * - CRC
      - ``enc_crc16``, ``enc_crc24a``
-     - ``top_enc_basic_*``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
    * - Stopped encode job
      - ``enc_aborted``, ``enc_timeout``, ``enc_slverr``, ``enc_decerr``
      - ``top_enc_stop``, ``top_enc_faults``
    * - Address alignment
      - ``enc_in_addr_alignments`` and ``enc_out_addr_alignments``, the count
-       of distinct offsets in a beat (32 over the four basic shards together)
-     - ``top_enc_basic_*``
+       of distinct offsets in a beat
+     - all 32 offsets of IN_ADDR and of OUT_ADDR over the four
+       ``top_enc_basic_*`` shards together
 
 Port cover points
 ~~~~~~~~~~~~~~~~~
@@ -905,8 +910,7 @@ seed 1 alone miss it.
      - Each R beat and B response with that code
      - ``top_errors``, ``top_cpl_decerr``, ``top_harq_faults``,
        ``top_harq_slverr``, ``top_turbo_slverr``, ``top_turbo_faults``,
-       ``top_ldpc_faults``, and ``top_enc_faults`` for IDs 10 and 11 (not
-       yet run against the engine with the encoder)
+       ``top_ldpc_faults``, and ``top_enc_faults`` for IDs 10 and 11
    * - Queue x priority
      - Each ring at each Q_CTRL.PRIORITY
      - Descriptor fetch
