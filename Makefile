@@ -417,24 +417,30 @@ synth: FORCE
 	exit $$status
 
 # The reference rotator is built with the same libraries, constraints and options as the shifter
-# and the two turbo networks.
+# and the two turbo networks. The encoder's rotator is a third network, printed beside the ratio
+# and kept out of it.
 AREA_LIMIT := 1.5
 
 area: FORCE
 	@test -f rtl/abj_ldpc_shift.f || { echo "area: rtl/abj_ldpc_shift.f is missing" >&2; exit 1; }
 	@test -f syn/abj_ref_barrel.sv || { echo "area: syn/abj_ref_barrel.sv is missing" >&2; exit 1; }
 	@test -f syn/abj_turbo_nets.sv || { echo "area: syn/abj_turbo_nets.sv is missing" >&2; exit 1; }
+	@test -f syn/abj_enc_rotator.sv || { echo "area: syn/abj_enc_rotator.sv is missing" >&2; exit 1; }
 	@$(call syn_list,abj_ldpc_shift)
 	@printf 'rtl/abj_pkg.sv\nsyn/abj_ref_barrel.sv\n' > $(SYN_DIR)/abj_ref_barrel.f
 	@printf 'rtl/abj_pkg.sv\nrtl/abj_turbo_il_pkg.sv\nrtl/abj_turbo_net.sv\nsyn/abj_turbo_nets.sv\n' > $(SYN_DIR)/abj_turbo_nets.f
-	$(MAKE) --no-print-directory $(SYN_DIR)/abj_ldpc_shift.stat $(SYN_DIR)/abj_ref_barrel.stat $(SYN_DIR)/abj_turbo_nets.stat
+	@printf 'rtl/abj_enc_pkg.sv\nsyn/abj_enc_rotator.sv\n' > $(SYN_DIR)/abj_enc_rotator.f
+	$(MAKE) --no-print-directory $(SYN_DIR)/abj_ldpc_shift.stat $(SYN_DIR)/abj_ref_barrel.stat $(SYN_DIR)/abj_turbo_nets.stat \
+	  $(SYN_DIR)/abj_enc_rotator.stat
 	@shifter=$$($(call SYNTH_AREA,abj_ldpc_shift,$(SYN_DIR)/abj_ldpc_shift.stat)) && \
 	nets=$$($(call SYNTH_AREA,abj_turbo_nets,$(SYN_DIR)/abj_turbo_nets.stat)) && \
 	barrel=$$($(call SYNTH_AREA,abj_ref_barrel,$(SYN_DIR)/abj_ref_barrel.stat)) && \
+	encoder=$$($(call SYNTH_AREA,abj_enc_rotator,$(SYN_DIR)/abj_enc_rotator.stat)) && \
 	echo "abj_ldpc_shift $$shifter um^2, abj_turbo_nets $$nets um^2, abj_ref_barrel $$barrel um^2" && \
-	awk -v s=$$shifter -v n=$$nets -v b=$$barrel -v limit=$(AREA_LIMIT) 'BEGIN { \
-	  if (s <= 0 || n <= 0 || b <= 0) { print "area: an area is zero"; exit 1 } \
+	awk -v s=$$shifter -v n=$$nets -v b=$$barrel -v e=$$encoder -v limit=$(AREA_LIMIT) 'BEGIN { \
+	  if (s <= 0 || n <= 0 || b <= 0 || e <= 0) { print "area: an area is zero"; exit 1 } \
 	  printf "ratio %.3f (shifter and turbo networks against the plain rotator), specification limit %.1f\n", (s + n) / b, limit; \
+	  printf "abj_enc_rotator %s um^2 (the encoder rotator, not part of the ratio)\n", e; \
 	  exit ((s + n) / b > limit) }'
 
 # AREA BY UNIT
@@ -458,7 +464,8 @@ GATE_DIR      := build/gate
 GATE_CELLS    := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_TIMEOUT  := 14400
 GATE_WATCHDOG := 100000
-GATE_JOBS     := gate_ldpc_single_cb:top_ldpc_single_cb gate_turbo_k40_k6144:top_turbo_k40_k6144
+GATE_JOBS     := gate_ldpc_single_cb:top_ldpc_single_cb gate_turbo_k40_k6144:top_turbo_k40_k6144 \
+                 gate_enc_single_cb:top_enc_single_cb
 GATE_FROM     := $(GATE_JOBS) $(subst :,_2state:,$(GATE_JOBS))
 GATE_TESTS    := gate_reset $(foreach pair,$(GATE_FROM),$(firstword $(subst :, ,$(pair))))
 GATE_RUNS     := $(GATE_TESTS:%=$(TEST_DIR)/$(SIM_TAG)/%/1.result)
@@ -503,7 +510,7 @@ $(GATE_DIR)/%.f: $(GATE_DIR)/abj_top_netlist.v $(if $(GATE_XPROBE),$(GATE_DIR)/a
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	@grep -qx -- '-f rtl/abj_top.f' $($*_RTL) || { echo "gate: $($*_RTL) does not list rtl/abj_top.f"; exit 1; }
 	@{ echo $(SIM_GATE_OPTIONS); printf '%s\n' $(GATE_CELLS); ls rtl/macros/*.sv; grep '_pkg\.sv$$' rtl/abj_top.f; \
-	  echo $(GATE_DIR)/abj_top_netlist.v; \
+	  echo +define+ABJ_GATE_NETLIST; echo $(GATE_DIR)/abj_top_netlist.v; \
 	  $(if $(GATE_XPROBE),echo +define+ABJ_GATE_XPROBE; echo $(GATE_DIR)/abj_gate_xprobe.sv;) \
 	  echo dv/gate/abj_top.sv; grep -vx -e '-f rtl/abj_top.f' $(addprefix -e ,$(GATE_RTL_ONLY)) $($*_RTL); } > $@
 
@@ -517,7 +524,7 @@ gate: $(GATE_RUNS)
 # The top is over 600,000 cells, so it is laid out unit by unit from the same config and SDC, for
 # example make pnr BLOCK=abj_dma. make pnr-all lays out every unit in turn.
 BLOCK      ?= abj_top
-PNR_BLOCKS := abj_regs abj_queue abj_dispatch abj_dma abj_turbo_core abj_ldpc_core abj_cb_ctrl
+PNR_BLOCKS := abj_regs abj_queue abj_dispatch abj_dma abj_turbo_core abj_ldpc_core abj_cb_ctrl abj_ldpc_enc
 PNR_DIR     = build/pnr/$(BLOCK)
 PNR_LOGS    = $(PNR_DIR)/logs/asap7/$(BLOCK)/base
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(BLOCK)/base

@@ -149,10 +149,9 @@ Encoder
 -------
 
 A further review worked cases through the plan for the LDPC encoder, which
-adds a second job engine beside the decoder. The rows below are the cases
-that concern job start and completion order. Tests marked "needs the encoder"
-can run only once the encoder is in the build, because this build starts no
-LDPC_ENC job into an engine.
+adds a second job engine beside the decoder. Its rows cover job start and
+completion order, the encoder's budgets, its reference for limited Ncb and a
+reset in mid-encode.
 
 .. list-table::
    :header-rows: 1
@@ -176,9 +175,9 @@ LDPC_ENC job into an engine.
      - ``abj_jobs_order`` (``held_rule_c``, ``slot_rule_c``,
        ``side_slots_c``, covers ``held_start_k`` and ``encode_side_k``) and
        ``formal_sva_jobs``. At the top level ``top_order_desc_error`` holds
-       a ring behind a TURBO job while other rings complete. Mixed decode and
-       encode jobs on one ring beside encode-only traffic on another needs
-       the encoder.
+       a ring behind a TURBO job while other rings complete.
+       ``top_enc_long_decode`` runs decode and encode jobs on one ring beside
+       encode-only traffic on another.
    * - E2
      - D1 (ring 0, decode), E2 (ring 0, encode) and E3 (ring 1, encode) start
        in that order and commit E2, E3, D1. Start order within a ring, commit
@@ -191,8 +190,8 @@ LDPC_ENC job into an engine.
        ``free_in_ready_order_c``, cover ``e2_order_k`` with the entries E3,
        D1, E2) and its concurrent form ``formal_sva_jobs``. At the top level
        the same rule with decode jobs in ``top_order_desc_error`` and
-       ``top_order_abort``. The three jobs at the top level need the
-       encoder.
+       ``top_order_abort``, and the three jobs themselves in
+       ``top_enc_start_order``.
    * - E3
      - LDPC on ring 0 and TURBO on ring 1 at equal priority, with ring 0
        always ready. If room in the engine meant a decoder drained of LDPC,
@@ -215,5 +214,162 @@ LDPC_ENC job into an engine.
        software keeps the old table until those jobs complete.
      - ``top_order_code_load`` (a CODE_LOAD passes pending decode jobs),
        ``abj_jobs_order`` (``table_after_load_c``, cover ``load_passes_k``).
-       A CODE_LOAD while an encode job waits, with the waiting job's output
-       against both tables, needs the encoder.
+       ``top_enc_code_load`` starts a CODE_LOAD while an encode job waits and
+       checks the waiting job's output against both tables.
+   * - E5
+     - The budget row for the decoder memories disagreed with the memory table
+       of the first plan, and 845 cycles for 8,424 payload bits is below
+       4 Gbit/s at 400 MHz.
+     - minor
+     - The budget takes the built figure of the decoder memories, and the
+       target is 842 cycles per code block.
+     - ``make synth`` counts 1,046,528 macro bits with the encoder, which has
+       a 32-beat output buffer that the plan left out. ``top_enc_throughput``
+       measures 763 cycles per code block.
+   * - E6
+     - py3gpp's LDPC rate matching fixes Ncb = N, so the limited-buffer cases
+       would have no independent expected bits.
+     - minor
+     - A bit selection written in the test code from 38.212 section 5.4.2.1,
+       checked against py3gpp where Ncb = N.
+     - ``enc_check`` in the model checks, and ``top_enc_limited_ncb``,
+       ``enc_core_ncb`` and ``ldpc_enc_rate_match`` against the model and
+       that bit selection.
+   * - E7
+     - A reset clears every control state, so a decode job of another ring
+       loses its completion and can leave its HARQ write buffer partly
+       written. Every other job's results cannot stay intact after a reset.
+     - minor
+     - After a reset the outputs of completed jobs are unchanged, no HARQ read
+       buffer is written and the rings are idle. Abort and AXI errors keep the
+       stronger check.
+     - ``top_enc_reset_mid`` (reset in mid-encode while a combining
+       retransmission on another ring reads its HARQ buffer), and
+       ``top_enc_stop`` and ``top_enc_faults`` for the stronger check.
+
+Loader row organization
+=======================
+
+The planned row organization of the loader (``rate_rec.rst`` and
+``harq.rst``, Row organization) was given to a reviewer who had not worked on
+it, with the task of breaking it with concrete blocks. The cases were worked
+by hand and with small models of the bit selection, the landing copy and the
+HARQ read channel, not in RTL. The table keeps each fault, the fix now in the
+plan and the test that must cover it. The review's open questions are
+answered in the same sections of the notes: when a close is classified as a
+first write, when the final pass may start, how a HARQ read error and the
+HARQ read order are handled, whether the decoder can wait with combining, and
+how a position without a value combines with HARQ = 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Checked by
+   * - 1
+     - A block with E below Qm (E = 5 at Qm = 6) takes no value. The plan
+       skipped the final pass on E and filed the block under E_r above 0, so
+       the copy and the combiner read the previous block's landing rows.
+     - high
+     - The final pass runs on the number of values taken, V = floor(E/Qm)·Qm.
+       With V = 0 it writes zeros into every non-filler quarter below Ncb.
+       E = 0 with HARQ off is not decoded, and with HARQ on rate recovery does
+       not run and the combiner reads no landing row, as before.
+     - ``rate_rec_all`` with a directed block of E = 5 and Qm = 6 behind a
+       full block, and ``harq_sizes`` with such a block at HARQ = 1 and 2
+       (both to be added with the RTL).
+   * - 2
+     - BG1, Z = 384, Ncb = 25220, E = 25220, Qm = 8. V = 25216, so positions
+       25216 to 25219 (quarter 0 of row 197) receive no value, no stream
+       enters that quarter, and the plan skipped the final pass because
+       E = Ncb − F. The copy read stale values for column 67.
+     - high
+     - The final pass is skipped only when V is at least Ncb − F, and runs
+       from p_V, the position after the last value taken.
+     - ``rate_rec_all`` with this block behind a full block (to be added with
+       the RTL).
+   * - 3
+     - BG1, Z = 384, K' = 7972, E = 8192, Qm = 8, no repetition. All eight
+       streams close quarter 0 in one cycle, and stream 7 jumps over the
+       filler into quarter 0 of row 60 in the next beat. In stream order its
+       buffer waits up to 7 cycles, and the two spare FIFO entries hide two.
+     - medium
+     - A stream within three beats of a segment end is flagged, and its
+       closes go first at their ports. A jump then waits at most one cycle.
+       The lost cycles of a block without repetition are counted (at most
+       three), and the FIFO gets five entries, three of them spare.
+     - ``rate_rec_rate`` with this block (to be added with the RTL).
+   * - 4
+     - BG1, Z = 384, Ncb = 25220, HARQ 1 or 2. The last HARQ row has one
+       beat (T = 18,915). The combiner waited for a third beat that never
+       came, and a whole-row write would cover bytes T to S − 1 and the first
+       64 bytes of the next block's buffer.
+     - high
+     - Each row counts ceil((T − 96r)/32) beats, and the combine is made on
+       the row's last beat. The last write request ends at byte T − 1, with
+       its final strobes cut there, and sends exactly its beats.
+     - ``harq_sizes`` (random Ncb gives short last rows, and the bytes
+       around every write buffer are compared), ``harq_chain`` (in-place
+       jobs of several blocks), and a directed block of this size in
+       ``harq_sizes`` (to be added with the RTL).
+   * - 5
+     - BG1, Z = 384, HARQ 2, 100 cycles of latency. Read requests of 16 rows
+       leave only when 48 beats of the 112-beat reservation are free, so 64
+       to 112 beats are in flight, about 0.88 beats per cycle, and the
+       combining pass takes about 860 cycles instead of 594.
+     - medium
+     - After rate recovery a read request covers at most 4 rows (13 beats),
+       so 99 to 112 beats stay in flight. The estimate is restated as at
+       least about 730 cycles, because the 16-beat prefetch cannot cover the
+       latency after rate recovery.
+     - ``harq_rate`` (cycles from the final rows to ``cb_done_o``).
+   * - 6
+     - BG1, Z = 384, K' = 3000, Ncb = 7680, E = 7680. The plan said that
+       E = Ncb with filler stays within two laps, but the lap is 2,232
+       positions and E is 3.44 laps, so the block takes Qm reads.
+     - low
+     - The two-lap condition is E at most 2·(Ncb − F). E = Ncb with F above
+       Ncb/2 is past two laps, in the plan and in the RTL of today, and is
+       listed with the known issue of Qm reads past two laps.
+     - ``rate_rec_all`` with this block for its values (to be added with the
+       RTL). Its rate is not measured.
+   * - 7
+     - BG1, Z = 36, K' = 746, Ncb = 800, E = 700, Qm = 1, rv 1. Beat 15 takes
+       660 to 673 across quarters 0 and 1 of row 5, jumps to 720 and carries
+       720 to 737 across quarters 2 and 3. The stream must close three
+       quarters in one cycle, and the plan provided two closes and a carry
+       inside one quarter.
+     - low
+     - Every buffer closes at its own port, so a stream can close up to three
+       quarters in one cycle, and the carry rotator may cross one quarter
+       boundary like the take rotator. A carry into a buffer that closes in
+       the same cycle is written one cycle later.
+     - ``rate_rec_all`` and ``rate_rec_rate`` with this block (to be added
+       with the RTL).
+   * - 8
+     - The input FIFO was given as four entries of 577 bits (2,308), more
+       than the 2,192 registers counted for the whole input stage.
+     - low
+     - Both figures hold. Synthesis removes 41 constant bits of each entry,
+       because a stream count never exceeds its slot's run lanes, which
+       leaves 536 flops per entry and 48 more for head, pointers and lane
+       layout. The notes now say so.
+     - The flop names of ``u_rate_rec.u_input`` in the netlist of
+       ``make synth`` that ``make area-units`` splits.
+   * - 9
+     - The plan said that rate recovery and the combiner never run at the
+       same time, but the combiner prefetches rows during rate recovery.
+     - low
+     - The statement is corrected. A shared register set would have to keep
+       the prefetch path apart, and it is not planned.
+     - None (wording of the notes).
+   * - 10
+     - A double negative ("never writes no +31"), and a buffer said to hold
+       an earlier row, where after the wrap at Ncb it holds a later one.
+     - low
+     - Both sentences are corrected.
+     - None (wording of the notes).

@@ -196,9 +196,12 @@ we have not measured it against one.
 Area
 ----
 
-The engine has not been synthesized yet. The store and the beat buffer are
-its only memories, six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``.
-By count of the declared registers, the largest flop groups are:
+In ``make area-units`` of the whole top on ``86437ec`` the encoder takes
+6,535 um², 6.9 % of the standard cells, and its rotator synthesized alone
+takes 776 um² (``make area``). The store and the beat buffer are its only
+memories, six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``
+(57,984 bits). By count of the declared registers, the largest flop groups
+are:
 
 * the two job records with their per-job results (about 800 flops),
 * the intake row register (384 flops), gearbox (128 flops) and the two CRC
@@ -217,7 +220,9 @@ chosen beats. ``dv/ldpc_enc/enc_cases.py`` writes the jobs, their memory
 image and a py3gpp codeword for each job. The testbench compares the written
 codeword bytes with the C model (``abj_model_enc_job_dpi``) and fails when
 the C model and py3gpp disagree. A store monitor compares every systematic
-row and every edge row with the code blocks and the table.
+row, and every edge row written before the kill of its job, with the code
+blocks and the table. A stopped edge-list reader can still write the row it
+was filling, which no block of the stopped job reads.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +242,11 @@ row and every edge row with the code blocks and the table.
      - jobs of two to five blocks back to back
    * - ``ldpc_enc_kill``
      - every second job of ``multi`` killed at a random time
+   * - ``ldpc_enc_kill_sweep``
+     - 700 jobs of eight small blocks (BG1 at Z = 2, BG2 at Z = 4), three in
+       four killed, every fourth cycle up to 400 cycles after the start and
+       then at random up to 3,000 cycles, so that a kill meets each state of
+       the intake, the edge-list reader and the block sequencer
    * - ``ldpc_enc_axi_error``
      - SLVERR and DECERR on a payload read, a table read and a codeword write,
        each followed by a clean job
@@ -249,8 +259,10 @@ Limits
 ------
 
 * The edge list is read again for every job, also when the next job has the
-  same base graph and set.
+  same base graph and set. This takes about 450 cycles at BG1 before the
+  first block of a job.
 * The two CRC units keep three remainders each, although each one uses one
   polynomial per job.
-* In the top level the encoder's start port is held idle until the queue
-  drives it.
+* At small Z the intake asks for a block's payload only once that block's
+  systematic bank is free, so each block can wait about one memory latency.
+  The specification gives no figure there, and it was not measured.

@@ -413,6 +413,523 @@ of cells on ``a3df16b``, 127,250 um² with the RTL of ``5b86682`` and
 127,293 um² just before it. ``doc/physical.rst`` gives the area of this
 build.
 
+Row organization
+----------------
+
+This section plans a replacement of the column storage above. It is not
+built, and the sections above still describe the RTL. ``make area-units`` on
+commit ``e18de8e``, whose netlist is the one of the release (SHA-256 beginning
+``a9eb5f32332e``), gives rate recovery 24,323 um² in 34,177 registers and the
+HARQ combiner 10,053 um² in 12,722 registers, together 39.4 % of the standard
+cells. 27,024 of the rate-recovery registers are the column slots, their saves
+and the spares, because a chunk row can be written only once its whole column
+is known.
+
+In the row organization a landing row holds 128 consecutive positions of the
+circular buffer instead of one chunk of a block column. A stream then meets
+its positions in landing order and writes them a quarter row at a time, so it
+holds one row instead of a column. The chunk interleave, the lane replication
+and the filler values move into the landing copy of the decoder core, which
+gathers each column into a column register and writes its C pool rows. The
+HARQ combiner works on the same rows (``harq.rst``, Row organization).
+
+Concrete cases worked through an earlier version of this plan by a reviewer
+who had not taken part in it found ten faults. They are listed with their
+fixes in ``design_review.rst`` (Loader row organization), and the text below
+includes the fixes.
+
+Landing layout
+~~~~~~~~~~~~~~
+
+Row r holds positions 128r to 128r + 127, with position 128r + i in lane i
+(bits 6i to 6i + 5). A block uses rows 0 to ceil(Ncb/128) − 1. The largest
+block, BG1 at Z = 384 with Ncb = N, takes 198 rows, and no BG2 block takes
+more than 150, so every block fits the 256 rows. Z = 320 and 352 take at most
+165 and 182 rows, so the rows from 256 up and the rotated slice map of four
+chunks (``ldpc.rst``, Four chunks) are no longer needed.
+
+A quarter row q holds elements 32q to 32q + 31, which are 192 bits and so
+exactly the three macros 3q to 3q + 2. The landing port of the loader carries
+one row address, enable and write enable per quarter, so the four quarters of
+a cycle can belong to four different rows. Read data still returns one cycle
+after the read. The copy and the combiner access whole rows, with the same
+address on all four quarters.
+
+Only the values at non-filler positions below Ncb are used. The copy writes
++31 at filler positions and 0 from Ncb up whatever the row holds there, and
+the combiner writes 0 there to the soft buffer. Rate recovery therefore never
+writes +31, and its final pass writes only what the streams left unwritten
+below Ncb.
+
+Streams
+~~~~~~~
+
+The input stage keeps its saturation and its counts, but a FIFO entry holds
+the 32 saturated values of the beat (192 bits) with the count of each stream
+and the Qm = 6 phase, 243 bits instead of 577. The de-interleave into the runs
+of the streams moves behind the FIFO, into the write stage. Stream i starts at
+the position of e_(i·E/Qm), which the setup finds as today, and takes 32/Qm
+values of each beat (5 or 6 at Qm = 6).
+
+Each slot holds a row register of 128 values, kept as four quarter buffers in
+words of 32, 16, 8 or 4 values as today. Buffer q belongs to quarter position
+q. It holds quarter q of the row the stream is in, or of another row until
+that quarter is written. The other row is usually an earlier one, but after
+the wrap at Ncb it is a later one (row 197 while the stream is in row 0 at
+BG1, Z = 384). Each buffer keeps its row address and its state (free, open,
+closed) beside it. A stream's position is kept as row and element, which are
+the bits of the position, so the setup needs no divide by Z for the stream
+starts.
+
+A segment ends at the first filler position and at Ncb. The stream then jumps
+to the first position after the filler (K − 2Z, or 0 when the filler runs up
+to Ncb) or to 0. Both targets and the lengths of the segments after them are
+constants of the block. In one cycle a stream can:
+
+* write its take values at its element, through the take rotator of its slot,
+  which may run from one quarter into the next or from element 127 of one row
+  into element 0 of the next,
+* write its carry values after a jump at the target element, through a second
+  rotator (the target is 0 or (K − 2Z) mod 128, so the two placements differ),
+  which may also run from one quarter into the next,
+* close every quarter it leaves. Each buffer closes on its own at the port of
+  its quarter position, so one cycle can close up to three buffers of a
+  stream: the quarter the take runs out of, the quarter left at the jump and
+  the quarter the carry runs out of.
+
+The carry crosses a quarter boundary only after the jump over the filler,
+whose target (K − 2Z) mod 32 is not 0 when Z is not a multiple of 8 at BG1
+or of 4 at BG2. An example is BG1, Z = 36, K' = 746, Ncb = 800, E = 700,
+Qm = 1, rv 1, whose beat 15 takes positions 660 to 673 (row 5, quarters 0
+and 1), jumps to 720 and carries 720 to 737 (row 5, quarters 2 and 3). It
+closes quarters 0, 1 and 2 of row 5 in one cycle. The carry after the jump to
+0 never crosses, because it holds fewer than 32 values from element 0.
+
+A buffer cannot be closed and entered in the same cycle. When the carry
+needs a buffer that the stream closes in that cycle (a target in another row
+at the same quarter position as the quarter being left), the carry is written
+in the next cycle and the head beat is held for that cycle.
+
+A jump whose target lies in the quarter being left does not close it when the
+block has no repetition, because the two parts of the quarter then hold
+different positions. With repetition every jump closes, because a lap can
+bring the stream back to positions the buffer already holds.
+
+A stream enters a quarter only when its buffer is free, that is, when the
+buffer's previous quarter has been written. The buffer is cleared on entry
+apart from the values written in that cycle, so every element that the stream
+does not write reads 0. After the last beat the flush closes every open
+quarter.
+
+Quarter ports
+~~~~~~~~~~~~~
+
+Each quarter position has a port of its own that makes one landing access per
+cycle. The write of a closed quarter depends on whether that quarter was
+written before in the block, which a flag per quarter records (198 × 4 flags,
+set when the port serves a write and cleared when a block starts):
+
+* A first write writes the quarter as the buffer holds it, zeros included.
+  At the earliest it takes the port in the cycle after the close decision,
+  with the data taken from the buffer's registers, so the buffer can be
+  entered again in the cycle in which the port serves it.
+* A later write reads the quarter, adds the buffer element by element with
+  6-bit saturation and writes the sum back. The read is captured in a register
+  of the port (192 bits) and the write follows two cycles after the read, from
+  the buffer.
+
+.. list-table:: Users of a quarter port, in priority order
+   :header-rows: 1
+
+   * - User
+     - Access
+   * - Read-modify-write whose read was two cycles before
+     - write of the sum
+   * - Closed quarter of a stream near a segment end (see below), oldest
+       first
+     - first write, or the read of a read-modify-write
+   * - Quarter closed in the previous cycle, the close of a jump first
+     - first write, or the read of a read-modify-write
+   * - Closed quarters that found the port taken, oldest first
+     - first write, or the read of a read-modify-write
+   * - Final pass
+     - write of zeros
+
+Whether a close is a first write or a read-modify-write is decided when the
+port serves it, from the flag as it stands after every access the port has
+served before, and not when the stream closes. Two closes of one quarter can
+therefore follow each other at any distance, and the second always adds to
+the first. Two cases need this:
+
+* E = 2·(Ncb − F) with Qm = 2, rv 0 and F = 0 runs streams 0 and 1 over the
+  same positions in step, so both close the same quarter in the same cycle.
+  The port serves one of them as a first write and the other, a cycle later,
+  as a read-modify-write.
+* BG1, Z = 36, K' = 782, Ncb = 725, E = 720, Qm = 1, rv 0. Beat 22 holds 704
+  to 709, 720 to 724 and 0 to 4. The jump over the filler closes quarter 2 of
+  row 5, and the jump at Ncb closes it again one cycle later. The second close
+  finds the flag set and adds 720 to 724 to what the first wrote, so 704 to
+  709 keep their values.
+
+Closes of one quarter position are served in the order they were made, with
+one exception. A stream is near a segment end when its positions left in the
+segment are at most three beats of its values (96/Qm). Its waiting closes go
+ahead of all others at their ports, unless an older close of the same row
+waits there. The flag is a register, set from the segment register one beat
+ahead, so it adds no logic to the port's decision. Without it, the target
+buffer of a jump can wait behind the closes of every other stream. In BG1,
+Z = 384, K' = 7972, Ncb = N, E = 8192, Qm = 8, rv 0 every stream starts at
+element 0 of a row, so all eight close quarter 0 in the same cycle. Stream 7
+reaches the filler start (7204) in the next beat and jumps to 7680, quarter 0
+of row 60, and would wait up to 7 cycles for buffer 0 in stream order. With
+the flag its close is served first and the jump takes no extra cycle. Without
+repetition at most two streams are near a segment end in one block, one at
+the filler and one at Ncb, so a jump waits at most one cycle.
+
+A read for a read-modify-write waits while a write of the same quarter is
+still to come, so it always reads the latest value. A port has one
+read-modify-write in flight at a time. A stream has at most one closed
+quarter waiting per port, because its buffer is not entered again before it
+is written. A buffer that closes as a read-modify-write is free once the sum
+is written, because the sum is formed from it.
+
+Rate recovery takes V = floor(E/Qm)·Qm values, which reach positions p_0 to
+p_(V−1). After the last pass and the flush, once every port has served its
+waiting closes and written its last sum, the final pass writes zeros into the
+quarters below Ncb that hold a non-filler position and were not written. It
+looks only at the rows of the positions that no value reached, from p_V, past
+Ncb if needed, up to p_0, and takes one cycle per such row on all four ports
+at one row address. The ports are idle then, so it never waits. The pass is
+skipped only when V is at least Ncb − F, and it runs on the number of values
+taken, never on E:
+
+* With V = 0 (E = 0 is never given to rate recovery, but E below Qm is, for
+  example E = 5 at Qm = 6) no value is taken, p_V is p_0 and the final pass
+  writes zeros into every non-filler quarter below Ncb, one cycle per row.
+  The landing rows then hold the soft values of a block that received nothing,
+  whatever the block before left there.
+* With BG1, Z = 384, K' = K, Ncb = 25220, E = 25220, Qm = 8 and rv 0, V is
+  25216. Positions 25216 to 25219 (row 197, elements 0 to 3) receive no value,
+  and no stream enters that quarter, because position 25215 is the last
+  element of row 196. E = Ncb − F here, but the final pass still runs for
+  row 197 and writes zeros into its quarter 0, which the copy reads for
+  column 67.
+
+Repetition
+~~~~~~~~~~
+
+Up to two laps (E at most 2·(Ncb − F)) the block still runs in one pass. A
+position takes at most two values, and whichever arrives second finds the
+quarter flagged and adds itself by read-modify-write, so the order does not
+matter. E = Ncb with filler is such a block only while F is at most Ncb/2.
+With a long filler and Ncb near K − 2Z it is not. BG1, Z = 384, K' = 3000
+(F = 5448), Ncb = 7680 and E = 7680 has a lap of 2,232 positions, so E is 3.44
+laps, and the block takes Qm passes (eight reads of 240 beats at Qm = 8). This
+holds for the RTL of today as well, and the known issue of Qm reads past two
+laps covers it.
+
+Past two laps the organization keeps one read of the block per stream (Qm
+passes). Pass p writes stream p alone, so its values of one position arrive in
+increasing k, and each later write of a quarter adds to the sums of the
+streams before it. Accumulating all streams in one pass would need the values
+of each position in stream order, which a landing image per stream could give,
+but Qm images of up to 198 rows do not fit the 256 rows. The known issue of
+Qm reads past two laps therefore stays.
+
+Throughput
+~~~~~~~~~~
+
+The target stays one input beat per cycle for every block without
+repetition. A beat carries 32 positions and a quarter holds 32, so the ports
+see about one close per beat together, whatever Z is. The argument for a block
+without repetition:
+
+* Every quarter closed during a pass is a first write. Two streams share a
+  quarter only where one ends and the next begins, and the end closes in the
+  flush. A stream comes back into a quarter it has left only after a wrap to
+  position 0, which without repetition brings it to positions before its own
+  start, so it ends in that quarter and closes it in the flush as well. A jump
+  within a quarter does not close it.
+* A stream enters buffer q again at the same quarter position of a later
+  row, at least 96 positions on, which is 3·Qm beats. A first write takes the
+  port in the cycle after the close, or waits behind at most Qm − 1 closes of
+  the other streams at the same quarter position, so the buffer is free
+  within Qm cycles.
+* After a jump the carry enters the target quarter in the same cycle as the
+  take closes the old one, unless the target buffer is closed in that cycle
+  or still waits at its port. Both cases are counted below.
+
+A block without repetition can still lose cycles at its two jumps, and each
+loss is bounded:
+
+* A beat that holds two segment ends of one stream (the filler start and Ncb
+  within 32/Qm positions) takes two cycles, as today. This happens at most
+  once per block.
+* A carry whose buffer the stream closes in the same cycle is written one
+  cycle later. This happens at most once per jump.
+* A jump whose target buffer still waits at its port is served first at that
+  port by the near-end rule, and waits at most one cycle, behind the close of
+  the one other stream near a segment end.
+
+The second and third case overlap when they meet at one jump, because the
+held cycle is the one in which the port serves the close. We count at most
+three lost cycles per block. The FIFO gets five entries, three more than its
+registered ready needs, to take them up, so the input stays at one beat per
+cycle while the DMA keeps up. ``rate_rec_rate`` is to be extended with the
+three blocks of the examples above (BG1, Z = 384, K' = 7972, E = 8192,
+Qm = 8; BG1, Z = 36, K' = 746, Ncb = 800, E = 700, Qm = 1, rv 1; BG1,
+Z = 384, Ncb = 25220, E = 25220, Qm = 8) when the RTL is written.
+
+With repetition, read-modify-writes take their port for two accesses each,
+and a burst of them can hold a stream. No rate is planned for repeated
+blocks, as today. A beat that holds more than two segment ends of one stream
+is possible only with a lap shorter than 32/Qm positions (BG2, Z = 2,
+K' = 5, Ncb = 16 has a lap of one position, so E = 3 at Qm = 1 gives three
+values of position 0 in one beat). Such a block always repeats. The stream
+handles one segment end per cycle, so the beat takes one cycle per end.
+
+Below Z = 32 the block no longer has more landing writes than beats, so we
+expect ``rate_rec_rate_small`` to reach one beat per cycle. That test decides
+it under both simulators, and until it passes the known issue stays.
+
+The setup loses its divides of the stream starts by Z, which took 9 cycles
+per stream, and takes about 2 cycles per stream instead.
+
+Abort
+~~~~~
+
+An abort is taken in every state but idle, as today. The setup clears its
+divider. In the pass, the flush and the final pass the unit stops its read
+requests, drops the beats of issued ones, drops every waiting close and the
+read-modify-write in flight, and makes no landing access after the abort
+cycle, so no write of the aborted block can land in the next one.
+``cb_ready_o`` returns once the issued reads have drained, as today. Buffers,
+flags and waiting closes are cleared when the next block starts, and its
+first writes and final pass cover every quarter that block uses, so the rows
+the aborted block left behind are never read.
+
+Landing copy
+~~~~~~~~~~~~
+
+The copy in ``abj_mem`` builds each pool row from a column register instead
+of a landing row. Column col (col ≥ 2) starts at position b = (col − 2)·Z, in
+row b/128 at element b mod 128. Two column registers of 384 values alternate.
+One is read out into the C pool rows of a column while the landing rows of the
+next column are read into the other through a rotator by b mod 128, so that
+element x of the column lands at register element x. A register is
+overwritten from the end of the cycle in which it builds the last pool row of
+its previous column, so the first landing read for it is made one cycle
+before, and the pool rows of a column start in the cycle after its last
+landing row arrives. A landing row that two columns share is read once for
+each of them.
+
+Landing quarters that no block has written since reset (filler only, or past
+Ncb) hold unknown values in simulation. The copy replaces them through a
+multiplexer and never adds them, so they do not reach the pool.
+
+Pool row chunk k is built from the register as the row engine builds it today
+(``abj_rr_row``). Lane l takes element l·C + k, and for C = 1 and Z below 128
+lane i takes element i mod Z up to M. Lanes from M up are 0. From element t on
+the column is replaced, by +31 when t is the first filler element of the
+column and by 0 when t = Ncb − b. A column holds at most one of the two ends,
+because the filler ends at the column boundary K − 2Z and Ncb is at least
+K − 2Z. Columns 0 and 1, columns that start at or past Ncb and columns inside
+the filler are written without a landing read. The code-block start of the
+core therefore carries Ncb and K' − 2Z in place of the landed column count.
+
+Degree-1 columns at four chunks are written into the record rows as today.
+They do not stay in the landing buffer, which the copy releases at its end at
+every size, so no row is rewritten in place.
+
+.. list-table:: Copy cycles per code block at Ncb = N
+   :header-rows: 1
+
+   * - Block
+     - Landing rows
+     - Now
+     - Row organization
+     - With the shared row kept
+   * - BG1, Z = 384 (C = 3)
+     - 198
+     - 206
+     - 206
+     - 206
+   * - BG1, Z = 352 and 320 (C = 4)
+     - 182 and 165
+     - 290
+     - 290
+     - 290
+   * - BG1, Z = 288 (C = 3)
+     - 149
+     - 206
+     - 206
+     - 206
+   * - BG1, Z = 240 (C = 2)
+     - 124
+     - 138
+     - 186
+     - 138
+   * - BG1, Z = 256, 192, 160 and 144 (C = 2)
+     - 75 to 132
+     - 138
+     - 138
+     - 138
+   * - BG1, Z = 120 (C = 1)
+     - 62
+     - 70
+     - 127
+     - 70
+   * - BG1, Z = 36 (C = 1)
+     - 19
+     - 70
+     - 86
+     - 70
+   * - BG1, Z = 2, 4, 8, 16, 32, 64 and 128 (C = 1)
+     - 2 to 66
+     - 70
+     - 70
+     - 70
+   * - BG2, Z = 384 (C = 3)
+     - 150
+     - 158
+     - 158
+     - 158
+   * - BG2, Z = 240 and 120 (C = 2 and 1)
+     - 94 and 47
+     - 106 and 54
+     - 142 and 97
+     - 106 and 54
+
+The figures are counts of the schedule above by
+``scripts/landing_copy_cycles.py``, which lists every lifting size, and not
+simulations. The copy adds no cycle at Z = 384, 352, 320 and 288, at every Z
+that divides 128 or is a multiple of it, and at Z = 144, 160 and 192, where a
+column needs no more landing reads than it has pool rows, shared rows
+included. Other sizes read their shared rows twice and take up to 57 more
+cycles per block (BG1, Z = 120). Keeping the shared row and rotating it again
+for the next column removes these cycles (the last column of the table), for
+768 more bits and a second rotator.
+
+Bits and area
+~~~~~~~~~~~~~
+
+The first column counts the registers of the netlist above, grouped by the
+instance names of the stages. The second gives the bits we plan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate recovery stage
+     - Registers now
+     - Bits planned
+   * - Column slots (eight of 384 values)
+     - 18,432
+     - 0
+   * - Saves
+     - 6,672
+     - 0
+   * - Spare columns
+     - 1,920
+     - 0
+   * - Row registers (eight of 128 values)
+     - 0
+     - 6,144
+   * - Input FIFO, head registers and lane layout
+     - 2,192
+     - 1,283
+   * - Write stage (head runs or head beat, decisions)
+     - 695
+     - 390
+   * - Pass loop
+     - 1,798
+     - 600
+   * - Row engine (row register, written rows, queue)
+     - 1,648
+     - 0
+   * - Buffer rows and states (32 buffers)
+     - 0
+     - 320
+   * - Quarter ports (read capture, waiting closes, flags)
+     - 0
+     - 1,922
+   * - Setup, divider and stream starts
+     - 645
+     - 560
+   * - Block parameters, requests and main sequence
+     - 175
+     - 160
+   * - Total
+     - 34,177
+     - 11,379
+
+The input stage's 2,192 registers are four FIFO entries of 536 flops and 48
+registers of head, pointers and lane layout. An entry is 577 bits in the RTL,
+and synthesis removes 41 of them in each entry as constant, because a stream
+count never exceeds the run lanes of its slot. The planned entry is 243 bits
+(the 32 values of the beat, eight counts of 6 bits, the Qm = 6 phase and the
+last flag), and the FIFO has five entries (Throughput above). The buffer rows
+and states are a row address of 8 bits and a state of 2 bits for each of the
+four buffers of the eight slots.
+
+The area of a unit divided by its registers gives 0.712 um² per register for
+rate recovery and 0.790 for the combiner, logic included (a register cell
+alone is 0.294 um²). We take the planned bits at the same ratio. The copy
+holds its two column registers (4,608 bits) and about 90 bits of control in
+the decoder core, where ``abj_mem`` holds 57 registers today, and we take it
+at the rate-recovery ratio because it has the same mix of registers, a rotator
+and the row builder.
+
+.. list-table:: Area estimate
+   :header-rows: 1
+
+   * - Unit
+     - Now (``make area-units``)
+     - Planned bits
+     - Estimate
+   * - Rate recovery
+     - 24,323 um²
+     - 11,379
+     - 8,100 um²
+   * - HARQ combiner (``harq.rst``)
+     - 10,053 um²
+     - 2,760
+     - 2,180 um²
+   * - Landing copy, added to LDPC memories glue
+     - 0 um²
+     - 4,700
+     - 3,350 um²
+   * - Total
+     - 34,376 um²
+     -
+     - 13,630 um²
+
+The estimate takes 20,750 um² off the 87,207 um² of standard cells (24 %).
+It does not credit the slice rotation of four chunks, which ``abj_mem`` drops.
+The ratio carries the logic of the units as built, so the estimate holds only
+as far as the new units keep that mix of registers and logic, and
+``make area-units`` on the new RTL decides.
+The kept shared row would add about 700 um². No macro is added, so SRAM stays
+at 988,544 bits.
+
+Open points
+~~~~~~~~~~~
+
+* The copy needs two column registers, not one, to keep one pool row per
+  cycle at Z = 384, because every pool row of a column needs all of its
+  landing rows and the next column must be read in meanwhile.
+* The landing port of ``abj_ldpc_core`` gets a row address per quarter, and
+  its code-block start takes Ncb and K' − 2Z. Both change the core's ports.
+* Whether to keep the shared row in the copy (no added copy cycles at any Z)
+  or to read it twice (less area) is open.
+* The combiner combines only after rate recovery has finished a block, but
+  its read requests and its stored-row register start during rate recovery
+  (the prefetch of ``harq.rst``). One set of registers could serve the row
+  registers of both and save about 2,000 bits more, if the prefetch path kept
+  its own. We have not planned it, because it ties the two units together.
+* The idle landing rows from 198 up could hold gathered values, but every
+  landing access of the loader is already planned on the quarter ports, so we
+  have not used them.
+
 CRC
 ---
 

@@ -6,7 +6,8 @@ ports only. It holds two instances on one memory model, an AXI4-Lite bus
 model per instance and the DPI binding to the C models, all from
 ``dv/common``. It reads one internal signal, the job start handshake of
 ``abj_queue``, because no port shows when a job starts, and the front-end
-model checks the start order on it. The tests come in two kinds:
+model checks the start order on it. The gate-level runs take the starts from
+the job-slot registers of the netlist instead. The tests come in two kinds:
 
 * Front-end tests (``dv/top/abj_top_tests.svh``) test the rings, registers,
   errors and two instances. The front-end model follows every register
@@ -699,9 +700,9 @@ Cover points
 
 The top-level testbench prints ``cover`` lines at the end of every test, and
 no make target sums them over the suite. The testbenches of the SISO array,
-the turbo core, the LDPC core, the HARQ combiner and rate recovery hold
-covergroups or cover properties, as does the port collector of the top-level
-testbench, and ``make coverage`` fails on any of their bins that no Verilator
+the turbo core, the LDPC core, the HARQ combiner, rate recovery, the LDPC
+encoder and the job slots hold covergroups or cover properties, as does the
+port collector of the top-level testbench, and ``make coverage`` fails on any of their bins that no Verilator
 run hits (``doc/verification.rst``).
 
 .. list-table::
@@ -736,18 +737,43 @@ run hits (``doc/verification.rst``).
    * - Entry written ahead of an older start of another ring
      - ``top_order_desc_error`` (at least ten), ``top_order_abort``, and in
        ``formal_sva_jobs``
-   * - Ring held by an ended job that waits for an older job of its ring
-     - ``abj_jobs_order`` cover (``held_start_k``) and ``formal_sva_jobs``
+   * - Start while a ring is held by an ended job that waits for an older
+       job of its ring
+     - ``formal_sva_jobs`` (``c_held_start``), ``abj_jobs_order`` cover
+       (``held_start_k``)
    * - LDPC_ENC start on the slot that the other side cannot take
-     - ``abj_jobs_order`` cover (``encode_side_k``) and ``formal_sva_jobs``.
-       Top-level tests submit no LDPC_ENC job until the encoder is in the
-       build
+     - ``formal_sva_jobs`` (``c_encode_side``), ``abj_jobs_order`` cover
+       (``encode_side_k``)
    * - Entries of two rings ready in one cycle
-     - ``abj_jobs_order`` cover (``two_ready_k``) and ``formal_sva_jobs``
+     - ``formal_sva_jobs`` (``c_two_ready``), ``abj_jobs_order`` cover
+       (``two_ready_k``)
    * - Code table taken after a wait for a CODE_LOAD that started earlier
-     - ``abj_jobs_order`` cover (``table_wait_k``) and ``formal_sva_jobs``
+     - ``formal_sva_jobs`` (``c_table_wait``), ``abj_jobs_order`` cover
+       (``table_wait_k``)
    * - CODE_LOAD started while a decode job is open
-     - ``top_order_code_load``, ``abj_jobs_order`` cover (``load_passes_k``)
+     - ``formal_sva_jobs`` (``c_load_beside_decode``), ``top_order_code_load``,
+       ``abj_jobs_order`` cover (``load_passes_k``)
+   * - CODE_LOAD started while an LDPC_ENC job holds a slot and has not
+       reached the encoder
+     - ``formal_sva_jobs`` (``c_load_beside_encode``)
+   * - Encoder: a block whose E selected positions step over the filler
+     - every ``ldpc_enc_*`` test but ``ldpc_enc_perf`` (``c_filler_in_window``)
+   * - Encoder: E above 2 Ncb
+     - ``ldpc_enc_sizes``, ``ldpc_enc_rate_match``, ``ldpc_enc_multi``,
+       ``ldpc_enc_axi_error`` (``c_e_above_2ncb``)
+   * - Encoder: a Qm = 6 block that starts inside a byte of the codeword
+     - ``ldpc_enc_sizes``, ``ldpc_enc_rate_match``, ``ldpc_enc_crc``,
+       ``ldpc_enc_multi``, ``ldpc_enc_backpressure``, ``ldpc_enc_axi_error``
+       (``c_qm6_bit_phase``)
+   * - Encoder: kill while the intake, the edge-list reader or the writer
+       holds the job
+     - ``ldpc_enc_kill_sweep``, ``ldpc_enc_kill`` (``c_kill_intake``,
+       ``c_kill_table``, ``c_kill_out``)
+   * - Encoder: kill in each sequencer state (waiting for banks, load,
+       parity, waiting for the rate matcher, rate matching)
+     - ``ldpc_enc_kill_sweep`` (``c_kill_wait``, ``c_kill_load``,
+       ``c_kill_parity``, ``c_kill_rm_wait``, ``c_kill_rm``), and
+       ``ldpc_enc_kill`` for the waiting, parity and rate-matching states
    * - SISO: K = 40, K from each step size of the size table (8, 16, 32
        and 64), K = 6144
      - ``turbo_siso_sizes``, ``turbo_siso_short``, ``turbo_siso_scale``,
@@ -788,7 +814,11 @@ The encoder tests print ``cover enc_NAME COUNT`` lines over their encode
 jobs, OK ones for the shape bins and stopped ones for the status bins. The
 window bins are computed from k0, Ncb, K' and E of the first block of each
 E value. The last column lists the tests that hit each bin in one run of
-every encoder test under the simulator on commit ``4fa9f2e``.
+every encoder test under the simulator on commit ``4fa9f2e``. The Verilator
+runs of the same tests on that commit printed every bin with a count above
+zero as well. These lines are not read by ``make coverage``, so the
+encoder's shapes and kills are also cover properties of the encoder unit
+testbench (``c_*`` in the table above).
 
 .. list-table::
    :header-rows: 1
@@ -990,5 +1020,12 @@ Limits
   test rather than pass it.
 * The encoder window bins are counted for the first code block of each E
   value, not for every code block.
+* A kill in the one-cycle load state and in the wait for the rate matcher is
+  rare in ``ldpc_enc_kill_sweep``, so it runs six seeds. In one Verilator run
+  of seeds 1 to 8, ``c_kill_load`` was hit in seeds 4 (once) and 5 (twice),
+  and ``c_kill_rm_wait`` in seeds 1, 4, 7 and 8. Seeds 2 and 3 left no data
+  in that run, because they failed on an edge row that the edge-list reader
+  wrote after a kill. That fault is fixed, and all six seeds pass under both
+  simulators.
 * The SNR of a loopback case is raised until the LDPC model decodes the
   reference codeword, so the test says nothing about decoding margins.

@@ -285,6 +285,10 @@ deleted. Lines under ```ifndef SYNTHESIS``, declarations and loop headers are
 not drawn. Later draws only add rows. A row leaves the table only if its
 mutant does not build or its line is gone.
 
+A draw over a file that existed before can be held to the lines added or
+changed since a commit with ``--changed-since COMMIT``, which reads the line
+numbers from ``git diff`` against that commit.
+
 ``make mutants`` applies every row to its own copy of the repository in
 ``build/mutants/ID/`` and runs the named test with seed 1 under the simulator.
 The copy takes the test's generated inputs from the main test folder, since
@@ -297,6 +301,103 @@ when the test fails through a check, an assertion or the cycle watchdog. A
 build error, a wall-clock timeout or a crash is no kill and fails the step, as
 does a survivor, unless the row carries a waiver with its reason. At most two
 rows may be waived.
+
+The table holds 40 rows, 26 in control logic and 14 in data paths, of which
+one (m005) is waived. The first 30 were killed or waived in the CI runs
+recorded below, the last of them on ``bef8682``, before the job ordering
+change moved the lines of m013, m014, m016 and m018. Those four and m017,
+the rows of the changed job-control files, were killed again on ``66721ed``
+by ``make -j3 mutants MUTANT_IDS="m013 m014 m016 m017 m018"``.
+
+Rows m035 to m044 were drawn for the LDPC encoder and for the job-control
+lines changed since release 1.0 (commit ``09bef62``), with the table
+committed first::
+
+    scripts/mutants.py draw --seed 35 --count 8 --test ldpc_enc_basic \
+        rtl/abj_ldpc_enc.sv rtl/abj_enc_intake.sv rtl/abj_enc_table.sv rtl/abj_enc_setup.sv \
+        rtl/abj_enc_out.sv rtl/abj_enc_parity.sv rtl/abj_enc_rm.sv
+    scripts/mutants.py draw --seed 36 --count 2 --changed-since 09bef62 --test top_order_turbo_ldpc \
+        rtl/abj_job_ctrl.sv rtl/abj_cpl.sv rtl/abj_queue.sv rtl/abj_queue_arb.sv \
+        rtl/abj_queue_fetch.sv rtl/abj_desc_check.sv
+
+The encoder gave eight rows and the changed job-control lines two, and five
+of the ten are in control logic. Each row was then given the fastest unit test that
+should catch it. All ten were killed in one ``make -j3 mutants
+MUTANT_IDS="m035 m036 m037 m038 m039 m040 m041 m042 m043 m044"`` on commit
+``66721ed``, under the simulator with seed 1, every unchanged test passing.
+
+.. list-table:: Mutants of the encoder and the changed job-control lines
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Kind
+     - Fault
+     - Test
+     - Caught by
+   * - m035
+     - ``abj_enc_out.sv:151``
+     - control
+     - ``unreq_q`` resets to all ones
+     - ``ldpc_enc_basic``
+     - assertion ``beats_counted_a``, then the cycle watchdog
+   * - m036
+     - ``abj_enc_intake.sv:442``
+     - control
+     - ``block_first_q`` never set for a new block
+     - ``ldpc_enc_basic``
+     - codeword check, job 1 of two code blocks
+   * - m037
+     - ``abj_enc_rm.sv:209``
+     - control
+     - stage A takes a stream start outside its states
+     - ``enc_core_bg2``
+     - rate-matcher phase watchdog
+   * - m038
+     - ``abj_ldpc_enc.sv:629``
+     - control
+     - a block's sequence never marked done
+     - ``ldpc_enc_basic``
+     - cycle watchdog
+   * - m039
+     - ``abj_enc_rm.sv:262``
+     - data
+     - stream start wraps only above the lap
+     - ``enc_core_rate``
+     - read-row check and output compare
+   * - m040
+     - ``abj_enc_table.sv:297``
+     - data
+     - edge slot counts to 23 before it wraps, not to 21
+     - ``ldpc_enc_basic``
+     - edge-record check
+   * - m041
+     - ``abj_enc_rm.sv:485``
+     - data
+     - a chunk option selected by Qm or chunk alone
+     - ``enc_core_bg2``
+     - output byte compare
+   * - m042
+     - ``abj_enc_intake.sv:431``
+     - data
+     - payload word index starts at 3
+     - ``ldpc_enc_basic``
+     - codeword check
+   * - m043
+     - ``abj_job_ctrl.sv:413``
+     - control
+     - decoder result taken by every other slot
+     - ``formal_sva_jobs``
+     - assertions of ``abj_job_ctrl`` on results for idle slots
+   * - m044
+     - ``abj_job_ctrl.sv:135``
+     - data
+     - jobs other than LDPC_ENC never counted
+     - ``formal_sva_jobs``
+     - slot-offer assertion of ``abj_jobs_sva``
+
+Only the simulator ran these rows, as ``make mutants`` does. The other 25
+rows have not run on this RTL, and no CI pass has run all 40.
 
 Coverage
 --------
@@ -390,6 +491,73 @@ The table is older than the CI runs of commits ``2bbfb56`` and ``09bef62``,
 in which the coverage step passed. ``README.md`` (Measured results) gives the
 totals of the run on ``09bef62``, and the per-file figures were not copied
 here.
+
+The encoder and the job order rules were measured apart, before a full run,
+from the Verilator runs of their own tests: ``formal_sva_jobs``,
+``desc_check_random``, every ``ldpc_enc_*`` and ``enc_core_*`` test,
+``top_irq_ack_race``, ``top_order_*`` and ``top_enc_*``, each run with
+``make test SIMS=verilator``. The functions of ``scripts/coverage.py`` merged
+their data files with the exclusions of ``dv/coverage_exclusions.list``, kept to
+the files below, with seeds 1 to 4 of ``ldpc_enc_kill_sweep``. Runs that
+failed left no data: seeds 2 and 3 of ``ldpc_enc_kill_sweep`` (an edge row
+written after a kill, fixed since), ``top_enc_limited_ncb`` (a rate-matcher
+assertion that refused a filler starting at Ncb, fixed since),
+``top_enc_code_load`` and seed 2 of ``top_enc_two_instances``.
+``abj_queue.sv`` and ``abj_top.sv`` hold no line or branch that Verilator
+counts.
+
+.. list-table:: Coverage of the encoder and the order rules by their own tests
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``abj_ldpc_enc.sv``
+     - 171 of 171
+     - 84 of 84
+   * - ``abj_enc_intake.sv``
+     - 147 of 147
+     - 115 of 116
+   * - ``abj_enc_out.sv``, ``abj_enc_parity.sv``, ``abj_enc_rm.sv``,
+       ``abj_enc_setup.sv``
+     - 735 of 735
+     - 292 of 292
+   * - ``abj_enc_table.sv``
+     - 108 of 109
+     - 51 of 52
+   * - ``abj_job_ctrl.sv``
+     - 201 of 204
+     - 70 of 72
+   * - ``abj_cpl.sv``
+     - 88 of 89
+     - 35 of 36
+   * - ``abj_queue_fetch.sv``
+     - 126 of 145
+     - 60 of 66
+   * - ``abj_desc_check.sv``
+     - 60 of 74
+     - 21 of 22
+   * - Total
+     - 1,636 of 1,674 (97.7 %)
+     - 728 of 740 (98.4 %)
+
+The lines and branches left are these:
+
+* ``abj_enc_intake.sv`` line 374 and ``abj_enc_table.sv`` lines 242 and 243
+  take a stop in one cycle of a read request, while the intake's block request
+  waits for its grant and in the first cycle of the edge-list request. The
+  kill sweep does not meet these cycles, so they stay a test gap.
+* ``abj_job_ctrl.sv`` lines 505 to 507, 603 and 604 (drain time-out) and
+  ``abj_cpl.sv`` lines 262 and 263 (interrupt timer) are not driven by these
+  tests. Runs of ``top_drain_timeout`` and ``top_errors`` at seed 1 outside
+  the set above reached the ``abj_job_ctrl.sv`` lines and every line of
+  ``abj_queue_fetch.sv`` but 167, 381, 382 and 385 to 387. ``top_irq`` was
+  not run.
+* The other ``abj_queue_fetch.sv`` lines are fetch-error and retry paths of
+  the release, and line 167 takes a descriptor address whose offset carries
+  into the upper base bits. The release's tests of these were not run.
+* ``abj_desc_check.sv`` misses only arms that return from functions, which
+  Verilator does not count.
 
 Formal
 ------
