@@ -814,8 +814,8 @@ The encoder tests print ``cover enc_NAME COUNT`` lines over their encode
 jobs, OK ones for the shape bins and stopped ones for the status bins. The
 window bins are computed from k0, Ncb, K' and E of the first block of each
 E value. The last column lists the tests that hit each bin in one run of
-every encoder test under the simulator on commit ``4fa9f2e``. The Verilator
-runs of the same tests on that commit printed every bin with a count above
+every encoder test and seed under the simulator on commit ``544e259``, where
+the Verilator runs of the same tests printed every bin with a count above
 zero as well. These lines are not read by ``make coverage``, so the
 encoder's shapes and kills are also cover properties of the encoder unit
 testbench (``c_*`` in the table above).
@@ -850,7 +850,7 @@ testbench (``c_*`` in the table above).
        ``top_enc_basic_0`` only
    * - CRC
      - ``enc_crc16``, ``enc_crc24a``
-     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``, ``top_enc_loopback``
    * - Stopped encode job
      - ``enc_aborted``, ``enc_timeout``, ``enc_slverr``, ``enc_decerr``
      - ``top_enc_stop``, ``top_enc_faults``
