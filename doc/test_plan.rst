@@ -814,11 +814,11 @@ The encoder tests print ``cover enc_NAME COUNT`` lines over their encode
 jobs, OK ones for the shape bins and stopped ones for the status bins. The
 window bins are computed from k0, Ncb, K' and E of the first block of each
 E value. The last column lists the tests that hit each bin in one run of
-every encoder test under the simulator on commit ``4fa9f2e``. One Verilator
-run of every ``top_enc_*`` test and seed also printed every bin with a count
-above zero. These lines are not read by ``make coverage``, so the encoder's
-shapes and kills are also cover properties of the encoder unit testbench
-(``c_*`` in the table above).
+every encoder test and seed under the simulator on commit ``544e259``, where
+the Verilator runs of the same tests printed every bin with a count above
+zero as well. These lines are not read by ``make coverage``, so the
+encoder's shapes and kills are also cover properties of the encoder unit
+testbench (``c_*`` in the table above).
 
 .. list-table::
    :header-rows: 1
@@ -850,7 +850,7 @@ shapes and kills are also cover properties of the encoder unit testbench
        ``top_enc_basic_0`` only
    * - CRC
      - ``enc_crc16``, ``enc_crc24a``
-     - ``top_enc_basic_*``, ``top_enc_limited_ncb``
+     - ``top_enc_basic_*``, ``top_enc_limited_ncb``, ``top_enc_loopback``
    * - Stopped encode job
      - ``enc_aborted``, ``enc_timeout``, ``enc_slverr``, ``enc_decerr``
      - ``top_enc_stop``, ``top_enc_faults``
