@@ -33,7 +33,7 @@ ci_start = $(if $(CI_TIMING),$(CI_TIMES)/$(1).start)
 ci_end   = $(if $(CI_TIMING),trap 'date +%s > $(CI_TIMES)/$@.end' EXIT;)
 
 $(CI_TIMES)/%.start: FORCE
-	@date +%s > $@
+	@mkdir -p $(@D); date +%s > $@
 
 # The Python models build their C libraries on first import. One import ahead of the parallel
 # users keeps two of them from writing the same library at once.

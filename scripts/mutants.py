@@ -223,7 +223,7 @@ def run_one(args):
     if apply(row, folder):
         # The copy runs its own make, one job, outside the jobserver of the make that called this.
         environment = {key: value for key, value in os.environ.items()
-                       if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+                       if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "CI_TIMING")}
         test = row["test"]
         with (folder / "run.log").open("w") as log:
             try:
