@@ -732,8 +732,34 @@ had been stopped at 52 minutes. On the release commit ``09bef62`` it took
 priority and, for its last 24 minutes, ``make pnr-all``. On ``bef8682`` it
 took 3,770 s with only that job on the machine and failed, because the
 Verilator run of ``top_ldpc_stop_next`` reached its limit of 1,800 s (see
-Release runs). That run and three others have since been split, and
-``make ci`` has not been run on the result.
+Release runs). That run and three others have since been split.
+
+With the shards and the encoder, ``.ci/run`` on ``38beb20`` in a fresh clone
+with an empty ``HOME`` and ``JOBS=8`` took 3,098 s, still above the aim, on a
+machine that also ran layout, mutant and test jobs of other trees for its
+first half. The test step took 3,094 s and the coverage step, which waits for
+the last Verilator run, ended with it. Model checks took 427 s, and lint,
+elaboration, mutants and formal ended by 1,637 s. The run failed in two steps:
+
+* ``make model-check``: ``enc_check`` failed 8 of its 13 front-end cases,
+  because the front-end model now takes a completion only for a job that it
+  saw start, and the script reported no start. Commit ``7352412`` reports the
+  starts, and ``make model-check`` on it passed every check.
+* ``make mutants``: all 40 rows ended without a result. ``make ci`` passes
+  ``CI_TIMING`` to every make below it, so the make in each mutant copy wrote
+  a step stamp into a ``build/ci-times`` folder that the copy lacks and
+  stopped at once. Commit ``545d85c`` makes the stamp rule create its folder
+  and keeps ``CI_TIMING`` out of the copies. ``make mutants`` on ``545d85c``,
+  run with ``CI_TIMING=1`` in a fresh clone, gave 39 killed and 1 waived of
+  40.
+
+Every other step passed on ``38beb20``: 644 test runs passed and 0 failed,
+with the two runs of ``rate_rec_rate_small`` failing as a listed known issue,
+lint and elaboration were clean on 16 file lists, ``make formal`` passed 25
+of 25 tasks, and coverage reached 99.3 % of lines (6,082 of 6,123), 98.8 % of
+branches (2,552 of 2,582) and 214 of 214 cover points. ``.ci/run`` has not
+run on ``545d85c`` or later, so CI has not yet passed on one commit after the
+release.
 
 Long runs
 ~~~~~~~~~

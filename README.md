@@ -103,7 +103,7 @@ a list of names in quotes.
 | 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +32.0 ps with the encoder on commit 86437ec (+6.4 ps on the release), and every unit met setup and hold at WC and BC after routing (`doc/physical.rst`, Layout results and Encoder and changed units) | `make synth`, `make pnr-all`, `make pnr` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all eight units, the encoder with its 12 macros included, in one run on commit 2d49c74, the queue again on 86437ec once it drove the encoder, and the encoder again on ad66106 after its last RTL change, with no pin past its slew, capacitance or fanout limit at WC or BC, `abj_ldpc_core` with its 124 macros included (hold at BC +1.5 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps in `make pnr BLOCK=abj_ldpc_core` on commit b74d864) | `make pnr-all`, `make pnr` |
 | Synthesized top in the simulator: one encode, one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | on the netlist of commit 86437ec the reset check and the three jobs pass from unknown flops and the encode job from a random two-state start, every completion at the cycle of the RTL run. The LDPC and turbo jobs from a two-state start last passed on the release netlist (81 and 107 minutes) and were not rerun | `make gate` |
-| Coverage (90 % of lines and of branches, every cover point hit) | 99.2 % of lines (4,818 of 4,858), 98.6 % of branches (1,989 of 2,018), 191 of 191 cover points hit, on commit 09bef62 in `.ci/run` | `make coverage` |
+| Coverage (90 % of lines and of branches, every cover point hit) | 99.3 % of lines (6,082 of 6,123), 98.8 % of branches (2,552 of 2,582), 214 of 214 cover points hit, on commit 38beb20 in `.ci/run` (99.2 %, 98.6 % and 191 of 191 on the release) | `make coverage` |
 
 The clock is signed off by the layout estimate of `make synth` for the whole
 top (0 ps or more at WC) and by every unit of `make pnr` (no negative setup or
@@ -116,7 +116,10 @@ check.
 Release 1.0 is commit 09bef62, tagged v1.0, and every release check (CI,
 synthesis, layout of every unit and the gate-level runs) passed on it. The
 runs, and those made on later commits, are recorded in `doc/verification.rst`
-(Release runs).
+(Release runs). Since the release, `.ci/run` on commit 38beb20 passed lint,
+elaboration, tests, coverage and formal in 3,098 s and failed its model
+checks and mutants, both fixed after that commit, so CI has not yet passed
+on one commit after the release (`doc/verification.rst`, CI time).
 
 ## Known issues
 
