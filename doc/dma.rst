@@ -72,9 +72,10 @@ held in a per-client residual register. Three entries cover the two cycles
 from select to push, so one client alone can take a beat every cycle.
 
 Each client beat carries ``bytes`` (32 except on the last beat), ``last``
-on the final beat of the request, ``resp`` as the worst response of the bus
-beats that supplied its bytes (DECERR above SLVERR above OKAY, EXOKAY counted
-as OKAY) and ``killed``.
+on the final beat of the request, ``resp`` and ``killed``. ``resp`` is the
+first SLVERR or DECERR among the bus beats that supplied its bytes, in bus
+order, and OKAY when none failed (EXOKAY counts as OKAY). A later failing
+beat never replaces an earlier one, whatever its code.
 
 Write path
 ----------
@@ -102,8 +103,8 @@ loaded. The W channel works through the bursts:
   bus beat is built from the residual alone.
 
 B responses are matched to the client's burst records in order. After the
-record of the request's last burst, the client gets one response with the
-worst B response of the request.
+record of the request's last burst, the client gets one response, which
+holds the first failing B response of the request's bursts, or OKAY.
 
 Kill, quiesce and reset
 -----------------------
@@ -235,7 +236,12 @@ Verilator with assertions on.
        client timing drawn per seed
    * - ``dma_errors``
      - As ``dma_multi`` with error beats. Every client beat and write
-       response must carry the worst response of its bus beats.
+       response must carry the first failing response of its bus beats. The
+       responder answers each write burst with its first failing beat.
+   * - ``dma_first_error``
+     - Pairs of failing beats, SLVERR then DECERR and the reverse, placed
+       in one realigned client beat of a read and in the two bursts of a
+       20-beat write
    * - ``dma_quiesce``
      - Three long quiesce periods (idle must rise, the memory must see nothing
        open, no new address), then 400 short quiesce pulses under traffic

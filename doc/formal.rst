@@ -256,10 +256,12 @@ to 34 s.
      - test ``formal_sva_jobs``, seeds 1 to 3
      - 60,000 cycles, about 2,600 completions a seed
      - PASS
-   * - Concurrent form of the ring-order property
+   * - Concurrent form of the ring-order property, and the status of a
+       failed fetch, which must be the first failing response of its two
+       beats
      - ``abj_queue_fetch``
      - test ``formal_sva_fetch``, seeds 1 to 3
-     - 40,000 cycles
+     - 40,000 cycles, one read in 60 failing on either beat or both
      - PASS
    * - Concurrent forms of the dispatcher properties
      - ``abj_dispatch``, four slots

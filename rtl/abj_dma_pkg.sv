@@ -32,13 +32,14 @@ package abj_dma_pkg;
     shape_t     shape;
   } burst_t;
 
-  // EXOKAY counts as OKAY and DECERR ranks above SLVERR.
-  function automatic logic [1:0] worst_resp(input logic [1:0] a, input logic [1:0] b);
-    logic [1:0] a_rank;
-    logic [1:0] b_rank;
-    a_rank = (a == abj_pkg::AxiRespExOkay) ? abj_pkg::AxiRespOkay : a;
-    b_rank = (b == abj_pkg::AxiRespExOkay) ? abj_pkg::AxiRespOkay : b;
-    return (a_rank > b_rank) ? a_rank : b_rank;
+  // EXOKAY counts as OKAY.
+  function automatic logic [1:0] plain_resp(input logic [1:0] resp);
+    return (resp == abj_pkg::AxiRespExOkay) ? abj_pkg::AxiRespOkay : resp;
+  endfunction
+
+  // The earlier failing response is kept, whatever the later one is.
+  function automatic logic [1:0] first_resp(input logic [1:0] earlier, input logic [1:0] later);
+    return earlier[1] ? earlier : plain_resp(later);
   endfunction
 
 endpackage

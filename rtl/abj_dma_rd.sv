@@ -232,7 +232,7 @@ module abj_dma_rd
         r0_hit[c] <= Clients[c] && (r_i.id == abj_pkg::axi_id_t'(c));
       end
       r0_data <= r_i.data;
-      r0_resp <= worst_resp(r_i.resp, abj_pkg::AxiRespOkay);
+      r0_resp <= plain_resp(r_i.resp);
       r0_last <= r_i.last;
     end
   end

@@ -331,7 +331,7 @@ module abj_dma_rd_out
         out_beat.data[8*b+:8] = (b + 32'(s1_offset) < BeatBytes) ? residual_data[8*b+:8] :
                                                                       rotated[8*b+:8];
       end
-      out_beat.resp   = worst_resp(residual_resp, current_resp);
+      out_beat.resp   = first_resp(residual_resp, current_resp);
       out_beat.killed = residual_killed || s1_killed;
     end
   end

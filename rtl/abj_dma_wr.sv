@@ -237,7 +237,7 @@ module abj_dma_wr
       for (int unsigned c = 0; c < NumClients; c++) begin
         b0_hit[c] <= Clients[c] && (b_i.id == abj_pkg::axi_id_t'(c));
       end
-      b0_resp <= worst_resp(b_i.resp, abj_pkg::AxiRespOkay);
+      b0_resp <= plain_resp(b_i.resp);
     end
   end
 
@@ -250,7 +250,7 @@ module abj_dma_wr
       logic                       empty;
       logic                       step;
       logic                       has_b;
-      logic                 [1:0] worst_resp_q;
+      logic                 [1:0] first_resp_q;
       logic                       rsp_valid_q;
       abj_pkg::dma_wr_rsp_t       rsp_q;
 
@@ -274,15 +274,15 @@ module abj_dma_wr
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          worst_resp_q <= abj_pkg::AxiRespOkay;
+          first_resp_q <= abj_pkg::AxiRespOkay;
           rsp_valid_q  <= 1'b0;
         end else begin
           if (step && head.last) begin
-            worst_resp_q <= abj_pkg::AxiRespOkay;
+            first_resp_q <= abj_pkg::AxiRespOkay;
             rsp_valid_q  <= 1'b1;
           end else begin
             if (step) begin
-              worst_resp_q <= head.killed ? worst_resp_q : worst_resp(worst_resp_q, b0_resp);
+              first_resp_q <= head.killed ? first_resp_q : first_resp(first_resp_q, b0_resp);
             end
             if (wr_rsp_ready_i[c]) begin
               rsp_valid_q <= 1'b0;
@@ -295,7 +295,7 @@ module abj_dma_wr
       // burst always ends with one.
       always_ff @(posedge clk_i) begin
         if (step && head.last) begin
-          rsp_q.resp   <= head.killed ? worst_resp_q : worst_resp(worst_resp_q, b0_resp);
+          rsp_q.resp   <= head.killed ? first_resp_q : first_resp(first_resp_q, b0_resp);
           rsp_q.killed <= head.killed;
         end
       end

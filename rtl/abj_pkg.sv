@@ -206,7 +206,7 @@ package abj_pkg;
     axi_data_t  data;
     logic [5:0] bytes;  // valid bytes in this beat, 1 to 32
     logic       last;
-    logic [1:0] resp;   // worst AXI response of the beats behind it
+    logic [1:0] resp;   // first failing AXI response of the beats behind it
     logic       killed; // beat was never read because its job was killed
   } dma_rd_t;
 
@@ -216,7 +216,7 @@ package abj_pkg;
   } dma_wr_t;
 
   typedef struct packed {
-    logic [1:0] resp;   // worst B response of the request
+    logic [1:0] resp;   // first failing B response of the request
     logic       killed; // some bursts were dropped because the job was killed
   } dma_wr_rsp_t;
 

@@ -69,12 +69,9 @@ module abj_queue_fetch
     logic                gen;
   } fetch_tag_t;
 
-  function automatic logic [1:0] worst_resp(logic [1:0] a, logic [1:0] b);
-    logic [1:0] a_err;
-    logic [1:0] b_err;
-    a_err = a[1] ? a : 2'(AxiRespOkay);
-    b_err = b[1] ? b : 2'(AxiRespOkay);
-    return (a_err > b_err) ? a_err : b_err;
+  // The first failing response of the two beats is kept.
+  function automatic logic [1:0] first_resp(logic [1:0] earlier, logic [1:0] later);
+    return earlier[1] ? earlier : (later[1] ? later : 2'(AxiRespOkay));
   endfunction
 
   // RING STATE
@@ -231,22 +228,22 @@ module abj_queue_fetch
 
   // RETURNED BEATS
   logic       beat_q;
-  logic [1:0] worst_resp_q;
+  logic [1:0] first_resp_q;
   logic       any_killed_q;
   logic [1:0] return_resp;
   logic       return_killed;
 
-  assign return_resp   = worst_resp(worst_resp_q, rd_i.resp);
+  assign return_resp   = first_resp(first_resp_q, rd_i.resp);
   assign return_killed = any_killed_q || rd_i.killed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q       <= 1'b0;
-      worst_resp_q <= AxiRespOkay;
+      first_resp_q <= AxiRespOkay;
       any_killed_q <= 1'b0;
     end else if (rd_valid_i) begin
       beat_q       <= !rd_i.last;
-      worst_resp_q <= rd_i.last ? 2'(AxiRespOkay) : return_resp;
+      first_resp_q <= rd_i.last ? 2'(AxiRespOkay) : return_resp;
       any_killed_q <= !rd_i.last && return_killed;
     end
   end

@@ -170,7 +170,7 @@ module abj_dma_mem
               end
             end
           end
-          writes[0].resp = worst(writes[0].resp, beat_resp(a));
+          writes[0].resp = first(writes[0].resp, beat_resp(a));
           writes[0].beat++;
           if (req_i.w.last != (writes[0].beat == writes[0].beats))
             $error(

@@ -623,6 +623,33 @@ module abj_dma_tb;
     if (error_beats == 0) $error("no SLVERR or DECERR reached a client");
   endtask
 
+  // Two failing beats next to each other, so that one client beat or one write request holds
+  // both. The response of the earlier one must reach the client, SLVERR before DECERR as well as
+  // DECERR before SLVERR.
+  task automatic test_first();
+    randomize_knobs();
+    for (int unsigned offset = 1; offset < 32; offset++) begin
+      for (int unsigned order = 0; order < 2; order++) begin
+        addr_t       a;
+        int unsigned c;
+        req_t        w;
+        c = RdFirst + (offset + order) % (WrFirst - RdFirst);
+        a = read_base(c) + 4096 * (2 * offset + order) + 32 * $urandom_range(100);
+        err_beats[(a >> 5) + 1] = order ? 2'b11 : 2'b10;
+        err_beats[(a >> 5) + 2] = order ? 2'b10 : 2'b11;
+        add_read(c, a + 32 + offset, 64 + $urandom_range(64), 0);
+        // A write of 20 beats from a beat boundary takes a 16-beat burst and a 4-beat one.
+        c = WrFirst + (offset + order) % (Clients - WrFirst);
+        add_write(c, 0, 640 - $urandom_range(31), 0);
+        w = todo[c][$];
+        err_beats[(w.addr >> 5) + $urandom_range(15)] = order ? 2'b11 : 2'b10;
+        err_beats[(w.addr >> 5) + 16 + $urandom_range(3)] = order ? 2'b10 : 2'b11;
+      end
+    end
+    wait_done();
+    if (error_beats == 0) $error("no SLVERR or DECERR reached a client");
+  endtask
+
   task automatic test_quiesce();
     randomize_knobs();
     add_random(40);
@@ -755,6 +782,7 @@ module abj_dma_tb;
       "basic":   test_basic();
       "multi":   test_multi();
       "errors":  test_errors();
+      "first":   test_first();
       "quiesce": test_quiesce();
       "kill":    test_kill();
       "reset":   test_reset();

@@ -56,20 +56,17 @@ package abj_dma_tb_pkg;
     return 2'b00;
   endfunction
 
-  function automatic logic [1:0] worst(logic [1:0] a, logic [1:0] b);
-    logic [1:0] ra;
-    logic [1:0] rb;
-    ra = (a == 2'b01) ? 2'b00 : a;
-    rb = (b == 2'b01) ? 2'b00 : b;
-    return (ra > rb) ? ra : rb;
+  // The earlier failing response is kept, and EXOKAY counts as OKAY.
+  function automatic logic [1:0] first(logic [1:0] earlier, logic [1:0] later);
+    return earlier[1] ? earlier : ((later == 2'b01) ? 2'b00 : later);
   endfunction
 
-  // Worst response of the bus beats that hold bytes [a, a + n).
+  // First failing response of the bus beats that hold bytes [a, a + n).
   function automatic logic [1:0] span_resp(addr_t a, int unsigned n);
     logic [1:0] r;
     r = 2'b00;
     for (addr_t beat = a >> 5; beat <= (a + n - 1) >> 5; beat++) begin
-      r = worst(r, beat_resp(beat << 5));
+      r = first(r, beat_resp(beat << 5));
     end
     return r;
   endfunction

@@ -16,6 +16,12 @@ dma_errors_TOP := abj_dma_tb
 dma_errors_SEEDS := 1 2 3
 dma_errors_ARGS := +test=errors
 
+TESTS += dma_first_error
+dma_first_error_FILES := dv/dma/dma_tb.f
+dma_first_error_TOP := abj_dma_tb
+dma_first_error_SEEDS := 1 2 3
+dma_first_error_ARGS := +test=first
+
 TESTS += dma_quiesce
 dma_quiesce_FILES := dv/dma/dma_tb.f
 dma_quiesce_TOP := abj_dma_tb

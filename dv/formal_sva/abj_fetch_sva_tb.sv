@@ -104,23 +104,50 @@ module abj_fetch_sva_tb;
 
   read_t reads       [$];
   logic  second_beat;
-  logic  error_next;
+  logic  [1:0] resp_next [2];  // responses of the two beats of the next read
+  logic  [1:0] first_beat_resp;
+  status_e     fetch_verdict [logic [AxiAddrBits-1:0]];
+  int unsigned error_orders[2];  // failing reads with a failing first beat, and with only the second
+
+  // One read in 60 fails, on either beat or both, with SLVERR or DECERR each.
+  function automatic void draw_resp();
+    if ($urandom_range(59) == 0) begin
+      int unsigned pick;
+      pick = $urandom_range(1, 8);
+      resp_next[0] = 2'(pick % 3 == 0 ? 0 : pick % 3 + 1);
+      resp_next[1] = 2'(pick / 3 == 0 ? 0 : pick / 3 + 1);
+    end else begin
+      resp_next[0] = 2'(AxiRespOkay);
+      resp_next[1] = 2'(AxiRespOkay);
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads.delete();
       second_beat <= 1'b0;
+      draw_resp();
     end else begin
       if (rd_req_valid && rd_req_ready) begin
         reads.push_back('{req: rd_req, due: cycles + $urandom_range(4, 60)});
       end
       if (rd_valid) begin
         second_beat <= !second_beat;
-        if (second_beat) begin
+        if (!second_beat) begin
+          first_beat_resp <= rd_beat.resp;
+        end else begin
+          logic [1:0] first;
+          first = first_beat_resp[1] ? first_beat_resp : rd_beat.resp;
           if (rd_beat.killed) kills++;
-          else if (rd_beat.resp[1]) errors++;
+          else if (first[1]) begin
+            errors++;
+            error_orders[first_beat_resp[1] ? 0 : 1]++;
+          end
+          if (!rd_beat.killed)
+            fetch_verdict[reads[0].req.addr] = !first[1] ? StOk
+                                               : (first == 2'(AxiRespDecErr) ? StDecErr : StSlvErr);
           void'(reads.pop_front());
-          error_next <= $urandom_range(199) == 0;
+          draw_resp();
         end
       end
     end
@@ -133,12 +160,13 @@ module abj_fetch_sva_tb;
     rd_beat.last = second_beat;
     if (rd_valid) begin
       rd_beat.killed = job_kill[reads[0].req.job];
-      rd_beat.resp   = error_next ? 2'(AxiRespSlvErr) : 2'(AxiRespOkay);
+      rd_beat.resp   = resp_next[second_beat];
       if (!second_beat) rd_beat.data[127:64] = 64'(reads[0].req.addr);
     end
   end
 
   // SCOREBOARD
+  // A failed fetch completes with the response of its first failing beat.
   always @(posedge clk) begin
     if (rst_n) begin
       for (int q = 0; q < Queues; q++) begin
@@ -152,6 +180,10 @@ module abj_fetch_sva_tb;
                 index[q],
                 desc[q][64+:AxiAddrBits]
             );
+          if (verdict[q] inside {StSlvErr, StDecErr}
+              && (!fetch_verdict.exists(address) || fetch_verdict[address] != verdict[q]))
+            $error("ring %0d index %0d: fetch verdict %s, expected %s", q, index[q],
+                   verdict[q].name(), fetch_verdict.exists(address) ? fetch_verdict[address].name() : "none");
           starts++;
         end
       end
@@ -191,6 +223,9 @@ module abj_fetch_sva_tb;
     if (starts < Cycles / 20) $error("only %0d descriptors started", starts);
     if (kills == 0) $error("no descriptor read was killed");
     if (errors == 0) $error("no descriptor read failed");
+    if (error_orders[0] == 0 || error_orders[1] == 0)
+      $error("failed reads: %0d on the first beat, %0d on the second only", error_orders[0],
+             error_orders[1]);
     $display("PASS formal_sva_fetch");
     $finish;
   end
