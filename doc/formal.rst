@@ -250,7 +250,9 @@ to 34 s.
      - test ``formal_sva_fifo``, seeds 1 to 3
      - 400 rounds of random traffic
      - PASS
-   * - Concurrent forms of the job-slot properties
+   * - Concurrent forms of the job-slot properties, and the HARQ_INCOMPLETE
+       bit of every entry (the decoder's flag, 1 for a HARQ job stopped before
+       its dispatch, 0 with DESC_ERROR and NO_CODE_TABLE)
      - ``abj_job_ctrl`` with ``abj_cpl``, decoder and encoder models that
        answer in any order
      - test ``formal_sva_jobs``, seeds 1 to 3

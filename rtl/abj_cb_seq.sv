@@ -443,8 +443,10 @@ module abj_cb_seq
       result_o.hazard_stalls    = hazard_sum_q;
       result_o.bank_stalls      = bank_sum_q;
     end
-    // A job that ended before any transfer leaves the write buffer untouched and reports 0.
-    result_o.harq_incomplete = harq_on_q && !desc_error_q && harq_blocks_i != num_cb_q;
+    // Only a DESC_ERROR ends the job before any transfer, so only it reports 0 with the buffer
+    // untouched.
+    result_o.harq_incomplete = harq_on_q && harq_blocks_i != num_cb_q
+                               && result_o.status != 8'(StDescError);
   end
 
   // CONTROL

@@ -151,6 +151,16 @@ module abj_job_ctrl
   logic  [1:0] path_push;
   logic        load_start_ready;
 
+  // Only the HARQ field of the descriptor view is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ldpc_desc_t start_ldpc_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       start_harq_on;
+
+  assign start_ldpc_desc   = ldpc_desc_t'(start_desc_i);
+  assign start_harq_on     = !start_fetch_error && start_opcode == 8'(OpLdpc)
+                             && start_ldpc_desc.ctrl.harq != 2'(HarqOff);
+
   assign start_ready_o     = any_free && !quiesce_i && !fatal_q;
   assign start_fire        = start_valid_i && start_ready_o;
   assign start_fetch_error = start_verdict_i inside {StSlvErr, StDecErr};
@@ -526,7 +536,9 @@ module abj_job_ctrl
         index_q[s]  <= start_index_i;
         tag_q[s]    <= start_fetch_error ? '0 : start_desc_i[63:32];
         desc_q[s]   <= start_desc_i;
+        // A HARQ job that never reaches its engine has written nothing of its buffer.
         result_q[s] <= '0;
+        result_q[s].harq_incomplete <= start_harq_on;
       end else if (dec_done) begin
         result_q[s] <= dec_result_i;
       end else if (enc_done) begin
@@ -555,7 +567,8 @@ module abj_job_ctrl
       entry_o[s].queue_id        = 2'(queue_q[s]);
       entry_o[s].opcode          = opcode_q[s];
       entry_o[s].index           = index_q[s];
-      entry_o[s].harq_incomplete = result_q[s].harq_incomplete;
+      entry_o[s].harq_incomplete = result_q[s].harq_incomplete
+                                   && !(status_q[s] inside {8'(StDescError), 8'(StNoCodeTable)});
       if (ok) begin
         entry_o[s].tb_crc_ok        = result_q[s].tb_crc_ok;
         entry_o[s].cb_crc_all       = result_q[s].cb_crc_all;

@@ -262,6 +262,7 @@ module abj_jobs_sva_tb;
   int         dec_wait  [Slots];
   logic       dec_busy  [Slots];
   logic [7:0] dec_status[Slots];
+  logic       dec_harq  [Slots];  // HARQ_INCOMPLETE of the decoder's result
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,6 +276,8 @@ module abj_jobs_sva_tb;
         dec_busy[dec_start.id]   <= 1'b1;
         dec_wait[dec_start.id]   <= $urandom_range(2, 80);
         dec_status[dec_start.id] <= $urandom_range(9) == 0 ? 8'(StSlvErr) : 8'(StOk);
+        dec_harq[dec_start.id]   <= dec_start.desc[7:0] == 8'(OpLdpc) && dec_start.desc[16:15] != '0
+                                    && 1'($urandom);
       end
     end
   end
@@ -287,6 +290,7 @@ module abj_jobs_sva_tb;
         dec_result_valid  = 1'b1;
         dec_result.id     = job_id_t'(s);
         dec_result.status = job_kill[s] ? 8'(StAborted) : dec_status[s];
+        dec_result.harq_incomplete = dec_harq[s];
       end
     end
   end
@@ -401,6 +405,45 @@ module abj_jobs_sva_tb;
     cpl_rsp_valid  = rsp_valid_q[1];
     cpl_rsp.killed = 1'b0;
     cpl_rsp.resp   = rsp_error_q[1] ? 2'(AxiRespSlvErr) : 2'(AxiRespOkay);
+  end
+
+  // HARQ_INCOMPLETE
+  // A job with HARQ on reports the decoder's flag, or 1 when it never reached the decoder, and
+  // 0 when it completes with DESC_ERROR or NO_CODE_TABLE.
+  logic [Slots-1:0] harq_on_q;
+  logic [Slots-1:0] harq_seen_q;  // decoder result taken
+  logic [Slots-1:0] harq_flag_q;
+  int unsigned      harq_unstarted = 0;  // HARQ jobs stopped before their dispatch
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      harq_on_q   <= '0;
+      harq_seen_q <= '0;
+    end else begin
+      if (dec_result_valid) begin
+        harq_seen_q[dec_result.id] <= 1'b1;
+        harq_flag_q[dec_result.id] <= dec_result.harq_incomplete;
+      end
+      if (start_fire) begin
+        harq_on_q[u_job_ctrl.alloc]   <= !start_fetch_error && start_desc[7:0] == 8'(OpLdpc)
+                                         && start_desc[16:15] != '0;
+        harq_seen_q[u_job_ctrl.alloc] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && free_valid) begin
+      logic expected;
+      expected = harq_seen_q[free_job] ? harq_flag_q[free_job] : harq_on_q[free_job];
+      if (u_job_ctrl.status_q[free_job] inside {8'(StDescError), 8'(StNoCodeTable)}) expected = 1'b0;
+      if (entry[free_job].harq_incomplete != expected)
+        $error("slot %0d, status %0d: HARQ_INCOMPLETE %0d, expected %0d", free_job,
+               u_job_ctrl.status_q[free_job], entry[free_job].harq_incomplete, expected);
+      if (harq_on_q[free_job] && !harq_seen_q[free_job]
+          && u_job_ctrl.status_q[free_job] inside {8'(StAborted), 8'(StTimeout)})
+        harq_unstarted++;
+    end
   end
 
   // COUNTS
@@ -520,8 +563,8 @@ module abj_jobs_sva_tb;
       start_valid = $urandom_range(2) == 0 && start_eligible;
     end
     @(negedge clk);
-    $display("%0d completions, %0d stopped, %0d code loads, %0d restarts", frees, stopped_frees,
-             loaded_frees, retries);
+    $display("%0d completions, %0d stopped, %0d code loads, %0d restarts, %0d HARQ jobs stopped before dispatch",
+             frees, stopped_frees, loaded_frees, retries, harq_unstarted);
     $display("%0d encode completions, %0d ahead of an older start of another ring, %0d tables taken after a CODE_LOAD wait",
              encode_frees, passed_frees, waited_tables);
     $display("%0d starts beside a held ring, %0d LDPC_ENC starts on the reserved slot, %0d cycles with two entries becoming ready",
@@ -531,6 +574,7 @@ module abj_jobs_sva_tb;
         || two_ready == 0)
       $error("a case counted above was not reached");
     if (stopped_frees == 0) $error("no aborted or timed-out job completed");
+    if (harq_unstarted == 0) $error("no HARQ job was stopped before its dispatch");
     if (loaded_frees == 0) $error("no code load completed");
     if (retries == 0) $error("no completion write was restarted");
     $display("PASS formal_sva_jobs");
