@@ -106,6 +106,29 @@ B responses are matched to the client's burst records in order. After the
 record of the request's last burst, the client gets one response, which
 holds the first failing B response of the request's bursts, or OKAY.
 
+Job errors
+----------
+
+A SLVERR or DECERR on a read or write of a job stops that job, so the DMA
+tells job control at once which job slot a failing response belongs to. It
+does not wait for the client to see the beat, which can be many cycles later
+behind a busy buffer or a stalled consumer.
+
+Each client that follows ``job_kill_i`` keeps the job slots of its bursts in
+a small queue, pushed when an AR or AW is loaded and popped with the last R
+beat or the B response of the oldest burst. Because a client owns its AXI ID
+and its bursts return in order, the head of the queue is the job of the
+response on the bus. The read side holds up to ``MaxReads`` entries per
+client and the write side ``MaxWrites``. Descriptor fetch and completion
+writes keep no queue and report nothing.
+
+``job_error_o[j]`` is a register. It holds the response code (SLVERR or
+DECERR) of a failing R beat or B response of job j in the cycle after the
+beat or response was taken at ``m_axi``, and OKAY otherwise. Every failing
+beat is shown, not only the first, and job control keeps the first. When a
+failing R beat and a failing B response of the same job are taken in the same
+cycle, the R beat is shown, so the read wins.
+
 Kill, quiesce and reset
 -----------------------
 
@@ -162,6 +185,11 @@ Ports
      - in
      - logic [3:0]
      - Kill the unissued bursts of a job slot
+   * - ``job_error_o``
+     - out
+     - logic [3:0][1:0]
+     - Failing response of each job slot taken in the previous cycle, OKAY
+       otherwise (registered)
    * - ``rd_req_valid_i``, ``rd_req_ready_o``, ``rd_req_i``
      - in, out, in
      - ``dma_req_t`` [10]
@@ -218,7 +246,10 @@ backpressure against its own AXI4 memory responder. The responder has random
 latency, random ready and valid on every channel, interleaves R beats of
 different IDs, and answers SLVERR or DECERR on a fixed sparse set of beat
 addresses. Expected data and responses are computed from the responder's
-memory and its error map. Each test runs under the simulator and under
+memory and its error map. Every request carries its job in address bits 37:36,
+so a bus monitor knows the job of each burst and checks ``job_error_o`` in
+every cycle of every test: each failing R beat or B response of a job client
+must show for its job in the next cycle, and nothing else may show. Each test runs under the simulator and under
 Verilator with assertions on.
 
 .. list-table::
@@ -235,7 +266,7 @@ Verilator with assertions on.
      - Every client at once, lengths up to 20,000 bytes, random bus and
        client timing drawn per seed
    * - ``dma_errors``
-     - As ``dma_multi`` with error beats. Every client beat and write
+     - As ``dma_multi`` with error beats and four jobs. Every client beat and write
        response must carry the first failing response of its bus beats. The
        responder answers each write burst with its first failing beat.
    * - ``dma_first_error``

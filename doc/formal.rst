@@ -54,6 +54,11 @@ it reads are unchanged since ``3d8e52f``, and it took 330 s in the run of the
 table, so the load is the likely cause, but we did not show it. The times of the other tasks in that
 run are not entered in the table, because three tasks ran at once.
 
+The two ``abj_jobs_order`` rows were measured again after the stop on a
+failing response was added, each by ``make
+build/formal/abj_jobs_order-TASK.proof`` alone, beside other work on the
+machine.
+
 The four ``abj_harq_order`` rows were measured again after the held-request
 aids changed on commit ``bb45421``. Each task ran by ``make
 build/formal/abj_harq_order-TASK.proof`` at the lowest priority, two at a
@@ -109,16 +114,18 @@ to 34 s.
        only from a ready job, at most four jobs are open and at most three of
        each side. The start conditions follow the slot and hold rules, no
        job takes a code table while a CODE_LOAD that started before it runs,
-       and each engine gets only its own jobs
+       each engine gets only its own jobs, a failing response stops its job
+       in the next cycle with its code as the status, and a stopped job
+       keeps that status
      - ``abj_job_ctrl`` with ``abj_cpl`` and ``abj_code_load``, four slots
      - ``abj_jobs_order`` ``prove``, smtbmc yices
      - k-induction, k = 6
-     - PASS, 24 s
+     - PASS, 15 s
    * - Reachability of the job-slot proof (see below)
      - same
      - ``abj_jobs_order`` ``cover``, smtbmc yices
      - 20 cycles
-     - PASS, 119 s
+     - PASS, 66 s
    * - The turbo network delivers a permutation for every switch setting, in
        both directions, the read network undoes the write network, and a
        QPP control puts SISO j on lane (q0 + a·j + b·j²) mod 8
@@ -326,7 +333,10 @@ are free inputs, bounded only by their handshakes:
   input decides whether the header passes its check,
 * a completion write response arrives only for an entry whose data was taken
   and has had no response yet. It carries any response code and is never
-  killed.
+  killed,
+* the failing-response report of the DMA (``job_error_i``) is free for every
+  slot whose engine holds its job (a decoder or encoder job taken and not
+  answered, or the CODE_LOAD in the loader), and OKAY for the other slots.
 
 A start is offered only for a ring that is eligible as ``abj_queue`` decides:
 a slot free for its side, room in its engine and no held ring. Its opcode,
@@ -355,7 +365,14 @@ properties are these:
   specification (Job start),
 * no LDPC or LDPC_ENC job takes its code table, by dispatch or by
   NO_CODE_TABLE, while a CODE_LOAD that started before it is in the loader,
-* the decoder takes no LDPC_ENC job and the encoder only LDPC_ENC jobs.
+* the decoder takes no LDPC_ENC job and the encoder only LDPC_ENC jobs,
+* a running job with a failing response in one cycle has, in the next, the
+  status of that response (SLVERR or DECERR) and is either stopped, with its
+  kill raised, or ended, when its engine answered in the same cycle
+  (``fail_stops_c``),
+* a stopped or ended job keeps its status until its slot is freed, so a
+  later failing response, abort, timeout or engine result never replaces the
+  first stop (``status_kept_c``).
 
 Case E2 of the design review (``doc/design_review.rst``) is the second
 property with D1, E2 and E3 ending E2, E3, D1, and a cover point reaches it.
@@ -372,8 +389,9 @@ or timed-out job, a completion of a CODE_LOAD job with TABLE_ERROR, a
 completion after a failed entry write was drained and written again, a start
 beside a held ring, an LDPC_ENC start on the slot that the other side cannot
 take, two entries becoming ready in one cycle, a CODE_LOAD start while a
-decode job is open, a table taken after a wait for a CODE_LOAD, and the E2
-entries in the order E3, D1, E2.
+decode job is open, a table taken after a wait for a CODE_LOAD, the E2
+entries in the order E3, D1, E2, the completion of a job stopped by a failing
+response (step 10) and a drain timeout of such a job (step 5).
 
 Two deliberate test bugs were applied to copies of ``abj_job_ctrl`` outside
 the repository: an entry that becomes ready without waiting for the older
@@ -385,6 +403,10 @@ first at ``entry_only_ready_c`` (step 6) and on the second at
 ``free_in_ready_order_c`` (step 9). In ``formal_sva_jobs`` (Verilator, seed
 1) the first fired ``entry_only_ready_a`` and the second
 ``free_in_ready_order_a``.
+
+A third test bug, a copy of ``abj_job_ctrl`` that ignores ``job_error_i``,
+failed the prove task in its base case at ``fail_stops_c`` (step 3), and under
+the simulator (seed 1) ``formal_sva_jobs`` fired ``fail_stops_a``.
 
 The concurrent form found one fault that the proof did not. The first
 version of ``abj_job_ctrl`` ranked the entries that became ready in one cycle

@@ -87,7 +87,10 @@ module abj_dma_slots_check #(
       .ar_ready_i    (ar_ready_i),
       .r_i           (r),
       .r_valid_i     (r_valid),
-      .r_ready_o     (r_ready)
+      .r_ready_o     (r_ready),
+      .fail_valid_o  (),
+      .fail_job_o    (),
+      .fail_resp_o   ()
   );
 
   // RESET FIRST

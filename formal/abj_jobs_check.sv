@@ -28,6 +28,7 @@ module abj_jobs_check
     input logic    [1:0] table_resp_i,
     input logic          table_killed_i,
     input logic          table_header_ok_i,
+    input logic    [3:0][1:0] job_error_i,
 
     // COMPLETION RING
     input logic [ 3:0] cpl_size_i,
@@ -143,6 +144,7 @@ module abj_jobs_check
       .enc_result_valid_i (enc_result_valid_i),
       .enc_result_i       (enc_result),
       .job_kill_o         (job_kill),
+      .job_error_i        (job_error_i),
       .table_req_valid_o  (table_req_valid),
       .table_req_ready_i  (table_req_ready_i),
       .table_req_o        (table_req),
@@ -419,6 +421,17 @@ module abj_jobs_check
     end
   end
 
+  // A failing response is reported only for a job whose engine has it open, because only then
+  // can the job have transactions on the bus.
+  for (genvar s = 0; s < Slots; s++) begin : g_error_env
+    always_comb begin
+      if (rst_ni) begin
+        assume (!job_error_i[s][1] || dec_open_q[s] || enc_open_q[s]
+                || (load_open_q && load_job_q == job_id_t'(s)));
+      end
+    end
+  end
+
   // PROPERTIES
   seq_t open_count;
   logic [2:0] enc_count;
@@ -476,6 +489,52 @@ module abj_jobs_check
       dec_no_encode_c : assert (!dec_fire || !encode_q[dec_start.id]);
       enc_only_encode_c :
       assert (!enc_fire || (encode_q[enc_start.id] && enc_start.desc[7:0] == 8'(OpLdpcEnc)));
+    end
+  end
+
+  // STOP ON A FAILING RESPONSE
+  // A running job with a failing response stops in the next cycle with the code of that response
+  // as its status, and a stopped or ended job keeps its status until its slot is freed.
+  logic [Slots-1:0]            fail_stop_q;
+  logic [Slots-1:0][7:0]       fail_status_q;
+  logic [Slots-1:0][1:0]       state_past_q;
+  logic [Slots-1:0][7:0]       status_past_q;
+  logic [Slots-1:0]            fail_seen_q;  // stopped by a failing response since its start
+
+  for (genvar s = 0; s < Slots; s++) begin : g_fail
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fail_stop_q[s]   <= 1'b0;
+        fail_status_q[s] <= '0;
+        state_past_q[s]  <= '0;
+        status_past_q[s] <= '0;
+      end else begin
+        fail_stop_q[s]   <= u_job_ctrl.state_q[s] == 2'd1 && job_error_i[s][1];
+        fail_status_q[s] <= job_error_i[s] == 2'(AxiRespDecErr) ? 8'(StDecErr) : 8'(StSlvErr);
+        state_past_q[s]  <= u_job_ctrl.state_q[s];
+        status_past_q[s] <= u_job_ctrl.status_q[s];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fail_seen_q[s] <= 1'b0;
+      end else if (start_fire && u_job_ctrl.alloc == job_id_t'(s)) begin
+        fail_seen_q[s] <= 1'b0;
+      end else if (fail_stop_q[s] && job_kill[s]) begin
+        fail_seen_q[s] <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        fail_stops_c :
+        assert (!fail_stop_q[s] || (u_job_ctrl.status_q[s] == fail_status_q[s]
+                                    && (job_kill[s] || u_job_ctrl.state_q[s] == 2'd3)));
+        status_kept_c :
+        assert (!(state_past_q[s] inside {2'd2, 2'd3}) || u_job_ctrl.state_q[s] == 2'd0
+                || u_job_ctrl.status_q[s] == status_past_q[s]);
+      end
     end
   end
 
@@ -771,6 +830,8 @@ module abj_jobs_check
       cover (start_fire && start_runs && start_opcode_i == 8'(OpCodeLoad) && dec_open_q != '0);
       table_wait_k : cover (table_taken && waited_q[table_job] && u_job_ctrl.loaded_q != '0);
       e2_order_k : cover (e2_step_q == 3'd6 && free_valid && free_job == e2_q);
+      fail_free_k : cover (free_valid && fail_seen_q[free_job]);
+      fail_drain_k : cover ((u_job_ctrl.drain_expired & fail_seen_q) != '0);
     end
   end
 

@@ -15,6 +15,7 @@ module abj_dma #(
     input  logic                                  quiesce_i,
     output logic                                  idle_o,
     input  logic                 [           3:0] job_kill_i,
+    output logic                 [3:0][      1:0] job_error_o,
     // READ CLIENTS
     input  logic                 [NumClients-1:0] rd_req_valid_i,
     output logic                 [NumClients-1:0] rd_req_ready_o,
@@ -50,7 +51,10 @@ module abj_dma #(
   end
 
   // READ PATH
-  logic rd_idle;
+  logic             rd_idle;
+  logic             rd_fail;
+  abj_pkg::job_id_t rd_fail_job;
+  logic [1:0]       rd_fail_resp;
 
   abj_dma_rd #(
       .Cfg        (Cfg),
@@ -74,11 +78,17 @@ module abj_dma #(
       .ar_ready_i    (m_axi_rsp_i.ar_ready),
       .r_i           (m_axi_rsp_i.r),
       .r_valid_i     (m_axi_rsp_i.r_valid),
-      .r_ready_o     (m_axi_req_o.r_ready)
+      .r_ready_o     (m_axi_req_o.r_ready),
+      .fail_valid_o  (rd_fail),
+      .fail_job_o    (rd_fail_job),
+      .fail_resp_o   (rd_fail_resp)
   );
 
   // WRITE PATH
-  logic wr_idle;
+  logic             wr_idle;
+  logic             wr_fail;
+  abj_pkg::job_id_t wr_fail_job;
+  logic [1:0]       wr_fail_resp;
 
   abj_dma_wr #(
       .Cfg        (Cfg),
@@ -108,10 +118,37 @@ module abj_dma #(
       .w_ready_i     (m_axi_rsp_i.w_ready),
       .b_i           (m_axi_rsp_i.b),
       .b_valid_i     (m_axi_rsp_i.b_valid),
-      .b_ready_o     (m_axi_req_o.b_ready)
+      .b_ready_o     (m_axi_req_o.b_ready),
+      .fail_valid_o  (wr_fail),
+      .fail_job_o    (wr_fail_job),
+      .fail_resp_o   (wr_fail_resp)
   );
 
   assign idle_o = rd_idle && wr_idle;
+
+  // JOB ERRORS
+  // A failing R beat or B response is shown for its job slot in the cycle after it is taken, from
+  // a register, so that job control can stop the job at once. When a read and a write of one job
+  // fail in the same cycle, the read is shown.
+  logic [3:0][1:0] job_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_error_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < 4; j++) begin
+        if (rd_fail && 32'(rd_fail_job) == j) begin
+          job_error_q[j] <= rd_fail_resp;
+        end else if (wr_fail && 32'(wr_fail_job) == j) begin
+          job_error_q[j] <= wr_fail_resp;
+        end else begin
+          job_error_q[j] <= abj_pkg::AxiRespOkay;
+        end
+      end
+    end
+  end
+
+  assign job_error_o = job_error_q;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -27,7 +27,11 @@ module abj_dma_rd
     input  logic                               ar_ready_i,
     input  abj_pkg::axi_r_t                    r_i,
     input  logic                               r_valid_i,
-    output logic                               r_ready_o
+    output logic                               r_ready_o,
+    // FAILING R BEAT OF A JOB, in the cycle it is taken
+    output logic                               fail_valid_o,
+    output abj_pkg::job_id_t                   fail_job_o,
+    output logic              [           1:0] fail_resp_o
 );
 
   localparam int unsigned BufBeats = Cfg.ReadBufBeats;
@@ -50,6 +54,10 @@ module abj_dma_rd
   // SPLITTERS
   logic       [NumClients-1:0] burst_valid;
   burst_t     [NumClients-1:0] burst;
+  // The job of a client that serves no job is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  abj_pkg::job_id_t [NumClients-1:0] burst_job;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [NumClients-1:0] burst_take;
   logic       [NumClients-1:0] kill_take;
   logic       [NumClients-1:0] ar_candidate;
@@ -73,6 +81,7 @@ module abj_dma_rd
           .req_i        (rd_req_i[c]),
           .burst_valid_o(burst_valid[c]),
           .burst_o      (burst[c]),
+          .job_o        (burst_job[c]),
           .take_i       (burst_take[c]),
           .take_beats_i (take_beats[c])
       );
@@ -83,6 +92,7 @@ module abj_dma_rd
       assign rd_req_ready_o[c] = 1'b0;
       assign burst_valid[c]    = 1'b0;
       assign burst[c]          = '0;
+      assign burst_job[c]      = '0;
     end
 
     // ROOM IN THE READ BUFFER
@@ -236,6 +246,58 @@ module abj_dma_rd
       r0_last <= r_i.last;
     end
   end
+
+  // JOBS ON THE BUS
+  // Each client that serves jobs keeps the job slots of its bursts in AR order, so the job of an
+  // R beat is known in the cycle it is taken.
+  localparam int unsigned JobPtrBits = (MaxReads > 1) ? $clog2(MaxReads) : 1;
+
+  logic             [NumClients-1:0] r_id_hit;
+  abj_pkg::job_id_t [NumClients-1:0] oldest_job;
+  abj_pkg::job_id_t                  r_job;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_jobs
+    assign r_id_hit[c] = r_i.id == abj_pkg::axi_id_t'(c);
+
+    if (Clients[c] && KillClients[c]) begin : g_on
+      abj_pkg::job_id_t [(1 << JobPtrBits)-1:0] jobs_q;
+      logic             [        JobPtrBits-1:0] wr_q;
+      logic             [        JobPtrBits-1:0] rd_q;
+
+      // The entries are reset, because the oldest is read in every cycle.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          jobs_q <= '0;
+          wr_q   <= '0;
+          rd_q   <= '0;
+        end else begin
+          if (ar_load && arb_grant[c]) begin
+            jobs_q[wr_q] <= burst_job[c];
+            wr_q         <= wr_q + 1'b1;
+          end
+          if (r_valid_i && r_ready_o && r_i.last && r_id_hit[c]) begin
+            rd_q <= rd_q + 1'b1;
+          end
+        end
+      end
+
+      assign oldest_job[c] = jobs_q[rd_q];
+    end else begin : g_off
+      assign oldest_job[c] = '0;
+    end
+  end
+
+  always_comb begin
+    r_job = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      r_job |= oldest_job[c] & {abj_pkg::JobIdWidth{r_id_hit[c]}};
+    end
+  end
+
+  assign fail_valid_o = r_valid_i && r_ready_o && r_i.resp[1] &&
+                        ((r_id_hit & Clients & KillClients) != '0);
+  assign fail_job_o   = r_job;
+  assign fail_resp_o  = r_i.resp;
 
   // OUTSTANDING BURSTS
   always_ff @(posedge clk_i or negedge rst_ni) begin

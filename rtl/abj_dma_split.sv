@@ -13,6 +13,7 @@ module abj_dma_split
     input  abj_pkg::dma_req_t       req_i,
     output logic                    burst_valid_o,
     output burst_t                  burst_o,
+    output abj_pkg::job_id_t        job_o,
     input  logic                    take_i,
     input  burst_len_t              take_beats_i    // at most burst_o.shape.beats
 );
@@ -60,6 +61,7 @@ module abj_dma_split
   assign burst_o.shape.tail_bytes = tail_bytes_q;
   assign burst_o.shape.flush      = flush_q;
   assign burst_o.shape.killed     = kill_now;
+  assign job_o                    = job_q;
 
   assign req_ready_o              = run_i && !active_q;
 

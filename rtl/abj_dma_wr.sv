@@ -33,7 +33,11 @@ module abj_dma_wr
     input  logic                                  w_ready_i,
     input  abj_pkg::axi_b_t                       b_i,
     input  logic                                  b_valid_i,
-    output logic                                  b_ready_o
+    output logic                                  b_ready_o,
+    // FAILING B RESPONSE OF A JOB, in the cycle it is taken
+    output logic                                  fail_valid_o,
+    output abj_pkg::job_id_t                      fail_job_o,
+    output logic                 [           1:0] fail_resp_o
 );
 
   localparam int unsigned MaxWrites = Cfg.MaxWrites;
@@ -49,6 +53,10 @@ module abj_dma_wr
   // SPLITTERS
   logic   [NumClients-1:0] burst_valid;
   burst_t [NumClients-1:0] burst;
+  // The job of a client that serves no job is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  abj_pkg::job_id_t [NumClients-1:0] burst_job;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   [NumClients-1:0] burst_take;
   logic   [NumClients-1:0] candidate;
   logic   [NumClients-1:0] record_full;
@@ -69,6 +77,7 @@ module abj_dma_wr
           .req_i        (wr_req_i[c]),
           .burst_valid_o(burst_valid[c]),
           .burst_o      (burst[c]),
+          .job_o        (burst_job[c]),
           .take_i       (burst_take[c]),
           .take_beats_i (burst[c].shape.beats)
       );
@@ -79,6 +88,7 @@ module abj_dma_wr
       assign wr_req_ready_o[c] = 1'b0;
       assign burst_valid[c] = 1'b0;
       assign burst[c] = '0;
+      assign burst_job[c] = '0;
     end
 
     // Killed bursts pass the arbiter too, because they keep their place in the W order.
@@ -240,6 +250,58 @@ module abj_dma_wr
       b0_resp <= plain_resp(b_i.resp);
     end
   end
+
+  // JOBS ON THE BUS
+  // Each client that serves jobs keeps the job slots of its bursts in AW order, so the job of a
+  // B response is known in the cycle it is taken.
+  localparam int unsigned JobPtrBits = (MaxWrites > 1) ? $clog2(MaxWrites) : 1;
+
+  logic             [NumClients-1:0] b_id_hit;
+  abj_pkg::job_id_t [NumClients-1:0] oldest_job;
+  abj_pkg::job_id_t                  b_job;
+
+  for (genvar c = 0; c < NumClients; c++) begin : g_jobs
+    assign b_id_hit[c] = b_i.id == abj_pkg::axi_id_t'(c);
+
+    if (Clients[c] && KillClients[c]) begin : g_on
+      abj_pkg::job_id_t [(1 << JobPtrBits)-1:0] jobs_q;
+      logic             [        JobPtrBits-1:0] wr_q;
+      logic             [        JobPtrBits-1:0] rd_q;
+
+      // The entries are reset, because the oldest is read in every cycle.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          jobs_q <= '0;
+          wr_q   <= '0;
+          rd_q   <= '0;
+        end else begin
+          if (aw_load && arb_grant[c]) begin
+            jobs_q[wr_q] <= burst_job[c];
+            wr_q         <= wr_q + 1'b1;
+          end
+          if (b_valid_i && b_ready_o && b_id_hit[c]) begin
+            rd_q <= rd_q + 1'b1;
+          end
+        end
+      end
+
+      assign oldest_job[c] = jobs_q[rd_q];
+    end else begin : g_off
+      assign oldest_job[c] = '0;
+    end
+  end
+
+  always_comb begin
+    b_job = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      b_job |= oldest_job[c] & {abj_pkg::JobIdWidth{b_id_hit[c]}};
+    end
+  end
+
+  assign fail_valid_o = b_valid_i && b_ready_o && b_i.resp[1] &&
+                        ((b_id_hit & Clients & KillClients) != '0);
+  assign fail_job_o   = b_job;
+  assign fail_resp_o  = b_i.resp;
 
   // RESPONSES
   logic [NumClients-1:0] b_taken;

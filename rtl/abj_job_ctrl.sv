@@ -48,7 +48,8 @@ module abj_job_ctrl
     input  logic        enc_result_valid_i,
     input  job_result_t enc_result_i,
 
-    output logic [Slots-1:0] job_kill_o,
+    output logic [Slots-1:0]      job_kill_o,
+    input  logic [Slots-1:0][1:0] job_error_i,  // failing AXI response of each slot, from the DMA
 
     // TABLE DMA CLIENT
     output logic     table_req_valid_o,
@@ -417,6 +418,8 @@ module abj_job_ctrl
     logic    popped;
     logic    code_load_ok;
     logic    starting;
+    logic    failed;
+    status_e fail_status;
 
     assign starting = start_fire && alloc == job_id_t'(s);
     assign load_done = load_done_valid && load_done_job == job_id_t'(s);
@@ -434,7 +437,9 @@ module abj_job_ctrl
                         || (path_start[PathEnc] && path_job[PathEnc] == job_id_t'(s));
     assign popped = (path_pop[PathDec] && path_job[PathDec] == job_id_t'(s))
                     || (path_pop[PathEnc] && path_job[PathEnc] == job_id_t'(s));
-    assign code_load_ok = load_done && load_done_status == StOk && state_q[s] == JobRun;
+    assign failed = job_error_i[s][1];
+    assign code_load_ok = load_done && load_done_status == StOk && state_q[s] == JobRun && !failed;
+    assign fail_status = job_error_i[s] == 2'(AxiRespDecErr) ? StDecErr : StSlvErr;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -493,9 +498,18 @@ module abj_job_ctrl
             end
           end
 
-          // A commit in the same cycle as an abort or timeout wins.
+          // A failing response stops the job as an abort does, and its code is the status. The
+          // response reaches job control ahead of the engine, so an engine result in the same
+          // cycle can only close a job that failed. A commit in the same cycle as an abort or
+          // timeout wins.
           JobRun: begin
-            if (engine_done) begin
+            if (failed) begin
+              state_q[s]    <= engine_done ? JobDone : JobStop;
+              status_q[s]   <= fail_status;
+              axi_error[s]  <= 1'b1;
+              timer_q[s]    <= drain_timeout_i;
+              timer_on_q[s] <= !engine_done && drain_timeout_i != '0;
+            end else if (engine_done) begin
               state_q[s]    <= JobDone;
               status_q[s]   <= engine_status;
               timer_on_q[s] <= 1'b0;

@@ -58,6 +58,7 @@ module abj_queue
     input  logic                    enc_result_valid_i,
     input  job_result_t             enc_result_i,
     output logic        [Slots-1:0] job_kill_o,
+    input  logic   [Slots-1:0][1:0] job_error_i,  // failing AXI response of each job slot
 
     // DMA CLIENTS
     output logic        desc_req_valid_o,
@@ -218,6 +219,7 @@ module abj_queue
       .enc_result_valid_i (enc_result_valid_i),
       .enc_result_i       (enc_result_i),
       .job_kill_o         (job_kill_o),
+      .job_error_i        (job_error_i),
       .table_req_valid_o  (table_req_valid_o),
       .table_req_ready_i  (table_req_ready_i),
       .table_req_o        (table_req_o),

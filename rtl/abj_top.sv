@@ -132,6 +132,7 @@ module abj_top #(
   dma_wr_rsp_t [Clients-1:0] wr_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [  Slots-1:0] job_kill;
+  logic   [Slots-1:0][  1:0] job_error;
 
   // TABLE CLIENT SHARING
   // The CODE_LOAD header reads of the queue and the code-table reads of the LDPC path
@@ -237,6 +238,7 @@ module abj_top #(
       .enc_result_valid_i (enc_result_valid),
       .enc_result_i       (enc_result),
       .job_kill_o         (job_kill),
+      .job_error_i        (job_error),
       .desc_req_valid_o   (rd_req_valid[DmaDesc]),
       .desc_req_ready_i   (rd_req_ready[DmaDesc]),
       .desc_req_o         (rd_req[DmaDesc]),
@@ -468,6 +470,7 @@ module abj_top #(
       .quiesce_i     (quiesce),
       .idle_o        (dma_idle),
       .job_kill_i    (job_kill),
+      .job_error_o   (job_error),
       .rd_req_valid_i(rd_req_valid),
       .rd_req_ready_o(rd_req_ready),
       .rd_req_i      (rd_req),

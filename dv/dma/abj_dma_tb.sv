@@ -20,6 +20,7 @@ module abj_dma_tb;
   logic        quiesce = 1'b0;
   logic        idle;
   logic  [3:0] job_kill = '0;
+  logic  [3:0][1:0] job_error;
   string       test_name;
 
   always #1ns clk = !clk;
@@ -57,6 +58,7 @@ module abj_dma_tb;
       .quiesce_i     (quiesce),
       .idle_o        (idle),
       .job_kill_i    (job_kill),
+      .job_error_o   (job_error),
       .rd_req_valid_i(rd_req_valid),
       .rd_req_ready_o(rd_req_ready),
       .rd_req_i      (rd_req),
@@ -489,6 +491,48 @@ module abj_dma_tb;
     axi_rsp_q <= axi_rsp;
   end
 
+  // JOB ERROR REPORT
+  // Every request carries its job in address bits 37:36, so the job of each burst on the bus is
+  // known from its address. A failing R beat or B response of a client that follows job_kill_i
+  // must show on job_error_o for that job in the next cycle, a read ahead of a write of the same
+  // job, and nothing else may show there.
+  localparam int unsigned JobBit = 36;
+
+  int unsigned      ar_jobs[16][$];
+  int unsigned      aw_jobs[16][$];
+  logic [3:0][1:0]  error_expected;
+  int unsigned      error_reports;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      foreach (ar_jobs[i]) ar_jobs[i].delete();
+      foreach (aw_jobs[i]) aw_jobs[i].delete();
+      error_expected = '0;
+    end else begin
+      logic [3:0][1:0] next;
+      if (job_error !== error_expected)
+        $error("job_error_o %b, expected %b", job_error, error_expected);
+      for (int j = 0; j < 4; j++) if (job_error[j][1]) error_reports++;
+      next = '0;
+      if (axi_req.ar_valid && axi_rsp.ar_ready)
+        ar_jobs[axi_req.ar.id].push_back((axi_req.ar.addr >> JobBit) & 3);
+      if (axi_req.aw_valid && axi_rsp.aw_ready)
+        aw_jobs[axi_req.aw.id].push_back((axi_req.aw.addr >> JobBit) & 3);
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        int unsigned job;
+        job = aw_jobs[axi_rsp.b.id].pop_front();
+        if (axi_rsp.b.resp[1] && KillClients[axi_rsp.b.id]) next[job] = axi_rsp.b.resp;
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready) begin
+        int unsigned job;
+        job = ar_jobs[axi_rsp.r.id][0];
+        if (axi_rsp.r.last) void'(ar_jobs[axi_rsp.r.id].pop_front());
+        if (axi_rsp.r.resp[1] && KillClients[axi_rsp.r.id]) next[job] = axi_rsp.r.resp;
+      end
+      error_expected = next;
+    end
+  end
+
   always @(posedge clk) begin
     if (cycle > Watchdog)
       $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, cycle);
@@ -503,7 +547,7 @@ module abj_dma_tb;
 
   function automatic void add_read(int unsigned c, addr_t addr, int unsigned len, int unsigned job);
     req_t r;
-    r.addr = addr;
+    r.addr = addr + (addr_t'(job) << JobBit);
     r.len  = len;
     r.job  = job;
     r.tag  = $urandom;
@@ -519,11 +563,11 @@ module abj_dma_tb;
     if (near_page_end) begin
       a = ((a | 12'hFFF) + 1 + 4096) - 32 * $urandom_range(20, 1);
     end
-    r.addr     = a + offset;
+    r.addr     = a + offset + (addr_t'(job) << JobBit);
     r.len      = len;
     r.job      = job;
     r.tag      = $urandom;
-    wr_next[c] = r.addr + len;
+    wr_next[c] = a + offset + len;
     todo[c].push_back(r);
   endfunction
 
@@ -618,9 +662,11 @@ module abj_dma_tb;
   task automatic test_errors();
     randomize_knobs();
     err_enable = 1'b1;
-    add_random(40);
+    add_random(40, 4);
     wait_done();
     if (error_beats == 0) $error("no SLVERR or DECERR reached a client");
+    if (error_reports == 0) $error("no failing response was reported for its job");
+    $display("errors: %0d failing responses reported for their jobs", error_reports);
   endtask
 
   // Two failing beats next to each other, so that one client beat or one write request holds
@@ -648,6 +694,7 @@ module abj_dma_tb;
     end
     wait_done();
     if (error_beats == 0) $error("no SLVERR or DECERR reached a client");
+    if (error_reports == 0) $error("no failing response was reported for its job");
   endtask
 
   task automatic test_quiesce();

@@ -40,6 +40,10 @@ module abj_jobs_sva
     input logic                table_killed_i,
     input job_id_t             table_req_job_i,
     input logic    [Slots-1:0] job_kill_i,
+    input logic    [Slots-1:0][1:0] job_error_i,  // failing AXI response of each slot
+    input logic    [Slots-1:0]      engine_open_i,
+    input logic    [Slots-1:0][1:0] state_i,      // free, run, stop, done
+    input logic    [Slots-1:0][7:0] status_i,
     input logic                cpl_data_fire_i,
     input logic                cpl_rsp_valid_i
 );
@@ -226,6 +230,24 @@ module abj_jobs_sva
   cpl_rsp_owed_m :
   assume property (@(posedge clk_i) disable iff (!rst_ni) cpl_rsp_valid_i |-> cpl_owed_q != '0)
   else $error("abj_jobs_sva: completion write response with no entry written");
+
+  for (genvar s = 0; s < Slots; s++) begin : g_fail
+    fail_open_m :
+    assume property (@(posedge clk_i) disable iff (!rst_ni) job_error_i[s][1] |-> engine_open_i[s])
+    else $error("abj_jobs_sva: failing response for slot %0d, whose engine has no job", s);
+
+    fail_stops_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state_i[s] == 2'd1 && job_error_i[s][1]
+                     |=> status_i[s] == ($past(job_error_i[s]) == 2'b11 ? 8'd6 : 8'd5)
+                         && (job_kill_i[s] || state_i[s] == 2'd3))
+    else $error("abj_jobs_sva: slot %0d not stopped by its failing response, state %0d status %0d",
+                s, state_i[s], status_i[s]);
+    status_kept_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     state_i[s] inside {2'd2, 2'd3} |=> state_i[s] == 2'd0 || $stable(status_i[s]))
+    else $error("abj_jobs_sva: status of stopped or ended slot %0d changed to %0d", s, status_i[s]);
+  end
 
   slot_not_reused_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_fire_i |-> !open_q[start_slot_i])

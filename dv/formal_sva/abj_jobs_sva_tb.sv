@@ -38,6 +38,7 @@ module abj_jobs_sva_tb;
   logic                    enc_result_valid;
   job_result_t             enc_result;
   logic        [Slots-1:0] job_kill;
+  logic   [Slots-1:0][1:0] job_error;
   logic                    table_req_valid;
   logic                    table_req_ready;
   dma_req_t                table_req;
@@ -103,6 +104,7 @@ module abj_jobs_sva_tb;
       .enc_result_valid_i (enc_result_valid),
       .enc_result_i       (enc_result),
       .job_kill_o         (job_kill),
+      .job_error_i        (job_error),
       .table_req_valid_o  (table_req_valid),
       .table_req_ready_i  (table_req_ready),
       .table_req_o        (table_req),
@@ -182,7 +184,10 @@ module abj_jobs_sva_tb;
                              && (!start_runs || (start_desc[7:0] == 8'(OpCodeLoad) ? load_idle
                                                                                    : !start_encode || enc_room));
 
+  logic [Slots-1:0][1:0] state_view;
+
   for (genvar s = 0; s < Slots; s++) begin : g_view
+    assign state_view[s] = 2'(u_job_ctrl.state_q[s]);
     assign slot_done[s] = 2'(u_job_ctrl.state_q[s]) == 2'd3;
     assign ended[s]     = slot_done[s] && !u_job_ctrl.queued_q[s];
   end
@@ -240,6 +245,10 @@ module abj_jobs_sva_tb;
       .table_killed_i    (table_beat.killed),
       .table_req_job_i   (table_req.job),
       .job_kill_i        (job_kill),
+      .job_error_i       (job_error),
+      .engine_open_i     (u_job_ctrl.engine_open_q),
+      .state_i           (state_view),
+      .status_i          (u_job_ctrl.status_q),
       .cpl_data_fire_i   (cpl_data_valid && cpl_data_ready),
       .cpl_rsp_valid_i   (cpl_rsp_valid)
   );
@@ -333,6 +342,22 @@ module abj_jobs_sva_tb;
         enc_result.status = job_kill[s] ? 8'(StAborted) : enc_status[s];
       end
     end
+  end
+
+  // FAILING RESPONSES
+  // About one cycle in 400 of a job with its engine open brings a failing response, as the DMA
+  // reports it, one cycle after the bus.
+  logic [Slots-1:0][1:0] fail_draw;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < Slots; s++) begin
+      fail_draw[s] <= $urandom_range(399) != 0 ? 2'(AxiRespOkay)
+                      : (1'($urandom) ? 2'(AxiRespDecErr) : 2'(AxiRespSlvErr));
+    end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_fail
+    assign job_error[s] = u_job_ctrl.engine_open_q[s] ? fail_draw[s] : 2'(AxiRespOkay);
   end
 
   // TABLE READ MODEL
@@ -467,6 +492,23 @@ module abj_jobs_sva_tb;
     end
   end
 
+  int unsigned      failed_frees = 0;  // jobs stopped by a failing response
+  int unsigned      failed_drains = 0;  // drain timeouts after such a stop
+  logic [Slots-1:0] fail_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_seen_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if (start_fire && u_job_ctrl.alloc == job_id_t'(s)) fail_seen_q[s] <= 1'b0;
+        else if (state_view[s] == 2'd1 && job_error[s][1]) fail_seen_q[s] <= 1'b1;
+        if (u_job_ctrl.drain_expired[s] && fail_seen_q[s]) failed_drains++;
+      end
+      if (free_valid && fail_seen_q[free_job]) failed_frees++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && free_valid) begin
       frees++;
@@ -575,6 +617,9 @@ module abj_jobs_sva_tb;
       $error("a case counted above was not reached");
     if (stopped_frees == 0) $error("no aborted or timed-out job completed");
     if (harq_unstarted == 0) $error("no HARQ job was stopped before its dispatch");
+    $display("%0d jobs stopped by a failing response, %0d drain timeouts after such a stop",
+             failed_frees, failed_drains);
+    if (failed_frees == 0) $error("no job stopped by a failing response completed");
     if (loaded_frees == 0) $error("no code load completed");
     if (retries == 0) $error("no completion write was restarted");
     $display("PASS formal_sva_jobs");
