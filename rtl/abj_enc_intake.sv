@@ -135,17 +135,32 @@ module abj_enc_intake
   logic   [WordIdxBits-1:0] words_left_q;
   logic   [            1:0] word_idx_q;
   logic                     tb_first_q;
+  word_t                    beat_word;
   word_t                    pay_word;
   count_t                   pay_bits;
   logic                     pay_valid;
   logic                     pay_take;
   logic                     beat_end;
+  logic                     rd_good;
   logic                     rd_error;
   logic                     rd_fire;
 
+  // The beat that ends a code block can also hold the start of the next one. While the intake
+  // waits for a bank or for its request, the rest of that beat is parked in the upper half of a
+  // beat register and the beat is released, because reads queued behind it on the shared client
+  // (the edge list of the job) can be what frees the bank. The gearbox has taken words 0 and 1
+  // of such a beat by then, so words 2 and 3 are all that need a place.
+  logic                     park_q;
+  logic   [ 2*WordBits-1:0] park_data_q;
+  logic                     park;
+
+  assign rd_good   = rd_valid_i && !rd_i.killed && !rd_i.resp[1];
+  assign beat_word = park_q ? park_data_q[WordBits*word_idx_q[0]+:WordBits] :
+      rd_i.data[WordBits*word_idx_q+:WordBits];
+
   always_comb begin
     for (int k = 0; k < 8; k++) begin
-      pay_word[WordBits-1-8*k-:8] = rd_i.data[64*word_idx_q+8*k+:8];
+      pay_word[WordBits-1-8*k-:8] = beat_word[8*k+:8];
       if (words_left_q == WordIdxBits'(1) && 32'(k) >= 32'(last_word_bits) / 8) begin
         pay_word[WordBits-1-8*k-:8] = '0;
       end
@@ -153,13 +168,18 @@ module abj_enc_intake
   end
 
   assign pay_bits   = (words_left_q == WordIdxBits'(1)) ? last_word_bits : count_t'(WordBits);
-  assign pay_valid  = run && rd_valid_i && !rd_i.killed && words_left_q != '0;
+  assign pay_valid  = run && (park_q || rd_good) && words_left_q != '0;
   assign beat_end   = word_idx_q == 2'(BeatWords - 1) || words_left_q == WordIdxBits'(1);
-  assign rd_ready_o = (pay_take && beat_end) || (state_q == StDrain);
+  assign park = run && state_q != StBlockRun && rd_good && !park_q && word_idx_q[1] &&
+      !(pay_take && beat_end);
+  assign rd_ready_o = (pay_take && beat_end && !park_q) || park || (state_q == StDrain);
   assign rd_fire    = rd_valid_i && rd_ready_o;
-  assign rd_error   = rd_fire && !rd_i.killed && rd_i.resp[1];
+
+  // The data of a failing beat is never taken. The error stops the intake, and the drain
+  // releases the beat.
+  assign rd_error    = state_q != StIdle && rd_valid_i && !rd_i.killed && rd_i.resp[1];
   assign err_valid_o = rd_error && !stopping_q;
-  assign err_resp_o = rd_i.resp;
+  assign err_resp_o  = rd_i.resp;
 
   // TRANSPORT-BLOCK CRC
   logic        tb_valid;
@@ -303,6 +323,7 @@ module abj_enc_intake
       stopping_q   <= 1'b0;
       req_raised_q <= 1'b0;
       reqs_open_q  <= '0;
+      park_q       <= 1'b0;
       bank_q       <= 1'b0;
       tb_pending_q <= 1'b0;
       tb_ready_q   <= 1'b0;
@@ -318,6 +339,8 @@ module abj_enc_intake
       if (state_q != StIdle && (stop_i || rd_error || (rd_valid_i && rd_i.killed))) begin
         stopping_q <= 1'b1;
       end
+      if (park) park_q <= 1'b1;
+      else if ((park_q && pay_take && beat_end) || !run) park_q <= 1'b0;
 
       // CRC remainders
       if (pay_take && words_left_q == WordIdxBits'(1)) tb_pending_q <= 1'b1;
@@ -443,6 +466,7 @@ module abj_enc_intake
     end
     if (req_valid_o && req_ready_i) req_bytes_q <= req_end_q;
 
+    if (park) park_data_q <= rd_i.data[AxiDataBits-1-:2*WordBits];
     if (pay_take) begin
       words_left_q <= words_left_q - WordIdxBits'(1);
       word_idx_q   <= beat_end ? '0 : word_idx_q + 2'd1;
@@ -505,6 +529,17 @@ module abj_enc_intake
                    pay_take && word_idx_q == '0 && words_left_q > WordIdxBits'(BeatWords)
                    |-> 32'(rd_i.bytes) == AxiDataBits / 8)
   else $error("abj_enc_intake: short beat inside the payload");
+
+  // A good beat of the intake never waits at the head of the client outside a block run.
+  no_wait_on_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run && state_q != StBlockRun && rd_good |-> pay_take || rd_ready_o)
+  else $error("abj_enc_intake: read beat held while the intake waits");
+
+  park_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run && state_q != StBlockRun && park_q |-> !rd_good)
+  else $error("abj_enc_intake: read beat behind a parked beat while the intake waits");
 
   reads_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -175,8 +175,9 @@ module abj_ldpc_enc_tb;
     int     g_bits;
     int     kill;      // cycles from start to kill, -1 for none
     int     err;       // fault kind
-    longint err_addr;  // bus beat that answers err_resp
+    longint err_addr;  // first bus beat that answers err_resp
     int     err_resp;
+    int     err_span;  // bus beats that answer err_resp
     int     slot;
   } job_rec_t;
 
@@ -223,7 +224,7 @@ module abj_ldpc_enc_tb;
     )) begin
       n = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h %d %d",
           job,
           j.bg,
           j.z,
@@ -243,9 +244,10 @@ module abj_ldpc_enc_tb;
           j.kill,
           j.err,
           j.err_addr,
-          j.err_resp
+          j.err_resp,
+          j.err_span
       );
-      if (n != 20) $fatal(1, "FAIL job line not read: %s", line);
+      if (n != 21) $fatal(1, "FAIL job line not read: %s", line);
       j.slot = job % Slots;
       jobs.push_back(j);
     end
@@ -269,9 +271,7 @@ module abj_ldpc_enc_tb;
     $fclose(fd);
     for (int i = 0; i < jobs.size(); i++) run_model(i);
     for (int i = 0; i < jobs.size(); i++) begin
-      if (jobs[i].err == ErrIn || jobs[i].err == ErrOut) begin
-        err_beats[jobs[i].err_addr>>5] = 2'(jobs[i].err_resp);
-      end
+      if (jobs[i].err == ErrIn || jobs[i].err == ErrOut) mark_error(i);
     end
   endtask
 
@@ -364,8 +364,14 @@ module abj_ldpc_enc_tb;
   int presented = 0;
   bit submit_on = 1'b0;
 
+  function automatic void mark_error(int n);
+    for (int b = 0; b < jobs[n].err_span; b++) begin
+      err_beats[(jobs[n].err_addr>>5)+b] = 2'(jobs[n].err_resp);
+    end
+  endfunction
+
   task automatic watch(int n);
-    if (jobs[n].err == ErrTable) err_beats[jobs[n].err_addr>>5] = 2'(jobs[n].err_resp);
+    if (jobs[n].err == ErrTable) mark_error(n);
     if (jobs[n].kill >= 0) begin
       fork
         automatic int index = n;
@@ -459,7 +465,9 @@ module abj_ldpc_enc_tb;
           check(result.cb_done == '0, $sformatf("job %0d failed with CB_DONE %0d", n, result.cb_done
                 ));
           $display("job %0d fault %0d at %h: status %0d", n, j.err, j.err_addr, result.status);
-          if (j.err == ErrTable) err_beats.delete(j.err_addr >> 5);
+          if (j.err == ErrTable) begin
+            for (int b = 0; b < j.err_span; b++) err_beats.delete((j.err_addr >> 5) + b);
+          end
         end else begin
           check(result.status == StOk, $sformatf("job %0d status %0d", n, result.status));
           check(result.cb_done == 16'(j.num_cb), $sformatf(
@@ -712,6 +720,16 @@ module abj_ldpc_enc_tb;
       r_valid_pct = 100;
       b_valid_pct = 100;
       interleave = 1'b0;
+    end else if (test_name == "behind") begin
+      // Memory always ready with a short latency lets the waiting job's intake run ahead.
+      lat_min = 2;
+      lat_max = 8;
+      ar_ready_pct = 100;
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      r_valid_pct = 100;
+      b_valid_pct = 100;
+      if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 1_000_000;
     end else if (test_name == "backpressure") begin
       lat_min = 1;
       lat_max = 200;

@@ -29,6 +29,7 @@ KILL_EARLY, KILL_LATE = 400, 3000  # cycles from the start of a job to its kill
 
 # Kinds of injected faults, as the testbench numbers them
 ERR_NONE, ERR_IN, ERR_OUT, ERR_TABLE = 0, 1, 2, 3
+BEAT = 32
 SLVERR, DECERR = 2, 3
 
 
@@ -114,7 +115,7 @@ def new_job(rng, bg, z, num_cb, *, kprime=None, rv=None, qm=None, ncb=None, crc1
     return {"bg": bg, "z": z, "kprime": kprime, "ncb": ncb, "num_cb": num_cb, "rv": rv,
             "qm": qm, "crc16": crc16, "e0": e0, "e1": e1, "e_switch": e_switch,
             "payload": rng.integers(0, 256, a_bytes, dtype=np.uint8).tobytes(),
-            "kill": -1, "err": ERR_NONE, "err_addr": 0, "err_resp": 0}
+            "kill": -1, "err": ERR_NONE, "err_addr": 0, "err_resp": 0, "err_beats": 1}
 
 
 def random_z(rng, low=2, high=384):
@@ -247,6 +248,36 @@ def cases_axi_error(rng):
     return [job for job in jobs if job is not None]
 
 
+def cases_behind(rng):
+    """Short multi-block jobs, each started while the job ahead still encodes, so that the
+    intake of the waiting job runs ahead of its edge list. The first pairs are shapes that once
+    stopped both jobs, and the rest are drawn at random."""
+    jobs = []
+    shapes = [(2, 8, 80, 4), (2, 6, 60, 6), (2, 4, 40, 12), (1, 8, 71, 24)]
+    for z in (16, 32):
+        for num_cb in (6, 16):
+            shapes.append((2, z, None, num_cb))
+    for bg, z, kprime, num_cb in shapes:
+        jobs.append(new_job(rng, 2, 8, 1, kprime=72, qm=2, ncb=0, e0=100, e1=100, e_switch=1))
+        crc16 = int(rng.integers(2))
+        if kprime is None:
+            kprime = int(rng.choice([kp for kp in range(max(40, 2 * z + 1), 73)
+                                     if (num_cb * (kp - 24)) % 8 == 0]))
+        jobs.append(new_job(rng, bg, z, num_cb, kprime=kprime, qm=2, ncb=0, crc16=crc16,
+                            e0=200, e1=200, e_switch=1))
+    for _ in range(60):
+        bg = int(rng.integers(1, 3))
+        z = random_z(rng, 2, 64)
+        num_cb = int(rng.integers(2, 25))
+        qm = int(rng.choice((1, 2, 4)))
+        job = new_job(rng, bg, z, num_cb, qm=qm, e0=qm * int(rng.integers(1, 120)),
+                      e1=qm * int(rng.integers(1, 120)))
+        if job is None:
+            job = new_job(rng, bg, z, 2, qm=qm, e0=qm * 50, e1=qm * 60)
+        jobs.append(job)
+    return [job for job in jobs if job is not None]
+
+
 def cases_perf(rng):
     return [new_job(rng, 1, 384, 8, kprime=8448, rv=0, qm=2, ncb=0, crc16=0, e0=25344,
                     e1=25344, e_switch=8) for _ in range(2)]
@@ -254,7 +285,8 @@ def cases_perf(rng):
 
 CASES = {"basic": cases_basic, "sizes": cases_sizes, "rate_match": cases_rate_match,
          "crc": cases_crc, "multi": cases_multi, "kill": cases_kill, "kill_sweep": cases_kill_sweep,
-         "axi_error": cases_axi_error, "backpressure": cases_backpressure, "perf": cases_perf}
+         "axi_error": cases_axi_error, "backpressure": cases_backpressure, "perf": cases_perf,
+         "behind": cases_behind}
 
 
 def hex_lines(base, data, width=64):
@@ -286,13 +318,16 @@ def write_set(out, name, seed):
             err_addr = (TABLE_ADDR[job["bg"]] + 32 +
                         4 * (316 if job["bg"] == 1 else 197) *
                         ldpc_tables.set_index(job["z"]) + job["err_offset"])
-        if job["err"] != ERR_NONE:
-            err_addr = (err_addr + 31) // 32 * 32
+        if job["err"] != ERR_NONE and job["err_beats"] > 1:
+            err_addr = err_addr // BEAT * BEAT
+        elif job["err"] != ERR_NONE:
+            err_addr = (err_addr + BEAT - 1) // BEAT * BEAT
         fields = [index, job["bg"], job["z"], job["kprime"], job["ncb"], job["num_cb"],
                   job["rv"], job["qm"], job["crc16"], job["e0"], job["e1"], job["e_switch"]]
         job_lines.append(" ".join(str(f) for f in fields) +
                          f" {in_addr:x} {out_addr:x} {len(job['payload'])} {g}"
-                         f" {job['kill']} {job['err']} {err_addr:x} {job['err_resp']}\n")
+                         f" {job['kill']} {job['err']} {err_addr:x} {job['err_resp']}"
+                         f" {job['err_beats']}\n")
     (out / "jobs.txt").write_text("".join(job_lines))
     (out / "mem.txt").write_text("".join(mem))
     (out / "expect.txt").write_text("".join(expect))
