@@ -121,11 +121,14 @@ module abj_enc_table
   logic        rd_error;
   logic        stopping_q;
 
+  // No entry of a failing or killed beat enters the pipeline. The error stops the reader, which
+  // then drops the beat.
   assign entry_word = rd_i.data[32*entry_q+:32];
-  assign take = state_q == StRun && !stopping_q && rd_valid_i && advance && in_left_q != '0;
+  assign take = state_q == StRun && !stopping_q && rd_valid_i && !rd_i.killed && !rd_i.resp[1] &&
+      advance && in_left_q != '0;
   assign beat_end = entry_q == 3'(BeatEntries - 1) || in_left_q == CountBits'(1);
   assign rd_ready_o = (take && beat_end) || (state_q inside {StRun, StDrain} && stopping_q);
-  assign rd_error = rd_valid_i && rd_ready_o && !rd_i.killed && rd_i.resp[1];
+  assign rd_error = state_q inside {StRun, StDrain} && rd_valid_i && !rd_i.killed && rd_i.resp[1];
   assign err_valid_o = rd_error && !stopping_q;
   assign err_resp_o = rd_i.resp;
 
@@ -217,7 +220,10 @@ module abj_enc_table
     end else begin
       req_raised_q <= req_valid_o && !req_ready_i;
       if (rd_valid_i && rd_ready_o && rd_i.last) read_open_q <= 1'b0;
-      if (rd_error || (stop_i && state_q != StIdle)) stopping_q <= 1'b1;
+      if (rd_error || (rd_valid_i && rd_i.killed && state_q == StRun) ||
+          (stop_i && state_q != StIdle)) begin
+        stopping_q <= 1'b1;
+      end
       if (emit) held_q <= flush ? 1'b0 : 1'b1;
       else if (advance && stage_valid[Stages]) held_q <= 1'b1;
       if (emit && (slot_q == SlotBits'(EdgesPerRow - 1) || flush)) begin

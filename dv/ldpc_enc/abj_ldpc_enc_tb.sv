@@ -121,6 +121,21 @@ module abj_ldpc_enc_tb;
 
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
+  axi_rsp_t mem_rsp;
+  axi_data_t junk = '0;
+
+  // AXI leaves the data of a failing read beat undefined, so such beats carry random bits, held
+  // while the beat waits.
+  always @(posedge clk) begin
+    if (!mem_rsp.r_valid || axi_req.r_ready) begin
+      for (int w = 0; w < $bits(axi_data_t) / 32; w++) junk[32*w+:32] <= $urandom;
+    end
+  end
+
+  always_comb begin
+    axi_rsp = mem_rsp;
+    if (mem_rsp.r_valid && mem_rsp.r.resp[1]) axi_rsp.r.data = junk;
+  end
 
   abj_dma u_dma (
       .clk_i         (clk),
@@ -153,7 +168,7 @@ module abj_ldpc_enc_tb;
       .clk_i (clk),
       .rst_ni(rst_n),
       .req_i (axi_req),
-      .rsp_o (axi_rsp)
+      .rsp_o (mem_rsp)
   );
 
   // JOBS
@@ -710,7 +725,7 @@ module abj_ldpc_enc_tb;
     void'($value$plusargs("watchdog=%d", watchdog));
     if ($value$plusargs("dump=%s", line)) dump_fd = $fopen(line, "w");
     perf   = test_name == "perf";
-    serial = test_name == "axi_error";
+    serial = test_name inside {"axi_error", "axi_error_data"};
     if (perf) begin
       lat_min = 100;
       lat_max = 100;

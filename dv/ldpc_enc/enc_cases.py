@@ -278,6 +278,26 @@ def cases_behind(rng):
     return [job for job in jobs if job is not None]
 
 
+def cases_axi_error_data(rng):
+    """SLVERR or DECERR on every beat of a whole table read or payload read. The testbench puts
+    random data on those beats, which the design must neither use nor check."""
+    jobs = []
+    for kind in (ERR_TABLE, ERR_IN):
+        for resp in (SLVERR, DECERR):
+            for bg in (1, 2):
+                job = new_job(rng, bg, random_z(rng, 16, 64), int(rng.integers(1, 3)), qm=2,
+                              e0=1000, e1=1000)
+                job = with_error(rng, job, kind, resp)
+                job["err_offset"] = 0
+                if kind == ERR_TABLE:
+                    job["err_beats"] = (4 * (316 if bg == 1 else 197) + 2 * BEAT - 1) // BEAT
+                else:
+                    job["err_beats"] = (len(job["payload"]) + 2 * BEAT - 1) // BEAT
+                jobs.append(job)
+                jobs.append(new_job(rng, bg, random_z(rng, 16, 64), 2, qm=2))
+    return [job for job in jobs if job is not None]
+
+
 def cases_perf(rng):
     return [new_job(rng, 1, 384, 8, kprime=8448, rv=0, qm=2, ncb=0, crc16=0, e0=25344,
                     e1=25344, e_switch=8) for _ in range(2)]
@@ -286,7 +306,7 @@ def cases_perf(rng):
 CASES = {"basic": cases_basic, "sizes": cases_sizes, "rate_match": cases_rate_match,
          "crc": cases_crc, "multi": cases_multi, "kill": cases_kill, "kill_sweep": cases_kill_sweep,
          "axi_error": cases_axi_error, "backpressure": cases_backpressure, "perf": cases_perf,
-         "behind": cases_behind}
+         "behind": cases_behind, "axi_error_data": cases_axi_error_data}
 
 
 def hex_lines(base, data, width=64):
