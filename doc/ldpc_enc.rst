@@ -129,6 +129,18 @@ The row assembler places up to 64 bits per cycle at the fill point of a
 code-block bits and the CRC24B, it writes zeros up to Kb rows, which gives the
 filler bits.
 
+The last beat of a block's read can also hold the first bits of the next
+block. The intake must not keep such a beat at the head of the shared read
+client while it waits for a bank, because the edge-list read of the same job
+can be queued behind it, and that bank may only be freed once the job's
+parity has run. We therefore park the rest of the beat in a 128-bit register
+whenever the intake waits for a bank or for its read request to be taken,
+and release the beat. The gearbox has always taken words 0 and 1 of the beat
+by then, so the register holds words 2 and 3. The intake of the waiting job
+thus runs ahead of its edge list at every block size, also when one beat
+feeds several blocks. An assertion (``no_wait_on_beat_a``) checks that no
+good beat of the intake waits at the head of the client outside a block run.
+
 Writer
 ------
 
@@ -148,8 +160,11 @@ and DECODE_CYCLES, counted from the cycle after the job was taken to its
 commit, on OK, and zeros elsewhere.
 
 A job stops when its slot bit of ``job_kill_i`` is set or when a read beat or
-a write response of the job returns SLVERR or DECERR. A raised request stays
-up until it is accepted, and then:
+a write response of the job returns SLVERR or DECERR. The data of a failing
+or killed read beat is undefined, so neither the edge-list reader nor the
+intake takes any of it into its pipeline, gearbox or park register. Each
+flags the error as soon as the beat reaches its input. A raised request
+stays up until it is accepted, and then:
 
 * the table fetch and the intake drop the beats of their open reads,
 * the sequencer clears the parity engine and the rate matcher and frees the
@@ -196,16 +211,17 @@ we have not measured it against one.
 Area
 ----
 
-In ``make area-units`` of the whole top on ``86437ec`` the encoder takes
-6,535 um², 6.9 % of the standard cells, and its rotator synthesized alone
+In ``make area-units`` of the whole top on ``86437ec``, before the park
+register was added, the encoder takes 6,535 um², 6.9 % of the standard cells, and its rotator synthesized alone
 takes 776 um² (``make area``). The store and the beat buffer are its only
 memories, six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``
 (57,984 bits). By count of the declared registers, the largest flop groups
 are:
 
 * the two job records with their per-job results (about 800 flops),
-* the intake row register (384 flops), gearbox (128 flops) and the two CRC
-  units, which keep the remainders of all three polynomials,
+* the intake row register (384 flops), gearbox (128 flops), park register
+  (128 flops) and the two CRC units, which keep the remainders of all three
+  polynomials,
 * the edge-row register of the table fetch (374 flops).
 
 The intake's placement shifter (64 bits to any of 384 positions) is its
@@ -216,8 +232,8 @@ Verification
 
 ``dv/ldpc_enc`` drives jobs into ``abj_ldpc_enc`` behind ``abj_dma`` and an
 AXI memory model with random latency and ready, and with SLVERR or DECERR on
-chosen beats. ``dv/ldpc_enc/enc_cases.py`` writes the jobs, their memory
-image and a py3gpp codeword for each job. The testbench compares the written
+chosen beats, which carry random data. ``dv/ldpc_enc/enc_cases.py`` writes
+the jobs, their memory image and a py3gpp codeword for each job. The testbench compares the written
 codeword bytes with the C model (``abj_model_enc_job_dpi``) and fails when
 the C model and py3gpp disagree. A store monitor compares every systematic
 row, and every edge row written before the kill of its job, with the code
@@ -250,6 +266,12 @@ was filling, which no block of the stopped job reads.
    * - ``ldpc_enc_axi_error``
      - SLVERR and DECERR on a payload read, a table read and a codeword write,
        each followed by a clean job
+   * - ``ldpc_enc_axi_error_data``
+     - SLVERR and DECERR on every beat of a whole edge-list read or payload
+       read, each followed by a clean job
+   * - ``ldpc_enc_behind``
+     - short multi-block jobs at Z up to 64, each started while the job ahead
+       still encodes, on an always-ready memory with 2 to 8 cycles of latency
    * - ``ldpc_enc_backpressure``
      - the jobs of ``multi`` with memory ready and valid at 20 to 30 percent
    * - ``ldpc_enc_perf``
