@@ -121,6 +121,21 @@ module abj_ldpc_enc_tb;
 
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
+  axi_rsp_t mem_rsp;
+  axi_data_t junk = '0;
+
+  // AXI leaves the data of a failing read beat undefined, so such beats carry random bits, held
+  // while the beat waits.
+  always @(posedge clk) begin
+    if (!mem_rsp.r_valid || axi_req.r_ready) begin
+      for (int w = 0; w < $bits(axi_data_t) / 32; w++) junk[32*w+:32] <= $urandom;
+    end
+  end
+
+  always_comb begin
+    axi_rsp = mem_rsp;
+    if (mem_rsp.r_valid && mem_rsp.r.resp[1]) axi_rsp.r.data = junk;
+  end
 
   abj_dma u_dma (
       .clk_i         (clk),
@@ -153,7 +168,7 @@ module abj_ldpc_enc_tb;
       .clk_i (clk),
       .rst_ni(rst_n),
       .req_i (axi_req),
-      .rsp_o (axi_rsp)
+      .rsp_o (mem_rsp)
   );
 
   // JOBS
@@ -175,8 +190,9 @@ module abj_ldpc_enc_tb;
     int     g_bits;
     int     kill;      // cycles from start to kill, -1 for none
     int     err;       // fault kind
-    longint err_addr;  // bus beat that answers err_resp
+    longint err_addr;  // first bus beat that answers err_resp
     int     err_resp;
+    int     err_span;  // bus beats that answer err_resp
     int     slot;
   } job_rec_t;
 
@@ -223,7 +239,7 @@ module abj_ldpc_enc_tb;
     )) begin
       n = $sscanf(
           line,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %d %d %h %d %d",
           job,
           j.bg,
           j.z,
@@ -243,9 +259,10 @@ module abj_ldpc_enc_tb;
           j.kill,
           j.err,
           j.err_addr,
-          j.err_resp
+          j.err_resp,
+          j.err_span
       );
-      if (n != 20) $fatal(1, "FAIL job line not read: %s", line);
+      if (n != 21) $fatal(1, "FAIL job line not read: %s", line);
       j.slot = job % Slots;
       jobs.push_back(j);
     end
@@ -269,9 +286,7 @@ module abj_ldpc_enc_tb;
     $fclose(fd);
     for (int i = 0; i < jobs.size(); i++) run_model(i);
     for (int i = 0; i < jobs.size(); i++) begin
-      if (jobs[i].err == ErrIn || jobs[i].err == ErrOut) begin
-        err_beats[jobs[i].err_addr>>5] = 2'(jobs[i].err_resp);
-      end
+      if (jobs[i].err == ErrIn || jobs[i].err == ErrOut) mark_error(i);
     end
   endtask
 
@@ -364,8 +379,14 @@ module abj_ldpc_enc_tb;
   int presented = 0;
   bit submit_on = 1'b0;
 
+  function automatic void mark_error(int n);
+    for (int b = 0; b < jobs[n].err_span; b++) begin
+      err_beats[(jobs[n].err_addr>>5)+b] = 2'(jobs[n].err_resp);
+    end
+  endfunction
+
   task automatic watch(int n);
-    if (jobs[n].err == ErrTable) err_beats[jobs[n].err_addr>>5] = 2'(jobs[n].err_resp);
+    if (jobs[n].err == ErrTable) mark_error(n);
     if (jobs[n].kill >= 0) begin
       fork
         automatic int index = n;
@@ -459,7 +480,9 @@ module abj_ldpc_enc_tb;
           check(result.cb_done == '0, $sformatf("job %0d failed with CB_DONE %0d", n, result.cb_done
                 ));
           $display("job %0d fault %0d at %h: status %0d", n, j.err, j.err_addr, result.status);
-          if (j.err == ErrTable) err_beats.delete(j.err_addr >> 5);
+          if (j.err == ErrTable) begin
+            for (int b = 0; b < j.err_span; b++) err_beats.delete((j.err_addr >> 5) + b);
+          end
         end else begin
           check(result.status == StOk, $sformatf("job %0d status %0d", n, result.status));
           check(result.cb_done == 16'(j.num_cb), $sformatf(
@@ -702,7 +725,7 @@ module abj_ldpc_enc_tb;
     void'($value$plusargs("watchdog=%d", watchdog));
     if ($value$plusargs("dump=%s", line)) dump_fd = $fopen(line, "w");
     perf   = test_name == "perf";
-    serial = test_name == "axi_error";
+    serial = test_name inside {"axi_error", "axi_error_data"};
     if (perf) begin
       lat_min = 100;
       lat_max = 100;
@@ -712,6 +735,16 @@ module abj_ldpc_enc_tb;
       r_valid_pct = 100;
       b_valid_pct = 100;
       interleave = 1'b0;
+    end else if (test_name == "behind") begin
+      // Memory always ready with a short latency lets the waiting job's intake run ahead.
+      lat_min = 2;
+      lat_max = 8;
+      ar_ready_pct = 100;
+      aw_ready_pct = 100;
+      w_ready_pct = 100;
+      r_valid_pct = 100;
+      b_valid_pct = 100;
+      if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 1_000_000;
     end else if (test_name == "backpressure") begin
       lat_min = 1;
       lat_max = 200;
