@@ -411,9 +411,9 @@ IRQ_TIMER (when IRQ_TIMER is not 0), and stays expired until that restart.
 
 The index registers move a few cycles after their bus handshakes. CPL_PROD
 advances three cycles after the cycle in which ``m_axi`` accepts the OKAY B
-response of the entry write, or four cycles when the B response of the
-previous entry was accepted one or two cycles earlier. CPL_CONS takes a
-written value two cycles after the AXI4-Lite write is accepted.
+response of the entry write, and never sooner than two cycles after its
+previous advance. CPL_CONS takes a written value two cycles after the
+AXI4-Lite write is accepted.
 
 The unacknowledged count behind IRQ_STATUS.CPL does not wait for CPL_PROD.
 It takes each entry two cycles after its OKAY B response, the same delay as a
