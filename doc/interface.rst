@@ -111,6 +111,8 @@ AXI4-Lite subordinate
 * An address that maps to no register returns SLVERR. Such a read returns 0
   and such a write changes nothing.
 * A write to a read-only register returns OKAY and changes nothing.
+* A read returns the value that the register holds in the cycle after its AR
+  handshake.
 * When a read and a write reach the same register in the same cycle, the read
   returns the value before the write.
 
