@@ -808,7 +808,8 @@ Completion entry
    * - 1
      - 24
      - TB_CRC_OK
-     - the transport-block CRC (LDPC) or the selected CRC (TURBO) passed
+     - the transport-block CRC (LDPC, see `Output`_) or the selected CRC
+       (TURBO) passed
    * - 1
      - 25
      - CB_CRC_ALL
@@ -1090,7 +1091,8 @@ output bits. Output bit b goes to byte ``OUT_ADDR + b/8`` at bit position
 A code block that is not decoded (E_r = 0 and HARQ off) keeps its place in
 the B bits. A byte that holds bits of that block only is not written. A byte
 that it shares with a decoded block is written, with 0 in the bits of the
-block that was not decoded.
+block that was not decoded. TB_CRC_OK is 0 when a code block was not
+decoded.
 
 LDPC encoding
 ~~~~~~~~~~~~~
