@@ -760,7 +760,10 @@ Eight edge arrays follow the header, one per set index i_LS = 0 to 7 of
 38.212 Table 5.3.2-1, at byte ``32 + 4·E·i_LS`` for E edges. Entry e of an
 array is one 32-bit word: [8:0] the shift value V of 38.212 Tables 5.3.2-2
 and 5.3.2-3, [22:16] the column, [29:24] the row. Entries are sorted by row,
-then by column. The shift applied at lifting size Z is V mod Z.
+then by column. The shift applied at lifting size Z is V mod Z. V may be any
+value below 512. For LDPC_ENC jobs the shifts of the core columns Kb to
+Kb + 3 (22 to 25 for BG1, 10 to 13 for BG2) in rows 0 to 3 must keep the
+structure of the standard tables (``doc/ldpc_enc_core.rst``, Core columns).
 
 Order table
 ~~~~~~~~~~~
