@@ -1390,7 +1390,8 @@ error) and the return of its last issued transaction. When it expires, the
 engine sets ERR_STATUS.DRAIN_TIMEOUT and STATUS.FATAL and stops. It then
 fetches no descriptors, starts no job and writes no further completion. A
 completion whose write was already presented to the DMA in that cycle may
-still be written. Only a reset recovers.
+still be written. Jobs already started run on to their end, and their
+entries are not written. Only a reset recovers.
 
 Errors
 ~~~~~~
