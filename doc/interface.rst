@@ -771,13 +771,13 @@ Order table
 An LDPC job may name an order table. It is a list of 16-bit edge indices into
 the job's edge array, one per edge of the decoded rows, at most 316 entries,
 little-endian. The edges of each row must be contiguous. The list sets the
-order in which rows are decoded and the order of edges within a row. A row
-index outside the decoded rows, a repeated edge, a missing edge or a row
-whose edges are not contiguous (edges of row a, then of row b, then again of
-row a) makes the job complete with DESC_ERROR before any LLR is read. Such a
-job reads only the code table and the order table, and writes only its
-completion entry. The order of rows changes decoded results, but the order of
-edges within a row does not.
+order in which rows are decoded and the order of edges within a row. An
+edge index at or above the edge count, a row index outside the decoded rows,
+a repeated edge, a missing edge or a row whose edges are not contiguous
+(edges of row a, then of row b, then again of row a) makes the job complete
+with DESC_ERROR before any LLR is read. Such a job reads only the code table
+and the order table, and writes only its completion entry. The order of rows
+changes decoded results, but the order of edges within a row does not.
 
 Without an order table, rows are decoded in increasing index, and edges in
 increasing column.
