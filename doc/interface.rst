@@ -1007,7 +1007,9 @@ each code block r with E = E_r.
 
 1. Each input byte x becomes sat6(x).
 2. Bit de-interleaving. The value at input position i + j·Qm (i < Qm,
-   j < E/Qm) is e_(i·E/Qm + j).
+   j < E/Qm) is e_(i·E/Qm + j). When E is not a multiple of Qm, E/Qm is
+   rounded down and the last E mod Qm LLRs of the block are ignored. The
+   next block's LLRs still start at ``IN_ADDR + E_0 + ... + E_r``.
 3. Bit selection. With k0 from 38.212 Table 5.4.2.1-2, e_k belongs to
    circular-buffer position p_k, where p_0 is the first non-filler position at
    or after k0 and each p_(k+1) is the next non-filler position after p_k,
