@@ -90,7 +90,9 @@ identity control (q0 = 0, a = 1, b = 0).
      - setup done, stays high until the next ``start_i``
    * - ``fetch_valid_i``, ``fetch_step_i``, ``fetch_first_i``
      - in
-     - one fetch step, windows in order, each from its highest step down
+     - one fetch step, windows in order, each from its highest step down,
+       with ``fetch_first_i`` set on the first fetch of each window (its
+       highest step)
    * - ``rd_valid_o``, ``rd_row_o``, ``rd_ctrl_o``
      - out
      - row and lane control of the fetch, one cycle later
