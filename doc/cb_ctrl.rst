@@ -238,10 +238,9 @@ HARQ results
 ------------
 
 The job result waits until the combiner has a response for every HARQ write
-of the job. HARQ_INCOMPLETE is set for a job with HARQ on when fewer than
-NUM_CB blocks had all their HARQ writes answered OKAY, except for a job that
-ended with DESC_ERROR. An AXI error of a HARQ read is kept as the error of the
-loader's job, and one of a HARQ write as the error of the job that issued it.
+of the job, and carries HARQ_INCOMPLETE as ``doc/interface.rst`` (HARQ)
+gives it. An AXI error of a HARQ read is kept as the error of the loader's
+job, and one of a HARQ write as the error of the job that issued it.
 
 With HARQ on, a code block with E = 0 is not skipped. Rate recovery does not
 run for it, and the combiner fills its rows from the read buffer alone.

@@ -820,7 +820,7 @@ Completion entry
    * - 1
      - 26
      - HARQ_INCOMPLETE
-     - the HARQ write buffer was not completely written
+     - the HARQ write buffer is incomplete, see `HARQ`_
    * - 2
      - 15:0
      - INDEX
@@ -907,9 +907,8 @@ model leaves it out.
 Only OK completions carry meaningful CRC flags, code-block counts,
 iterations and weights. The other statuses write 0 there. A job stopped by
 an abort, a timeout or an AXI error therefore reports CB_DONE 0, however
-many code blocks it had decoded before the stop. A job that ends before any
-data transfer (DESC_ERROR, NO_CODE_TABLE) reports HARQ_INCOMPLETE as 0, and
-its HARQ write buffer is untouched.
+many code blocks it had decoded before the stop. A job that completes with
+DESC_ERROR or NO_CODE_TABLE leaves its HARQ write buffer untouched.
 
 Code-block results
 ~~~~~~~~~~~~~~~~~~
@@ -1035,8 +1034,10 @@ buffer. Bits above 6·Ncb in its last byte are written as 0, and the bytes up
 to S are not written.
 
 A job's HARQ reads start only after every earlier HARQ write of the instance
-has its B response. HARQ_INCOMPLETE is set when any write to HARQ_WR_ADDR of
-the job was not sent or did not return OKAY.
+has its B response. A job with HARQ on reports HARQ_INCOMPLETE as 0 only when
+its whole write buffer was written and every HARQ write of the job returned
+OKAY, or when it completed with DESC_ERROR or NO_CODE_TABLE. A job with HARQ
+off reports 0.
 
 LDPC decoding
 ~~~~~~~~~~~~~
@@ -1400,8 +1401,7 @@ Errors
 
 * A SLVERR or DECERR on a job's read or write stops the job as in an abort.
   It completes with SLVERR or DECERR (the first error seen) and sets
-  ERR_STATUS.AXI_JOB for its ring. HARQ_INCOMPLETE tells whether the HARQ
-  write buffer was fully written.
+  ERR_STATUS.AXI_JOB for its ring. HARQ_INCOMPLETE follows `HARQ`_.
 * An error on a descriptor fetch completes that descriptor with SLVERR or
   DECERR, TAG 0 and OPCODE 0, sets ERR_STATUS.FETCH for the ring and stops the
   ring's fetching (Q_STATUS.FETCH_STOPPED). Q_TAIL is set to the index after

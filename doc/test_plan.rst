@@ -688,9 +688,9 @@ of each job, the mix and the events:
   gives for the B responses and CPL_CONS writes, and the timer rule within 8
   cycles. No entry may be written into a full ring.
 
-A stopped LDPC job with HARQ on reports HARQ_INCOMPLETE. It may report 0 only
-when it made no input read, HARQ read or data write, or when its whole write
-buffer holds the model's values. At the end every ring is enabled with
+A stopped LDPC job with HARQ on that reports HARQ_INCOMPLETE as 0 after any
+input read, HARQ read or data write must have its whole write buffer hold the
+model's values. At the end every ring is enabled with
 Q_TAIL at its head, ERR_STATUS is 0 and STATUS shows both tables and no
 FATAL, CPL_STOPPED or BUSY. The test fails when 200,000 cycles pass with jobs
 pending and no completion, or when no encode job completed OK.
