@@ -183,12 +183,41 @@ networks with the plain rotator.
 Clock sign-off
 ~~~~~~~~~~~~~~
 
-The 400 MHz target is signed off by two figures, and a release needs both:
+A release needs two figures:
 
 * the layout estimate of ``make synth`` for the whole top at WC is 0 ps or
   more, and
 * every unit of ``make pnr-all`` has no negative setup or hold slack at WC and
   BC after routing.
+
+These two figures do not sign off the 400 MHz clock of the assembled top,
+which is laid out unit by unit (see Layout). The following is not signed off:
+
+* Paths between units. ``syn/abj.sdc`` gives every unit input and every unit
+  output a maximum delay of 30% of the period. A path from a flop in one unit
+  through logic to a flop in another may therefore take about 70% of the
+  period in each unit, about 1.4 periods in all, and both units still meet
+  setup. No rule or check makes the output budget of the driving unit and the
+  input budget of the receiving unit add up to one period.
+* The assembled units after layout. Nothing times them. The only setup figure
+  for the whole top is the layout estimate of ``make synth``, which is taken
+  before layout, and there is no hold figure for paths between units.
+* Loads at the unit ports. The ports carry no ``set_load`` or
+  ``set_driving_cell``, so the slew and capacitance checks of a unit end at
+  its pins with no external load.
+* Skew between units. Each unit builds its own clock tree and counts its port
+  delays from its own median register clock pin, as if the flops of its
+  neighbours were clocked at that time. The insertion delay was about 125 ps
+  in ``abj_queue`` and over 400 ps in ``abj_ldpc_core`` (see Layout
+  settings), and nothing balances the trees against each other or measures
+  the skew between them.
+* The top's own logic, which is in no unit of ``PNR_BLOCKS``: the reset
+  synchronizer ``u_rst_sync``, whose two flops drive the asynchronous clear
+  of every reset flop, the table read share ``u_table_share``
+  (``abj_dma_rd_share`` with its owner FIFO and multiplexers) and the
+  completion-B logic into ``abj_queue``. It is never placed, routed,
+  hold-repaired or proven equal to the RTL. It runs only in the simulator,
+  as part of the synthesized top of ``make gate``.
 
 The slack before repair is kept here as a figure of each build, with its worst
 paths, because it shows where logic depth sits. It is not a release check.
@@ -527,15 +556,18 @@ and goes on from the first one missing.
      - LDPC encoder with its store and beat buffer (12 macros)
      - ``rtl/abj_ldpc_enc.f``
 
-The units add up to the top. ``abj_ldpc`` holds ``abj_cb_ctrl`` and
-``abj_ldpc_core`` side by side with no logic of its own, and every other
-instance of ``abj_top`` is a unit, except two small ones:
+``abj_ldpc`` holds ``abj_cb_ctrl`` and ``abj_ldpc_core`` side by side with
+no logic of its own, and every other instance of ``abj_top`` is a unit,
+except two small ones:
 
 * the reset synchronizer ``u_rst_sync`` (``abj_rst_sync``), and
 * the table read share ``u_table_share`` (``abj_dma_rd_share``), which gives
   the DMA table client to the queue and to the LDPC path in turn.
 
-The top also ties off the DMA client channels that no unit uses.
+The top also forms the completion-B handshake for ``abj_queue`` from the B
+channel of ``m_axi`` and ``b_ready`` of ``abj_dma``, and ties off the DMA
+client channels that no unit uses. This logic of the top is not laid out
+(see Clock sign-off).
 
 Layout settings
 ~~~~~~~~~~~~~~~
@@ -627,14 +659,11 @@ After the clock tree, the release of the reset therefore arrives between 50 ps
 and 30% of the period after the clock at the unit's median register clock pin,
 and every flop of the unit must meet removal and recovery against that
 window. Every unit meets both, by 11.1 ps or more for removal (see Layout
-results). These checks rest on the top's part of the path. The
-synchronizer must release the reset inside that window at every unit, as every
-signal between units must meet its port delays. The top is not laid out whole,
-so that path, like the path from the table read share into the units and the
-skew between the units' clock trees, is covered only by the port delays and
-the 50 ps of clock uncertainty. An earlier constraint set
-left the removal check out (``set_false_path -hold -from rst_ni``), and no unit
-made it.
+results). These checks rest on the top's part of the path. The synchronizer
+must release the reset inside that window at every unit, and nothing checks
+that it does, because the synchronizer and its wires to the units are not
+laid out (see Clock sign-off). An earlier constraint set left the removal
+check out (``set_false_path -hold -from rst_ni``), and no unit made it.
 
 Layout results
 ~~~~~~~~~~~~~~
