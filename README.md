@@ -100,16 +100,17 @@ a list of names in quotes.
 | LDPC encoder, BG1, Z = 384, rate 1/3, 100 cycles of latency, several blocks per job, decode jobs beside it (842 cycles per code block or less) | 763 cycles per code block at the top level, 762 in the unit testbench | `top_enc_throughput`, `ldpc_enc_perf` |
 | SRAM per instance (under 1 Mbit) | 1,046,528 bits in 140 macros: 988,544 shared by both decoders and 57,984 in the encoder's store and beat buffer (on commit 86437ec) | `make synth` |
 | Fixed point against floating point at 10 % BLER (within 0.1 dB) | +0.028 dB BG1 Z = 384 rate 1/3, +0.040 dB BG2 Z = 384 rate 1/5, +0.012 dB turbo K = 6144 rate 1/3, from full sweeps of the LDPC and turbo scripts that `make accuracy` ran before commit 5019a28 merged them into one script (the merged script has run only its quick sweeps, in the model checks) | `make accuracy` |
-| 400 MHz at the ASAP7 slow corner, signed off by the layout estimate of the whole top and by every routed unit | layout estimate +32.0 ps with the encoder on commit 86437ec (+6.4 ps on the release), and every unit met setup and hold at WC and BC after routing (`doc/physical.rst`, Layout results and Encoder and changed units) | `make synth`, `make pnr-all`, `make pnr` |
+| 400 MHz at the ASAP7 slow corner | not signed off for the assembled top: paths between units after layout, hold across units and the top's own logic are not timed (known issues). The pre-layout estimate of the whole top is +32.0 ps with the encoder on commit 86437ec (+6.4 ps on the release), and every unit met setup and hold at WC and BC after routing against port delays of 30% of the period (`doc/physical.rst`, Clock sign-off, Layout results and Encoder and changed units) | `make synth`, `make pnr-all`, `make pnr` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | all eight units, the encoder with its 12 macros included, in one run on commit 2d49c74, the queue again on 86437ec once it drove the encoder, and the encoder again on ad66106 after its last RTL change, with no pin past its slew, capacitance or fanout limit at WC or BC, `abj_ldpc_core` with its 124 macros included (hold at BC +1.5 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps in `make pnr BLOCK=abj_ldpc_core` on commit b74d864) | `make pnr-all`, `make pnr` |
 | Synthesized top in the simulator: one encode, one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | on the netlist of commit 86437ec the reset check and the three jobs pass from unknown flops and the encode job from a random two-state start, every completion at the cycle of the RTL run. The LDPC and turbo jobs from a two-state start last passed on the release netlist (81 and 107 minutes) and were not rerun | `make gate` |
 | Coverage (90 % of lines and of branches, every cover point hit) | 99.3 % of lines (6,082 of 6,123), 98.8 % of branches (2,552 of 2,582), 214 of 214 cover points hit, on commit 38beb20 in `.ci/run` (99.2 %, 98.6 % and 191 of 191 on the release) | `make coverage` |
 
-The clock is signed off by the layout estimate of `make synth` for the whole
-top (0 ps or more at WC) and by every unit of `make pnr` (no negative setup or
-hold slack at WC and BC after routing). The slack before repair is kept with
-its worst paths in `doc/physical.rst` (Clock sign-off) and is not a release
-check.
+A release needs the layout estimate of `make synth` for the whole top at
+0 ps or more at WC, and no negative setup or hold slack at WC and BC after
+routing in any unit of `make pnr`. These do not time the assembled top after
+layout, so the clock is not signed off for it (known issues). The slack
+before repair is kept with its worst paths in `doc/physical.rst` (Clock
+sign-off) and is not a release check.
 
 ## Release
 
@@ -125,11 +126,24 @@ on one commit after the release (`doc/verification.rst`, CI time).
 
 Each entry is a limit of this build. None is a data corruption or a hang.
 
-* The engine is laid out unit by unit, so the paths between units and the skew
-  between their clock trees rest on the port delays and clock uncertainty of
-  `syn/abj.sdc`, and the hold margins at BC after routing are thin,
-  1.5 to 6.1 ps (`doc/physical.rst`, Layout settings and LDPC core hold
-  margin).
+* The 400 MHz clock is not signed off for the assembled top, which is laid
+  out unit by unit (`doc/physical.rst`, Clock sign-off). `syn/abj.sdc` gives
+  every unit input and output a maximum delay of 30% of the period, so a path
+  from a flop in one unit through logic to a flop in another may take about
+  1.4 periods while each unit meets setup, and no rule or check makes the two
+  budgets add up to one period. Nothing times the assembled units after
+  layout. The only setup figure for the whole top is the pre-layout estimate
+  of `make synth`, there is no hold figure across units, and nothing measures
+  the skew between the units' clock trees. The unit ports carry no load or
+  driving cell, so slew and capacitance are checked only up to each unit's
+  pins.
+* The top's own logic is in no layout unit: the reset synchronizer
+  `u_rst_sync`, whose two flops drive the asynchronous clear of every reset
+  flop, the table read share `u_table_share` and the completion-B logic into
+  `abj_queue`. It is never placed, routed, hold-repaired or proven equal to
+  the RTL (`doc/physical.rst`, Clock sign-off).
+* The hold margins at BC after routing are thin, 1.5 to 6.1 ps
+  (`doc/physical.rst`, Layout results and LDPC core hold margin).
 * In `make pnr BLOCK=abj_ldpc_core` global routing leaves 2,704 tracks of
   overflow along the macro bands for the detailed router to clear
   (`doc/physical.rst`, LDPC core floorplan).
