@@ -1034,10 +1034,10 @@ buffer. Bits above 6·Ncb in its last byte are written as 0, and the bytes up
 to S are not written.
 
 A job's HARQ reads start only after every earlier HARQ write of the instance
-has its B response. A job with HARQ on reports HARQ_INCOMPLETE as 0 only when
-its whole write buffer was written and every HARQ write of the job returned
-OKAY, or when it completed with DESC_ERROR or NO_CODE_TABLE. A job with HARQ
-off reports 0.
+has its B response. An LDPC job whose HARQ field is not 0 reports
+HARQ_INCOMPLETE as 1 unless its whole write buffer was written and every HARQ
+write of the job returned OKAY, or it completed with DESC_ERROR or
+NO_CODE_TABLE. Every other job reports 0.
 
 LDPC decoding
 ~~~~~~~~~~~~~
