@@ -1374,6 +1374,13 @@ The entries of steps 3 and 4 follow the ring's own started jobs, because the
 entries of one ring are written in its start order. Their order against the
 entries of other rings is free.
 
+A stopped job issues no AR or AW later than 4 cycles after the cycle in which
+the ABORT write is accepted, 1 cycle after the cycle in which its job timer
+expires (see `Timeout`_), or 2 cycles after the cycle in which ``m_axi`` takes
+its failing response (see `Errors`_), while ARREADY and AWREADY are high. Up
+to two AR and two AW that were queued before then still go out when the
+memory accepts them.
+
 The ring stays disabled until software sets Q_CTRL.ENABLE again. Writes to
 Q_CTRL.ENABLE while ABORTING is 1 are ignored, and so is a second ABORT
 (the abort keeps the Q_HEAD value of the first). Q_CTRL.PRIORITY can still be
