@@ -1407,15 +1407,20 @@ Errors
 ~~~~~~
 
 * A SLVERR or DECERR on a job's read or write stops the job as in an abort.
-  It completes with SLVERR or DECERR (the first error seen) and sets
-  ERR_STATUS.AXI_JOB for its ring. HARQ_INCOMPLETE follows `HARQ`_.
-* An error on a descriptor fetch completes that descriptor with SLVERR or
-  DECERR, TAG 0 and OPCODE 0, sets ERR_STATUS.FETCH for the ring and stops the
-  ring's fetching (Q_STATUS.FETCH_STOPPED). Q_TAIL is set to the index after
-  the failed descriptor. Descriptors after it that were already fetched are
-  dropped without a completion and are fetched again later. Setting
-  Q_CTRL.ENABLE (an accepted Q_CTRL write with ENABLE at 1 and ABORT at 0)
-  clears FETCH_STOPPED. During an abort, a fetch error completes
+  It completes with the code of its first failing response in the order in
+  which ``m_axi`` takes them, and with that of the R beat when a failing R
+  beat and a failing B response of the job are taken in the same cycle.
+  ERR_STATUS.AXI_JOB of its ring is set three cycles after the cycle in which
+  ``m_axi`` takes that response. A failing response of a job that an abort or
+  a timeout has already stopped changes neither its status nor
+  ERR_STATUS.AXI_JOB. HARQ_INCOMPLETE follows `HARQ`_.
+* An error on a descriptor fetch completes that descriptor with the code of
+  its first failing beat, TAG 0 and OPCODE 0, sets ERR_STATUS.FETCH for the
+  ring and stops the ring's fetching (Q_STATUS.FETCH_STOPPED). Q_TAIL is set
+  to the index after the failed descriptor. Descriptors after it that were
+  already fetched are dropped without a completion and are fetched again
+  later. Setting Q_CTRL.ENABLE (an accepted Q_CTRL write with ENABLE at 1 and
+  ABORT at 0) clears FETCH_STOPPED. During an abort, a fetch error completes
   that descriptor the same way and the abort goes on with the next one.
 * An error on a completion write leaves CPL_PROD at that entry, sets
   ERR_STATUS.CPL_WRITE and STATUS.CPL_STOPPED, and stops completion writes.
