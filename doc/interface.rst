@@ -1397,11 +1397,15 @@ starts or stops, so a later write does not change a running timer.
 
 DRAIN_TIMEOUT limits the cycles between stopping a job (abort, timeout or AXI
 error) and the return of its last issued transaction. When it expires, the
-engine sets ERR_STATUS.DRAIN_TIMEOUT and STATUS.FATAL and stops. It then
-fetches no descriptors, starts no job and writes no further completion. A
-completion whose write was already presented to the DMA in that cycle may
-still be written. Jobs already started run on to their end, and their
-entries are not written. Only a reset recovers.
+engine sets ERR_STATUS.DRAIN_TIMEOUT and STATUS.FATAL and stops. Both are set
+DRAIN_TIMEOUT + 6 cycles after the cycle in which the ABORT write was
+accepted, DRAIN_TIMEOUT + 3 cycles after the cycle in which the job timer
+expired, or DRAIN_TIMEOUT + 4 cycles after the cycle in which ``m_axi`` took
+the failing response. The engine then fetches no descriptors, starts no job
+and writes no further completion. A completion whose write was already
+presented to the DMA in that cycle may still be written. Jobs already started
+run on to their end, and their entries are not written. Only a reset
+recovers.
 
 Errors
 ~~~~~~
