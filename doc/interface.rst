@@ -111,6 +111,8 @@ AXI4-Lite subordinate
 * An address that maps to no register returns SLVERR. Such a read returns 0
   and such a write changes nothing.
 * A write to a read-only register returns OKAY and changes nothing.
+* A read returns the value that the register holds in the cycle after its AR
+  handshake.
 * When a read and a write reach the same register in the same cycle, the read
   returns the value before the write.
 
@@ -411,9 +413,9 @@ IRQ_TIMER (when IRQ_TIMER is not 0), and stays expired until that restart.
 
 The index registers move a few cycles after their bus handshakes. CPL_PROD
 advances three cycles after the cycle in which ``m_axi`` accepts the OKAY B
-response of the entry write, or four cycles when the B response of the
-previous entry was accepted one or two cycles earlier. CPL_CONS takes a
-written value two cycles after the AXI4-Lite write is accepted.
+response of the entry write, and never sooner than two cycles after its
+previous advance. CPL_CONS takes a written value two cycles after the
+AXI4-Lite write is accepted.
 
 The unacknowledged count behind IRQ_STATUS.CPL does not wait for CPL_PROD.
 It takes each entry two cycles after its OKAY B response, the same delay as a
@@ -758,7 +760,10 @@ Eight edge arrays follow the header, one per set index i_LS = 0 to 7 of
 38.212 Table 5.3.2-1, at byte ``32 + 4·E·i_LS`` for E edges. Entry e of an
 array is one 32-bit word: [8:0] the shift value V of 38.212 Tables 5.3.2-2
 and 5.3.2-3, [22:16] the column, [29:24] the row. Entries are sorted by row,
-then by column. The shift applied at lifting size Z is V mod Z.
+then by column. The shift applied at lifting size Z is V mod Z. V may be any
+value below 512. For LDPC_ENC jobs the shifts of the core columns Kb to
+Kb + 3 (22 to 25 for BG1, 10 to 13 for BG2) in rows 0 to 3 must keep the
+structure of the standard tables (``doc/ldpc_enc_core.rst``, Core columns).
 
 Order table
 ~~~~~~~~~~~
@@ -766,13 +771,13 @@ Order table
 An LDPC job may name an order table. It is a list of 16-bit edge indices into
 the job's edge array, one per edge of the decoded rows, at most 316 entries,
 little-endian. The edges of each row must be contiguous. The list sets the
-order in which rows are decoded and the order of edges within a row. A row
-index outside the decoded rows, a repeated edge, a missing edge or a row
-whose edges are not contiguous (edges of row a, then of row b, then again of
-row a) makes the job complete with DESC_ERROR before any LLR is read. Such a
-job reads only the code table and the order table, and writes only its
-completion entry. The order of rows changes decoded results, but the order of
-edges within a row does not.
+order in which rows are decoded and the order of edges within a row. An
+edge index at or above the edge count, a row index outside the decoded rows,
+a repeated edge, a missing edge or a row whose edges are not contiguous
+(edges of row a, then of row b, then again of row a) makes the job complete
+with DESC_ERROR before any LLR is read. Such a job reads only the code table
+and the order table, and writes only its completion entry. The order of rows
+changes decoded results, but the order of edges within a row does not.
 
 Without an order table, rows are decoded in increasing index, and edges in
 increasing column.
@@ -806,7 +811,8 @@ Completion entry
    * - 1
      - 24
      - TB_CRC_OK
-     - the transport-block CRC (LDPC) or the selected CRC (TURBO) passed
+     - the transport-block CRC (LDPC, see `Output`_) or the selected CRC
+       (TURBO) passed
    * - 1
      - 25
      - CB_CRC_ALL
@@ -814,7 +820,7 @@ Completion entry
    * - 1
      - 26
      - HARQ_INCOMPLETE
-     - the HARQ write buffer was not completely written
+     - the HARQ write buffer is incomplete, see `HARQ`_
    * - 2
      - 15:0
      - INDEX
@@ -901,9 +907,8 @@ model leaves it out.
 Only OK completions carry meaningful CRC flags, code-block counts,
 iterations and weights. The other statuses write 0 there. A job stopped by
 an abort, a timeout or an AXI error therefore reports CB_DONE 0, however
-many code blocks it had decoded before the stop. A job that ends before any
-data transfer (DESC_ERROR, NO_CODE_TABLE) reports HARQ_INCOMPLETE as 0, and
-its HARQ write buffer is untouched.
+many code blocks it had decoded before the stop. A job that completes with
+DESC_ERROR or NO_CODE_TABLE leaves its HARQ write buffer untouched.
 
 Code-block results
 ~~~~~~~~~~~~~~~~~~
@@ -1001,7 +1006,9 @@ each code block r with E = E_r.
 
 1. Each input byte x becomes sat6(x).
 2. Bit de-interleaving. The value at input position i + j·Qm (i < Qm,
-   j < E/Qm) is e_(i·E/Qm + j).
+   j < E/Qm) is e_(i·E/Qm + j). When E is not a multiple of Qm, E/Qm is
+   rounded down and the last E mod Qm LLRs of the block are ignored. The
+   next block's LLRs still start at ``IN_ADDR + E_0 + ... + E_r``.
 3. Bit selection. With k0 from 38.212 Table 5.4.2.1-2, e_k belongs to
    circular-buffer position p_k, where p_0 is the first non-filler position at
    or after k0 and each p_(k+1) is the next non-filler position after p_k,
@@ -1027,8 +1034,10 @@ buffer. Bits above 6·Ncb in its last byte are written as 0, and the bytes up
 to S are not written.
 
 A job's HARQ reads start only after every earlier HARQ write of the instance
-has its B response. HARQ_INCOMPLETE is set when any write to HARQ_WR_ADDR of
-the job was not sent or did not return OKAY.
+has its B response. An LDPC job whose HARQ field is not 0 reports
+HARQ_INCOMPLETE as 1 unless its whole write buffer was written and every HARQ
+write of the job returned OKAY, or it completed with DESC_ERROR or
+NO_CODE_TABLE. Every other job reports 0.
 
 LDPC decoding
 ~~~~~~~~~~~~~
@@ -1088,7 +1097,8 @@ output bits. Output bit b goes to byte ``OUT_ADDR + b/8`` at bit position
 A code block that is not decoded (E_r = 0 and HARQ off) keeps its place in
 the B bits. A byte that holds bits of that block only is not written. A byte
 that it shares with a decoded block is written, with 0 in the bits of the
-block that was not decoded.
+block that was not decoded. TB_CRC_OK is 0 when a code block was not
+decoded.
 
 LDPC encoding
 ~~~~~~~~~~~~~
@@ -1364,6 +1374,13 @@ The entries of steps 3 and 4 follow the ring's own started jobs, because the
 entries of one ring are written in its start order. Their order against the
 entries of other rings is free.
 
+A stopped job issues no AR or AW later than 4 cycles after the cycle in which
+the ABORT write is accepted, 1 cycle after the cycle in which its job timer
+expires (see `Timeout`_), or 2 cycles after the cycle in which ``m_axi`` takes
+its failing response (see `Errors`_), while ARREADY and AWREADY are high. Up
+to two AR and two AW that were queued before then still go out when the
+memory accepts them.
+
 The ring stays disabled until software sets Q_CTRL.ENABLE again. Writes to
 Q_CTRL.ENABLE while ABORTING is 1 are ignored, and so is a second ABORT
 (the abort keeps the Q_HEAD value of the first). Q_CTRL.PRIORITY can still be
@@ -1380,25 +1397,34 @@ starts or stops, so a later write does not change a running timer.
 
 DRAIN_TIMEOUT limits the cycles between stopping a job (abort, timeout or AXI
 error) and the return of its last issued transaction. When it expires, the
-engine sets ERR_STATUS.DRAIN_TIMEOUT and STATUS.FATAL and stops. It then
-fetches no descriptors, starts no job and writes no further completion. A
-completion whose write was already presented to the DMA in that cycle may
-still be written. Only a reset recovers.
+engine sets ERR_STATUS.DRAIN_TIMEOUT and STATUS.FATAL and stops. Both are set
+DRAIN_TIMEOUT + 6 cycles after the cycle in which the ABORT write was
+accepted, DRAIN_TIMEOUT + 3 cycles after the cycle in which the job timer
+expired, or DRAIN_TIMEOUT + 4 cycles after the cycle in which ``m_axi`` took
+the failing response. The engine then fetches no descriptors, starts no job
+and writes no further completion. A completion whose write was already
+presented to the DMA in that cycle may still be written. Jobs already started
+run on to their end, and their entries are not written. Only a reset
+recovers.
 
 Errors
 ~~~~~~
 
 * A SLVERR or DECERR on a job's read or write stops the job as in an abort.
-  It completes with SLVERR or DECERR (the first error seen) and sets
-  ERR_STATUS.AXI_JOB for its ring. HARQ_INCOMPLETE tells whether the HARQ
-  write buffer was fully written.
-* An error on a descriptor fetch completes that descriptor with SLVERR or
-  DECERR, TAG 0 and OPCODE 0, sets ERR_STATUS.FETCH for the ring and stops the
-  ring's fetching (Q_STATUS.FETCH_STOPPED). Q_TAIL is set to the index after
-  the failed descriptor. Descriptors after it that were already fetched are
-  dropped without a completion and are fetched again later. Setting
-  Q_CTRL.ENABLE (an accepted Q_CTRL write with ENABLE at 1 and ABORT at 0)
-  clears FETCH_STOPPED. During an abort, a fetch error completes
+  It completes with the code of its first failing response in the order in
+  which ``m_axi`` takes them, and with that of the R beat when a failing R
+  beat and a failing B response of the job are taken in the same cycle.
+  ERR_STATUS.AXI_JOB of its ring is set three cycles after the cycle in which
+  ``m_axi`` takes that response. A failing response of a job that an abort or
+  a timeout has already stopped changes neither its status nor
+  ERR_STATUS.AXI_JOB. HARQ_INCOMPLETE follows `HARQ`_.
+* An error on a descriptor fetch completes that descriptor with the code of
+  its first failing beat, TAG 0 and OPCODE 0, sets ERR_STATUS.FETCH for the
+  ring and stops the ring's fetching (Q_STATUS.FETCH_STOPPED). Q_TAIL is set
+  to the index after the failed descriptor. Descriptors after it that were
+  already fetched are dropped without a completion and are fetched again
+  later. Setting Q_CTRL.ENABLE (an accepted Q_CTRL write with ENABLE at 1 and
+  ABORT at 0) clears FETCH_STOPPED. During an abort, a fetch error completes
   that descriptor the same way and the abort goes on with the next one.
 * An error on a completion write leaves CPL_PROD at that entry, sets
   ERR_STATUS.CPL_WRITE and STATUS.CPL_STOPPED, and stops completion writes.
