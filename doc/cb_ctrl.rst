@@ -191,20 +191,67 @@ figure was taken with 100 cycles of read latency.
      - ``make test TESTS=cb_ctrl_loader_mix``
 
 Past two laps of the circular buffer (E above 2·(Ncb − F), which includes
-E = Ncb when the filler F is more than half of Ncb) the engine reads every
-LLR beat of a code block Qm times, as seen at Qm = 2 and 8, so loading a
-block takes about Qm·E/32 cycles and 390 to 560 more. This is longer than the
-decoder spends on a block at two iterations, so the decoder waits for the
-loader. At E = 2·Ncb (BG1, Qm = 2) each beat is read once and the decoder
-does not wait. At Z = 384 and 100 cycles of latency, a BG1 block with Qm = 2
-finished every 3,366 cycles at 2·Ncb, 4,432 at 2.5·Ncb and 6,806 at 4·Ncb.
-LOADER_WAIT per block after the first was about 480 at 2.05·Ncb (BG1), 1,200
-at 2.5·Ncb and 3,000 (BG2) to 3,570 (BG1) at 4·Ncb with Qm = 2, 770 to 990
-more with HARQ combining, and 10,230 to 22,530 with Qm = 8
-(``top_ldpc_loader_repetition``). The specification gives a loader figure for
-E = Ncb only, and there the decoder did not wait, at Qm = 8 as well. A block
-with E = Ncb and F above Ncb/2 is past two laps, and no such block was run for
-the loader figure.
+E = Ncb when the filler F is more than half of Ncb) the loader is slower for
+two reasons. Every LLR beat of the block is read Qm times, which takes about
+Qm·E/32 cycles. Every lap also ends a short block column at the filler, and
+rate recovery closes at most one column a cycle and writes it row by row
+(``rate_rec.rst``, Throughput and Repetition), which takes about 9 cycles a
+lap. Loading a block past two laps takes up to
+
+    Qm·E/32 + 10·L + 600 cycles, with L = E/(Ncb − F) laps,
+
+and the decoder waits for the loader whenever that is longer than the decode.
+``top_ldpc_loader_laps`` checks this bound for every later block of the runs
+below (BG1, Z = 384, NCB = 7,680 or Ncb = N = 25,344 at K' = 8,448, three
+code blocks, MAXIT 2, no early stop, 100 cycles of read and write latency),
+and every result is bit-exact. The decode took 2,147 cycles per block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K'
+     - Ncb − F
+     - Laps L
+     - Qm
+     - LOADER_WAIT per later block
+   * - 776
+     - 8
+     - 960
+     - 2, 6, 8
+     - 6,660 to 6,697
+   * - 784
+     - 16
+     - 480
+     - 2, 8
+     - 2,340 to 2,394
+   * - 792
+     - 24
+     - 320
+     - 2
+     - 901
+   * - 800
+     - 32
+     - 240
+     - 2, 8
+     - 181 to 270
+   * - 816 to 2,504
+     - 48 to 1,736
+     - 160 to 4.4
+     - 2 (8 at 64)
+     - 0 (39 at Qm = 8, 120 laps)
+   * - 8,448 (E = 2.5·Ncb)
+     - 25,344
+     - 2.5
+     - 2, 8
+     - 1,665 and 13,617
+   * - 8,448 (E = 4·Ncb)
+     - 25,344
+     - 4
+     - 2, 8
+     - 4,037 and 23,110
+
+Within two laps each beat is read once and the decoder did not wait in any
+run of the loader tests, at Qm = 8 as well.
 
 Output bytes
 ------------

@@ -174,10 +174,15 @@ Each entry is a limit of this build. None is a data corruption or a hang.
 * SRAM is 2,048 bits under the specification's limit of 1,048,576 bits,
   because the encoder's 32-beat output buffer takes six more macros than
   the plan counted (`doc/physical.rst`, Memories).
-* Past two laps of the circular buffer (E above 2·(Ncb − F)) every LLR beat is read
-  Qm times and the decoder waits for the loader (`top_ldpc_loader_repetition`,
-  `doc/cb_ctrl.rst`, Loader wait). The specification gives a loader figure for
-  E = Ncb only.
+* Past two laps of the circular buffer (E above 2·(Ncb − F), which includes
+  E = Ncb when the filler F is more than half of Ncb) the decoder waits for
+  the loader, against the specification's throughput rule. Loading such a
+  block takes up to Qm·E/32 + 10·L + 600 cycles, where L = E/(Ncb − F) is the
+  number of laps, because every LLR beat is read Qm times and rate recovery
+  closes one short column a cycle at the end of every lap. At BG1, Z = 384,
+  K' = 776 and E = Ncb (960 laps) a block takes about 8,800 cycles to load
+  against 2,150 to decode (`top_ldpc_loader_laps`, `doc/cb_ctrl.rst`, Loader
+  wait).
 * Jobs other than LDPC_ENC share three job slots, which stay taken until
   their entries are written, so descriptors that need no engine (field
   errors) can wait for a long decode job of another ring. The specification
