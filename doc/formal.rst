@@ -54,6 +54,14 @@ it reads are unchanged since ``3d8e52f``, and it took 330 s in the run of the
 table, so the load is the likely cause, but we did not show it. The times of the other tasks in that
 run are not entered in the table, because three tasks ran at once.
 
+The three ``abj_dma_slots`` tasks were run again after the job error report
+was added to ``abj_dma_rd``, one at a time. ``cover`` passed in 45 s,
+``prove_induction`` in 460 s and ``bmc`` in 157 s. Three earlier ``bmc`` runs
+at a load average of 15 to 30 hit the 600 s limit at step 11, and so did the
+RTL from before the change when run beside the third of them, while that RTL
+had passed in 148 s a few minutes before. The table keeps the times of
+``c875c63`` for these rows.
+
 The two ``abj_jobs_order`` rows were measured again after the stop on a
 failing response was added, each by ``make
 build/formal/abj_jobs_order-TASK.proof`` alone, beside other work on the
