@@ -50,6 +50,7 @@ module abj_cb_table
   logic                   req_pending_q;
   logic                   req_open_q;
   logic                   beat_valid_q;
+  logic                   beat_failed_q;  // SLVERR or DECERR, data not used
   logic [AxiDataBits-1:0] beat_q;
   logic [            5:0] beat_bytes_q;
   logic [            3:0] unit_q;
@@ -72,10 +73,12 @@ module abj_cb_table
 
   assign unit_end = unit16_q ? 6'({unit_q, 1'b0}) + 6'd2 : 6'({unit_q[2:0], 2'b00}) + 6'd4;
   assign beat_end = unit_end >= beat_bytes_q;
+  // A failing beat is taken, so that its error is seen at once, but none of its words leaves
+  // before the stop that the error brings. They then leave as zeros, as after any stop.
   assign unit_valid = run_i && words_done_q != words_total_q &&
-      (beat_valid_q || (stop_i && !req_open_q));
+      ((beat_valid_q && (!beat_failed_q || stop_i)) || (stop_i && !req_open_q));
   assign unit_last = words_done_q == words_total_q - 1'b1;
-  assign unit_data = !beat_valid_q ? '0 :
+  assign unit_data = (!beat_valid_q || beat_failed_q) ? '0 :
       unit16_q ? 32'(beat_q[{unit_q, 4'd0}+:16]) : beat_q[{unit_q[2:0], 5'd0}+:32];
   assign unit_take = unit_valid && (count_i || core_ready_i);
 
@@ -96,6 +99,7 @@ module abj_cb_table
       req_pending_q <= 1'b0;
       req_open_q    <= 1'b0;
       beat_valid_q  <= 1'b0;
+      beat_failed_q <= 1'b0;
       unit_q        <= '0;
     end else begin
       if (tbl_req_valid_o && tbl_req_ready_i) begin
@@ -103,8 +107,9 @@ module abj_cb_table
         req_open_q    <= 1'b1;
       end
       if (tbl_valid_i && tbl_ready_o) begin
-        beat_valid_q <= 1'b1;
-        unit_q       <= '0;
+        beat_valid_q  <= 1'b1;
+        beat_failed_q <= !tbl_i.killed && tbl_i.resp[1];
+        unit_q        <= '0;
         if (tbl_i.last) req_open_q <= 1'b0;
       end
       if (unit_take) begin

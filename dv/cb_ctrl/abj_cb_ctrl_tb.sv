@@ -218,6 +218,10 @@ module abj_cb_ctrl_tb;
             axi_rsp.r.data[8*b+:8] <= mem.exists(base + longint'(b)) ? mem[base+longint'(b)] :
                 8'hA5;
           end
+          // AXI leaves the data of a failing read beat undefined.
+          if (table_error && base + 32 > err_lo && base < err_hi) begin
+            for (int w = 0; w < 8; w++) axi_rsp.r.data[32*w+:32] <= $urandom;
+          end
           if (r_beat == head.beats - 1) begin
             r_beat <= 0;
             void'(read_q.pop_front());
@@ -319,6 +323,7 @@ module abj_cb_ctrl_tb;
   longint kill_after = -1;  // kill the first job this many cycles after its start
   bit llr_error = 1'b0;  // SLVERR on the LLRs of the last code block of the first job
   bit out_error = 1'b0;  // SLVERR on a write of the first output byte
+  bit table_error = 1'b0;  // SLVERR with random data on the code tables for the first job
   bit fault_job = 1'b0;  // the first job ends with a stop
   byte unsigned expected[longint];
   byte unsigned expected_mix[longint];
@@ -385,7 +390,8 @@ module abj_cb_ctrl_tb;
     void'($value$plusargs("mix=%s", mix_name));
     llr_error = $test$plusargs("llr_error");
     out_error = $test$plusargs("out_error");
-    fault_job = kill_after >= 0 || llr_error || out_error;
+    table_error = $test$plusargs("table_error");
+    fault_job = kill_after >= 0 || llr_error || out_error || table_error;
     load_case(0, test_name);
     if (mix_name != "") load_case(1, mix_name);
     llr_addr = in_addr[0];
@@ -393,6 +399,10 @@ module abj_cb_ctrl_tb;
       err_lo = in_addr[0];
       for (int r = 0; r < num_cb[0] - 1; r++) err_lo += longint'(cb_e(0, r));
       err_hi = err_lo + longint'(cb_e(0, num_cb[0] - 1));
+    end
+    if (table_error) begin
+      err_lo = longint'(TableBg1);
+      err_hi = longint'(TableBg2) + 64'h1_0000;
     end
     if (out_error) begin
       err_on_write = 1'b1;
@@ -414,6 +424,23 @@ module abj_cb_ctrl_tb;
       if (n == 0) first_start = cycle;
     end
     start_valid <= 1'b0;
+  end
+
+  // FAILING TABLE DATA
+  // Every code-table word that leaves the table reader while it holds a failing beat must be the
+  // zero of a stopped read, never the data of that beat.
+  bit table_beat_failed = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_valid[DmaTable] && rd_ready[DmaTable]) begin
+        table_beat_failed <= !rd[DmaTable].killed && rd[DmaTable].resp[1];
+      end
+      if (table_beat_failed && u_dut.core_tbl_valid && u_dut.core_tbl_ready) begin
+        check(u_dut.core_tbl_data == '0, $sformatf(
+              "code-table word %h of a failing beat reached the decoder", u_dut.core_tbl_data));
+      end
+    end
   end
 
   // KILL

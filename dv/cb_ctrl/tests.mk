@@ -258,3 +258,11 @@ cb_ctrl_skip_beat_TOP := abj_cb_ctrl_tb
 cb_ctrl_skip_beat_SEEDS := 1
 cb_ctrl_skip_beat_ARGS := +test=skip_beat +name=skip_beat +stall=20 +latency=60
 cb_ctrl_skip_beat_C := dv/model/abj_model_ldpc.c
+
+# SLVERR with random data on every beat of the code-table reads of the first job.
+TESTS += cb_ctrl_table_error
+cb_ctrl_table_error_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_table_error_TOP := abj_cb_ctrl_tb
+cb_ctrl_table_error_SEEDS := 1
+cb_ctrl_table_error_ARGS := +test=bg2_two_cb +jobs=2 +table_error +name=table_error
+cb_ctrl_table_error_C := dv/model/abj_model_ldpc.c
