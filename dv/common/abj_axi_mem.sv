@@ -29,6 +29,31 @@ module abj_axi_mem
   bit fe_model     [Ports];  // descriptor beats and completions go to the front-end model
   bit job_logs     [Ports];  // data writes, completions and input reads go to the logs below
 
+  // FAULT RULES, WRITTEN BY THE TESTBENCH
+  // A rule takes the bursts of one ID and direction that touch [lo, hi), counted from the moment
+  // it is armed. From the burst numbered first on, count bursts (all later ones for -1) either
+  // answer resp on the chosen beat (-1 every beat, -2 the last) or are held until the rule is
+  // switched off. A resp of 0 only marks the beat. A write burst takes resp in its B response.
+  typedef struct {
+    bit     on;
+    bit     write;
+    int     id;
+    longint lo;
+    longint hi;
+    int     first;
+    int     count;
+    int     beat;
+    int     resp;
+    bit     random;  // random data on the failing beats
+    bit     hold;
+    int     seen;    // matching bursts so far
+    int     hits;    // marked beats or B responses taken
+  } rule_t;
+
+  localparam int Rules = 4;
+
+  rule_t rules[Ports][Rules];
+
   // OBSERVATIONS
   longint cycle        [Ports];
   int     ar_count     [Ports][16];
@@ -64,6 +89,7 @@ module abj_axi_mem
       most_writes[p]   = 0;
       stalled[p]       = 0;
       error_beats[p]   = 0;
+      for (int k = 0; k < Rules; k++) rules[p][k] = '{default: 0};
       for (int id = 0; id < 16; id++) begin
         ar_count[p][id] = 0;
         aw_count[p][id] = 0;
@@ -100,6 +126,8 @@ module abj_axi_mem
     longint      due;
     longint      aw_cycle;
     int          resp;
+    int          rule;  // index of the fault rule that took the burst, or -1
+    bit          held;
   } burst_t;
 
   for (genvar p = 0; p < Ports; p++) begin : g_port
@@ -118,7 +146,7 @@ module abj_axi_mem
       bit [15:0] seen = '0;
       int choice;
       for (int k = 0; k < queue.size(); k++) begin
-        if (!seen[queue[k].id] && queue[k].due <= cycle[p]) candidates.push_back(k);
+        if (!seen[queue[k].id] && !queue[k].held && queue[k].due <= cycle[p]) candidates.push_back(k);
         seen[queue[k].id] = 1'b1;
       end
       if (candidates.size() == 0) return -1;
@@ -128,8 +156,42 @@ module abj_axi_mem
       return candidates[choice];
     endfunction
     logic     aw_pending;
+    logic     r_mark;       // the R beat on the bus was picked by a fault rule
+    logic     b_mark;
 
     assign rsp_o[p] = rsp;
+
+    // Every rule counts the bursts it matches, and the first one whose window holds the burst takes it.
+    function automatic int take_rule(logic [3:0] id, logic [47:0] addr, int len, bit is_write, output bit held);
+      longint first = longint'({addr[47:5], 5'd0});
+      longint last = first + 32 * (longint'(len) + 1);
+      int taken = -1;
+      held = 1'b0;
+      for (int k = 0; k < Rules; k++) begin
+        if (!rules[p][k].on || rules[p][k].write != is_write || rules[p][k].id != int'(id)) continue;
+        if (longint'(addr) >= rules[p][k].hi || last <= rules[p][k].lo) continue;
+        rules[p][k].seen++;
+        if (taken >= 0 || rules[p][k].seen - 1 < rules[p][k].first) continue;
+        if (rules[p][k].count >= 0 && rules[p][k].seen - 1 >= rules[p][k].first + rules[p][k].count) continue;
+        held = rules[p][k].hold;
+        taken = k;
+      end
+      return taken;
+    endfunction
+
+    function automatic bit rule_beat(int k, int beat, int len);
+      if (k < 0 || rules[p][k].hold) return 1'b0;
+      return rules[p][k].beat == -1 || rules[p][k].beat == beat || (rules[p][k].beat == -2 && beat == len);
+    endfunction
+
+    // Held bursts leave when their rule is switched off or stops holding.
+    function automatic void release_held(ref burst_t queue[$]);
+      for (int n = 0; n < queue.size(); n++)
+        if (queue[n].held && !(rules[p][queue[n].rule].on && rules[p][queue[n].rule].hold)) begin
+          queue[n].held = 1'b0;
+          queue[n].due = cycle[p] + longint'(draw(8 * p + 0, read_lat_min[p], read_lat_max[p]));
+        end
+    endfunction
 
     function automatic void violation(string text);
       violations++;
@@ -175,6 +237,8 @@ module abj_axi_mem
         rd_sel = -1;
         b_sel = -1;
         rsp <= '0;
+        r_mark <= 1'b0;
+        b_mark <= 1'b0;
         ar_pending <= 1'b0;
         aw_pending <= 1'b0;
         reads_open[p] = 0;
@@ -182,6 +246,8 @@ module abj_axi_mem
       end else begin
         automatic bit aw_fire;
         cycle[p]++;
+        release_held(rd_q);
+        release_held(b_q);
         if (reads_open[p] > most_reads[p]) most_reads[p] = reads_open[p];
         if (writes_open[p] > most_writes[p]) most_writes[p] = writes_open[p];
         if ((req_i[p].ar_valid && !rsp.ar_ready) || (req_i[p].aw_valid && !rsp.aw_ready) ||
@@ -200,6 +266,7 @@ module abj_axi_mem
           b.beat     = 0;
           b.aw_cycle = cycle[p];
           b.resp     = 0;
+          b.rule     = take_rule(b.id, b.addr, b.len, 1'b0, b.held);
           b.due      = cycle[p] + longint'(draw(8 * p + 0, read_lat_min[p], read_lat_max[p])) +
                        longint'(region_delay(b.addr, b.len, RegionReadDelay));
           rd_q.push_back(b);
@@ -216,6 +283,7 @@ module abj_axi_mem
           automatic longint beat_addr = longint'({rd_q[rd_sel].addr[47:5], 5'd0}) + 32 * rd_q[rd_sel].beat;
           if (fe_model[p] && rd_q[rd_sel].id == 4'd0)
             abj_model_fetch_beat(p, beat_addr, int'(rsp.r.resp), cycle[p]);
+          if (r_mark) rules[p][rd_q[rd_sel].rule].hits++;
           rd_q[rd_sel].beat++;
           if (rd_q[rd_sel].beat > rd_q[rd_sel].len) begin
             rd_q.delete(rd_sel);
@@ -228,14 +296,23 @@ module abj_axi_mem
           if (rd_sel >= 0 && chance(8 * p + 2, r_valid_pct[p])) begin
             automatic longint beat_addr = longint'({rd_q[rd_sel].addr[47:5], 5'd0}) + 32 * rd_q[rd_sel].beat;
             automatic int resp = abj_mem_region_value(p, beat_addr, RegionReadResp);
+            automatic int k = rd_q[rd_sel].rule;
+            automatic bit marked = rule_beat(k, rd_q[rd_sel].beat, rd_q[rd_sel].len);
+            automatic abj_pkg::axi_data_t data = read_beat(beat_addr);
+            if (marked && rules[p][k].resp != 0) begin
+              resp = rules[p][k].resp;
+              if (rules[p][k].random) for (int w = 0; w < 8; w++) data[32*w+:32] = abj_rand(16 + p);
+            end
             if (resp != 0) error_beats[p]++;
             rsp.r_valid <= 1'b1;
             rsp.r.id    <= rd_q[rd_sel].id;
-            rsp.r.data  <= read_beat(beat_addr);
+            rsp.r.data  <= data;
             rsp.r.resp  <= 2'(resp);
             rsp.r.last  <= rd_q[rd_sel].beat == rd_q[rd_sel].len;
+            r_mark      <= marked;
           end else begin
             rsp.r_valid <= 1'b0;
+            r_mark      <= 1'b0;
           end
         end
 
@@ -253,6 +330,8 @@ module abj_axi_mem
           b.aw_cycle = cycle[p];
           b.resp     = 0;
           b.due      = 0;
+          b.rule     = take_rule(b.id, b.addr, b.len, 1'b1, b.held);
+          if (b.rule >= 0 && !rules[p][b.rule].hold) b.resp = rules[p][b.rule].resp;
           wr_q.push_back(b);
           aw_count[p][b.id]++;
           writes_open[p]++;
@@ -265,8 +344,10 @@ module abj_axi_mem
         if (req_i[p].w_valid && rsp.w_ready && wr_q.size() != 0) begin
           automatic longint beat_addr = longint'({wr_q[0].addr[47:5], 5'd0}) + 32 * wr_q[0].beat;
           automatic int resp = abj_mem_region_value(p, beat_addr, RegionWriteResp);
+          automatic bit rule_fail = wr_q[0].rule >= 0 && !rules[p][wr_q[0].rule].hold &&
+                                    rules[p][wr_q[0].rule].resp >= 2;
           if (resp > wr_q[0].resp) wr_q[0].resp = resp;
-          if (resp < 2) begin
+          if (resp < 2 && !rule_fail) begin
             for (int k = 0; k < 32; k++) begin
               if (!req_i[p].w.strb[k]) continue;
               abj_mem_write8(beat_addr + longint'(k), int'(req_i[p].w.data[8*k+:8]));
@@ -292,6 +373,7 @@ module abj_axi_mem
           b_q.delete(b_sel);
           b_sel = -1;
           writes_open[p]--;
+          if (b_mark) rules[p][b.rule].hits++;
           if (b.id == 4'd7 && job_logs[p]) cpl_log[p].push_back('{longint'(b.addr), b.resp});
           if (b.id == 4'd7 && fe_model[p]) begin
             if (abj_model_cpl_write(p, longint'(b.addr), b.resp, b.aw_cycle) != 0)
@@ -306,8 +388,10 @@ module abj_axi_mem
             rsp.b_valid <= 1'b1;
             rsp.b.id    <= b_q[b_sel].id;
             rsp.b.resp  <= 2'(b_q[b_sel].resp);
+            b_mark      <= b_q[b_sel].rule >= 0 && !rules[p][b_q[b_sel].rule].hold;
           end else begin
             rsp.b_valid <= 1'b0;
+            b_mark      <= 1'b0;
           end
         end
       end

@@ -816,7 +816,7 @@ module abj_top_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     void'($value$plusargs("cases=%s", case_dir));
     if (test_name.substr(0, 4) == "ldpc_" || test_name.substr(0, 3) == "enc_" || test_name == "harq" ||
-        test_name == "harq_faults" || test_name == "soak") begin
+        test_name == "harq_faults" || test_name == "soak" || test_name.substr(0, 6) == "axierr_") begin
       watchdog_limit = 500_000;
       test_kind = KindLdpc;
     end else if (test_name.substr(0, 5) == "turbo_") begin
@@ -911,6 +911,7 @@ module abj_top_tb;
     if (test_kind == KindLdpc) begin
       start_jobs();
       if (test_name.substr(0, 3) == "enc_") run_enc_test();
+      else if (test_name.substr(0, 6) == "axierr_") run_axierr_test();
       else run_ldpc_test();
       finish_jobs();
     end
@@ -931,5 +932,6 @@ module abj_top_tb;
 `include "abj_top_fault_tests.svh"
 `include "abj_top_enc_tests.svh"
 `include "abj_top_soak_tests.svh"
+`include "abj_top_axierr_tests.svh"
 
 endmodule

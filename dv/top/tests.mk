@@ -390,3 +390,20 @@ top_enc_two_instances_SEEDS := 1 2
 top_enc_two_instances_ARGS = +test=two_instances_enc $(TOP_ARGS)
 top_enc_two_instances_C = $(TOP_C)
 top_enc_two_instances_PREP = $(TOP_PREP)
+
+# AXI ERRORS
+# Jobs of their own shapes with random inputs, so they need only the code tables.
+define axierr_test
+TESTS += top_axierr_$(1)
+top_axierr_$(1)_FILES := dv/top/top_tb.f
+top_axierr_$(1)_TOP := abj_top_tb
+top_axierr_$(1)_SEEDS := $(2)
+top_axierr_$(1)_ARGS = +test=axierr_$(1) $$(TOP_ARGS) +watchdog=3000000
+top_axierr_$(1)_C = $$(TOP_C)
+top_axierr_$(1)_PREP = $$(TOP_PREP)
+endef
+$(eval $(call axierr_test,stop,1 2))
+$(eval $(call axierr_test,drain,1 2))
+$(eval $(call axierr_test,first,1 2))
+$(eval $(call axierr_test,data,1 2))
+$(eval $(call axierr_test,harq_incomplete,1 2))
