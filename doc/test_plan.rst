@@ -695,6 +695,77 @@ Q_TAIL at its head, ERR_STATUS is 0 and STATUS shows both tables and no
 FATAL, CPL_STOPPED or BUSY. The test fails when 200,000 cycles pass with jobs
 pending and no completion, or when no encode job completed OK.
 
+AXI error tests
+---------------
+
+These tests (``abj_top_axierr_tests.svh``) run jobs of their own shapes on
+instance 0 with random LLRs, payloads, HARQ buffers and turbo inputs, checked
+against the models as the job tests are. They need only the code tables. The
+memory is always ready, with 4 to 12 cycles of latency. Fault rules of the
+memory model answer SLVERR or DECERR on a chosen burst of one AXI ID inside a
+job's area, on one beat, the last beat or every beat, or hold bursts until
+the test releases them. A monitor logs the AR and AW handshakes, the error
+responses taken at ``m_axi``, the ABORT writes and the register reads, on one
+cycle count. Each seed draws its own shapes, bursts and codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top_axierr_stop``
+     - A TURBO job of K = 3,776 to 6,144 at MAXIT 1 (failing input burst), an
+       LDPC job of BG1, Z = 64 to 128, three code blocks at MAXIT 1 (failing
+       LLR burst), an LDPC_ENC job of BG1, Z = 128, four code blocks (failing
+       payload burst, or failing burst of its edge array), and LDPC jobs with
+       HARQ 2 (failing HARQ read, or HARQ write answered with an error). No AR
+       or AW of the job may be accepted more than ``+stop_bound`` cycles (4)
+       after the failing response. The job completes with that code,
+       ERR_STATUS.AXI_JOB is set, and a job of another graph or size behind it
+       on the ring matches the model. Each shape then runs with an ABORT
+       written once the same beat has been taken, and the log gives the last
+       AR or AW of the job after the error and after the ABORT write
+   * - ``top_axierr_drain``
+     - An LDPC job of BG1, Z = 32, two code blocks, whose first LLR burst
+       answers SLVERR on its last beat while every later LLR burst of the
+       job is held, with DRAIN_TIMEOUT of 150 to 550. STATUS.FATAL must rise
+       between DRAIN_TIMEOUT and DRAIN_TIMEOUT + ``+drain_slack`` (12) cycles
+       after the failing response, and ERR_STATUS.DRAIN_TIMEOUT with it. The
+       same job with an ABORT written at that beat gives the reference. STATUS
+       is read back to back from 40 cycles before the due cycle, and the rise
+       is placed between the address of the last read without FATAL and the
+       data of the first read with it. After each case a reset recovers the
+       engine and a clean job runs
+   * - ``top_axierr_first``
+     - An LDPC job of BG1, Z = 64, two code blocks, MAXIT 1, with IN_ADDR 1 to
+       31 bytes below a 4 KB boundary: the one-beat first LLR burst answers
+       SLVERR on every beat and the next LLR burst DECERR, and the job must
+       complete SLVERR. An LDPC_ENC job of BG1, Z = 64 to 128, two code
+       blocks, E0 = 12,000, E_SWITCH 2 and an OUT_ADDR off the 32-byte grid:
+       the first codeword burst's B answers SLVERR and the second DECERR,
+       and the job must complete SLVERR. A descriptor whose two beats answer
+       SLVERR then DECERR (and DECERR then SLVERR in the second round) must
+       complete with the code of its first beat, TAG 0 and OPCODE 0, and the
+       job behind it runs once the ring is enabled again
+   * - ``top_axierr_data``
+     - Every beat of one burst answers SLVERR or DECERR with random data: the
+       edge array or the payload of an LDPC_ENC job (either graph, Z = 16 to
+       64, one or two code blocks, Qm 2, E = 1,000), the edge array or the
+       LLRs of an LDPC job, and the input of a TURBO job. Each job completes
+       with that code, with every assertion of the design on, and a job of
+       the same shape behind it, which reads the same edge array, matches the
+       model. The set index changes from one job of an engine to the next,
+       so that each table read reaches memory
+   * - ``top_axierr_harq_incomplete``
+     - With HARQ 1 and 2: NO_CODE_TABLE and DESC_ERROR jobs report
+       HARQ_INCOMPLETE 0, and OK jobs follow the model. Jobs stopped before
+       their buffer was written with OKAY report 1: an abort that catches the
+       job behind a long TURBO job, an abort written right after the
+       doorbell, a JOB_TIMEOUT of 1,500 cycles with the inputs held 3,000
+       cycles, SLVERR or DECERR on the order table, on the edge array (after
+       the code-block table has been read), on the LLRs, on the first HARQ
+       write and, with HARQ 2, on the HARQ read
+
 Cover points
 ------------
 
@@ -718,6 +789,10 @@ run hits (``doc/verification.rst``).
      - ``top_ring_basic``, ``top_cpl_counts``, ``top_ldpc_reset_mid``
    * - Status ABORTED and TIMEOUT
      - ``top_abort_timeout``, ``top_drain_timeout``, ``top_harq_abort``
+   * - An error response followed by a worse one in the same job, on a
+       read and on a write (``cover first_error_slverr_then_decerr_read`` and
+       ``_write``)
+     - ``top_axierr_first``
    * - Status SLVERR and DECERR, fetch and job
      - ``top_errors``, ``top_irq``, ``top_harq_slverr``
    * - Responses served ahead of an older ID
@@ -1029,3 +1104,13 @@ Limits
   simulators.
 * The SNR of a loopback case is raised until the LDPC model decodes the
   reference codeword, so the test says nothing about decoding margins.
+* The specification gives no figure yet for the cycles between a failing
+  response and the last AR or AW of the stopped job. ``top_axierr_stop``
+  takes 4 cycles (``+stop_bound``), the bound seen for an ABORT write on the
+  same jobs, and prints both distances.
+* The slack of ``top_axierr_drain`` (12 cycles past DRAIN_TIMEOUT) is ours,
+  not the specification's. It covers the delay from the stop to the timer
+  and from FATAL to the register, which the ABORT reference shows.
+* The table faults of ``top_axierr_data`` and ``top_axierr_harq_incomplete``
+  need the engine to read the edge array of each job, as in
+  ``top_enc_faults``. A fault rule that is never taken fails the test.

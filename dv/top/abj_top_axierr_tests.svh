@@ -529,7 +529,7 @@
         ordinal = draw(0, 3);
       end
       1: begin
-        s = ae_ldpc_case(1, 64 + 8 * draw(0, 8), 3, 2, 1, 0, 1500, 4000);
+        s = ae_ldpc_case(1, 64 + 8 * draw(0, 8), 3, 2, 1, 0, 8000, 20000);
         ae_ldpc(0, s, label, victim);
         id = IdLlr;
         ordinal = draw(0, 7);
