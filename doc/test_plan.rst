@@ -719,8 +719,8 @@ cycle count. Each seed draws its own shapes, bursts and codes.
        LLR burst), an LDPC_ENC job of BG1, Z = 128, four code blocks (failing
        payload burst, or failing burst of its edge array), and LDPC jobs with
        HARQ 2 (failing HARQ read, or HARQ write answered with an error). No AR
-       or AW of the job may be accepted more than ``+stop_bound`` cycles (4)
-       after the failing response. The job completes with that code,
+       or AW of the job may be accepted more than ``+stop_bound`` cycles (2)
+       after the cycle in which the failing response is taken. The job completes with that code,
        ERR_STATUS.AXI_JOB is set, and a job of another graph or size behind it
        on the ring matches the model. Each shape then runs with an ABORT
        written once the same beat has been taken, and the log gives the last
@@ -728,13 +728,13 @@ cycle count. Each seed draws its own shapes, bursts and codes.
    * - ``top_axierr_drain``
      - An LDPC job of BG1, Z = 32, two code blocks, whose first LLR burst
        answers SLVERR on its last beat while every later LLR burst of the
-       job is held, with DRAIN_TIMEOUT of 150 to 550. STATUS.FATAL must rise
-       between DRAIN_TIMEOUT and DRAIN_TIMEOUT + ``+drain_slack`` (12) cycles
-       after the failing response, and ERR_STATUS.DRAIN_TIMEOUT with it. The
-       same job with an ABORT written at that beat gives the reference. STATUS
-       is read back to back from 40 cycles before the due cycle, and the rise
-       is placed between the address of the last read without FATAL and the
-       data of the first read with it. After each case a reset recovers the
+       job is held, with DRAIN_TIMEOUT of 150 to 550. STATUS.FATAL must read
+       1 from DRAIN_TIMEOUT + ``+drain_offset`` (4) cycles after the failing
+       response on and 0 before, and ERR_STATUS.DRAIN_TIMEOUT with it. The
+       same job with an ABORT written at that beat must raise FATAL within
+       ``+drain_slack`` (12) cycles of DRAIN_TIMEOUT after the write. STATUS
+       is read back to back from 40 cycles before the due cycle, and a read
+       takes its value between its address and its data handshake. After each case a reset recovers the
        engine and a clean job runs
    * - ``top_axierr_first``
      - An LDPC job of BG1, Z = 64, two code blocks, MAXIT 1, with IN_ADDR 1 to
@@ -1104,13 +1104,10 @@ Limits
   simulators.
 * The SNR of a loopback case is raised until the LDPC model decodes the
   reference codeword, so the test says nothing about decoding margins.
-* The specification gives no figure yet for the cycles between a failing
-  response and the last AR or AW of the stopped job. ``top_axierr_stop``
-  takes 4 cycles (``+stop_bound``), the bound seen for an ABORT write on the
-  same jobs, and prints both distances.
-* The slack of ``top_axierr_drain`` (12 cycles past DRAIN_TIMEOUT) is ours,
-  not the specification's. It covers the delay from the stop to the timer
-  and from FATAL to the register, which the ABORT reference shows.
+* The 2 cycles of ``top_axierr_stop`` and the 4 cycles of
+  ``top_axierr_drain`` are the rules of the job control for a failing
+  response, which the interface does not state as figures. The 12 cycles of
+  slack for the ABORT reference of ``top_axierr_drain`` are ours.
 * The table faults of ``top_axierr_data`` and ``top_axierr_harq_incomplete``
   need the engine to read the edge array of each job, as in
   ``top_enc_faults``. A fault rule that is never taken fails the test.

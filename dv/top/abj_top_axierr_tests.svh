@@ -622,7 +622,7 @@
   endtask
 
   task automatic test_axierr_stop();
-    int bound = 4;
+    int bound = 2;
     int rounds = 1;
     void'($value$plusargs("stop_bound=%d", bound));
     void'($value$plusargs("rounds=%d", rounds));
@@ -639,10 +639,11 @@
 
   // DRAIN TIMEOUT AFTER AN ERROR RESPONSE
   // The first LLR burst of the job fails on its last beat, or is the point of an ABORT write, and
-  // every later LLR burst of the job is held. STATUS.FATAL must rise DRAIN_TIMEOUT cycles after the
-  // stop, within +drain_slack cycles. The reads of STATUS show the rise between the address of the
-  // last read without FATAL and the data of the first with it.
-  task automatic ae_drain_case(bit by_abort, int slack, int round);
+  // every later LLR burst of the job is held. After a failing response taken in cycle t, STATUS.FATAL
+  // must read 1 from cycle t + DRAIN_TIMEOUT + 4 on and 0 before (+drain_offset). After an ABORT
+  // it must rise within +drain_slack cycles of the ABORT write plus DRAIN_TIMEOUT. STATUS is read
+  // back to back, and a read takes its value between its address and its data handshake.
+  task automatic ae_drain_case(bit by_abort, int offset, int slack, int round);
     string label = $sformatf("drain_%s_%0d", by_abort ? "abort" : "error", round);
     int victim;
     int limit = draw(150, 550);
@@ -683,10 +684,16 @@
     if (rise_lo < 0) rise_lo = t;
     $display("%s: DRAIN_TIMEOUT %0d, stop at %0d, STATUS.FATAL %s between %0d and %0d cycles after the stop", label,
              limit, t, seen ? "rose" : "not seen", rise_lo - t, rise_hi - t);
-    check(seen && rise_hi >= due - 2 && rise_lo <= due + longint'(slack),
-          $sformatf("%s: STATUS.FATAL %s, expected %0d to %0d cycles after the %s (seen rising between %0d and %0d)",
-                    label, seen ? "at the wrong time" : "not set", limit, limit + slack,
-                    by_abort ? "ABORT write" : "failing response", rise_lo - t, seen ? rise_hi - t : -1));
+    if (by_abort)
+      check(seen && rise_hi >= due && rise_lo <= due + longint'(slack),
+            $sformatf("%s: STATUS.FATAL %s, expected %0d to %0d cycles after the ABORT write (seen rising between %0d and %0d)",
+                      label, seen ? "at the wrong time" : "not set", limit, limit + slack, rise_lo - t,
+                      seen ? rise_hi - t : -1));
+    else
+      check(seen && rise_hi >= due + longint'(offset) && rise_lo < due + longint'(offset),
+            $sformatf("%s: STATUS.FATAL %s, expected to read 1 from %0d cycles after the failing response (seen rising between %0d and %0d)",
+                      label, seen ? "at the wrong time" : "not set", limit + offset, rise_lo - t,
+                      seen ? rise_hi - t : -1));
     reg_read(RegErrStatus, data);
     check(data[1] == seen, $sformatf("%s: ERR_STATUS 0x%08h with STATUS.FATAL %0d", label, data, seen));
 
@@ -706,14 +713,16 @@
   endtask
 
   task automatic test_axierr_drain();
+    int offset = 4;
     int slack = 12;
     int rounds = 2;
+    void'($value$plusargs("drain_offset=%d", offset));
     void'($value$plusargs("drain_slack=%d", slack));
     void'($value$plusargs("rounds=%d", rounds));
     ae_start();
     for (int round = 0; round < rounds; round++) begin
-      ae_drain_case(1'b0, slack, round);
-      ae_drain_case(1'b1, slack, round);
+      ae_drain_case(1'b0, offset, slack, round);
+      ae_drain_case(1'b1, offset, slack, round);
     end
   endtask
 
