@@ -682,8 +682,12 @@
       else if (rise_hi < 0) rise_hi = ae_samples[i].r;
     end
     if (rise_lo < 0) rise_lo = t;
-    $display("%s: DRAIN_TIMEOUT %0d, stop at %0d, STATUS.FATAL %s between %0d and %0d cycles after the stop", label,
-             limit, t, seen ? "rose" : "not seen", rise_lo - t, rise_hi - t);
+    if (seen)
+      $display("%s: DRAIN_TIMEOUT %0d, stop at %0d, STATUS.FATAL rose between %0d and %0d cycles after the stop", label,
+               limit, t, rise_lo - t, rise_hi - t);
+    else
+      $display("%s: DRAIN_TIMEOUT %0d, stop at %0d, STATUS.FATAL still 0 %0d cycles after the stop", label, limit, t,
+               ae_cycle - t);
     if (by_abort)
       check(seen && rise_hi >= due && rise_lo <= due + longint'(slack),
             $sformatf("%s: STATUS.FATAL %s, expected %0d to %0d cycles after the ABORT write (seen rising between %0d and %0d)",
