@@ -793,6 +793,9 @@ run hits (``doc/verification.rst``).
        read and on a write (``cover first_error_slverr_then_decerr_read`` and
        ``_write``)
      - ``top_axierr_first``
+   * - A HARQ job whose table read fails after its code-block table was
+       read (``cover harq_table_error_after_cb_table``)
+     - ``top_axierr_harq_incomplete``
    * - Status SLVERR and DECERR, fetch and job
      - ``top_errors``, ``top_irq``, ``top_harq_slverr``
    * - Responses served ahead of an older ID

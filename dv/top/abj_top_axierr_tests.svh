@@ -983,10 +983,11 @@
       check(ae_hits(0) > 0, $sformatf("%s: the failing burst with ID %0d was never answered", label, rule_id));
       $display("%s: %0d beats or responses answered %s", label, ae_hits(0), resp_name(resp));
     end
-    if (how == "order" || how == "edges")
-      $display("%s: code-block table read %s the failing table read", label,
-               ae_read_before(IdTable, jobs[victim].cb_addr, jobs[victim].cb_addr + 16 * jobs[victim].num_cb) ?
-               "before" : "not before");
+    if (how == "order" || how == "edges") begin
+      bit after = ae_read_before(IdTable, jobs[victim].cb_addr, jobs[victim].cb_addr + 16 * jobs[victim].num_cb);
+      $display("%s: code-block table read %s the failing table read", label, after ? "before" : "not before");
+      if (after) cover_count("harq_table_error_after_cb_table");
+    end
     ae_on = 1'b0;
     ae_rules_off();
     ae_clear_errors(label, expect_err);
