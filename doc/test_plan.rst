@@ -728,14 +728,15 @@ cycle count. Each seed draws its own shapes, bursts and codes.
    * - ``top_axierr_drain``
      - An LDPC job of BG1, Z = 32, two code blocks, whose first LLR burst
        answers SLVERR on its last beat while every later LLR burst of the
-       job is held, with DRAIN_TIMEOUT of 150 to 550. STATUS.FATAL must read
-       1 from DRAIN_TIMEOUT + ``+drain_offset`` (4) cycles after the failing
-       response on and 0 before, and ERR_STATUS.DRAIN_TIMEOUT with it. The
-       same job with an ABORT written at that beat must raise FATAL within
-       ``+drain_slack`` (12) cycles of DRAIN_TIMEOUT after the write. STATUS
-       is read back to back from 40 cycles before the due cycle, and a read
-       takes its value between its address and its data handshake. After each case a reset recovers the
-       engine and a clean job runs
+       job is held, with DRAIN_TIMEOUT of 150 to 550. STATUS.FATAL and
+       ERR_STATUS.DRAIN_TIMEOUT must be set DRAIN_TIMEOUT + 4 cycles after
+       the cycle in which the failing response is taken, and the same job
+       with an ABORT written at that beat must set them DRAIN_TIMEOUT + 6
+       cycles after the accepted write, as the interface gives. STATUS is
+       read back to back from 40 cycles before the due cycle, and the last
+       read without FATAL and the first with it must straddle that cycle
+       (a read returns the value of the cycle after its AR handshake). After
+       each case a reset recovers the engine and a clean job runs
    * - ``top_axierr_first``
      - An LDPC job of BG1, Z = 64, two code blocks, MAXIT 1, with IN_ADDR 1 to
        31 bytes below a 4 KB boundary: the one-beat first LLR burst answers
@@ -1107,10 +1108,9 @@ Limits
   simulators.
 * The SNR of a loopback case is raised until the LDPC model decodes the
   reference codeword, so the test says nothing about decoding margins.
-* The 2 cycles of ``top_axierr_stop`` and the 4 cycles of
-  ``top_axierr_drain`` are the rules of the job control for a failing
-  response, which the interface does not state as figures. The 12 cycles of
-  slack for the ABORT reference of ``top_axierr_drain`` are ours.
+* The 2 cycles of ``top_axierr_stop`` are the job control's bound for the
+  last AR or AW after a failing response with the address channels always
+  ready, which the interface does not give as a figure (``+stop_bound``).
 * The table faults of ``top_axierr_data`` and ``top_axierr_harq_incomplete``
   need the engine to read the edge array of each job, as in
   ``top_enc_faults``. A fault rule that is never taken fails the test.

@@ -639,11 +639,11 @@
 
   // DRAIN TIMEOUT AFTER AN ERROR RESPONSE
   // The first LLR burst of the job fails on its last beat, or is the point of an ABORT write, and
-  // every later LLR burst of the job is held. After a failing response taken in cycle t, STATUS.FATAL
-  // must read 1 from cycle t + DRAIN_TIMEOUT + 4 on and 0 before (+drain_offset). After an ABORT
-  // it must rise within +drain_slack cycles of the ABORT write plus DRAIN_TIMEOUT. STATUS is read
-  // back to back, and a read takes its value between its address and its data handshake.
-  task automatic ae_drain_case(bit by_abort, int offset, int slack, int round);
+  // every later LLR burst of the job is held. STATUS.FATAL is set DRAIN_TIMEOUT + 4 cycles after
+  // the cycle in which the failing response is taken (+drain_error), or DRAIN_TIMEOUT + 6 after the
+  // accepted ABORT write (+drain_abort). A register read returns the value of the cycle after its
+  // AR handshake, so the last read without FATAL and the first with it must straddle that cycle.
+  task automatic ae_drain_case(bit by_abort, int offset, int round);
     string label = $sformatf("drain_%s_%0d", by_abort ? "abort" : "error", round);
     int victim;
     int limit = draw(150, 550);
@@ -678,26 +678,20 @@
     end
     foreach (ae_samples[i]) begin
       if (ae_samples[i].addr != RegStatus) continue;
-      if (!ae_samples[i].data[1]) rise_lo = ae_samples[i].ar;
-      else if (rise_hi < 0) rise_hi = ae_samples[i].r;
+      if (!ae_samples[i].data[1]) rise_lo = ae_samples[i].ar + 1;
+      else if (rise_hi < 0) rise_hi = ae_samples[i].ar + 1;
     end
     if (rise_lo < 0) rise_lo = t;
     if (seen)
-      $display("%s: DRAIN_TIMEOUT %0d, stop at %0d, STATUS.FATAL rose between %0d and %0d cycles after the stop", label,
-               limit, t, rise_lo - t, rise_hi - t);
+      $display("%s: DRAIN_TIMEOUT %0d, stop at %0d, STATUS.FATAL set between %0d and %0d cycles after the stop", label,
+               limit, t, rise_lo - t + 1, rise_hi - t);
     else
       $display("%s: DRAIN_TIMEOUT %0d, stop at %0d, STATUS.FATAL still 0 %0d cycles after the stop", label, limit, t,
                ae_cycle - t);
-    if (by_abort)
-      check(seen && rise_hi >= due && rise_lo <= due + longint'(slack),
-            $sformatf("%s: STATUS.FATAL %s, expected %0d to %0d cycles after the ABORT write (seen rising between %0d and %0d)",
-                      label, seen ? "at the wrong time" : "not set", limit, limit + slack, rise_lo - t,
-                      seen ? rise_hi - t : -1));
-    else
-      check(seen && rise_hi >= due + longint'(offset) && rise_lo < due + longint'(offset),
-            $sformatf("%s: STATUS.FATAL %s, expected to read 1 from %0d cycles after the failing response (seen rising between %0d and %0d)",
-                      label, seen ? "at the wrong time" : "not set", limit + offset, rise_lo - t,
-                      seen ? rise_hi - t : -1));
+    check(seen && rise_lo < due + longint'(offset) && rise_hi >= due + longint'(offset),
+          $sformatf("%s: STATUS.FATAL %s, expected set %0d cycles after the %s", label,
+                    seen ? $sformatf("set between %0d and %0d cycles after the stop", rise_lo - t + 1, rise_hi - t) :
+                    "not set", limit + offset, by_abort ? "ABORT write" : "failing response"));
     reg_read(RegErrStatus, data);
     check(data[1] == seen, $sformatf("%s: ERR_STATUS 0x%08h with STATUS.FATAL %0d", label, data, seen));
 
@@ -717,16 +711,17 @@
   endtask
 
   task automatic test_axierr_drain();
-    int offset = 4;
-    int slack = 12;
+    int error_offset = 4;
+    int abort_offset = 6;
     int rounds = 2;
-    void'($value$plusargs("drain_offset=%d", offset));
-    void'($value$plusargs("drain_slack=%d", slack));
+    void'($value$plusargs("drain_error=%d", error_offset));
+    void'($value$plusargs("drain_abort=%d", abort_offset));
     void'($value$plusargs("rounds=%d", rounds));
     ae_start();
+    ae_clean(0, "drain_first_clean");
     for (int round = 0; round < rounds; round++) begin
-      ae_drain_case(1'b0, offset, slack, round);
-      ae_drain_case(1'b1, offset, slack, round);
+      ae_drain_case(1'b0, error_offset, round);
+      ae_drain_case(1'b1, abort_offset, round);
     end
   endtask
 
@@ -881,7 +876,8 @@
       lo = jobs[victim].in_addr;
       hi = lo + jobs[victim].in_bytes;
     end
-    ae_rule(0, 1'b0, id, lo, hi, kind == 0 || kind == 2 ? 0 : draw(0, 1), 1, -1, resp, 1'b1);
+    // A small payload is one burst, so only LLR and turbo input bursts are drawn past the first.
+    ae_rule(0, 1'b0, id, lo, hi, kind <= 2 ? 0 : draw(0, 1), 1, -1, resp, 1'b1);
     ae_arm();
     job_doorbell(0);
     wait_idle(watchdog_limit);
