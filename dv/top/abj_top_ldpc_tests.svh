@@ -303,6 +303,115 @@
     end
   endtask
 
+  // LOADER WAIT PER BLOCK
+  // Each group is a job of one code block and the same job with three (labels ending _one and
+  // _three), and a combining group writes the buffer they read first (_first). The jobs run one at
+  // a time at a fixed 100 cycles of latency, each after a LOADER_WAIT_CLR write, so the wait of
+  // blocks 2 and 3 is the count of the second job less that of the first.
+  // Groups named harq* and plain* have E = Ncb and must not wait after the first block. Groups
+  // named laps* are past two laps of the circular buffer, where loading a block may take up to
+  // Qm E / 32 + 10 L + 600 cycles for L = E / (Ncb - F) laps. Their wait per later block must stay
+  // within that load time less the block's decode cycles, and their figures are printed as a table.
+  function automatic string part_of(string label);
+    for (int i = label.len() - 1; i > 0; i--)
+      if (label[i] == "_") return label.substr(i + 1, label.len() - 1);
+    return "";
+  endfunction
+
+  function automatic bit laps_group(string group);
+    return group.len() >= 4 && group.substr(0, 3) == "laps";
+  endfunction
+
+  task automatic run_alone(ldpc_case_t s, output logic [31:0] wait_count, output int number);
+    reg_write(RegLoaderWaitClr, 0);
+    submit_ldpc(0, s);
+    number = jobs.size() - 1;
+    job_doorbell(0);
+    wait_idle(watchdog_limit);
+    reg_read(RegLoaderWait, wait_count);
+  endtask
+
+  task automatic test_ldpc_loader_blocks();
+    localparam int Latency = 100;
+    int shards = 1;
+    int shard = 1;
+    int group_index = 0;
+    int judged = 0;
+    int n = 0;
+    string table_rows[$];
+    void'($value$plusargs("loader_shards=%d", shards));
+    void'($value$plusargs("loader_shard=%d", shard));
+    if (shards < 1 || shard < 1) $fatal(1, "FAIL %s: shard %0d of %0d", test_name, shard, shards);
+    start(100, Latency, Latency, 0);
+    while (n < ldpc_cases.size()) begin
+      string group = group_of(ldpc_cases[n].label);
+      bit have_one = 1'b0, have_three = 1'b0;
+      logic [31:0] wait_one, wait_three, count;
+      longint later;
+      longint decode[3];
+      int number, three_job = -1;
+      if (group_index++ % shards != (shard - 1) % shards) begin
+        while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group) n++;
+        continue;
+      end
+      while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group) begin
+        ldpc_case_t s;
+        s = ldpc_cases[n];
+        n++;
+        run_alone(s, count, number);
+        case (part_of(s.label))
+          "one": begin
+            wait_one = count;
+            have_one = 1'b1;
+          end
+          "three": begin
+            wait_three = count;
+            have_three = 1'b1;
+            three_job = number;
+          end
+          default: ;
+        endcase
+        $display("loader %s: LOADER_WAIT %0d after %s alone", group, count, s.label);
+      end
+      if (!have_one || !have_three) $fatal(1, "FAIL %s: group %s lacks its _one or _three job", test_name, group);
+
+      // Decode cycles of the three blocks from their result word 2
+      for (int r = 0; r < 3; r++)
+        decode[r] = longint'(unsigned'(abj_mem_read32(jobs[three_job].cb_addr + 16 * r + 8)));
+      later = longint'(wait_three) - longint'(wait_one);
+      begin
+        ldpc_case_t s = ldpc_cases[n-1];
+        int ncb = s.ncb != 0 ? s.ncb : (s.bg == 1 ? 66 : 50) * s.z;
+        int lap = ncb - ((s.bg == 1 ? 22 : 10) * s.z - s.kprime);
+        real laps = real'(s.e[0]) / real'(lap);
+        real load = real'(s.qm) * real'(s.e[0]) / 32.0 + 10.0 * laps + 600.0;
+        real bound = 0.0;
+        for (int r = 1; r < 3; r++) bound += load > real'(decode[r]) ? (load - real'(decode[r])) / 2.0 : 0.0;
+        $display("loader %s: BG%0d Z %0d K' %0d HARQ %0d Qm %0d E %0d, LOADER_WAIT %0d after one block and %0d after three, %0d for blocks 2 and 3, decode %0d %0d %0d cycles",
+                 group, s.bg, s.z, s.kprime, s.harq, s.qm, s.e[0], wait_one, wait_three, later, decode[0], decode[1],
+                 decode[2]);
+        if (laps_group(group)) begin
+          table_rows.push_back($sformatf("%6d %6d %8.1f %3d %7d %10d %10d %10.1f %10.1f %10.1f", s.kprime, lap, laps,
+                                         s.qm, s.e[0], wait_one, wait_three, real'(later) / 2.0, bound,
+                                         real'(decode[1] + decode[2]) / 2.0));
+          check(real'(later) / 2.0 <= bound,
+                $sformatf("loader %s: %.1f cycles of LOADER_WAIT per later block, above the bound of %.1f (load Qm E / 32 + 10 laps + 600 = %.1f cycles less the decode)",
+                          group, real'(later) / 2.0, bound, load));
+        end else begin
+          check(later <= 0, $sformatf("loader %s: the decoder waited %0d cycles for blocks 2 and 3 (LOADER_WAIT %0d after one block, %0d after three), the specification allows 0",
+                                      group, later, wait_one, wait_three));
+        end
+        judged++;
+      end
+    end
+    if (table_rows.size() != 0) begin
+      $display("loader laps: BG1 Z 384, MAXIT 2 without early stop, memory latency %0d", Latency);
+      $display("    K'    lap laps/blk  Qm       E wait 1 blk wait 3 blk wait/later      bound decode/blk");
+      foreach (table_rows[i]) $display("%s", table_rows[i]);
+    end
+    check(judged > 0, "no group of the shard was run");
+  endtask
+
   // HARQ processes on ring 0, one job at a time unless a job is announced together with the next.
   // An abort_wb job is aborted at its first HARQ write burst, a slverr_wb job meets SLVERR in the
   // middle of its write buffer, and both must leave the buffer they read intact.
@@ -356,6 +465,7 @@
       "ldpc_reset_mid": test_ldpc_reset_mid();
       "ldpc_utilization": test_ldpc_utilization();
       "ldpc_loader": test_ldpc_loader();
+      "ldpc_loader_blocks": test_ldpc_loader_blocks();
       "harq": test_ldpc_harq();
       "harq_faults": test_harq_faults();
       "ldpc_faults": test_ldpc_faults();

@@ -101,6 +101,62 @@ def loader_repeat(group, bg, laps, qm=2, first_buf=None, blocks=(2, 3, 2)):
     ]
 
 
+
+# One job of a single code block and the same job with three, each run alone after a clear of
+# LOADER_WAIT, so that the difference of the two counts is the wait for blocks 2 and 3. K' is K
+# rounded down to whole bytes, which both block counts accept, and E is Ncb rounded down to a
+# multiple of Qm. A combining group first writes the buffer that both measured jobs read.
+def loader_blocks(group, bg, z, qm=2, harq=0, kprime=None, ncb=0, first_buf=0, laps=1):
+    k = SHAPE[bg]["sys"] * z
+    kprime = kprime or k // 8 * 8
+    ncb = ncb or (SHAPE[bg]["cols"] - 2) * z
+    e = int(laps * ncb) // qm * qm
+    shape = dict(bg=bg, z=z, kprime=kprime, qm=qm, ncb=ncb if ncb != (SHAPE[bg]["cols"] - 2) * z else 0,
+                 tb_crc16=1, **FIXED2)
+    jobs = []
+    read = -1
+    if harq == 2:
+        jobs.append(job(name=f"{group}_first", num_cb=3, e=[e] * 3, harq=1, wr_buf=first_buf, **shape))
+        read = first_buf
+    for part, count, buf in (("one", 1, first_buf + 1), ("three", 3, first_buf + 2)):
+        jobs.append(job(name=f"{group}_{part}", num_cb=count, e=[e] * count, harq=harq,
+                        rd_buf=read, wr_buf=buf if harq else -1, **shape))
+    return jobs
+
+
+# Lifting sizes of the loader sweep: every set index below Z = 128, and one size of each class
+# above it (multiples of 128, 320 and 352, the other sizes from 144 to 288)
+LOADER_SIZES = (2, 8, 12, 16, 26, 36, 60, 64, 104, 128, 176, 240, 320, 352, 384)
+
+
+# BG2 at Z = 2 has K = 20, too short for three blocks with their CRC.
+def loader_sweep(bg, harq):
+    jobs = []
+    for index, z in enumerate(LOADER_SIZES):
+        if SHAPE[bg]["sys"] * z // 8 * 8 <= 24:
+            continue
+        qm = (2, 4, 6, 8)[index % 4]
+        jobs += loader_blocks(f"harq{harq}bg{bg}z{z}", bg, z, qm, harq, first_buf=100 * bg + 3 * index)
+    return jobs
+
+
+# Rate recovery of many laps at BG1, Z = 384 and NCB = K - 2Z = 7680. A lap of Ncb - F = K' - 768
+# positions, so K' = 776 gives laps of 8 positions and E = Ncb takes 960 of them. Blocks without
+# filler at E of 2.5 and 4 times the full buffer follow, where the loader reads each beat Qm times.
+LAP_KPRIME = (776, 784, 792, 800, 816, 832, 1024, 1768, 2296, 2504)
+
+
+def loader_laps():
+    jobs = []
+    for kprime in LAP_KPRIME:
+        for qm in (2, 6, 8) if kprime == 776 else (2, 8) if kprime in (784, 800, 832) else (2,):
+            jobs += loader_blocks(f"laps{kprime}qm{qm}", 1, 384, qm, kprime=kprime, ncb=7680)
+    for laps in (2.5, 4):
+        for qm in (2, 8):
+            jobs += loader_blocks(f"laps8448e{int(laps * 100)}qm{qm}", 1, 384, qm, kprime=8448, laps=laps)
+    return jobs
+
+
 # FIXED CASES
 # Z = 384 throughout. BG1 has K = 8448 and N = 25344, BG2 has K = 3840 and N = 19200.
 CASES = {
@@ -276,6 +332,17 @@ CASES = {
     # At Z = 2 a code block carries 20 output bits, so every job has an even count of blocks.
     "loader_small_z": loader_floor("floorz2", 2, (2, 2, 4, 2)) + loader_floor("floorz16", 16) +
                       loader_floor("floorz36", 36),
+    # Measured jobs of one and of three blocks. The harq and plain groups must wait for no block
+    # after the first, and the laps groups print their figures.
+    "loader_blocks": (loader_blocks("harq1bg1z16", 1, 16, 4, 1) +
+                      loader_blocks("harq2bg2z64", 2, 64, 6, 2, first_buf=3) +
+                      loader_blocks("harq2bg1z104", 1, 104, 2, 2, first_buf=6) +
+                      loader_blocks("plainbg1z16", 1, 16, 4) +
+                      loader_blocks("plainbg2z64", 2, 64, 6) +
+                      loader_blocks("plainbg1z104", 1, 104, 2)),
+    "loader_sweep_harq1": loader_sweep(1, 1) + loader_sweep(2, 1),
+    "loader_sweep_harq2": loader_sweep(1, 2) + loader_sweep(2, 2),
+    "loader_laps": loader_laps(),
 }
 
 

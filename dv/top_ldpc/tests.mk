@@ -181,3 +181,38 @@ top_ldpc_lifting_classes_SEEDS := 1
 top_ldpc_lifting_classes_ARGS = +test=ldpc_lifting_classes +cases=$(TEST_DIR)/top_ldpc/lifting_classes
 top_ldpc_lifting_classes_C = $(TOP_C)
 top_ldpc_lifting_classes_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc lifting_classes
+
+# LOADER WAIT PER BLOCK
+# Jobs of one and of three code blocks, each run alone, so that the difference of their counts is
+# the wait for blocks 2 and 3. The sweeps run in four shards of every fourth group.
+LOADER_BLOCKS_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc
+
+TESTS += top_ldpc_loader_blocks
+top_ldpc_loader_blocks_FILES := dv/top/top_tb.f
+top_ldpc_loader_blocks_TOP := abj_top_tb
+top_ldpc_loader_blocks_SEEDS := 1
+top_ldpc_loader_blocks_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc/loader_blocks +watchdog=3000000
+top_ldpc_loader_blocks_C = $(TOP_C)
+top_ldpc_loader_blocks_PREP = $(LOADER_BLOCKS_PREP) loader_blocks
+
+define loader_sweep_test
+TESTS += top_ldpc_loader_sweep_$(1)
+top_ldpc_loader_sweep_$(1)_FILES := dv/top/top_tb.f
+top_ldpc_loader_sweep_$(1)_TOP := abj_top_tb
+top_ldpc_loader_sweep_$(1)_SEEDS := 1 2 3 4
+top_ldpc_loader_sweep_$(1)_ARGS = +test=ldpc_loader_blocks +cases=$$(TEST_DIR)/top_ldpc/loader_sweep_$(1) \
+  +loader_shards=4 +loader_shard=$$(TB_SEED) +watchdog=6000000
+top_ldpc_loader_sweep_$(1)_C = $$(TOP_C)
+top_ldpc_loader_sweep_$(1)_PREP = $$(LOADER_BLOCKS_PREP) loader_sweep_$(1)
+endef
+$(eval $(call loader_sweep_test,harq1))
+$(eval $(call loader_sweep_test,harq2))
+
+# Blocks of 8 to 1,736 positions a lap at BG1, Z = 384 and NCB = 7680. The figures are printed.
+TESTS += top_ldpc_loader_laps
+top_ldpc_loader_laps_FILES := dv/top/top_tb.f
+top_ldpc_loader_laps_TOP := abj_top_tb
+top_ldpc_loader_laps_SEEDS := 1
+top_ldpc_loader_laps_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc/loader_laps +watchdog=6000000
+top_ldpc_loader_laps_C = $(TOP_C)
+top_ldpc_loader_laps_PREP = $(LOADER_BLOCKS_PREP) loader_laps
