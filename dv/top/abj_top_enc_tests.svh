@@ -1513,6 +1513,93 @@
     $display("cover enc_out_addr_alignments %0d", out_kinds);
   endtask
 
+  // ENCODE JOBS BEHIND ENCODE JOBS
+  // The case file holds pairs, a job A and a job B to run behind it. Each pair runs alone, on two
+  // rings whose doorbells are written back to back, on one ring with one doorbell, or with B's
+  // doorbell after A's entry, and both jobs must complete OK within PairCycles. A pair that hangs
+  // is recorded, and the engine is then reset and set up again, so that every later pair still runs.
+  localparam longint PairCycles = 60_000;
+
+  typedef enum int {
+    PairTwoRings,
+    PairOneRing,
+    PairAfter
+  } pair_mode_e;
+
+  typedef struct {
+    int ready;
+    int lat_min;
+    int lat_max;
+  } enc_timing_t;
+
+  enc_timing_t behind_timings[4] = '{'{100, 1, 4}, '{100, 10, 40}, '{70, 1, 20}, '{100, 100, 100}};
+  int          behind_timing = -1;
+  int          behind_hung = 0;
+  int          behind_pairs = 0;
+
+  task automatic enc_pair(enc_case_t a, enc_case_t b, pair_mode_e mode, int timing, int timeout, string tag);
+    enc_timing_t t = behind_timings[timing];
+    int ring_b = mode == PairTwoRings ? 1 : 0;
+    string missing = "";
+    string how = mode == PairTwoRings ? "two rings" : mode == PairOneRing ? "one ring" : "B after A's entry";
+    longint t0;
+    logic [31:0] status;
+    if (timing != behind_timing) mem_timing(t.ready, t.lat_min, t.lat_max, 0);
+    behind_timing = timing;
+    if (timeout > 0) reg_write(RegJobTimeout, timeout);
+    submit_enc(0, a, {tag, "_a"});
+    t0 = cycle;
+    if (mode == PairAfter) begin
+      job_doorbell(0);
+      wait_idle(PairCycles);
+    end
+    submit_enc(ring_b, b, {tag, "_b"});
+    job_doorbell(0);
+    if (ring_b != 0) job_doorbell(ring_b);
+    while (outstanding() != 0 && cycle - t0 < PairCycles) wait_cycles(0, 16);
+    reg_read(RegStatus, status);
+    behind_pairs++;
+    if (outstanding() != 0) begin
+      for (int q = 0; q < 4; q++) foreach (pending[q][k]) missing = {missing, " ", jobs[pending[q][k]].label};
+      fail($sformatf("%s: no entry for%s after %0d cycles, STATUS 0x%08h (B %s behind A %s, %s, memory ready %0d %%, latency %0d to %0d, JOB_TIMEOUT %0d)",
+                     tag, missing, PairCycles, status, enc_shape(b), enc_shape(a), how, t.ready, t.lat_min,
+                     t.lat_max, timeout));
+      behind_hung++;
+      start(t.ready, t.lat_min, t.lat_max, 0);
+    end else begin
+      check(!status[5], $sformatf("%s: STATUS 0x%08h, BUSY set with every entry written", tag, status));
+      $display("[%0d] %s: both entries within %0d cycles (%s)", cycle, tag, cycle - t0, how);
+    end
+    if (timeout > 0) reg_write(RegJobTimeout, 0);
+  endtask
+
+  // Every pair of the directed folder with B after A's entry, on two rings and on one, at short
+  // latency with the memory always ready, and then at three more timings with the rings alternating.
+  task automatic test_enc_behind();
+    int pairs = enc_cases.size() / 2;
+    start(100, 1, 4, 0);
+    for (int p = 0; p < pairs; p++)
+      for (int mode = PairAfter; mode >= PairTwoRings; mode--)
+        enc_pair(enc_cases[2*p], enc_cases[2*p+1], pair_mode_e'(mode), 0, 0,
+                 $sformatf("%s_mode%0d", group_of(enc_cases[2*p].label), mode));
+    for (int timing = 1; timing < 4; timing++)
+      for (int p = 0; p < pairs; p++)
+        enc_pair(enc_cases[2*p], enc_cases[2*p+1], (p + timing) % 2 == 1 ? PairOneRing : PairTwoRings, timing, 0,
+                 $sformatf("%s_timing%0d", group_of(enc_cases[2*p].label), timing));
+    $display("encode pairs: %0d of %0d hung", behind_hung, behind_pairs);
+  endtask
+
+  // Random pairs of one seed: ring layout and memory timing drawn per pair, and every third pair
+  // runs under a JOB_TIMEOUT of 20,000 cycles, which no job of the folder comes near.
+  task automatic test_enc_behind_random();
+    int pairs = enc_cases.size() / 2;
+    start(100, 1, 4, 0);
+    for (int p = 0; p < pairs; p++)
+      enc_pair(enc_cases[2*p], enc_cases[2*p+1], draw(0, 1) == 1 ? PairOneRing : PairTwoRings, draw(0, 3),
+               p % 3 == 2 ? 20_000 : 0, group_of(enc_cases[2*p].label));
+    $display("encode pairs: %0d of %0d hung", behind_hung, behind_pairs);
+  endtask
+
   // MAIN
   task automatic run_enc_test();
     read_enc_cases();
@@ -1528,6 +1615,8 @@
       "enc_reset_mid": test_enc_reset_mid();
       "enc_backpressure": test_enc_backpressure();
       "enc_throughput": test_enc_throughput();
+      "enc_behind": test_enc_behind();
+      "enc_behind_random": test_enc_behind_random();
       default: $fatal(1, "FAIL: unknown test %s", test_name);
     endcase
     enc_cover();

@@ -347,6 +347,64 @@ def alt_table():
     return bytes(table)
 
 
+# A short job A ahead of a multi-block job B whose payload fits a few beats. B's intake can read
+# the payload as soon as B is set up, while its edge list waits for A's parity.
+BEHIND = [
+    job("bg2z8_a", bg=2, z=8, kprime=72, qm=2, e_switch=1, e0=100, e1=100),
+    job("bg2z8_b", bg=2, z=8, kprime=80, num_cb=4, qm=2, e_switch=1, e0=200, e1=200),
+    job("bg2z6_a", bg=2, z=6, kprime=56, qm=2, e_switch=1, e0=100, e1=100),
+    job("bg2z6_b", bg=2, z=6, kprime=60, num_cb=6, qm=2, e_switch=1, e0=180, e1=180),
+    job("bg2z4_a", bg=2, z=4, kprime=40, qm=2, e_switch=1, e0=80, e1=80),
+    job("bg2z4_b", bg=2, z=4, kprime=40, num_cb=12, qm=2, e_switch=1, e0=120, e1=120),
+    job("bg1z8_a", z=8, kprime=72, qm=2, e_switch=1, e0=100, e1=100),
+    job("bg1z8_b", z=8, kprime=71, num_cb=24, qm=2, e_switch=1, e0=200, e1=200),
+    job("bg2z16_a", bg=2, z=16, kprime=72, qm=2, e_switch=1, e0=100, e1=100),
+    job("bg2z16_b", bg=2, z=16, kprime=40, num_cb=10, qm=2, e_switch=1, e0=200, e1=200),
+    job("bg1z16_a", z=16, kprime=72, qm=2, e_switch=1, e0=100, e1=100),
+    job("bg1z16_b", z=16, kprime=72, num_cb=6, qm=4, e_switch=3, e0=200, e1=240),
+    job("bg2z32_a", bg=2, z=32, kprime=72, qm=2, e_switch=1, e0=100, e1=100),
+    job("bg2z32_b", bg=2, z=32, kprime=72, num_cb=16, qm=2, e_switch=1, e0=200, e1=200),
+    job("bg1z32_a", z=32, kprime=72, qm=2, e_switch=1, e0=100, e1=100),
+    job("bg1z32_b", z=32, kprime=66, num_cb=12, qm=6, e_switch=0, e0=0, e1=300),
+]
+
+
+# Pairs of the random sweep: a job A of one to three blocks at Z up to 64, then a job B of four
+# to 24 short blocks at Z up to 32, each drawn until the descriptor checks accept it.
+SMALL_Z = [z for z in LIFTING_SIZES if z <= 64]
+
+
+def behind_job(rng, name, z_list, counts, kprime_span, e_high):
+    while True:
+        bg = int(rng.choice([1, 2]))
+        z = int(rng.choice(z_list))
+        num_cb = int(rng.choice(counts))
+        k = SHAPE[bg]["sys"] * z
+        low = max(2 * z + 1, 25 if num_cb > 1 else 1)
+        if low > k:
+            continue
+        kprime = int(rng.integers(low, min(k, low + kprime_span) + 1))
+        tb_crc16 = int(rng.integers(0, 2))
+        l_cb = 24 if num_cb > 1 else 0
+        a = num_cb * (kprime - l_cb) - (16 if tb_crc16 else 24)
+        if a % 8 or a < 8:
+            continue
+        qm = int(rng.choice(QM))
+        e0 = qm * int(rng.integers(1, e_high // qm + 1))
+        e1 = qm * int(rng.integers(1, e_high // qm + 1))
+        return job(name, bg=bg, z=z, kprime=kprime, num_cb=num_cb, rv=int(rng.integers(0, 4)), qm=qm,
+                   tb_crc16=tb_crc16, e_switch=int(rng.integers(0, num_cb + 1)), e0=e0, e1=e1)
+
+
+def behind_random(rng, pairs=24):
+    jobs = []
+    for index in range(pairs):
+        jobs.append(behind_job(rng, f"pair{index}_a", SMALL_Z, (1, 1, 2, 3), 64, 400))
+        jobs.append(behind_job(rng, f"pair{index}_b", [z for z in SMALL_Z if z <= 32],
+                               (4, 6, 8, 12, 16, 24), 48, 300))
+    return jobs
+
+
 # RANDOM POOL
 # Mostly small lifting sizes, which take few cycles in simulation
 def random_job(rng, index):
@@ -420,13 +478,18 @@ CASES = {
     "limited_ncb": (LIMITED_NCB, SMALL_DECODE),
     "loopback": (LOOPBACK, SMALL_DECODE),
     "mixed": (MIXED, MIXED_DECODE),
+    "behind": (BEHIND, SMALL_DECODE),
 }
 
 
 def write_folder(out, name, seed):
     rng = np.random.default_rng([seed, sum(map(ord, name))])
-    encode_jobs, decode_jobs = CASES[name]
-    folder = out / name
+    if name == "behind_random":
+        encode_jobs, decode_jobs = behind_random(rng), SMALL_DECODE
+        folder = out / name / f"seed{seed}"
+    else:
+        encode_jobs, decode_jobs = CASES[name]
+        folder = out / name
     decode_cases.write_case(folder, decode_jobs, rng)
     count = write_enc_case(folder, [dict(spec) for spec in encode_jobs], rng)
     if name == "mixed":
@@ -447,7 +510,7 @@ def main():
     parser.add_argument("cases", nargs="*", help="case folders, all when empty")
     args = parser.parse_args()
     for name in args.cases or list(CASES):
-        if name not in CASES:
+        if name not in CASES and name != "behind_random":
             parser.error(f"unknown case {name}")
         count = write_folder(pathlib.Path(args.out), name, args.seed)
         print(f"{name}: {count} encode jobs")
