@@ -460,6 +460,36 @@ set-up of the test.
        beats read per input beat are printed. A floor group at Qm = 8 must
        read 0 after the first block. The 15 groups run in three shards, one a
        seed, and seed k runs the groups whose index is k − 1 modulo 3
+   * - ``top_ldpc_loader_blocks``
+     - Each group runs a job of one code block and the same job with three,
+       one at a time, each after a LOADER_WAIT_CLR write, at a fixed 100
+       cycles of read and write latency with the memory always ready. K' is K
+       rounded down to whole bytes, E is Ncb rounded down to a multiple of Qm,
+       MAXIT 2 without early stop, TB_CRC16. A combining group first runs a
+       first transmission of three blocks that writes the buffer both
+       measured jobs read. The count after three blocks less the count after
+       one is the wait for blocks 2 and 3 and must not be above 0. Groups:
+       BG1 Z = 16 HARQ 1 Qm 4, BG2 Z = 64 HARQ 2 Qm 6, BG1 Z = 104 HARQ 2
+       Qm 2, and the same three with HARQ off. Bit-exact with the model,
+       HARQ buffers included. The loader tests print ``cover
+       loader_harq0_groups`` to ``loader_harq2_groups`` and
+       ``loader_laps_groups``, the groups judged per kind
+   * - ``top_ldpc_loader_sweep_harq1``, ``top_ldpc_loader_sweep_harq2``
+     - The same rule for both graphs at Z = 2, 8, 12, 16, 26, 36, 60, 64,
+       104, 128, 176, 240, 320, 352 and 384 (every set index below 128 and
+       each class above it, BG2 without Z = 2), with Qm going through 2, 4,
+       6 and 8, HARQ 1 in one test and HARQ 2 in the other. Four seeds, and
+       seed k runs the groups whose index is k − 1 modulo 4
+   * - ``top_ldpc_loader_laps``
+     - BG1, Z = 384, measured as in ``top_ldpc_loader_blocks``. With
+       NCB = K − 2Z = 7,680 and E = Ncb, K' goes from 776 to 2,504, so a lap
+       of the circular buffer (Ncb − F = K' − 768) holds 8 to 1,736 positions
+       and a block takes 960 to 4.4 laps, at Qm 2 and at some K' also Qm 6
+       or 8. With K' = K and the full buffer, E is 2.5 and 4 times Ncb at
+       Qm 2 and 8. The wait per later block must not exceed the load time
+       Qm·E/32 + 10·L + 600 cycles (L laps) less the block's DECODE_CYCLES,
+       taken as 0 when negative. The test prints a table of the figures, and
+       every job is bit-exact with the model
    * - ``top_ldpc_lifting_classes``
      - Both graphs below Z = 128, at multiples of 128, at 320 and 352, and at
        other sizes from 144 to 288
@@ -653,6 +683,23 @@ hold any part of the output.
        of an eight-block and a two-block job, and from the codeword write of
        the last byte of blocks 1 to 6 of the eight-block job. Both must be at
        most the specification's 842
+   * - ``top_enc_behind``
+     - Pairs of encode jobs, a job A of one block and a job B of 4 to 24
+       short blocks whose payload fits one or a few beats: BG2 Z = 8 K' = 80
+       C = 4 E = 200 behind BG2 Z = 8 K' = 72 C = 1 E = 100, and B at Z = 6,
+       Z = 4 with C = 12, BG1 Z = 8 with C = 24, and Z = 16 and 32 with C = 6
+       to 16. Each pair runs alone with B after A's entry, on two rings with
+       the doorbells back to back and on one ring with one doorbell, at
+       latency 1 to 4 with the memory always ready, and then at three more
+       timings. Both jobs must complete OK with the model's codeword within
+       60,000 cycles and STATUS.BUSY must then be 0. A pair that hangs is
+       reported, and the engine is reset before the next pair
+   * - ``top_enc_behind_random``
+     - 24 random pairs per seed from ``enc_cases.py`` (both graphs, A of one
+       to three blocks at Z up to 64, B of 4 to 24 blocks at Z up to 32),
+       with the ring layout and one of four memory timings drawn per pair.
+       Every third pair runs with JOB_TIMEOUT at 20,000 cycles and must not
+       complete TIMEOUT. Four seeds
 
 Soak test
 ---------
@@ -859,6 +906,12 @@ testbench (``c_*`` in the table above).
        of distinct offsets in a beat
      - all 32 offsets of IN_ADDR and of OUT_ADDR over the four
        ``top_enc_basic_*`` shards together
+   * - Encode pairs
+     - ``enc_pair_two_rings``, ``enc_pair_one_ring``, ``enc_pair_after_entry``,
+       ``enc_pair_timing0`` to ``enc_pair_timing3`` (the four memory
+       timings), ``enc_pair_job_timeout``
+     - ``top_enc_behind`` (every bin but ``enc_pair_job_timeout``),
+       ``top_enc_behind_random`` (every bin but ``enc_pair_after_entry``)
 
 Port cover points
 ~~~~~~~~~~~~~~~~~

@@ -1559,6 +1559,10 @@
     while (outstanding() != 0 && cycle - t0 < PairCycles) wait_cycles(0, 16);
     reg_read(RegStatus, status);
     behind_pairs++;
+    enc_hit(mode == PairTwoRings ? "enc_pair_two_rings" : mode == PairOneRing ? "enc_pair_one_ring" :
+            "enc_pair_after_entry");
+    enc_hit($sformatf("enc_pair_timing%0d", timing));
+    if (timeout > 0) enc_hit("enc_pair_job_timeout");
     if (outstanding() != 0) begin
       for (int q = 0; q < 4; q++) foreach (pending[q][k]) missing = {missing, " ", jobs[pending[q][k]].label};
       fail($sformatf("%s: no entry for%s after %0d cycles, STATUS 0x%08h (B %s behind A %s, %s, memory ready %0d %%, latency %0d to %0d, JOB_TIMEOUT %0d)",

@@ -338,6 +338,7 @@
     int group_index = 0;
     int judged = 0;
     int n = 0;
+    int loader_groups[4] = '{0, 0, 0, 0};  // HARQ 0 to 2, and laps
     string table_rows[$];
     void'($value$plusargs("loader_shards=%d", shards));
     void'($value$plusargs("loader_shard=%d", shard));
@@ -402,8 +403,11 @@
                                       group, later, wait_one, wait_three));
         end
         judged++;
+        loader_groups[laps_group(group) ? 3 : s.harq]++;
       end
     end
+    foreach (loader_groups[h]) $display("cover loader_%s_groups %0d", h == 3 ? "laps" : $sformatf("harq%0d", h),
+                                        loader_groups[h]);
     if (table_rows.size() != 0) begin
       $display("loader laps: BG1 Z 384, MAXIT 2 without early stop, memory latency %0d", Latency);
       $display("    K'    lap laps/blk  Qm       E wait 1 blk wait 3 blk wait/later      bound decode/blk");
