@@ -1518,7 +1518,8 @@
   // rings whose doorbells are written back to back, on one ring with one doorbell, or with B's
   // doorbell after A's entry, and both jobs must complete OK within PairCycles. A pair that hangs
   // is recorded, and the engine is then reset and set up again, so that every later pair still runs.
-  localparam longint PairCycles = 60_000;
+  // The longest pair that completed took 7,531 cycles.
+  localparam longint PairCycles = 30_000;
 
   typedef enum int {
     PairTwoRings,
@@ -1579,14 +1580,17 @@
 
   // Every pair of the directed folder with B after A's entry, on two rings and on one, at short
   // latency with the memory always ready, and then at three more timings with the rings alternating.
+  // +behind_part=1 runs only the first part and +behind_part=2 only the other timings.
   task automatic test_enc_behind();
     int pairs = enc_cases.size() / 2;
+    int part = 0;
+    void'($value$plusargs("behind_part=%d", part));
     start(100, 1, 4, 0);
-    for (int p = 0; p < pairs; p++)
+    for (int p = 0; p < pairs && part != 2; p++)
       for (int mode = PairAfter; mode >= PairTwoRings; mode--)
         enc_pair(enc_cases[2*p], enc_cases[2*p+1], pair_mode_e'(mode), 0, 0,
                  $sformatf("%s_mode%0d", group_of(enc_cases[2*p].label), mode));
-    for (int timing = 1; timing < 4; timing++)
+    for (int timing = 1; timing < 4 && part != 1; timing++)
       for (int p = 0; p < pairs; p++)
         enc_pair(enc_cases[2*p], enc_cases[2*p+1], (p + timing) % 2 == 1 ? PairOneRing : PairTwoRings, timing, 0,
                  $sformatf("%s_timing%0d", group_of(enc_cases[2*p].label), timing));

@@ -393,11 +393,12 @@ top_enc_two_instances_PREP = $(TOP_PREP)
 
 # Encode jobs behind encode jobs, each pair alone and bounded in cycles. The random pairs of each
 # seed have a folder of their own, which the preparation writes for every seed of the run.
+# Seed 1 runs the pairs at short latency in three ring layouts, seed 2 at the other three timings.
 TESTS += top_enc_behind
 top_enc_behind_FILES := dv/top/top_tb.f
 top_enc_behind_TOP := abj_top_tb
-top_enc_behind_SEEDS := 1
-top_enc_behind_ARGS = +test=enc_behind +cases=$(TEST_DIR)/top_enc/behind +watchdog=4000000
+top_enc_behind_SEEDS := 1 2
+top_enc_behind_ARGS = +test=enc_behind +cases=$(TEST_DIR)/top_enc/behind +behind_part=$(TB_SEED) +watchdog=2000000
 top_enc_behind_C = $(TOP_C)
 top_enc_behind_PREP = $(ENC_PREP) behind
 
@@ -406,7 +407,7 @@ top_enc_behind_random_FILES := dv/top/top_tb.f
 top_enc_behind_random_TOP := abj_top_tb
 top_enc_behind_random_SEEDS := 1 2 3 4
 top_enc_behind_random_ARGS = +test=enc_behind_random +cases=$(TEST_DIR)/top_enc/behind_random/seed$(TB_SEED) \
-  +watchdog=3000000
+  +watchdog=2000000
 top_enc_behind_random_C = $(TOP_C)
 top_enc_behind_random_PREP = mkdir -p $(TEST_DIR) && for seed in $(call test_seeds,top_enc_behind_random); do \
   flock $(TEST_DIR)/top_enc.lock $(PYTHON) dv/top/enc_cases.py --out $(TEST_DIR)/top_enc --seed $$seed \

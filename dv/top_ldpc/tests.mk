@@ -208,11 +208,14 @@ endef
 $(eval $(call loader_sweep_test,harq1))
 $(eval $(call loader_sweep_test,harq2))
 
-# Blocks of 8 to 1,736 positions a lap at BG1, Z = 384 and NCB = 7680. The figures are printed.
+# Blocks of 8 to 1,736 positions a lap at BG1, Z = 384 and NCB = 7680, and blocks of 2.5 and 4
+# laps without filler. Seed k runs every fourth group from group k - 1, because one run of all
+# of them took longer than the test time-out under Verilator.
 TESTS += top_ldpc_loader_laps
 top_ldpc_loader_laps_FILES := dv/top/top_tb.f
 top_ldpc_loader_laps_TOP := abj_top_tb
-top_ldpc_loader_laps_SEEDS := 1
-top_ldpc_loader_laps_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc/loader_laps +watchdog=6000000
+top_ldpc_loader_laps_SEEDS := 1 2 3 4
+top_ldpc_loader_laps_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc/loader_laps +loader_shards=4 \
+  +loader_shard=$(TB_SEED) +watchdog=3000000
 top_ldpc_loader_laps_C = $(TOP_C)
 top_ldpc_loader_laps_PREP = $(LOADER_BLOCKS_PREP) loader_laps
