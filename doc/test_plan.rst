@@ -24,6 +24,9 @@ the job-slot registers of the netlist instead. The tests come in two kinds:
   ``dv/top/enc_cases.py``) run LDPC_ENC jobs beside decode jobs on instance 0
   against the encoder model. Their names start with ``enc_``, and
   ``two_instances_enc`` is a front-end test.
+* AXI error tests (``abj_top_axierr_tests.svh``) run job tests whose
+  bursts the memory model answers with SLVERR or DECERR or holds back. Their
+  names start with ``axierr_``.
 
 The tests are registered in ``dv/top*/tests.mk`` under names that start
 with ``top_``, and each names its testbench test with ``+test=``
