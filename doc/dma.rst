@@ -75,7 +75,9 @@ Each client beat carries ``bytes`` (32 except on the last beat), ``last``
 on the final beat of the request, ``resp`` and ``killed``. ``resp`` is the
 first SLVERR or DECERR among the bus beats that supplied its bytes, in bus
 order, and OKAY when none failed (EXOKAY counts as OKAY). A later failing
-beat never replaces an earlier one, whatever its code.
+beat never replaces an earlier one, whatever its code. AXI leaves the data of
+a failing beat undefined, so a client beat with a failing ``resp`` carries
+zero data, also in the bytes that came from a good bus beat.
 
 Write path
 ----------
@@ -267,7 +269,8 @@ Verilator with assertions on.
        client timing drawn per seed
    * - ``dma_errors``
      - As ``dma_multi`` with error beats and four jobs. Every client beat and write
-       response must carry the first failing response of its bus beats. The
+       response must carry the first failing response of its bus beats, and
+       every failing client beat zero data. The
        responder answers each write burst with its first failing beat.
    * - ``dma_first_error``
      - Pairs of failing beats, SLVERR then DECERR and the reverse, placed

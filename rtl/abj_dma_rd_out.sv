@@ -334,6 +334,11 @@ module abj_dma_rd_out
       out_beat.resp   = first_resp(residual_resp, current_resp);
       out_beat.killed = residual_killed || s1_killed;
     end
+    // AXI leaves the data of a failing beat undefined. Clients get zeros, so that no such data
+    // reaches a datapath before its job stops.
+    if (out_beat.resp[1]) begin
+      out_beat.data = '0;
+    end
   end
 
   for (genvar c = 0; c < NumClients; c++) begin : g_residual

@@ -184,8 +184,11 @@ module abj_dma_tb;
               )
           );
         if (b.resp != 2'b00) error_beats++;
+        if (b.resp[1] && b.data != '0)
+          $error("client %0d request %h+%0d beat %0d: failing beat with data %h", c, o.req.addr,
+                 o.req.len, beat, b.data);
         for (int unsigned j = 0; j < want_bytes; j++) begin
-          if (beat_resp(a + j) == 2'b00 && b.data[8*j+:8] != mem_read(a + j))
+          if (!b.resp[1] && b.data[8*j+:8] != mem_read(a + j))
             $error(
                 "client %0d request %h+%0d beat %0d byte %0d: %h, expected %h",
                 c,
