@@ -241,8 +241,10 @@ module abj_harq_check
       tag_head_c : assert (u_harq.u_tags.read_ptr_q == pending_head_q);
       tag_tail_c : assert (u_harq.u_tags.write_ptr_q == pending_tail);
       tag_bound_c : assert (32'(pending_count_q) <= OpenWrites);
-      pack_in_block_c : assert (!u_harq.u_pack.busy_q || u_harq.state_q inside {StRun, StAbort});
-      pack_job_c : assert (!u_harq.u_pack.busy_q || u_harq.u_pack.req_q.job == u_harq.cb_q.job);
+      pack_in_block_c : assert (u_harq.u_pack.idle_o || u_harq.state_q inside {StRun, StAbort});
+      pack_job_c :
+      assert (!(u_harq.u_pack.open_q || u_harq.u_pack.committed)
+              || u_harq.u_pack.req_q.job == u_harq.cb_q.job);
       stages_in_block_c :
       assert (u_harq.state_q inside {StRun, StAbort}
               || (!u_harq.u_gather.hold_q && !u_harq.u_gather.old_valid_o));
@@ -255,9 +257,33 @@ module abj_harq_check
       assert (!(u_harq.u_gather.old_valid_o && u_harq.u_gather.old_col_o.last)
               || (!u_harq.u_gather.hold_q && !walk_valid && !walk_next));
       pack_after_last_c :
-      assert (!(u_harq.u_pack.busy_q && u_harq.u_pack.last_col_q)
+      assert (!(u_harq.u_pack.last_group_q
+                && (u_harq.u_pack.committed || u_harq.u_pack.sendable_q != '0))
+              || (!u_harq.u_gather.hold_q && !walk_valid && !walk_next));
+      pack_last_done_c :
+      assert (!(u_harq.u_pack.last_group_q && (u_harq.u_pack.flush_q || !u_harq.u_pack.open_q))
               || (!u_harq.u_gather.old_valid_o && !u_harq.u_gather.hold_q && !walk_valid
                   && !walk_next));
+      pack_last_group_c :
+      assert (!u_harq.u_pack.last_group_q || u_harq.u_pack.committed || !u_harq.u_pack.open_q);
+      pack_flush_c :
+      assert (!u_harq.u_pack.flush_q
+              || (u_harq.u_pack.open_q && u_harq.u_pack.committed && u_harq.u_pack.beat_q == '0));
+      pack_accepted_c :
+      assert (!u_harq.u_pack.accepted_q
+              || (u_harq.u_pack.open_q && !u_harq.u_pack.pending_q
+                  && u_harq.u_pack.group_beats_q == '0));
+      pack_open_c :
+      assert (u_harq.u_pack.open_q || (u_harq.u_pack.beat_q == '0 && u_harq.u_pack.fill_q == '0));
+      pack_uncommitted_c :
+      assert (u_harq.u_pack.open_q || u_harq.u_pack.committed || u_harq.u_pack.group_beats_q == '0);
+      pack_column_c :
+      assert (u_harq.u_pack.beat_q == '0 || u_harq.u_pack.committed || u_harq.state_q == StAbort
+              || (u_harq.u_gather.old_valid_o && !u_harq.u_gather.old_col_o.group_last));
+      pack_store_c :
+      assert (32'(u_harq.u_pack.count_q) == 32'(u_harq.u_pack.sendable_q)
+                                            + 32'(u_harq.u_pack.group_beats_q)
+              && 32'(u_harq.u_pack.count_q) <= ColBeats);
     end
   end
 
@@ -383,7 +409,7 @@ module abj_harq_check
         assert (!(u_harq.u_gather.old_valid_o && u_harq.u_gather.old_col_o.last)
                 || (!issue_valid && !issue_pending));
         pack_last_c :
-        assert (!(u_harq.u_pack.busy_q && u_harq.u_pack.last_col_q)
+        assert (!(u_harq.u_pack.committed && u_harq.u_pack.last_group_q)
                 || (!issue_valid && !issue_pending));
       end
     end

@@ -106,6 +106,10 @@ module abj_harq
   axi_addr_t                  rd_base_q;
   axi_addr_t                  wr_base_q;
   logic      [   PosBits-1:0] zpos;
+  logic      [ GroupBits-1:0] group_q;  // columns per request group
+  logic      [     ZBits-1:0] group_z_q;  // positions per request group
+  logic      [  ElemBits+2:0] six_group_z_q;
+  logic      [           3:0] search_q;  // group search steps left
 
   assign zpos = PosBits'(cb_q.z);
 
@@ -129,6 +133,32 @@ module abj_harq
       end
       default: ;
     endcase
+  end
+
+  // REQUEST GROUPS
+  // A group is the most columns that hold at most 384 positions, so its bytes fit the column
+  // registers. The count is found bit by bit, from 128 columns down.
+  localparam int unsigned GroupLimit = Elements;
+
+  logic [ElemBits+8:0] group_trial;
+
+  assign group_trial = (ElemBits + 9)'(group_z_q) + ((ElemBits + 9)'(cb_q.z) << (search_q - 1'b1));
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StSizes) begin
+      group_q   <= '0;
+      group_z_q <= '0;
+    end else if (search_q != '0 && group_trial <= (ElemBits + 9)'(GroupLimit)) begin
+      group_q   <= group_q | (GroupBits'(1) << (search_q - 1'b1));
+      group_z_q <= ZBits'(group_trial);
+    end
+    six_group_z_q <= ((ElemBits + 3)'(group_z_q) << 2) + ((ElemBits + 3)'(group_z_q) << 1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) search_q <= '0;
+    else if (state_q == StSizes) search_q <= 4'd8;
+    else if (search_q != '0) search_q <= search_q - 1'b1;
   end
 
   // The stride and the bits of r left steer the state machine, so they are reset.
@@ -210,7 +240,9 @@ module abj_harq
           end
           StSizes:  state_q <= StStride;
           StStride: state_q <= StOffset;
-          StOffset: if (stride_q != '0 && index_left_q == '0) state_q <= StBase;
+          StOffset: begin
+            if (stride_q != '0 && index_left_q == '0 && search_q == '0) state_q <= StBase;
+          end
           StBase:   state_q <= StRun;
           StRun: begin
             if (sent_last) begin
@@ -273,17 +305,19 @@ module abj_harq
     end
   end
 
+  // The issuing walker steps through the block one request group at a time.
   abj_harq_walk u_issue_walk (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (walk_start),
       .clear_i      (clear),
-      .z_i          (cb_q.z),
+      .z_i          (group_z_q),
       .chunks_i     (cb_q.chunks),
+      .group_i      (GroupBits'(1)),
       .ncb_i        (ncb_q),
       .fill_lo_i    (fill_lo_q),
       .fill_hi_i    (fill_hi_q),
-      .six_z_i      (six_z_q),
+      .six_z_i      (six_group_z_q),
       .six_ncb_i    (six_ncb_q),
       .total_bytes_i(total_q),
       .rd_base_i    (rd_base_q),
@@ -310,6 +344,7 @@ module abj_harq
       .clear_i      (clear),
       .z_i          (cb_q.z),
       .chunks_i     (cb_q.chunks),
+      .group_i      (group_q),
       .ncb_i        (ncb_q),
       .fill_lo_i    (fill_lo_q),
       .fill_hi_i    (fill_hi_q),

@@ -43,13 +43,86 @@ module abj_harq_gather
   logic      [     ColBeats-1:0][BeatBits-1:0] buf_q;
   logic                                        complete;
   logic                                        move;
+  logic                                        want;
   logic                                        beat_take;
 
   assign complete    = hold_q && (full_q || !read_i);
   assign move        = complete && (!old_valid_o || old_ready_i);
   assign col_ready_o = !hold_q || move;
-  assign rd_ready_o  = hold_q && read_i && !full_q;
-  assign beat_take   = rd_valid_i && rd_ready_o;
+  assign want        = hold_q && read_i && !full_q;
+
+  // STREAM WINDOW
+  // A read request covers a group of columns, and its beats arrive aligned to the group's first
+  // byte. The window holds one beat of the stream and a byte pointer into it. A column beat is
+  // cut from the window and, when it runs past the window, from the beat waiting at the port.
+  // Neighbouring columns share the byte that holds the tail of the earlier one, so the pointer
+  // steps to the next column's first byte and not past the column's last.
+  logic [BeatBits-1:0] window_q;
+  logic                window_valid_q;
+  logic [         4:0] at_q;  // first byte of the next column beat
+  logic                final_beat;
+  logic [         5:0] beat_bytes;
+  logic                need_port;
+  logic [         5:0] advance;
+  logic [         6:0] next_at;
+  logic                flush;
+  logic                step_over;
+  logic [BeatBits-1:0] aligned;
+  logic                pop;
+  logic                load_window;
+  logic                window_last_q;  // the window holds the last beat of its request
+  logic                read_end;
+  logic                drain_q;  // beats up to the end of the group's read are dropped
+
+  assign final_beat = 32'(beat_q) + 1 == (32'(col_q.rd_len) + 31) / 32;
+  assign beat_bytes = final_beat && col_q.rd_len[4:0] != '0 ? 6'(col_q.rd_len[4:0]) : 6'd32;
+  assign need_port  = 7'(at_q) + 7'(beat_bytes) > 7'd32;
+  assign flush      = final_beat && col_q.group_last;
+  assign advance    = final_beat ? 6'(col_q.wr_len - {beat_q, 5'b0}) : 6'd32;
+  assign next_at    = 7'(at_q) + 7'(advance);
+  assign step_over  = !flush && next_at >= 7'd32;
+  assign aligned    = BeatBits'({rd_i.data, window_q} >> {at_q, 3'b000});
+
+  assign beat_take  = want && window_valid_q && (!need_port || rd_valid_i);
+  // A group ends with the last beat of its read. Should the read run longer than its columns,
+  // the rest is dropped up to that beat, so that no group is taken from another group's read.
+  assign read_end   = need_port ? rd_i.last : window_last_q;
+  assign rd_ready_o = drain_q || !window_valid_q || (want && (need_port || step_over));
+  assign pop        = rd_valid_i && rd_ready_o;
+  assign load_window = pop && !drain_q && !(beat_take && flush);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_valid_q <= 1'b0;
+      at_q           <= '0;
+    end else if (clear_i) begin
+      window_valid_q <= 1'b0;
+      at_q           <= '0;
+    end else if (beat_take) begin
+      window_valid_q <= step_over ? rd_valid_i : !flush;
+      at_q           <= flush ? '0 : next_at[4:0];
+    end else if (load_window) begin
+      window_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_last_q <= 1'b0;
+      drain_q       <= 1'b0;
+    end else if (clear_i) begin
+      window_last_q <= 1'b0;
+      drain_q       <= 1'b0;
+    end else begin
+      if (load_window) window_last_q <= rd_i.last;
+      if (beat_take && flush && !read_end) drain_q <= 1'b1;
+      else if (drain_q && pop && rd_i.last) drain_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_window) window_q <= rd_i.data;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -70,14 +143,15 @@ module abj_harq_gather
       end
       if (beat_take) begin
         beat_q <= beat_q + 1'b1;
-        if (rd_i.last) full_q <= 1'b1;
+        if (final_beat && !(flush && !read_end)) full_q <= 1'b1;
       end
+      if (drain_q && pop && rd_i.last) full_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (col_valid_i && col_ready_o) col_q <= col_i;
-    if (beat_take) buf_q[beat_q] <= rd_i.data;
+    if (beat_take) buf_q[beat_q] <= aligned;
   end
 
   // EXTRACTION
@@ -124,8 +198,13 @@ module abj_harq_gather
     end
   end
 
-  assign release_o      = move && read_i;
-  assign release_cost_o = col_q.rd_cost;
+  // The reservation of a group read is returned with its last column.
+  logic [ColLenBits+1:0] group_end;
+
+  assign group_end      = (ColLenBits + 2)'(col_q.group_lo) + (ColLenBits + 2)'(col_q.group_at) +
+      (ColLenBits + 2)'(col_q.rd_len) + (ColLenBits + 2)'(31);
+  assign release_o      = move && read_i && col_q.group_last;
+  assign release_cost_o = CostBits'(group_end >> 5);
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -133,12 +212,42 @@ module abj_harq_gather
   // verilator lint_off SYNCASYNCNET
   beat_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_take |-> 32'(beat_q) < ColBeats && (rd_i.last || 32'(beat_q) + 1 < ColBeats))
+    beat_take |-> 32'(beat_q) < ColBeats)
   else $error("abj_harq_gather: column read longer than %0d beats", ColBeats);
   full_beat_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_take && !rd_i.last |-> rd_i.bytes == 6'd32)
+    pop && !rd_i.last |-> rd_i.bytes == 6'd32)
   else $error("abj_harq_gather: short beat before the last one");
+  // The stream position is counted from the group's first byte. A column starts at its group
+  // offset, a group ends with the last beat of its request, and the cut never reaches past it.
+  int unsigned stream_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_base <= 0;
+    end else if (clear_i) begin
+      stream_base <= 0;
+    end else begin
+      if (beat_take && flush) begin
+        stream_base <= 0;
+      end else if (beat_take && step_over) begin
+        stream_base <= stream_base + 32;
+      end
+    end
+  end
+
+  column_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_take && beat_q == '0 |-> stream_base + 32'(at_q) == 32'(col_q.group_at))
+  else $error("abj_harq_gather: column starts at byte %0d of its group, expected %0d",
+              stream_base + 32'(at_q), col_q.group_at);
+  group_end_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take && flush |-> read_end)
+  else $error("abj_harq_gather: group read does not end with its last column");
+  group_inside_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_take && !flush && (need_port || step_over) |-> !window_last_q)
+  else $error("abj_harq_gather: column runs past the end of its group read");
   // Columns are counted at the ports. One can be handed on only when more came in than went
   // out, and for a reading block only once the beats of its read have arrived.
   int unsigned cols_in;

@@ -1,4 +1,4 @@
-// Packs one block column of combined soft values into write beats of the HARQ write buffer.
+// Packs the combined soft values of each request group into write beats of the HARQ write buffer.
 module abj_harq_pack
   import abj_harq_pkg::*;
 #(
@@ -11,7 +11,7 @@ module abj_harq_pack
     input logic stop_i,  // take no further column
     input abj_pkg::job_id_t job_i,
 
-    // COMBINED VALUES
+    // COMBINED VALUES, TAKEN WITH THE LAST BEAT OF THE COLUMN
     input  logic                     new_valid_i,
     output logic                     new_ready_o,
     // The landing rows and the read range of the column are not needed here.
@@ -28,18 +28,20 @@ module abj_harq_pack
     output logic     wr_valid_o,
     input  logic     wr_ready_i,
     output dma_wr_t  wr_o,
-    output logic     sent_last_o,  // last beat of the block's last column accepted
+    output logic     sent_last_o,  // last beat of the block's last request accepted
     output logic     idle_o
 );
 
   localparam int unsigned BeatBits = abj_pkg::AxiDataBits;
   localparam int unsigned BufBits = ColBeats * BeatBits;
   localparam int unsigned ValueBits = Elements * SoftBits;
-  localparam int unsigned BeatCountBits = $clog2(ColBeats + 1);
+  localparam int unsigned BeatIndexBits = $clog2(ColBeats);
+  localparam int unsigned SlotBits = $clog2(ColBeats);
+  localparam int unsigned CountBits = $clog2(ColBeats + 1);
 
   // BIT STRING
   // The string starts at the byte that holds element 0. Its low bits are the tail of the
-  // previous column, which that column's request left out because a byte strobe cannot split
+  // previous column, which that column's bytes left out because a byte strobe cannot split
   // a byte. Filler elements and elements at or past Ncb are written as 0.
   logic [SoftBits-1:0] value[Elements];
   logic [ValueBits-1:0] values;
@@ -87,65 +89,196 @@ module abj_harq_pack
     endcase
   end
 
-  // REQUEST AND BEATS
-  logic                         busy_q;  // a column is loaded
-  logic                         req_sent_q;
-  logic                         last_col_q;
-  logic     [BeatCountBits-1:0] beats_left_q;
-  logic     [      BufBits-1:0] buf_q;
-  dma_req_t                     req_q;
-  logic                         load;
-  logic                         beat_fire;
-  logic                         final_beat;
+  // GROUP STREAM
+  // The columns of a group follow each other byte for byte. Each string beat is shifted up by
+  // the bytes already in the open stream beat and merged with them. Bits past the column's last
+  // whole byte are the tail that the next column carries, so merging them twice is harmless.
+  typedef struct packed {
+    logic                last;
+    logic [BeatBits-1:0] data;
+  } beat_t;
 
-  assign beat_fire   = wr_valid_o && wr_ready_i;
-  assign final_beat  = beat_fire && beats_left_q == BeatCountBits'(1);
-  assign new_ready_o = !stop_i && (!busy_q || final_beat);
-  assign load        = new_valid_i && new_ready_o;
+  logic                     open_q;  // a group has taken columns and is not complete
+  logic                     pending_q;  // the group's request is on offer
+  logic                     accepted_q;  // the open group's request is accepted
+  logic                     flush_q;  // the open stream beat ends the group
+  logic [BeatIndexBits-1:0] beat_q;  // string beat of the column
+  logic [              4:0] fill_q;  // bytes in the open stream beat
+  logic [     BeatBits-1:0] partial_q;
+  logic [    CountBits-1:0] count_q;  // stream beats held
+  logic [    CountBits-1:0] sendable_q;  // held beats of accepted requests
+  logic [    CountBits-1:0] group_beats_q;  // held beats of the group not yet accepted
+  logic                     last_group_q;  // the committed group ends the block
+  logic                     committed;
+  logic                     room;
+  logic                     may_stream;
+  logic                     stream_beat;
+  logic                     commit;
+  logic                     drop;
+  logic                     final_string;
+  logic [              5:0] string_bytes;
+  logic [              6:0] filled;
+  logic [   2*BeatBits-1:0] merged;
+  logic [     BeatBits-1:0] string_beat;
+  logic                     push;
+  logic                     group_done;
+  beat_t                    push_beat;
+  logic                     req_fire;
+  logic                     beat_fire;
+
+  always_comb begin
+    string_beat = string_bits[BeatBits-1:0];
+    for (int unsigned k = 1; k < ColBeats; k++) begin
+      if (beat_q == BeatIndexBits'(k)) string_beat = string_bits[BeatBits*k+:BeatBits];
+    end
+  end
+
+  assign final_string = 32'(beat_q) + 1 == (32'(new_col_i.wr_len) + 31) / 32;
+  assign string_bytes = final_string && new_col_i.wr_len[4:0] != '0 ? 6'(new_col_i.wr_len[4:0])
+                                                                    : 6'd32;
+  assign filled       = 7'(fill_q) + 7'(string_bytes);
+  assign merged       = {BeatBits'(0), partial_q} |
+      ((2 * BeatBits)'(string_beat) << {fill_q, 3'b000});
+
+  // A group commits when its last column arrives, and its request goes out then. The column
+  // registers of the combine stage hold that column until it is taken and are not cleared by an
+  // abort, so after an abort a committed group is streamed to its end from those registers. A
+  // string beat is taken only while the store has room for the beat it may complete.
+  assign committed    = pending_q || accepted_q;
+  assign room         = count_q != CountBits'(ColBeats);
+  assign may_stream   = !flush_q && room && (committed ? open_q : !stop_i && !pending_q);
+  assign stream_beat  = may_stream && (new_valid_i || (committed && stop_i));
+  assign new_ready_o  = may_stream && final_string;
+  assign commit       = stream_beat && !committed && beat_q == '0 && new_col_i.group_last;
+  assign drop         = stop_i && !committed && sendable_q == '0;
+
+  assign push         = (stream_beat && filled >= 7'd32) || (flush_q && room);
+  assign group_done   = flush_q ? push
+                                : stream_beat && final_string && new_col_i.group_last &&
+                                  filled[4:0] == '0;
+  assign push_beat    = '{last: group_done, data: flush_q ? partial_q : merged[BeatBits-1:0]};
+  assign req_fire     = req_valid_o && req_ready_i;
+  assign beat_fire    = wr_valid_o && wr_ready_i;
+
+  // The group's address is that of its first column, and its length the sum of its columns.
+  dma_req_t req_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stream_beat && beat_q == '0 && !committed) begin
+      req_q.job  <= job_i;
+      req_q.addr <= open_q ? req_q.addr : new_col_i.wr_addr;
+      req_q.len  <= (open_q ? req_q.len : '0) + abj_pkg::DmaLenWidth'(new_col_i.wr_len);
+    end
+    if (stream_beat) begin
+      partial_q <= filled >= 7'd32 ? merged[2*BeatBits-1:BeatBits] : merged[BeatBits-1:0];
+    end
+    if (flush_q && push) partial_q <= '0;
+    if (drop || clear_i) partial_q <= '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q       <= 1'b0;
-      req_sent_q   <= 1'b0;
-      beats_left_q <= '0;
-      carry_q      <= '0;
-      last_col_q   <= 1'b0;
+      open_q        <= 1'b0;
+      pending_q     <= 1'b0;
+      accepted_q    <= 1'b0;
+      flush_q       <= 1'b0;
+      beat_q        <= '0;
+      fill_q        <= '0;
+      carry_q       <= '0;
+      group_beats_q <= '0;
+      sendable_q    <= '0;
+      last_group_q  <= 1'b0;
     end else begin
-      if (load) begin
-        busy_q       <= 1'b1;
-        req_sent_q   <= 1'b0;
-        beats_left_q <= BeatCountBits'((32'(new_col_i.wr_len) + 31) >> 5);
-        carry_q      <= carry_next;
-        last_col_q   <= new_col_i.last;
-      end else if (final_beat) begin
-        busy_q <= 1'b0;
+      if (stream_beat) begin
+        beat_q <= final_string ? '0 : beat_q + 1'b1;
+        fill_q <= filled[4:0];
+        open_q <= 1'b1;
+        if (final_string) carry_q <= carry_next;
+        if (final_string && new_col_i.group_last && filled[4:0] != '0) flush_q <= 1'b1;
       end
-      if (req_valid_o && req_ready_i) req_sent_q <= 1'b1;
-      if (beat_fire && !final_beat) beats_left_q <= beats_left_q - 1'b1;
-      if (clear_i) carry_q <= '0;
+      if (commit) begin
+        pending_q    <= 1'b1;
+        last_group_q <= new_col_i.last;
+      end
+      if (flush_q && push) begin
+        flush_q <= 1'b0;
+        fill_q  <= '0;
+      end
+
+      // Beats of a group count as sendable once its request is accepted.
+      if (req_fire) begin
+        pending_q     <= 1'b0;
+        accepted_q    <= open_q && !group_done;
+        group_beats_q <= '0;
+      end else if (push && !accepted_q) begin
+        group_beats_q <= group_beats_q + 1'b1;
+      end
+      sendable_q <= sendable_q + (req_fire ? group_beats_q + CountBits'(push) : '0) +
+          CountBits'(push && accepted_q) - CountBits'(beat_fire);
+      if (group_done) begin
+        open_q     <= 1'b0;
+        accepted_q <= 1'b0;
+      end
+
+      if (drop) begin
+        open_q        <= 1'b0;
+        beat_q        <= '0;
+        fill_q        <= '0;
+        group_beats_q <= '0;
+      end
+      if (clear_i) begin
+        carry_q      <= '0;
+        last_group_q <= 1'b0;
+      end
     end
   end
+
+  // BEAT STORE
+  // Beats wait here until the DMA takes them. The beats of a group that has not committed are
+  // never sent, and an abort drops them once the committed beats are out.
+  beat_t                store_q [ColBeats];
+  logic  [SlotBits-1:0] head_q;
+  logic  [SlotBits-1:0] tail_q;
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      buf_q <= string_bits;
-      req_q <= '{
-          addr: new_col_i.wr_addr,
-          len: abj_pkg::DmaLenWidth'(new_col_i.wr_len),
-          job: job_i
-      };
-    end else if (beat_fire) begin
-      buf_q <= buf_q >> BeatBits;
+    if (push) store_q[tail_q] <= push_beat;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else if (drop) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) tail_q <= tail_q == SlotBits'(ColBeats - 1) ? '0 : tail_q + 1'b1;
+      if (beat_fire) head_q <= head_q == SlotBits'(ColBeats - 1) ? '0 : head_q + 1'b1;
+      count_q <= count_q + CountBits'(push) - CountBits'(beat_fire);
     end
   end
 
-  assign req_valid_o = busy_q && !req_sent_q;
+  beat_t head;
+
+  always_comb begin
+    head = store_q[0];
+    for (int unsigned slot = 1; slot < ColBeats; slot++) begin
+      if (head_q == SlotBits'(slot)) head = store_q[slot];
+    end
+  end
+
+  assign req_valid_o = pending_q;
   assign req_o       = req_q;
-  assign req_last_o  = last_col_q;
-  assign wr_valid_o  = busy_q && req_sent_q;
-  assign wr_o        = '{data: buf_q[BeatBits-1:0], last: beats_left_q == BeatCountBits'(1)};
-  assign sent_last_o = final_beat && last_col_q;
-  assign idle_o      = !busy_q;
+  assign req_last_o  = last_group_q;
+  assign wr_valid_o  = sendable_q != '0;
+  assign wr_o        = '{data: head.data, last: head.last};
+  // Beats leave in group order, so the last sendable beat after the block's last group is
+  // complete ends the block.
+  assign sent_last_o = beat_fire && last_group_q && !open_q && !committed &&
+      sendable_q == CountBits'(1);
+  assign idle_o      = !open_q && !committed && sendable_q == '0;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -165,11 +298,18 @@ module abj_harq_pack
   else $error("abj_harq_pack: write beat changed before it was accepted");
   length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load |-> new_col_i.wr_len != '0 && 32'(new_col_i.wr_len) <= ColBeats * 32)
+    stream_beat |-> new_col_i.wr_len != '0 && 32'(new_col_i.wr_len) <= ColBeats * 32)
   else $error("abj_harq_pack: column write of %0d bytes", new_col_i.wr_len);
+  group_fits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_o |-> 32'(req_q.len) <= ColBeats * 32)
+  else $error("abj_harq_pack: group of %0d bytes", req_q.len);
+  sendable_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sendable_q <= count_q)
+  else $error("abj_harq_pack: %0d beats to send, %0d held", sendable_q, count_q);
   clear_when_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !busy_q)
-  else $error("abj_harq_pack: block cleared with a column in flight");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> idle_o)
+  else $error("abj_harq_pack: block cleared with a group in flight");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -6,8 +6,8 @@ package abj_harq_pkg;
   localparam int unsigned PosBits = 15;  // circular-buffer position, Ncb <= 25,344
   localparam int unsigned BitPosBits = 18;  // bit of the soft buffer, 6 Ncb
   localparam int unsigned ByteBits = 15;  // byte of the soft buffer
-  localparam int unsigned ColLenBits = 9;  // bytes of one column, at most 289
-  localparam int unsigned ColBeats = 10;  // client beats of one column
+  localparam int unsigned ColLenBits = 9;  // bytes of one column or group, at most 289
+  localparam int unsigned ColBeats = 10;  // client beats of one column or group
   localparam int unsigned CostBits = 4;  // bus beats of one column read
   localparam int unsigned RowAddrBits = 9;
   localparam int unsigned SoftBits = 6;
@@ -18,6 +18,7 @@ package abj_harq_pkg;
   localparam int unsigned KprimeBits = 14;
   localparam int unsigned NcbBits = 16;
   localparam int unsigned OffsetBits = 3;
+  localparam int unsigned GroupBits = 8;  // columns of one request group, up to 192
 
   // Code block from the loader, handed over with its rate recovery
   typedef struct packed {
@@ -48,6 +49,9 @@ package abj_harq_pkg;
     logic [CostBits-1:0]    rd_cost;  // bus beats the read reserves
     abj_pkg::axi_addr_t     wr_addr;  // byte that holds element 0
     logic [ColLenBits-1:0]  wr_len;   // whole bytes, the tail goes with the next column
+    logic                   group_last;  // last column of its request group
+    logic [ColLenBits-1:0]  group_at;    // first read byte, counted from the group's first
+    logic [4:0]             group_lo;    // read address of the group, low bits
   } harq_col_t;
 
 endpackage

@@ -10,6 +10,7 @@ module abj_harq_walk
     input logic                                clear_i,
     input logic               [           8:0] z_i,
     input logic               [           2:0] chunks_i,
+    input logic               [ GroupBits-1:0] group_i,        // columns per request group
     input logic               [   PosBits-1:0] ncb_i,
     input logic               [   PosBits-1:0] fill_lo_i,      // first filler position
     input logic               [   PosBits-1:0] fill_hi_i,      // first position after the filler
@@ -48,6 +49,11 @@ module abj_harq_walk
   logic               [            5:0] rd_span;
   logic               [ ColLenBits+1:0] rd_end;
   rel_t                                 zrel;
+  logic                                 group_first_q;
+  logic               [  GroupBits-1:0] group_left_q;  // columns after this one in its group
+  logic               [   ByteBits-1:0] group_byte_q;
+  logic               [            4:0] group_lo_q;
+  logic                                 group_last;
 
   assign zrel = rel_t'(z_i);
   assign last = rem_q <= PosBits'(z_i);
@@ -88,6 +94,25 @@ module abj_harq_walk
     if (lo_q <= 0 && hi_q > 0) fill = '0;
     else if (lo_q > 0 && lo_q < zrel) fill = (ElemBits + 1)'(lo_q);
     else fill = '1;
+  end
+
+  // REQUEST GROUPS
+  // A group is read and written with one request each. Its columns follow each other in the
+  // soft buffer, so a column is placed by its first byte relative to the group's.
+  assign group_last = last || group_left_q == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      group_first_q <= 1'b1;
+      group_left_q  <= group_i - 1'b1;
+    end else if (load) begin
+      group_first_q <= group_last;
+      group_left_q  <= group_last ? group_i - 1'b1 : group_left_q - 1'b1;
+      if (group_first_q) begin
+        group_byte_q <= byte_index;
+        group_lo_q   <= rd_addr[4:0];
+      end
+    end
   end
 
   // CURRENT COLUMN
@@ -144,6 +169,9 @@ module abj_harq_walk
       col_o.wr_addr <= column_addr(wr_base_i, wr_high_q, byte_index);
       col_o.wr_len  <= last ? ColLenBits'(total_bytes_i - byte_index)
                             : ColLenBits'(((ElemBits + 4)'(offset) + (ElemBits + 4)'(six_z_i)) >> 3);
+      col_o.group_last <= group_last;
+      col_o.group_at <= group_first_q ? '0 : ColLenBits'(byte_index - group_byte_q);
+      col_o.group_lo <= group_first_q ? rd_addr[4:0] : group_lo_q;
     end
   end
 
