@@ -437,6 +437,7 @@ module abj_harq_tb;
     int job;
     int block;
     int len;
+    int column_bytes;
   } open_wr_t;
 
   open_wr_t open_writes               [    $];
@@ -455,8 +456,75 @@ module abj_harq_tb;
   int       wr_err_job_seen = -1;
   int       current_job = -1;
 
+  // REQUEST SHAPES
+  // A request covers consecutive whole columns of one block. Write requests tile the block's
+  // bytes in order. A read request starts at the byte after the previous one or at its last
+  // byte, which the two columns share. Every request but the last of a block holds at least
+  // 192 positions, which is what keeps the request count down at small Z.
+  localparam int unsigned MaxRequestBytes = 320;
+  localparam int unsigned MinRequestBytes = 144;
+
+  blk_t     cur_blk;
+  bit       cur_valid = 1'b0;
+  int       wr_next;
+  int       rd_next;
+  int       rd_lens                   [$];
+  bit       rd_bad_beat;
+  int       shape_span = 0;  // requests of more than one column
+  int       shape_partial = 0;  // requests that end inside an element
+  int       shape_filler = 0;  // requests whose inner bytes hold the first filler position
+  int       shape_ncb = 0;  // several columns up to a limited Ncb
+  int       shape_rd_err = 0;  // error beats on reads of several columns
+  int       shape_wr_err = 0;  // error responses on writes of several columns
+  int       shape_kill_open = 0;  // kills while a group is part written
+
+  function automatic int column_bytes(blk_t b);
+    return (6 * b.z + 7) / 8 + 1;
+  endfunction
+
+  task automatic shape_request(bit write, longint unsigned addr, int len);
+    blk_t b = cur_blk;
+    longint unsigned base = (write ? b.wr_addr : b.rd_addr) + longint'(b.index) * b.stride;
+    int offset = int'(addr - base);
+    int end_byte = offset + len;
+    int fill_byte = 6 * b.fill_lo / 8;
+    if (!cur_valid) begin
+      fail($sformatf("%s request with no block held", write ? "write" : "read"));
+      return;
+    end
+    if (write ? offset != wr_next : (offset != rd_next && offset != rd_next - 1))
+      fail($sformatf("%s request at byte %0d of the block, expected %0d", write ? "write" : "read",
+                     offset, write ? wr_next : rd_next));
+    if (len < 1 || len > MaxRequestBytes || end_byte > b.nbytes)
+      fail($sformatf("%s request of %0d bytes at byte %0d of %0d", write ? "write" : "read", len,
+                     offset, b.nbytes));
+    if (end_byte < b.nbytes && len < MinRequestBytes)
+      fail($sformatf("%s request of %0d bytes at byte %0d, Z = %0d", write ? "write" : "read",
+                     len, offset, b.z));
+    if (write) wr_next = end_byte;
+    else rd_next = end_byte;
+    if (len > column_bytes(b)) shape_span++;
+    if (end_byte < b.nbytes && (8 * end_byte) % 6 != 0) shape_partial++;
+    if (b.fill_lo < b.fill_hi && b.fill_lo < b.ncb && fill_byte > offset && fill_byte < end_byte - 1)
+      shape_filler++;
+    if (end_byte == b.nbytes && b.ncb < (b.bg2 ? 50 : 66) * b.z && len > column_bytes(b))
+      shape_ncb++;
+  endtask
+
   always @(posedge clk) begin
     if (rst_ni) begin
+      if (rd_req_valid[RdClient] && rd_req_ready[RdClient]) begin
+        shape_request(1'b0, rd_req[RdClient].addr, int'(rd_req[RdClient].len));
+        rd_lens.push_back(int'(rd_req[RdClient].len));
+      end
+      if (rd_valid[RdClient] && rd_ready[RdClient] && rd_lens.size() != 0) begin
+        if (rd[RdClient].resp[1] && !rd[RdClient].killed) rd_bad_beat = 1'b1;
+        if (rd[RdClient].last) begin
+          if (rd_bad_beat && rd_lens[0] > column_bytes(cur_blk)) shape_rd_err++;
+          rd_bad_beat = 1'b0;
+          void'(rd_lens.pop_front());
+        end
+      end
       if (rd_req_valid[RdClient] && rd_req_ready[RdClient]) begin
         foreach (open_writes[k]) begin
           if (open_writes[k].job != int'(rd_req[RdClient].job))
@@ -468,8 +536,10 @@ module abj_harq_tb;
         end
       end
       if (wr_req_valid[WrClient] && wr_req_ready[WrClient]) begin
+        shape_request(1'b1, wr_req[WrClient].addr, int'(wr_req[WrClient].len));
         open_writes.push_back('{job: int'(wr_req[WrClient].job), block: block_id,
-                              len: int'(wr_req[WrClient].len)});
+                              len: int'(wr_req[WrClient].len),
+                              column_bytes: column_bytes(cur_blk)});
         write_requests++;
       end
       if (wr_rsp_valid[WrClient] && wr_rsp_ready[WrClient]) begin
@@ -480,6 +550,7 @@ module abj_harq_tb;
           w = open_writes.pop_front();
           if (wr_rsp[WrClient].killed || wr_rsp[WrClient].resp[1]) begin
             block_bad[w.block] = 1'b1;
+            if (!wr_rsp[WrClient].killed && w.len > w.column_bytes) shape_wr_err++;
           end else begin
             block_bytes_ok[w.block] += w.len;
             if (!block_bad[w.block] && block_bytes_ok[w.block] == block_bytes_need[w.block])
@@ -491,7 +562,13 @@ module abj_harq_tb;
         fail($sformatf("landing row %0d accessed before it was final", lb_addr));
       if (lb_en && lb_we && !land_write_allowed)
         fail($sformatf("landing row %0d written in first transmission", lb_addr));
-      if (cb_done) done_seen = 1'b1;
+      if (cb_done) begin
+        done_seen = 1'b1;
+        if (wr_next != cur_blk.nbytes)
+          fail($sformatf("block done after %0d of %0d bytes requested", wr_next, cur_blk.nbytes));
+        if (cur_blk.mode == 2 && rd_next != cur_blk.nbytes)
+          fail($sformatf("block done after %0d of %0d bytes read", rd_next, cur_blk.nbytes));
+      end
       if (rd_err_valid) rd_err_seen = 1'b1;
       if (wr_err_valid) begin
         wr_err_seen = 1'b1;
@@ -502,6 +579,8 @@ module abj_harq_tb;
 
   task automatic clear_monitor();
     open_writes.delete();
+    rd_lens.delete();
+    rd_bad_beat = 1'b0;
     for (int s = 0; s < Slots; s++) expected_ok[s] = 0;
   endtask
 
@@ -590,6 +669,8 @@ module abj_harq_tb;
     longint unsigned start_cycle;
     bit stopped = 1'b0;
     int requests_at_start;
+    int kill_wait = (trigger >= b.nbytes || b.nbytes <= 2 * MaxRequestBytes) ? 0 :
+        $urandom_range(40, 8);
 
     make_soft(b);
     block_id++;
@@ -604,6 +685,10 @@ module abj_harq_tb;
     wr_err_seen = 1'b0;
     current_job = b.job;
     requests_at_start = write_requests;
+    cur_blk = b;
+    cur_valid = 1'b1;
+    wr_next = 0;
+    rd_next = 0;
 
     @(negedge clk);
     if (land_early) begin
@@ -628,11 +713,17 @@ module abj_harq_tb;
         land_done = 1'b0;
       end
       case (disrupt)
+        // The kill comes up to a few cycles after the write requests reach byte trigger of the
+        // block, at once when a group is part written.
         RunKill: begin
-          if (write_requests - requests_at_start >= trigger && !done_seen) begin
+          bit part_written = u_dut.u_pack.open_q && !u_dut.u_pack.committed;
+          if (wr_next >= trigger && !done_seen && (kill_wait == 0 || part_written)) begin
+            if (part_written) shape_kill_open++;
             job_kill[b.job] = 1'b1;
             abort = 1'b1;
             stopped = 1'b1;
+          end else if (wr_next >= trigger && kill_wait > 0) begin
+            kill_wait--;
           end
         end
         RunAbortOnError: begin
@@ -755,6 +846,11 @@ module abj_harq_tb;
       end
     end
     settle("sizes");
+    $display("sizes: requests of several columns %0d, ending inside an element %0d,",
+             shape_span, shape_partial, " holding the first filler position %0d, up to Ncb %0d",
+             shape_filler, shape_ncb);
+    if (shape_span == 0 || shape_partial == 0 || shape_filler == 0 || shape_ncb == 0)
+      fail("a request shape was not seen");
   endtask
 
   // Retransmissions: each job combines the buffer the previous job wrote, so the order of
@@ -800,7 +896,7 @@ module abj_harq_tb;
     blk_t  b;
     addr_t a;
     err_enable = 1'b1;
-    // The bad beat holds only bytes of the last column of block 1 (bytes 780 to 791), so the
+    // The bad beat holds only bytes of the last request of block 1 (bytes 780 to 791), so the
     // block sends all its requests before the error returns.
     b = derive('{default: 0, bg2: 0, z: 16, kprime: 22 * 16, mode: 1});
     do
@@ -844,19 +940,26 @@ module abj_harq_tb;
     run_job(b, 3, 2, 0, RunClean, -1, 0);
     settle("after errors");
     if (blocks_ok[3] != 2) fail($sformatf("clean job counts %0d blocks", blocks_ok[3]));
+    $display("errors: %0d read and %0d write errors on requests of several columns", shape_rd_err,
+             shape_wr_err);
+    if (shape_rd_err == 0 || shape_wr_err == 0) fail("no error on a request of several columns");
   endtask
 
   // A kill during write-back, then the retransmission that reads the cut buffer.
   task automatic test_kill();
-    for (int n = 0; n < 4; n++) begin
-      blk_t  b = draw_block(n % 2, (n < 2) ? 384 : LiftSizes[30+$urandom_range(20)], 2);
+    for (int n = 0; n < 8; n++) begin
+      int z = (n < 2) ? 384 : (n < 4) ? LiftSizes[30+$urandom_range(20)] : LiftSizes[$urandom_range(38)];
+      blk_t  b = draw_block(n % 2, z, 2);
       blk_t  retry;
+      int    mid;
       addr_t first_buffer = region(3 * b.stride, 1'b0);
       b.rd_addr = first_buffer;
       b.wr_addr = region(3 * b.stride, n % 2 == 1);
       watch_buffer(b, 3);
-      run_job(b, n % Slots, 3, 0, RunKill, 1, (n % 2 == 0) ? 1 + $urandom_range(b.landed - 2
-              ) : b.landed);
+      // A mid-block kill is drawn at least two requests before the end of the block.
+      mid = (b.nbytes > 2 * MaxRequestBytes) ? 1 + $urandom_range(b.nbytes - 2 * MaxRequestBytes)
+                                             : 1;
+      run_job(b, n % Slots, 3, 0, RunKill, 1, (n % 2 == 0 || n >= 4) ? mid : b.nbytes);
       if (blocks_ok[n%Slots] >= 3) fail($sformatf("killed job counts every block written"));
       retry = b;
       retry.rd_addr = b.wr_addr;
@@ -866,6 +969,8 @@ module abj_harq_tb;
       settle("kill");
       if (expected_ok[n%Slots] >= 3) fail($sformatf("killed job wrote every byte"));
     end
+    $display("kill: %0d kills met a part-written group", shape_kill_open);
+    if (shape_kill_open == 0) fail("no kill met a part-written group");
   endtask
 
   // Resets of the combiner, the DMA and the memory in mid-traffic, each followed by a clean job.
@@ -930,6 +1035,80 @@ module abj_harq_tb;
     end
   endtask
 
+  // Combining pass of one block with E = Ncb = N against a memory of 100 cycles and no
+  // stalls, for each class of lifting size in both base graphs. Rate recovery is replaced by a
+  // wait of its time in dv/cb_ctrl, and the budget is the decoder period there less rate
+  // recovery and the hand-over, see doc/harq.rst (Throughput).
+  typedef struct {
+    int bg2;
+    int z;
+    int mode;
+    int land_delay;
+    int budget;
+  } rate_case_t;
+
+  localparam int unsigned RateCases = 12;
+
+  // Cases 0 to 8 make harq_rate_small, cases 9 to 11 (BG2 at Z = 128, 240 and 384)
+  // harq_rate_bg2.
+  function automatic rate_case_t rate_case(int k);
+    rate_case_t c;
+    case (k)
+      0: c = '{bg2: 0, z: 16, mode: 1, land_delay: 282, budget: 1166 - 282 - 123};
+      1: c = '{bg2: 1, z: 16, mode: 2, land_delay: 244, budget: 871 - 244 - 123};
+      2: c = '{bg2: 0, z: 64, mode: 2, land_delay: 349, budget: 1166 - 349 - 117};
+      3: c = '{bg2: 1, z: 64, mode: 2, land_delay: 311, budget: 871 - 311 - 117};
+      4: c = '{bg2: 0, z: 104, mode: 2, land_delay: 426, budget: 1167 - 426 - 116};
+      5: c = '{bg2: 0, z: 128, mode: 2, land_delay: 493, budget: 1167 - 493 - 116};
+      6: c = '{bg2: 0, z: 192, mode: 2, land_delay: 609, budget: 1866 - 609 - 116};
+      7: c = '{bg2: 0, z: 352, mode: 2, land_delay: 943, budget: 3329 - 943 - 116};
+      8: c = '{bg2: 0, z: 384, mode: 2, land_delay: 1007, budget: 2552 - 1007 - 116};
+      9: c = '{bg2: 1, z: 128, mode: 2, land_delay: 401, budget: 872 - 401 - 116};
+      10: c = '{bg2: 1, z: 240, mode: 2, land_delay: 596, budget: 1306 - 596 - 116};
+      default: c = '{bg2: 1, z: 384, mode: 2, land_delay: 859, budget: 1770 - 859 - 116};
+    endcase
+    return c;
+  endfunction
+
+  task automatic test_rate_small(int first, int last);
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_valid_pct = 100;
+    b_valid_pct = 100;
+    lat_min = 100;
+    lat_max = 100;
+    for (int k = first; k <= last; k++) begin
+      rate_case_t c = rate_case(k);
+      blk_t b = derive('{default: 0, bg2: c.bg2, z: c.z, kprime: (c.bg2 ? 10 : 22) * c.z,
+                         mode: c.mode});
+      longint unsigned go_cycle;
+      longint unsigned end_cycle;
+      bit completed;
+      land_delay_fixed = c.land_delay;
+      b.rd_addr = region(b.stride, 1'b1);
+      b.wr_addr = region(b.stride, 1'b1);
+      watch_buffer(b, 1);
+      start_job(k % Slots);
+      b.job = k % Slots;
+      fork
+        begin
+          @(posedge land_done);
+          go_cycle = cycle;
+          @(posedge cb_done);
+          end_cycle = cycle;
+        end
+        run_block(b, RunClean, 0, completed);
+      join
+      $display("rate_small: BG%0d, Z = %0d, HARQ %0d: %0d cycles from final rows to done, budget %0d",
+               b.bg2 + 1, b.z, b.mode, end_cycle - go_cycle, c.budget);
+      if (end_cycle - go_cycle > c.budget)
+        fail($sformatf("combining pass at Z = %0d takes %0d cycles, budget %0d", b.z,
+                       end_cycle - go_cycle, c.budget));
+      settle("rate_small");
+    end
+  endtask
+
   // COVER POINTS
   // Saturation is seen at the adder of the combine stage, before its result is written back.
   logic sat_high;
@@ -978,6 +1157,8 @@ module abj_harq_tb;
       "kill":   test_kill();
       "reset":  test_reset();
       "rate":   test_rate();
+      "rate_small": test_rate_small(0, 8);
+      "rate_bg2": test_rate_small(9, RateCases - 1);
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
     $display("done: %0d blocks, %0d checks, %0d write requests in %0d cycles", block_id + 1,

@@ -39,3 +39,15 @@ harq_rate_FILES := dv/harq/tb.f
 harq_rate_TOP := abj_harq_tb
 harq_rate_SEEDS := 1
 harq_rate_ARGS := +test=rate
+
+TESTS += harq_rate_small
+harq_rate_small_FILES := dv/harq/tb.f
+harq_rate_small_TOP := abj_harq_tb
+harq_rate_small_SEEDS := 1
+harq_rate_small_ARGS := +test=rate_small
+
+TESTS += harq_rate_bg2
+harq_rate_bg2_FILES := dv/harq/tb.f
+harq_rate_bg2_TOP := abj_harq_tb
+harq_rate_bg2_SEEDS := 1
+harq_rate_bg2_ARGS := +test=rate_bg2
