@@ -512,6 +512,8 @@ module abj_cb_ctrl_tb;
     $display("landing: %0d blocks checked, %0d read-backs", landed_blocks, landing_reads);
     $display("loader wait: %0d cycles for the first code block, %0d after its decode started",
              warmup_wait, loader_wait);
+    $display("loader times: rate recovery up to %0d cycles, hand-over up to %0d,", rr_most,
+             handover_most, " decoder period at least %0d", period_least);
     if (loader_wait_max >= 0) begin
       check(warmup_wait >= warmup_min, $sformatf(
             "loader wait %0d cycles for the first code block, at least %0d expected",
@@ -647,6 +649,40 @@ module abj_cb_ctrl_tb;
     if (rst_n && u_dut.core_land_we) landing[u_dut.core_land_addr] <= u_dut.core_land_wdata;
     if (rst_n && u_dut.core_land_re) landing_reads <= landing_reads + 1;
     if (rst_n && u_dut.core_land_commit) check_landing();
+  end
+
+  // LOADER TIMES
+  // Rate recovery runs from the loader's commit wait to its record, the hand-over from the
+  // record to the next landing start, and the decoder period from one decode start to the next.
+  // The largest of each over the job's blocks after the first is reported.
+  longint rr_start = -1;
+  longint push_cycle = -1;
+  longint record_cycle = -1;
+  longint rr_most = 0;
+  longint handover_most = 0;
+  longint period_least = -1;
+  int     timed_blocks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_ctrl.u_land.u_load.state_q != $past(u_dut.u_ctrl.u_land.u_load.state_q))
+    begin
+      if (u_dut.u_ctrl.u_land.u_load.state_q.name() == "LdLand") begin
+        if (push_cycle >= 0 && cycle - push_cycle > handover_most)
+          handover_most = cycle - push_cycle;
+      end
+      if (u_dut.u_ctrl.u_land.u_load.state_q.name() == "LdCommit") rr_start = cycle;
+      if (u_dut.u_ctrl.u_land.u_load.state_q.name() == "LdPush" && rr_start >= 0) begin
+        if (timed_blocks > 0 && cycle - rr_start > rr_most) rr_most = cycle - rr_start;
+        push_cycle = cycle;
+        timed_blocks++;
+      end
+    end
+    if (rst_n && u_dut.u_ctrl.u_seq.state_q != $past(u_dut.u_ctrl.u_seq.state_q) &&
+        u_dut.u_ctrl.u_seq.state_q.name() == "SqDecode") begin
+      if (record_cycle >= 0 && (period_least < 0 || cycle - record_cycle < period_least))
+        period_least = cycle - record_cycle;
+      record_cycle = cycle;
+    end
   end
 
   // TRACE

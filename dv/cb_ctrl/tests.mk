@@ -162,6 +162,69 @@ cb_ctrl_loader_small_z_SEEDS := 1
 cb_ctrl_loader_small_z_ARGS := +test=loader_small_z +name=loader_small_z +jobs=2 +latency=100 +loader_wait_max=0
 cb_ctrl_loader_small_z_C := dv/model/abj_model_ldpc.c
 
+TESTS += cb_ctrl_loader_z16_qm4
+cb_ctrl_loader_z16_qm4_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_z16_qm4_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_z16_qm4_SEEDS := 1
+cb_ctrl_loader_z16_qm4_ARGS := +test=loader_z16_qm4 +name=loader_z16_qm4 +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_z16_qm4_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_z64_bg2
+cb_ctrl_loader_z64_bg2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_z64_bg2_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_z64_bg2_SEEDS := 1
+cb_ctrl_loader_z64_bg2_ARGS := +test=loader_z64_bg2 +name=loader_z64_bg2 +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_z64_bg2_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_z104_qm2
+cb_ctrl_loader_z104_qm2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_z104_qm2_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_z104_qm2_SEEDS := 1
+cb_ctrl_loader_z104_qm2_ARGS := +test=loader_z104_qm2 +name=loader_z104_qm2 +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_z104_qm2_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_z16_bg2
+cb_ctrl_loader_z16_bg2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_z16_bg2_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_z16_bg2_SEEDS := 1
+cb_ctrl_loader_z16_bg2_ARGS := +test=loader_z16_bg2 +name=loader_z16_bg2 +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_z16_bg2_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_z64_bg1
+cb_ctrl_loader_z64_bg1_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_z64_bg1_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_z64_bg1_SEEDS := 1
+cb_ctrl_loader_z64_bg1_ARGS := +test=loader_z64_bg1 +name=loader_z64_bg1 +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_z64_bg1_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_z128_bg1
+cb_ctrl_loader_z128_bg1_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_z128_bg1_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_z128_bg1_SEEDS := 1
+cb_ctrl_loader_z128_bg1_ARGS := +test=loader_z128_bg1 +name=loader_z128_bg1 +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_z128_bg1_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_z128_bg2
+cb_ctrl_loader_z128_bg2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_z128_bg2_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_z128_bg2_SEEDS := 1
+cb_ctrl_loader_z128_bg2_ARGS := +test=loader_z128_bg2 +name=loader_z128_bg2 +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_z128_bg2_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_z192_bg1
+cb_ctrl_loader_z192_bg1_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_z192_bg1_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_z192_bg1_SEEDS := 1
+cb_ctrl_loader_z192_bg1_ARGS := +test=loader_z192_bg1 +name=loader_z192_bg1 +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_z192_bg1_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_loader_z240_bg2
+cb_ctrl_loader_z240_bg2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_loader_z240_bg2_TOP := abj_cb_ctrl_tb
+cb_ctrl_loader_z240_bg2_SEEDS := 1
+cb_ctrl_loader_z240_bg2_ARGS := +test=loader_z240_bg2 +name=loader_z240_bg2 +jobs=2 +latency=100 +loader_wait_max=0
+cb_ctrl_loader_z240_bg2_C := dv/model/abj_model_ldpc.c
+
 TESTS += cb_ctrl_loader_repeat
 cb_ctrl_loader_repeat_FILES := dv/cb_ctrl/tb.f
 cb_ctrl_loader_repeat_TOP := abj_cb_ctrl_tb
