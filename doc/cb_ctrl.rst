@@ -331,6 +331,14 @@ model's rate recovery over DPI.
        block and stay 0 after it (BG2 at Qm = 8, rv 2)
    * - ``cb_ctrl_loader_small_z``, ``cb_ctrl_loader_repeat``
      - As above at Z = 16, and with filler at Qm = 8 (E = Ncb repeats F values)
+   * - ``cb_ctrl_loader_z16_qm4``, ``cb_ctrl_loader_z16_bg2``,
+       ``cb_ctrl_loader_z64_bg1``, ``cb_ctrl_loader_z64_bg2``,
+       ``cb_ctrl_loader_z104_qm2``, ``cb_ctrl_loader_z128_bg1``,
+       ``cb_ctrl_loader_z128_bg2``, ``cb_ctrl_loader_z192_bg1``,
+       ``cb_ctrl_loader_z240_bg2``
+     - As ``cb_ctrl_loader_bg1`` with K' = K, E = N and TB_CRC16 at Z = 16 to
+       240 in both base graphs. Their logs give the rate recovery, hand-over
+       and decoder period per block that ``harq.rst`` (Throughput) uses
    * - ``cb_ctrl_loader_filler``
      - As above with filler and E = Ncb − F. The count is reported only
    * - ``cb_ctrl_loader_four_bg1``, ``cb_ctrl_loader_four_z320``

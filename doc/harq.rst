@@ -19,31 +19,56 @@ Datapath
 --------
 
 A block column is Z consecutive positions of the circular buffer, so it is
-C landing rows and 6Z consecutive bits of each soft buffer. Every column goes
-through three stages, each with a column register of its own, so that three
-columns are in flight:
+C landing rows and 6Z consecutive bits of each soft buffer. The DMA sees
+request groups instead of columns. A group is the largest number G of
+consecutive columns with G·Z at most 384, so it never holds more bytes than
+one column at Z = 384 (289 bytes, 10 client beats). G is 1 above Z = 192 and
+reaches 192 at Z = 2. Each group is one read request and one write request,
+which cuts the requests of a block from one per column to
+ceil(columns / G). The block setup finds G bit by bit, from 128 down, in
+8 cycles.
 
-* Gather (``abj_harq_gather``) collects the column's read beats. The read is
-  one DMA request per column that starts at the byte holding the column's first
-  element. The DMA realigns it to that byte, so only a shift of 0, 2, 4 or 6
-  bits remains. Filler elements and elements at or past Ncb are set to 0.
+Every column goes through three stages, each with a column register of its
+own, so that three columns are in flight:
+
+* Gather (``abj_harq_gather``) collects the column's read beats. The read of a
+  group starts at the byte holding its first element, and the DMA realigns it
+  to that byte. The gather keeps one beat of the group's stream and a byte
+  pointer into it. Each column beat is cut from that beat and the next one at
+  the port, so the column arrives realigned to its own first byte and only a
+  shift of 0, 2, 4 or 6 bits remains. Two neighbouring columns share the byte
+  that holds the tail of the earlier one, so the pointer steps to the next
+  column's first byte and not past the column's last. The group's last column
+  ends the stream, and its beats of the next group are never taken early.
+  Filler elements and elements at or past Ncb are set to 0.
 * Combine (``abj_harq_comb``) forms the row of stored values for each chunk
   with rate recovery's own lane mapping (``abj_rr_row``), adds it lane by lane
   to the landing row with 6-bit saturation, writes the row back and spreads it
   into a column of combined values. Reads and writes alternate on the single
   row port, two chunks apart, which takes 2C cycles per column.
-* Pack (``abj_harq_pack``) turns the column into a bit string and sends it as
-  one write request. A request covers whole bytes only, because a strobe cannot
-  split a byte. The bits of the column's last, partial byte are carried into
-  the next column's request, and the last column of the block writes its final
-  byte with zeros above 6·Ncb.
+* Pack (``abj_harq_pack``) turns the column into a bit string. A column covers
+  whole bytes only, because a strobe cannot split a byte, and the bits of its
+  last, partial byte are carried into the next column's string. The string is
+  taken one beat per cycle, shifted up by the bytes already in the open beat
+  of the group and merged with them, into a store of ten beats. The last
+  column of the block writes its final byte with zeros above 6·Ncb.
 
-Two column walkers (``abj_harq_walk``) step through the block, one ahead for
-the read requests and one for the gather stage. Each keeps the remaining
-positions, the bit address and the filler bounds relative to the column start,
-so a step is a few subtractions and no position is divided. The block setup
-computes Ncb, the filler range and the buffer offset r·S with a shift-and-add
-over the bits of r, in 4 to 12 cycles.
+A group commits when its last column reaches the pack. Its write request goes
+out then, with the address of its first column and the sum of its columns'
+bytes as length, and its beats leave as the DMA takes them. Beats of a group
+that has not committed stay in the store. The combine stage holds the last
+column until its last beat is taken, and an abort does not clear that
+register, so a committed group is always sent whole. The store holds a whole
+group, so a group can wait for its last column without stopping the DMA.
+
+Two walkers (``abj_harq_walk``) step through the block, one a group at a time
+for the read requests and one a column at a time for the gather stage. Each
+keeps the remaining positions, the bit address and the filler bounds relative
+to its own start, so a step is a few subtractions and no position is divided.
+The column walker also marks the last column of each group and the byte of
+each column relative to its group. The block setup computes Ncb, the filler
+range and the buffer offset r·S with a shift-and-add over the bits of r, in
+11 or 12 cycles.
 
 .. list-table:: Modes
    :header-rows: 1
@@ -96,12 +121,15 @@ is never counted, so HARQ_INCOMPLETE of a job with HARQ on is
 While rate recovery runs, the read requests keep within 16 bus beats of the
 DMA read buffer. The DMA gives one client at most 112 of its 128 beats, so the
 LLR reads keep their full share. After rate recovery the combiner reserves up
-to 112 beats.
+to 112 beats. A group read reserves at most 11 bus beats, and the reservation
+is returned with the group's last column.
 
 An abort stops new requests. Read beats of issued requests are taken and
-dropped, and a write request that is on offer or accepted is finished with all
-its beats, because the DMA consumes the beats of every request it accepted.
-``cb_ready_o`` returns when nothing is left open apart from write responses.
+dropped. A committed group is sent whole, including a request that is on
+offer, because the DMA consumes the beats of every request it accepted. The
+beats of a group that has not committed are dropped once the committed beats
+are out. ``cb_ready_o`` returns when nothing is left open apart from write
+responses.
 
 Ports
 -----
@@ -145,10 +173,11 @@ Ports
      - SLVERR or DECERR on a write response, with its slot
    * - ``rd_req_*``, ``rd_*``
      - DMA
-     - Read client ``DmaHarqRd``, one request per column
+     - Read client ``DmaHarqRd``, one request per group. Ready does not
+       depend on valid
    * - ``wr_req_*``, ``wr_*``, ``wr_rsp_*``
      - DMA
-     - Write client ``DmaHarqWr``, one request per column
+     - Write client ``DmaHarqWr``, one request per group
    * - ``lb_en_o``, ``lb_we_o``, ``lb_addr_o``, ``lb_wdata_o``, ``lb_rdata_i``
      - out, in
      - Landing row port, the same as rate recovery's
@@ -177,23 +206,157 @@ count at the ports instead of restating the control logic:
   landing row from its read to its write-back.
 * ``ready_old_a`` and ``beats_before_move_a`` (``abj_harq_gather``) count the
   columns in and out and the beats of each column read.
+* ``column_start_a``, ``group_end_a`` and ``group_inside_a``
+  (``abj_harq_gather``) count the bytes of a group's stream and check that
+  each column starts at its byte within the group and that the group's last
+  column, and no other, ends the read.
+* ``group_fits_a`` and ``sendable_held_a`` (``abj_harq_pack``) bound the group
+  and check that only held beats are offered.
 * ``address_a`` (``abj_harq_walk``) compares the split column address with the
   full 48-bit sum.
 
 Throughput
 ----------
 
-A column of Z = 384 is 9 read beats, 3 row reads, 3 row writes and 9 or 10
-write beats. The read stage sets one column every 9 to 10 cycles when the
-DMA is not the limit. The writes are the limit with a slow memory, because a
-column is one burst of 9 or 10 beats and the DMA keeps at most 8 write bursts
-open.
+The decoder never waits for the loader when, in steady state, rate recovery,
+the combining pass and the hand-over to the next block take no longer than
+the decoder side needs per block. The hand-over is the loader's record, the E
+read of the next block and the start of its landing, about 120 cycles at
+100 cycles of latency. The decoder period runs from one decode start to the
+next and holds the two iterations, the output pass and the landing copy of
+the next block.
 
-``harq_rate`` runs one BG1 block of Z = 384 and Ncb = N against a memory with
-100 cycles of read and write latency and no stalls. Rate recovery is replaced
-by a 900-cycle wait before ``land_done_i``. Measured by
-``make test TESTS=harq_rate`` with seed 1 (the simulator counts one cycle less
-than Verilator):
+The first three columns below come from ``dv/cb_ctrl`` with HARQ off, one
+test per row (``make test TESTS=<test> SIMS=verilator SEED=1``, line "loader
+times" of the log). The pass runs from the final rows to ``cb_done_o`` in
+``harq_rate_small`` (``make test TESTS=harq_rate_small``), which replaces rate
+recovery by a wait of its measured time and fails when a pass exceeds the
+period less rate recovery and the hand-over. Every row has E = Ncb = N
+(3,198 at BG2, Z = 64, the largest multiple of Qm below N), K' = K, two
+iterations without early stop and 100 cycles of read and write latency.
+
+.. list-table:: Loader budget per block (cycles)
+   :header-rows: 1
+
+   * - Block (HARQ = 2 unless given)
+     - Decoder period
+     - Rate recovery
+     - Hand-over
+     - Pass
+     - Margin
+     - Measured by
+   * - BG1, Z = 16, Qm = 4, HARQ = 1
+     - 1,166
+     - 282
+     - 123
+     - 274
+     - 487
+     - ``cb_ctrl_loader_z16_qm4``
+   * - BG2, Z = 16, Qm = 2
+     - 871
+     - 244
+     - 123
+     - 219
+     - 285
+     - ``cb_ctrl_loader_z16_bg2``
+   * - BG1, Z = 64, Qm = 4
+     - 1,166
+     - 349
+     - 117
+     - 422
+     - 278
+     - ``cb_ctrl_loader_z64_bg1``
+   * - BG2, Z = 64, Qm = 6
+     - 871
+     - 311
+     - 117
+     - 336
+     - 107
+     - ``cb_ctrl_loader_z64_bg2``
+   * - BG1, Z = 104, Qm = 2
+     - 1,167
+     - 426
+     - 116
+     - 482
+     - 143
+     - ``cb_ctrl_loader_z104_qm2``
+   * - BG1, Z = 128, Qm = 8
+     - 1,167
+     - 493
+     - 116
+     - 500
+     - 58
+     - ``cb_ctrl_loader_z128_bg1``
+   * - BG2, Z = 128, Qm = 4
+     - 872
+     - 401
+     - 116
+     - 401
+     - −46
+     - ``cb_ctrl_loader_z128_bg2``
+   * - BG1, Z = 192, Qm = 2
+     - 1,866
+     - 609
+     - 116
+     - 698
+     - 443
+     - ``cb_ctrl_loader_z192_bg1``
+   * - BG2, Z = 240, Qm = 6
+     - 1,306
+     - 596
+     - 116
+     - 799
+     - −205
+     - ``cb_ctrl_loader_z240_bg2``
+   * - BG1, Z = 352, Qm = 2
+     - 3,329
+     - 943
+     - 116
+     - 1,211
+     - 1,059
+     - ``cb_ctrl_loader_four_bg1``
+   * - BG1, Z = 384, Qm = 2
+     - 2,552
+     - 1,007
+     - 116
+     - 1,091
+     - 338
+     - ``cb_ctrl_loader_bg1``
+   * - BG2, Z = 384, Qm = 8
+     - 1,770
+     - 859
+     - 116
+     - 854
+     - −59
+     - ``cb_ctrl_loader_bg2``
+
+The margin is the decoder period less the other three columns. Nine rows
+pass with 58 cycles or more. Three rows of BG2, whose decode is short for its
+N, miss: Z = 128 by 46 cycles, Z = 240 by 205 and Z = 384 by 59. There the
+decoder waits for the loader by about that much per block. These three rows
+make ``harq_rate_bg2``, which fails and is listed in ``dv/known_issues.list``.
+The other rows make ``harq_rate_small``.
+
+Two limits remain in the pass. Up to Z = 128 the combine stage waits until
+the pack has taken every beat of a column before it starts the next one, so
+a column costs its combine cycles plus its beats (about 6 cycles at
+Z = 128). Above Z = 192 a group is one column, and the 8 open write bursts of
+the DMA hold the pass near 14 cycles a column at 100 cycles of latency. We
+expect both BG2 misses to close with a second column register in the combine
+stage, so that a column is combined while the previous one is packed, and a
+beat store of 16 beats with groups of up to 680 positions (two columns from
+Z = 208 to 320). Neither is built.
+
+Below Z = 32 rate recovery runs at about Z/32 beats per cycle (known issue
+``rate_rec_rate_small`` in ``rate_rec.rst``), which is inside the rate
+recovery figures above. At Z = 16 the margin stays above 280 cycles.
+
+At Z = 384 a group is one column, a read of 9 or 10 beats and a write of 9 or
+10 beats, so the writes are the limit with a slow memory, because the DMA keeps
+at most 8 write bursts open. ``harq_rate`` runs one BG1 block of Z = 384 and
+Ncb = N against a memory with 100 cycles of read and write latency and no
+stalls. Rate recovery is replaced by a 900-cycle wait before ``land_done_i``.
+Measured by ``make test TESTS=harq_rate`` with seed 1 under Verilator:
 
 .. list-table::
    :header-rows: 1
@@ -202,28 +365,21 @@ than Verilator):
      - Cycles from final rows to ``cb_done_o``
      - Cycles per column
    * - HARQ = 2, E = Ncb
-     - 1,080
-     - 16.4
+     - 1,091
+     - 16.5
    * - HARQ = 1, E = Ncb
-     - 985
-     - 14.9
+     - 1,003
+     - 15.2
    * - HARQ = 2, E = 0 (from ``cb_valid_i``)
-     - 1,108
-     - 16.8
+     - 1,133
+     - 17.2
 
-A column of 9 or 10 write beats every 14.9 to 16.8 cycles is a write-back of
-about 0.6 beats per cycle at this latency.
-
-The throughput requirement of the specification is that the decoder never
-waits for the loader at two iterations, E = Ncb and 100 cycles of latency.
-Rate recovery takes about 900 cycles for such a block (792 beats and its
-setup), and the decoder core measured 3,239 cycles for three iterations in
-``ldpc_core_util``, so about 2,160 for two. This leaves about 1,100 cycles for
-the combining pass, and ``harq_rate`` fails above that. The margin is small.
-At the top level, the HARQ groups of ``top_ldpc_loader_figures`` (Z = 384),
-``top_ldpc_loader_z352`` and ``top_ldpc_loader_z320`` run a first transmission
-and two combining jobs under these conditions, and fail unless LOADER_WAIT
-stays 0 after the first code block.
+``harq_rate`` fails above 1,100 cycles, a bound taken before the decoder
+period above was measured. At the top level, the HARQ
+groups of ``top_ldpc_loader_figures`` (Z = 384), ``top_ldpc_loader_z352`` and
+``top_ldpc_loader_z320`` run a first transmission and two combining jobs under
+these conditions, and fail unless LOADER_WAIT stays 0 after the first code
+block.
 
 Verification
 ------------
@@ -243,6 +399,17 @@ has no response, on any landing access before ``land_done_i``, and on a row
 write in first transmission. The block counts are compared with a count of
 blocks whose OKAY responses cover all their bytes.
 
+The monitor also checks the shape of every request. Write requests of a block
+tile its bytes in order. A read request starts right after the previous one
+or at its last byte, which two columns share. No request exceeds 320 bytes,
+and every request but the last of a block holds at least 144 bytes, which is
+what keeps the request count down at small Z. The tests count requests of
+several columns, requests that end inside an element, requests whose inner
+bytes hold the first filler position, requests of several columns up to a
+limited Ncb, errors on requests of several columns and kills that meet a
+group with beats in the store before its request, and fail when one of these
+was not seen.
+
 .. list-table::
    :header-rows: 1
 
@@ -259,16 +426,22 @@ blocks whose OKAY responses cover all their bytes.
        starting at a random r up to 251
    * - ``harq_errors``
      - SLVERR in the last bytes of a block's write buffer, then SLVERR on a read,
-       each job stopped on its error, then a clean job
+       each job stopped on its error, then a clean job. Both errors fall on
+       requests of several columns (Z = 16 and 12)
    * - ``harq_kill``
      - Kill and abort during write-back, in mid-block and right after a block's
        last request, then the retransmission that reads the cut buffer while the
-       killed writes drain. Cut bytes must hold their old or new value
+       killed writes drain. Four of the eight kills are at Z up to 128 and meet
+       a group in the store. Cut bytes must hold their old or new value
    * - ``harq_reset``
      - Reset of the unit, the DMA and the memory in mid-traffic, then a clean
        job that reads the interrupted buffer
    * - ``harq_rate``
-     - The throughput measurement above
+     - The Z = 384 measurement above
+   * - ``harq_rate_small``
+     - The passing rows of the budget table above
+   * - ``harq_rate_bg2``
+     - The three BG2 rows that miss (known issue)
 
 The deliberate test bugs below were applied to copies of the RTL under the
 build folder and are not part of the mutant flow. Each copy was run under
@@ -294,25 +467,27 @@ Known limits
 ------------
 
 * The unit holds four column registers (read beats, stored values, combined
-  values and the write string) of about 2,300 to 2,600 bits each. Its share
-  of the standard cells in the synthesis of this build is in
+  values and the beat store) of about 2,300 to 2,600 bits each. Its share of
+  the standard cells in the synthesis of this build is in
   ``doc/physical.rst`` (Area by unit, by ``make area-units``). Synthesized
-  alone at the ASAP7 slow corner with the project constraints,
-  on the commit that added the unit (``f77b439``), it took about 10,090 um²
-  in 77,000 cells, 12,660 of them registers. That run used the Makefile's
-  pattern rule ``$(SYN_DIR)/%.stat`` for ``abj_harq``, with ``SYN_DIR`` in a
-  build folder, outside CI and outside ``make synth``. The exact command line
-  was not kept.
+  alone at the ASAP7 slow corner with the project constraints, on the commit
+  that added the unit (``f77b439``), it took about 10,090 um² in 77,000
+  cells, 12,660 of them registers. That run used the Makefile's pattern rule
+  ``$(SYN_DIR)/%.stat`` for ``abj_harq``, with ``SYN_DIR`` in a build folder,
+  outside CI and outside ``make synth``. The exact command line was not kept.
+  The request groups replaced the pack's column register by the beat store of
+  the same size and added a 256-bit window and two byte shifters. The unit
+  has not been synthesized again since.
 * The walker adds the byte index to the low 16 bits of the base only and
   takes the high half or its successor, registered while the base is steady.
-  The layout of ``abj_cb_ctrl``, which holds the combiner, was run after this
-  change (``doc/physical.rst``, Layout results).
-* Write bursts of 9 or 10 beats use the 8 open write bursts of the DMA poorly
-  at long latency. A write stream over the whole block in 16-beat bursts would
-  need a bit aligner across columns, which we left out for its area.
+  The layout of ``abj_cb_ctrl``, which holds the combiner, was run before the
+  request groups and must be run again.
+* Above Z = 192 a group is one column, so write bursts of 5 to 10 beats use
+  the 8 open write bursts of the DMA poorly at long latency. Longer groups
+  there would need a larger beat store.
 * The unit does not check that the read and write buffers of a job stay apart.
-  In-place combining works, because a column's write never covers bytes that
-  a later column still has to read.
+  In-place combining works, because a group's write never covers bytes that
+  a later group still has to read.
 * ``land_next_q`` keeps one early ``land_done_i`` pulse. A second one before
   the next block is taken is a protocol error (``land_pulse_kept_a``).
 
@@ -451,7 +626,7 @@ cycles. The prefetch holds at most 16 beats, about 5 rows, so after rate
 recovery the combiner waits about 85 of the 100 cycles of latency for the
 next beat. The write-out of the last request adds up to 48 cycles. We
 therefore expect at least about 730 cycles from the final rows to
-``cb_done_o``, against 1,080 cycles in ``harq_rate`` today. This is an
+``cb_done_o``, against 1,091 cycles in ``harq_rate`` today. This is an
 estimate, and ``harq_rate`` decides it. With 16-beat write bursts the known
 issue of write-back at about 0.6 beats per cycle should go, which
 ``harq_rate`` and the ``top_ldpc_loader*`` runs with combining must show.
@@ -459,7 +634,7 @@ issue of write-back at about 0.6 beats per cycle should go, which
 The decoder core took 3,239 cycles for three iterations in
 ``ldpc_core_util``, so about 2,160 for two. Against it the loader spends
 about 900 cycles in rate recovery and about 730 in the combiner, about 1,630
-in all, where it spends about 1,980 today. The landing copy runs in the
+in all, where it spends about 1,990 today. The landing copy runs in the
 decoder's time, ahead of its first iteration. It takes no more cycles than
 today at Z = 384, so the margin there grows. Where the copy grows (57 cycles
 more per block at BG1, Z = 120, and 48 at Z = 240) the decoder's block gets
