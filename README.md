@@ -68,8 +68,8 @@ models.
 | Descriptor checks of LDPC_ENC against the model on random descriptors | `desc_check_random`, `top_enc_desc` |
 | LDPC encoding end to end against the C model: CRC24A and CRC16, segmentation with CRC24B, filler, both base graphs, every lifting-size class, every rv and Qm, limited Ncb, E not a multiple of 8, the E change, E = 0 blocks | `top_enc_basic_*`, `top_enc_limited_ncb`, `ldpc_enc_*`, `enc_core_*` |
 | Encode, AWGN on fixed seeds, decode: payload and both CRCs | `top_enc_loopback` |
-| Encoder aborts, timeouts, SLVERR and DECERR on both clients, reset in mid-encode, backpressure, two instances | `top_enc_stop`, `top_enc_faults`, `top_enc_reset_mid`, `top_enc_backpressure`, `top_enc_two_instances`, `ldpc_enc_kill`, `ldpc_enc_axi_error` |
-| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client, DRAIN_TIMEOUT, completion fields of a stopped job, the job behind a job stopped near the start of a code block, aborts swept over rings of small-Z LDPC and HARQ jobs | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_ldpc_stop_next*`, `top_ldpc_abort_small_z`, `top_turbo_faults`, `top_drain_timeout` |
+| Encoder aborts, timeouts, SLVERR and DECERR on both clients, reset in mid-encode, backpressure, two instances, short-block jobs behind other encode jobs | `top_enc_behind`, `top_enc_behind_random`, `ldpc_enc_behind`, `top_enc_stop`, `top_enc_faults`, `top_enc_reset_mid`, `top_enc_backpressure`, `top_enc_two_instances`, `ldpc_enc_kill`, `ldpc_enc_axi_error` |
+| Abort, job timeout, fetch errors, SLVERR and DECERR on every job client with the job stopped within two cycles of the failing response and the first failing code kept, DRAIN_TIMEOUT after each stop cause, HARQ_INCOMPLETE of stopped jobs, completion fields of a stopped job, the job behind a job stopped near the start of a code block, aborts swept over rings of small-Z LDPC and HARQ jobs | `top_abort_timeout`, `top_errors`, `top_harq_faults`, `top_ldpc_faults`, `top_ldpc_stopped`, `top_ldpc_stop_next*`, `top_ldpc_abort_small_z`, `top_turbo_faults`, `top_drain_timeout`, `top_axierr_*`, `dma_first_error`, `ldpc_enc_axi_error_data`, `cb_ctrl_table_error` |
 | Quiesce with idle, reset in mid-traffic, two instances on one memory | `top_quiesce_reset`, `top_two_instances` |
 | Long mixed traffic on four rings: LDPC, HARQ chains, turbo, code loads and failing descriptors with aborts, timeouts, changing memory timing and interrupt-driven acknowledges, every OK job bit-exact against the models | `top_soak` |
 | AXI4 manager: 16 reads and 8 writes outstanding, any byte alignment, 4 KB split, kill, quiesce | `dma_*` |
@@ -93,7 +93,7 @@ a list of names in quotes.
 | Target (requirement) | Figure | Measured by |
 |---|---|---|
 | LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level (on commit 0d86e8c), 87.8 % at core level in row order and 90.0 % with a computed order table | `top_ldpc_utilization`, `ldpc_core_util`, `ldpc_core_util_order` |
-| Loader: the decoder never waits for the loader at two or more iterations (BG1, E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block at Z = 384, 352 and 320 with and without HARQ combining, for Z = 352 and 384 jobs mixed, and at Z = 2, 16 and 36 | `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z` |
+| Loader: the decoder never waits for the loader at two or more iterations, every lifting size (E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block without HARQ at Z = 2, 16, 36, 64, 104, 320, 352 and 384, and with HARQ 1 and 2 at every Z of the sweep (2 to 384) of BG1 and at BG2 Z = 8 to 104, 176, 320 and 352, within the tests' allowance of 8 cycles for blocks 2 and 3. Missed with HARQ at BG2 Z = 128 (185 cycles for blocks 2 and 3), 240 (236 with HARQ 1, 401 with HARQ 2) and 384 (17), and past two laps of the circular buffer (known issues) | `top_ldpc_loader_blocks`, `top_ldpc_loader_sweep_harq1`, `top_ldpc_loader_sweep_harq2`, `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z`, `top_ldpc_loader_laps` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
 | LDPC encoder rotator, reported beside the shifter target and not part of it | 776 um² (on commit f5f5497), against 935 um² for the plain 128-lane rotator | `make area` |
@@ -153,8 +153,12 @@ Each entry is a limit of this build. None is a data corruption or a hang.
 * A degree-1 LLR saturated at ±31 with the wrong sign blocks the syndrome stop
   when OFFSET is 1 or more, so such a block runs to MAXIT
   (`doc/interface.rst`, LDPC decoding).
-* HARQ write-back runs at about 0.6 beats per cycle at 100 cycles of latency
-  (`harq_rate`). The loader rule still holds with combining (`doc/harq.rst`,
+* With HARQ on, E = Ncb and two iterations the decoder waits for the loader
+  at BG2 Z = 128, 240 and 384, because the combining pass of a block outlasts
+  the decode less rate recovery. The top-level wait for blocks 2 and 3 was
+  185 cycles at Z = 128, 236 (HARQ 1) and 401 (HARQ 2) at Z = 240 and 17 at
+  Z = 384 (`top_ldpc_loader_sweep_harq1`, `top_ldpc_loader_sweep_harq2`,
+  `harq_rate_bg2`, all listed in `dv/known_issues.list`; `doc/harq.rst`,
   Throughput).
 * Two properties are proven only in part by `make formal`: the HARQ
   held-request rule outside the descriptor ranges of Z and Ncb, and the
