@@ -1417,7 +1417,8 @@ Errors
   ERR_STATUS.AXI_JOB of its ring is set three cycles after the cycle in which
   ``m_axi`` takes that response. A failing response of a job that an abort or
   a timeout has already stopped changes neither its status nor
-  ERR_STATUS.AXI_JOB. HARQ_INCOMPLETE follows `HARQ`_.
+  ERR_STATUS.AXI_JOB. HARQ_INCOMPLETE follows `HARQ`_. The engine takes the
+  data of a failing R beat as zeros.
 * An error on a descriptor fetch completes that descriptor with the code of
   its first failing beat, TAG 0 and OPCODE 0, sets ERR_STATUS.FETCH for the
   ring and stops the ring's fetching (Q_STATUS.FETCH_STOPPED). Q_TAIL is set
