@@ -341,14 +341,9 @@ Two limits remain in the pass. Up to Z = 128 the combine stage waits until
 the pack has taken every beat of a column before it starts the next one, so
 a column costs its combine cycles plus its beats. Above Z = 192 a group is
 one column, and the 8 open write bursts of the DMA hold the pass near
-14 cycles a column at 100 cycles of latency. A column register at the output
-of the combine stage, so that a column is combined while the previous one is
-packed, was tried on a copy of the RTL: ``harq_rate_small`` and
-``harq_rate_bg2`` then gave 362 cycles at BG2, Z = 128 (7 over), 800 at
-Z = 240 and 845 at Z = 384. The two larger sizes need longer write bursts. A
-beat store of 16 beats with groups of up to 680 positions gives two columns
-per request from Z = 208 to 320, and two columns at Z = 384 need 19 beats.
-Neither change is built.
+14 cycles a column at 100 cycles of latency. Two columns per write would
+need a beat store of 16 beats from Z = 208 to 320 and of 19 beats at
+Z = 384.
 
 Below Z = 32 rate recovery runs at about Z/32 beats per cycle (known issue
 ``rate_rec_rate_small`` in ``rate_rec.rst``), which is inside the rate
