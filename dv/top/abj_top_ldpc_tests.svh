@@ -404,7 +404,7 @@
                 $sformatf("loader %s: %.1f cycles of LOADER_WAIT per later block, above the bound of %.1f (load Qm E / 32 + 10 laps + 600 = %.1f cycles less the decode)",
                           group, real'(later) / 2.0, bound, load));
         end else begin
-          check(later <= WaitSlack,
+          check(later <= longint'(WaitSlack),
                 $sformatf("loader %s: the decoder waited %0d cycles for blocks 2 and 3 (LOADER_WAIT %0d after one block, %0d after three), the specification allows 0",
                           group, later, wait_one, wait_three));
         end
