@@ -134,6 +134,7 @@ module abj_cb_ctrl_tb;
       .quiesce_i     (1'b0),
       .idle_o        (),
       .job_kill_i    (job_kill),
+      .job_error_o   (),
       .rd_req_valid_i(rd_req_valid),
       .rd_req_ready_o(rd_req_ready),
       .rd_req_i      (rd_req),

@@ -197,6 +197,7 @@ module abj_harq_tb;
       .quiesce_i     (1'b0),
       .idle_o        (dma_idle),
       .job_kill_i    (job_kill),
+      .job_error_o   (),
       .rd_req_valid_i(rd_req_valid),
       .rd_req_ready_o(rd_req_ready),
       .rd_req_i      (rd_req),
