@@ -126,12 +126,10 @@ Results
 
 The top level holds both decoders and the encoder, so ``make synth``
 synthesizes it whole. Cell areas are at the slow corner and include the
-macros. The synthesis figures below come from ``make synth`` with ``JOBS=3`` on
-commit ``86437ec``, the first with the encoder driven by the queue. The
-netlist's SHA-256 begins ``bd95f3021c0d``. It has 681,479 cells, 128,962 of
-them registers, and the synthesis took 3.5 minutes of wall time on the shared
-machine. The figures of the build before the encoder, on ``fef0fa6``, follow
-in Clock sign-off.
+macros. The synthesis figures below come from ``make synth`` with ``JOBS=4`` on
+commit ``f3235c2``. The netlist's SHA-256 begins ``00b04213e049``. It has
+695,364 cells, 130,356 of them registers. The figures of the build before the
+encoder, on ``fef0fa6``, follow in Clock sign-off.
 
 .. list-table::
    :header-rows: 1
@@ -141,7 +139,7 @@ in Clock sign-off.
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 137,864 um², of which 42,540 um² are 140 macros
+     - 139,373 um², of which 42,540 um² are 140 macros
      -
      - ``make synth``
    * - SRAM per instance
@@ -149,11 +147,11 @@ in Clock sign-off.
      - under 1,048,576 bits, the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate of the whole top
-     - +32.0 ps
+     - +5.2 ps
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair (not a sign-off figure)
-     - -606.1 ps at 648 endpoints
+     - -570.1 ps at 415 endpoints
      -
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
@@ -167,8 +165,7 @@ in Clock sign-off.
      - ``make area``
    * - Layout of each unit
      - every unit met every rule, the slew, capacitance and fanout limits
-       included, the encoder in ``make pnr-all`` on ``2d49c74`` and the queue
-       again on ``86437ec``, see Encoder and changed units
+       included, see Layout results
      - no violation, equivalent
      - ``make pnr-all``, ``make pnr``
 
@@ -227,22 +224,22 @@ worst path below), and it moves with every change elsewhere,
 because synthesis spends the spare time of each path on area. We add no
 register stage only to move it.
 
-In ``make synth`` on ``86437ec`` the layout estimate is +32.0 ps, on the
+In ``make synth`` on ``f3235c2`` the layout estimate is +5.2 ps, on the
 path from ``fresh_q`` of the encoder's parity engine to its rotator shift
-``d_left_q[8]``. The next path runs from ``fill_q[2]`` of the encoder intake
-to its ``acc_bits_q[7]`` at +32.5 ps, and the first path outside the encoder
-from ``b_q_q[1]`` of the LDPC scheduler to ``col_bits_q[132]`` of the output
-pass at +36.3 ps. The release rule holds, with 32.0 ps in hand.
+``d_left_q[8]``, the same path as on ``86437ec`` (+32.0 ps then), although
+the parity engine did not change. The next paths run from ``r2_first_q`` of
+the check-node array to ``used_q[5]`` of the LDPC scheduler at +29.1 ps and
+from ``head_q`` of the encoder to the table read address ``req_addr_q[47]``
+at +37.1 ps. The release rule holds, with 5.2 ps in hand.
 
-Before repair, 648 endpoints miss, -131,381 ps in total. The encoder holds 515
-of them and the worst, -606.1 ps from ``fill_q[2]`` of the intake to its
-``acc_bits_q[6]``, where the row assembler places a word at the fill point.
-Outside the encoder the worst are -139.1 ps into the slot rows of rate
-recovery (``u_write``) and -135.1 ps from the slot states of ``abj_job_ctrl``
-to a path count. Of the encoder's endpoints, 366 are in the intake, 128 in
-the rate matcher, 5 each in the table fetch, the setup and the read share, and
-6 in the unit top. We did not trace them further. The layout of
-``abj_ldpc_enc`` on its own met setup by 346.4 ps at WC after repair.
+Before repair, 415 endpoints miss, -58,784 ps in total. The encoder holds 341
+of them and the worst, -570.1 ps into the table read address
+``req_addr_q[47]``: 187 in the intake (worst -314.5 ps), 127 in the rate
+matcher, 20 in the table fetch, 4 in the setup and 3 in the output. Outside
+the encoder the worst are -161.1 ps in ``abj_job_ctrl`` (55 endpoints),
+-98.8 ps in the DMA read path (9) and -83.9 ps in the LDPC core (10). We did
+not trace them further. The layout of ``abj_ldpc_enc`` on its own met setup
+by 238.1 ps at WC after repair.
 
 The build before the encoder gave the figures below.
 
@@ -370,48 +367,48 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - Share
    * - Rate recovery
      - ``u_ldpc.u_ctrl.u_land.u_rate_rec``
-     - 24,357 um²
-     - 25.6%
+     - 24,371 um²
+     - 25.2%
    * - HARQ combiner
      - ``u_ldpc.u_ctrl.u_land.u_harq``
-     - 9,988 um²
-     - 10.5%
+     - 10,791 um²
+     - 11.1%
    * - Loader
      - ``u_ldpc.u_ctrl.u_land`` with ``u_load``, without the two above
-     - 271 um²
+     - 272 um²
      - 0.3%
    * - Output pass and packer
      - ``u_ldpc.u_ctrl.u_outpass``, ``u_ldpc.u_ctrl.u_pack``, without their
        CRC
-     - 2,547 um²
+     - 2,589 um²
      - 2.7%
    * - CRC of the output pass and packer
      - ``u_outpass.u_crc``, ``u_pack.u_crc``
-     - 903 um²
+     - 902 um²
      - 0.9%
    * - Code-block sequencer
      - ``u_ldpc.u_ctrl.u_seq``
-     - 575 um²
+     - 577 um²
      - 0.6%
    * - Code-block control glue
      - ``u_ldpc.u_ctrl`` (job and record FIFOs, table read share)
-     - 337 um²
-     - 0.4%
+     - 335 um²
+     - 0.3%
    * - LDPC intake
      - ``u_ldpc.u_core.u_intake``
-     - 2,233 um²
+     - 2,240 um²
      - 2.3%
    * - LDPC scheduler
      - ``u_ldpc.u_core.u_sched`` without the scoreboard
-     - 6,664 um²
-     - 7.0%
+     - 6,718 um²
+     - 6.9%
    * - LDPC scoreboard
      - ``u_ldpc.u_core.u_sched.u_board``
-     - 1,055 um²
+     - 1,042 um²
      - 1.1%
    * - Check-node array
      - ``u_ldpc.u_core.u_cn``
-     - 9,481 um²
+     - 9,566 um²
      - 9.9%
    * - Shifter
      - ``u_ldpc.u_core.u_shift``
@@ -419,27 +416,27 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - LDPC memories glue
      - ``u_ldpc.u_core.u_mem``
-     - 3,558 um²
+     - 3,589 um²
      - 3.7%
    * - LDPC core glue
      - ``u_ldpc.u_core``
-     - 1,462 um²
+     - 1,435 um²
      - 1.5%
    * - LDPC glue
      - ``u_ldpc`` (logic feeding both the code-block control and the core)
-     - 716 um²
-     - 0.8%
+     - 714 um²
+     - 0.7%
    * - SISO array
      - ``u_turbo.u_siso``
      - 6,373 um²
-     - 6.7%
+     - 6.6%
    * - Turbo control
      - ``u_turbo.u_ctrl``
-     - 1,913 um²
+     - 1,916 um²
      - 2.0%
    * - Turbo interleaver
      - ``u_turbo.u_qpp``
-     - 270 um²
+     - 272 um²
      - 0.3%
    * - Turbo networks
      - ``u_turbo.u_rd_net``, ``u_turbo.u_wr_net``
@@ -451,35 +448,35 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 0.8%
    * - Turbo core glue
      - ``u_turbo``
-     - 482 um²
+     - 480 um²
      - 0.5%
    * - DMA
      - ``u_dma``
-     - 9,479 um²
-     - 9.9%
+     - 9,924 um²
+     - 10.2%
    * - Queue (fetch, checks, arbitration, job control, completion)
      - ``u_queue``
-     - 4,451 um²
-     - 4.7%
+     - 4,471 um²
+     - 4.6%
    * - Registers
      - ``u_regs``
-     - 415 um²
+     - 416 um²
      - 0.4%
    * - Dispatch
      - ``u_dispatch``
-     - 3 um²
+     - 2 um²
      - 0.0%
    * - LDPC encoder
      - ``u_enc``
-     - 6,535 um²
-     - 6.9%
+     - 6,608 um²
+     - 6.8%
    * - Top glue
      - ``u_rst_sync``, ``u_table_share`` and logic feeding several units
-     - 448 um²
-     - 0.5%
+     - 425 um²
+     - 0.4%
    * - Standard cells
      -
-     - 95,325 um²
+     - 96,834 um²
      - 100%
    * - Macros
      - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 30
@@ -488,24 +485,24 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Total
      -
-     - 137,864 um²
+     - 139,373 um²
      -
 
-The figures come from ``make synth`` with ``JOBS=3`` on commit ``86437ec``,
+The figures come from ``make synth`` with ``JOBS=4`` on commit ``f3235c2``,
 split by ``make area-units`` on the same commit, which fails unless the rows
 and macros add up to the cell area and macro count of the synthesis summary.
-They add up to 137,864.069 um² against 137,864.067 um² reported.
+They add up to 139,373.362 um² against 139,373.360 um² reported.
 
-The encoder is a row of its own, with 6.9% of the standard-cell area, and its
+Rate recovery is the largest unit, with 25.2%, and together with the HARQ
+combiner it holds 36.3%. The DMA, the check-node array, the LDPC scheduler,
+the encoder and the SISO array come next, at 6.6 to 10.2% each. The encoder's
 12 macros (six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``) are
-counted with the other macros. Rate recovery is still the largest unit, with
-25.6%, and together with the HARQ combiner it holds 36.1%. The check-node
-array, the DMA, the LDPC scheduler, the encoder and the SISO array come next,
-at 6.7 to 9.9% each. The macros are 30.9% of the total cell area. Against the
-split of ``fef0fa6``, the standard cells grew by 8,118 um², of which the
-encoder takes 6,535 um², the DMA 1,382 um² for its two new clients and the
-queue 178 um² for the encoder's job starts and completion order. No other row
-moved by more than 65 um² (the HARQ combiner, which did not change).
+counted with the other macros, which are 30.5% of the total cell area.
+Against the split of ``86437ec`` the standard cells grew by 1,509 um²: the
+HARQ combiner by 803 um² for its request groups (beat store, read window and
+byte shifters), the DMA by 445 um² for the job of every open burst and the
+error report, the encoder by 73 um² for the intake's park register, and the
+queue by 20 um². No other row moved by more than 85 um².
 
 Layout
 ------
@@ -668,12 +665,14 @@ check out (``set_false_path -hold -from rst_ni``), and no unit made it.
 Layout results
 ~~~~~~~~~~~~~~
 
-The rows come from one ``make pnr-all JOBS=4`` on commit ``fae9f26``, before
-the encoder, which lays out the seven units of that build one after the other with the settings above. It took
-43 minutes on a machine shared with simulation and build jobs, at a load
-average that reached 56 on eight cores. ``abj_ldpc_core`` took 20 minutes, its
-equivalence check of about 3 minutes included, and ``abj_cb_ctrl`` 14 minutes,
-of which the equivalence check took about 5. Its memory was not sampled.
+Each row is the last layout of its unit. ``abj_dma``, ``abj_queue``,
+``abj_ldpc_enc`` and ``abj_cb_ctrl`` were laid out with
+``make pnr BLOCK=NAME JOBS=4`` on commit ``f3235c2``, one after the other, in
+36 minutes on a machine shared with simulation and CI jobs. The other four
+rows come from ``make pnr-all JOBS=4`` on commit ``fae9f26``. Since then the
+sources of those four units changed only in the shared package, by comments
+and by types that they do not use, and ``make pnr-all`` on ``2d49c74`` gave
+the same rows for them.
 
 ``PNR_CORES`` was 4. Cells are standard cells after layout, without fill and
 tap cells, and the area is that of all cells but fill, macros included. Slack
@@ -681,13 +680,14 @@ is the worst over all endpoints after the final extraction. The reset columns
 give the worst removal slack (at BC) and recovery slack (at WC) of the paths
 from ``rst_ni``, from the final timing report of each run. The slew columns
 give the slew at the pin with the least slew slack of each corner, against
-the 320 ps limit unless another is named, and the capacitance columns the
-least capacitance slack. No unit has a fanout limit.
+the 320 ps limit, and the capacitance columns the least capacitance slack. No
+unit has a fanout limit.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells, macros
      - Area, utilization
      - Setup WC, BC
@@ -698,6 +698,7 @@ least capacitance slack. No unit has a fanout limit.
      - DRC
      - Equivalence
    * - ``abj_regs``
+     - ``fae9f26``
      - 4,414, 0
      - 553 um², 52%
      - 608.9 ps, 824.4 ps
@@ -708,16 +709,18 @@ least capacitance slack. No unit has a fanout limit.
      - 0
      - equivalent
    * - ``abj_queue``
-     - 50,943, 0
-     - 6,541 um², 51%
-     - 460.8 ps, 894.0 ps
-     - 16.5 ps, 6.1 ps
-     - 15.7 ps, 1,201.1 ps
-     - 208.2 ps, 132.5 ps
-     - 19.2 fF, 18.9 fF
+     - ``f3235c2``
+     - 52,619, 0
+     - 6,716 um², 51%
+     - 503.5 ps, 877.6 ps
+     - 20.8 ps, 6.7 ps
+     - 16.4 ps, 1,370.4 ps
+     - 185.1 ps, 102.4 ps
+     - 18.4 fF, 17.7 fF
      - 0
      - equivalent
    * - ``abj_dispatch``
+     - ``fae9f26``
      - 1,864, 0
      - 165 um², 66%
      - 633.8 ps, 802.9 ps
@@ -728,16 +731,18 @@ least capacitance slack. No unit has a fanout limit.
      - 0
      - equivalent
    * - ``abj_dma``
-     - 90,356, 4
-     - 12,309 um², 49%
-     - 567.5 ps, 788.8 ps
-     - 19.2 ps, 4.0 ps
-     - 18.3 ps, 1,298.4 ps
-     - 200.0 ps, 13.1 ps of 227 ps
-     - 12.8 fF, 11.1 fF
+     - ``f3235c2``
+     - 105,257, 4
+     - 14,304 um², 49%
+     - 624.1 ps, 796.9 ps
+     - 16.1 ps, 4.1 ps
+     - 13.9 ps, 1,191.6 ps
+     - 241.8 ps, 110.2 ps
+     - 13.1 fF, 11.0 fF
      - 0
      - equivalent
    * - ``abj_turbo_core``
+     - ``fae9f26``
      - 106,313, 0
      - 13,283 um², 37%
      - 412.7 ps, 688.5 ps
@@ -748,6 +753,7 @@ least capacitance slack. No unit has a fanout limit.
      - 0
      - equivalent
    * - ``abj_ldpc_core``
+     - ``fae9f26``
      - 294,131, 124
      - 76,937 um², 33%
      - 185.9 ps, 827.8 ps
@@ -758,49 +764,36 @@ least capacitance slack. No unit has a fanout limit.
      - 0
      - equivalent
    * - ``abj_cb_ctrl``
-     - 382,959, 0
-     - 47,172 um², 48%
-     - 461.7 ps, 706.9 ps
-     - 35.4 ps, 6.0 ps
-     - 36.5 ps, 851.2 ps
-     - 271.5 ps, 209.5 ps
-     - 11.1 fF, 10.4 fF
+     - ``f3235c2``
+     - 389,757, 0
+     - 48,234 um², 48%
+     - 352.8 ps, 664.1 ps
+     - 49.2 ps, 6.6 ps
+     - 36.1 ps, 977.4 ps
+     - 287.0 ps, 224.7 ps
+     - 11.0 fF, 9.9 fF
+     - 0
+     - equivalent
+   * - ``abj_ldpc_enc``
+     - ``f3235c2``
+     - 60,707, 12
+     - 10,044 um², 46%
+     - 238.1 ps, 651.9 ps
+     - 19.7 ps, 5.7 ps
+     - 20.6 ps, 1,363.4 ps
+     - 256.5 ps, 124.0 ps
+     - 13.7 fF, 13.5 fF
      - 0
      - equivalent
 
-Every unit met every rule in the run: every net is routed, the router leaves
+Every unit met every rule in its run: every net is routed, the router leaves
 no DRC violation, no setup or hold slack is negative at WC or BC, no pin is
 past its slew, capacitance or fanout limit at WC or BC, and the routed
 netlist is proven equal to the RTL with the macros as black boxes. The hold
-margin at BC is thin in every unit, 1.5 to 6.1 ps.
-
-Against the release run of ``make pnr-all`` on ``09bef62``, which took
-70 minutes in a fresh clone beside a gate-level run and a CI run:
-
-* ``abj_regs``, ``abj_queue``, ``abj_dispatch``, ``abj_dma`` and
-  ``abj_turbo_core`` have the same figures, the reset columns included. In
-  none of them did the design repair after the hold repair find a pin past a
-  limit on the estimate, and it changed nothing.
-* ``abj_ldpc_core`` no longer has the 20 hold-buffer inputs past the 320 ps
-  slew limit (worst 557 ps, slack -237.2 ps), which ``make pnr`` did not
-  check then. It has 869 cells and 83 um² more, and its setup slack fell
-  from 189.5 ps and 841.0 ps, its WC hold slack rose from 48.4 ps, its BC
-  hold slack from 1.1 ps, and its removal and recovery slack moved from
-  46.5 ps and 928.8 ps. Its row equals that of
-  ``make pnr BLOCK=abj_ldpc_core`` on the same commit (see Slew, capacitance
-  and fanout limits).
-* ``abj_cb_ctrl`` has one cell more, WC setup slack 461.7 ps against
-  461.6 ps, WC hold slack 35.4 ps against 34.6 ps, and removal and recovery
-  slack 36.5 ps and 851.2 ps against 37.0 ps and 852.5 ps. Its BC figures
-  are the same. The design repair after the hold repair changed nothing in
-  it, and neither its RTL nor a setting of its own changed between the two
-  commits. We did not look for the cause of the difference.
-
-In the release run on ``09bef62``, against its run on ``a3df16b``,
-``abj_cb_ctrl`` grew by 3,727 cells and 271 um², its WC setup slack rose
-from 439.5 ps to 461.6 ps and its BC hold slack from 3.3 ps to 6.0 ps, and
-its first detailed route ended with no violation, so the second detailed
-route of nets in violations (removed since) had nothing to do.
+margin at BC is thin in every unit, 1.5 to 6.7 ps. The equivalence checks of
+``abj_ldpc_enc``, ``abj_queue`` and ``abj_dma`` let any value stand for an x
+of the reference, because the reference holds a constant x in each
+(``ref.findings``, ``tools/README.rst``, Equivalence notes).
 
 * ``abj_cb_ctrl`` and ``abj_ldpc_core`` keep a hold margin in their last
   repair (5 ps and 25 ps). In ``make pnr`` runs on an earlier commit of the
@@ -820,98 +813,6 @@ route of nets in violations (removed since) had nothing to do.
   ``make pnr BLOCK=abj_turbo_core`` missed hold at BC by 10.9 ps at 318 output ports, because
   the port clock was set from placement parasitics and arrived 18.6 ps late
   against the extracted tree.
-
-Encoder and changed units
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-After ``fae9f26`` the LDPC encoder was added as an eighth unit, the DMA grew
-from ten to twelve clients for the encoder's read and write ports, and the
-queue took over the encoder's job starts and the completion order of the two
-engines. Against the release ``09bef62`` the RTL of ``abj_dma`` and
-``abj_queue`` changed, the shared package gained the encoder's opcode, clients
-and types, and the encoder is new. No other unit's own RTL changed.
-
-``make pnr-all JOBS=4`` on ``2d49c74``, before the queue drove the encoder,
-laid out all eight units in 41 minutes, and every unit met every rule. The
-rows of ``abj_regs``, ``abj_queue``, ``abj_dispatch``, ``abj_turbo_core``,
-``abj_ldpc_core`` and ``abj_cb_ctrl`` equal those of Layout results, figure for
-figure, so the package change left their layouts as they were. After the queue
-was connected (commit ``86437ec``, RTL of the merge ``52bf869``), ``make pnr
-BLOCK=abj_queue JOBS=4`` laid out the queue again in 4 minutes, its synthesis
-included. The encoder and the DMA did not change in that merge. The columns
-are those of Layout results.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit, commit
-     - Cells, macros
-     - Area, utilization
-     - Setup WC, BC
-     - Hold WC, BC
-     - Reset removal, recovery
-     - Worst slew WC, BC
-     - Capacitance slack WC, BC
-     - DRC
-     - Equivalence
-   * - ``abj_ldpc_enc``, ``2d49c74``
-     - 60,653, 12
-     - 9,966 um², 46%
-     - 346.4 ps, 658.7 ps
-     - 11.7 ps, 3.9 ps
-     - 19.3 ps, 1,380.3 ps
-     - 219.3 ps, 142.5 ps
-     - 14.5 fF, 14.3 fF
-     - 0
-     - equivalent
-   * - ``abj_dma``, ``2d49c74``
-     - 104,416, 4
-     - 14,120 um², 49%
-     - 594.3 ps, 791.2 ps
-     - 15.9 ps, 3.0 ps
-     - 18.6 ps, 1,263.0 ps
-     - 249.5 ps, 129.5 ps
-     - 11.8 fF, 11.1 fF
-     - 0
-     - equivalent
-   * - ``abj_queue``, ``86437ec``
-     - 52,635, 0
-     - 6,752 um², 51%
-     - 459.6 ps, 865.6 ps
-     - 16.9 ps, 5.4 ps
-     - 18.8 ps, 1,296.7 ps
-     - 221.6 ps, 120.6 ps
-     - 17.9 fF, 17.6 fF
-     - 0
-     - equivalent
-
-The edge-list reader of the encoder changed after these runs (commit
-``b1a2ab4``, no edge row written after a stop). ``make pnr
-BLOCK=abj_ldpc_enc JOBS=3`` on ``ad66106``, which holds that RTL, gave
-60,103 cells and 12 macros, 9,966 um² at 46 %, setup 273.1 ps and 648.5 ps,
-hold 29.3 ps and 4.0 ps (WC, BC), 0 DRC, 0 unrouted nets, no pin past a slew,
-capacitance or fanout limit (worst slew slack 75.7 ps at WC), and the routed
-netlist equivalent to the RTL.
-
-Each unit met every rule in its first run. ``make pnr BLOCK=abj_ldpc_enc`` and
-``make pnr BLOCK=abj_dma`` had given the same rows on ``f5f5497`` and
-``510beb0``, which hold the same RTL and settings, in 3 and 4 minutes (the
-encoder with ``PNR_KEEP_NETLIST=1`` on a netlist synthesized with ``JOBS=3``
-just before). The
-load average of the machine was 20 to 35 on eight cores.
-
-* In ``abj_ldpc_enc`` the hold repair after global routing left 20.6 ps at WC
-  and 8.0 ps at BC on the estimate, and extraction took BC to 3.9 ps, on the
-  path from ``start_i[66]`` to the job record ``rec_q[0][240]``. The design
-  repair after it found no pin past a limit and changed nothing.
-* The equivalence checks of ``abj_ldpc_enc`` and ``abj_queue`` let any value
-  stand for an x of the reference, as for ``abj_dma``, because the reference
-  holds a constant x in ``abj_ldpc_enc`` and in ``abj_queue`` itself
-  (``ref.findings``). We did not trace either to its line of the RTL.
-* ``abj_dma`` has 14,060 cells and 1,811 um² more than on ``fae9f26``, for the
-  two new clients, and ``abj_queue`` has 1,692 cells and 211 um² more. The
-  BC hold margins of the new rows, 3.0 to 5.4 ps, are as thin as those of the
-  other units.
 
 Slew, capacitance and fanout limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1279,20 +1180,15 @@ it with the cycle of that edge, as it does the handshake.
 Results with the encoder
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below took the netlist of ``make synth`` on ``86437ec`` (SHA-256
-``bd95f3021c0d...``) and ran on commit ``353accb``, whose ``rtl/`` and
-``syn/`` are those of ``86437ec``, as
+The runs below took the netlist of ``make synth`` on ``f3235c2`` (SHA-256
+``00b04213e049...``) and ran on the same commit as
 ``make build/test/$(SIM_TAG)/NAME/1.result``. The RTL runs of
 ``top_enc_single_cb``, ``top_ldpc_single_cb`` and ``top_turbo_k40_k6144`` at
 seed 1 on the same commit gave every completion at the same cycle as the
 gate-level run of the same job (197, 235 and 1,643 for the encoder test, 190,
 210, 11,122, 16,009 and 22,828 for the LDPC test, and 392, 573, 722, 2,514,
-15,466, 23,580 and 28,367 for the turbo test) and ended at the same cycle. The
-cycles of the LDPC and turbo tests differ from those of the release, whose
-queue did not yet order job starts and completions. We did not trace the
-difference. Run time is wall time,
-simulator build included, with up to three runs at a time on the shared
-machine.
+15,466, 23,580 and 28,367 for the turbo test). Run time is wall time,
+simulator build included, one run at a time beside layout jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1306,33 +1202,36 @@ machine.
      - X
      - passes, every control output known in each cycle
      - 16 in reset, 400 after
-     - 10 s
+     - 11 s
    * - ``gate_enc_single_cb``
      - X
      - passes, 3 completions and 3,168 written bytes equal to the C model,
        the codeword equal to the reference encoder, DECODE_CYCLES 1,325
      - 1,859
-     - 25 s
+     - 33 s
    * - ``gate_ldpc_single_cb``
      - X
      - passes, 5 completions and 2,298 written bytes equal to the C model
      - 23,030
-     - 4 min
+     - 2.7 min
    * - ``gate_turbo_k40_k6144``
      - X
      - passes, 7 completions and 2,324 written bytes equal to the C model
      - 28,573
-     - 4.5 min
+     - 3.3 min
    * - ``gate_enc_single_cb_2state``
      - random, seed 1
-     - passes, 3 completions and 3,168 written bytes equal to the C model,
-       the codeword equal to the reference encoder
-     - 1,859
-     - 10.5 min
+     - no result: the simulator was killed by the machine's out-of-memory
+       handler at 12.7 GB, 21 minutes into the run, when a CI run started
+       beside it
+     -
+     -
 
-``gate_ldpc_single_cb_2state`` and ``gate_turbo_k40_k6144_2state`` were not
-run on this netlist, because they took 81 and 107 minutes on the release and
-did not fit the time left for these runs. Their last results are those of the
+``gate_enc_single_cb_2state`` last passed on the netlist of ``86437ec``
+(3 completions and 3,168 written bytes equal to the C model, 1,859 cycles,
+10.5 minutes). ``gate_ldpc_single_cb_2state`` and
+``gate_turbo_k40_k6144_2state`` were not run on this netlist, because they
+took 81 and 107 minutes on the release. Their last results are those of the
 release below. ``make gate`` as a whole was therefore not run, only its runs
 one by one.
 
