@@ -465,21 +465,11 @@ Known limits
 ------------
 
 * The unit holds four column registers (read beats, stored values, combined
-  values and the beat store) of about 2,300 to 2,600 bits each. Its share of
-  the standard cells in the synthesis of this build is in
-  ``doc/physical.rst`` (Area by unit, by ``make area-units``). Synthesized
-  alone at the ASAP7 slow corner with the project constraints, on the commit
-  that added the unit (``f77b439``), it took about 10,090 um² in 77,000
-  cells, 12,660 of them registers. That run used the Makefile's pattern rule
-  ``$(SYN_DIR)/%.stat`` for ``abj_harq``, with ``SYN_DIR`` in a build folder,
-  outside CI and outside ``make synth``. The exact command line was not kept.
-  The request groups replaced the pack's column register by the beat store of
-  the same size and added a 256-bit window and two byte shifters. The unit
-  has not been synthesized again since.
+  values and the beat store) of about 2,300 to 2,600 bits each. In
+  ``make area-units`` of the whole top on ``f3235c2`` it takes 10,791 um² of
+  standard cells with 13,668 registers (``doc/physical.rst``, Area by unit).
 * The walker adds the byte index to the low 16 bits of the base only and
   takes the high half or its successor, registered while the base is steady.
-  The layout of ``abj_cb_ctrl``, which holds the combiner, was run before the
-  request groups and must be run again.
 * Above Z = 192 a group is one column, so write bursts of 5 to 10 beats use
   the 8 open write bursts of the DMA poorly at long latency. Longer groups
   there would need a larger beat store.

@@ -211,8 +211,8 @@ we have not measured it against one.
 Area
 ----
 
-In ``make area-units`` of the whole top on ``86437ec``, before the park
-register was added, the encoder takes 6,535 um², 6.9 % of the standard cells, and its rotator synthesized alone
+In ``make area-units`` of the whole top on ``f3235c2`` the encoder takes
+6,608 um², 6.8 % of the standard cells, and its rotator synthesized alone
 takes 776 um² (``make area``). The store and the beat buffer are its only
 memories, six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``
 (57,984 bits). By count of the declared registers, the largest flop groups
