@@ -1114,8 +1114,9 @@ Limits
   the next block's buffer, are not compared, because the specification gives
   them no value.
 * LOADER_WAIT after the first block is judged only for the groups named
-  ``floor*`` and ``harq*``, because the specification gives a figure for
-  E = Ncb only. The count of the first block after an idle engine must be
+  ``floor*`` and ``harq*`` and for the loader tests of blocks 2 and 3
+  (``top_ldpc_loader_blocks``, the sweeps and ``top_ldpc_loader_laps``),
+  because the specification gives a figure for E = Ncb only. The count of the first block after an idle engine must be
   above 0 in the floor and ``repeat*`` groups at Z of 128 or more, as a check
   that the counter counts. A small block can land before the decoder has
   loaded the job's edge list, and then the decoder never waits for it.
@@ -1135,10 +1136,6 @@ Limits
   no registration yet, and completes before that CODE_LOAD's entry, would be
   predicted NO_CODE_TABLE, so the tests register both graphs before they
   start such CODE_LOADs.
-* Top-level tests submit no LDPC_ENC job that passes its checks, because
-  this build has no encoder. The encode side of the slot rule and the
-  encoder's places are checked by ``abj_jobs_order`` and ``formal_sva_jobs``
-  only.
 * The port collector counts a shift value for every running job of the same
   graph and set index, so a table read of one job can count for another.
 * The collector's Q_TAIL is the count of descriptors fetched since reset. It
@@ -1166,9 +1163,13 @@ Limits
   simulators.
 * The SNR of a loopback case is raised until the LDPC model decodes the
   reference codeword, so the test says nothing about decoding margins.
-* The 2 cycles of ``top_axierr_stop`` are the job control's bound for the
-  last AR or AW after a failing response with the address channels always
-  ready, which the interface does not give as a figure (``+stop_bound``).
+* The 2 cycles of ``top_axierr_stop`` (``+stop_bound``) are the interface's
+  bound for the last AR or AW after a failing response, which holds only
+  while the address channels are ready. The tests keep them always ready.
+* ``top_soak`` compares HARQ_INCOMPLETE of a stopped HARQ job with the model
+  only where the model is certain of it, so a job stopped before any
+  transfer that reports 0 passes there. ``top_axierr_harq_incomplete``
+  checks that case.
 * The table faults of ``top_axierr_data`` and ``top_axierr_harq_incomplete``
   need the engine to read the edge array of each job, as in
   ``top_enc_faults``. A fault rule that is never taken fails the test.
