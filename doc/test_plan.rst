@@ -1166,10 +1166,10 @@ Limits
 * The 2 cycles of ``top_axierr_stop`` (``+stop_bound``) are the interface's
   bound for the last AR or AW after a failing response, which holds only
   while the address channels are ready. The tests keep them always ready.
-* ``top_soak`` compares HARQ_INCOMPLETE of a stopped HARQ job with the model
-  only where the model is certain of it, so a job stopped before any
-  transfer that reports 0 passes there. ``top_axierr_harq_incomplete``
-  checks that case.
+* ``top_soak`` takes HARQ_INCOMPLETE of a stopped HARQ job from its entry,
+  and when it is 0 after a transfer of the job it checks the whole write
+  buffer against the model. A job stopped before any transfer that reports 0
+  therefore passes there. ``top_axierr_harq_incomplete`` checks that case.
 * The table faults of ``top_axierr_data`` and ``top_axierr_harq_incomplete``
   need the engine to read the edge array of each job, as in
   ``top_enc_faults``. A fault rule that is never taken fails the test.
