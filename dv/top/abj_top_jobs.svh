@@ -677,8 +677,8 @@
   endfunction
 
   // A job that may have been stopped by an abort or a timeout of the test. An LDPC job with HARQ
-  // reports HARQ_INCOMPLETE, except when it ended before any data transfer or when every write to
-  // its buffer returned OKAY. In the second case the buffer must hold the model's values.
+  // reports HARQ_INCOMPLETE unless every write to its buffer returned OKAY, and then the buffer
+  // must hold the model's values. A 0 from a job stopped before any transfer is not caught here.
   function automatic bit stop_allowed(job_t j, int status);
     return status < 32 && j.may_stop[status];
   endfunction
