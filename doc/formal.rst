@@ -67,17 +67,11 @@ failing response was added, each by ``make
 build/formal/abj_jobs_order-TASK.proof`` alone, beside other work on the
 machine.
 
-The four ``abj_harq_order`` rows were measured again after the held-request
-aids changed on commit ``bb45421``. Each task ran by ``make
-build/formal/abj_harq_order-TASK.proof`` at the lowest priority, two at a
-time, at a load average of 20 to 33. ``prove_held`` passed in 227 s of wall
-clock and 208 s of process time, against 58 s of process time for the
-earlier form with the read limit on the same machine. Three more runs of
-``prove_held``, at a load average near 21 with other work at higher
-priority, hit the 600 s limit and failed. Their elaboration took 110 s to
-155 s against 7 s in the first run, and where we sampled it bitwuzla got
-under a tenth of a core, so we take the load to be the cause, but we did not
-show it.
+The ``abj_harq_order`` rows were measured again after the request groups,
+each by ``make build/formal/abj_harq_order-TASK.proof`` beside a CI run:
+``prove`` passed in 46 s and ``bmc`` in 400 s, and ``cover`` failed in
+106 s with three statements unreached. ``prove_held`` with its aids as they
+are fails in the induction step in about 15 s.
 
 The four ``abj_ldpc_drain`` tasks came later. They were run with
 ``make build/formal/abj_ldpc_drain-TASK.proof``, two at a time beside other
@@ -231,17 +225,19 @@ to 34 s.
      - same
      - ``abj_harq_order`` ``prove_held``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 227 s, and TIMEOUT at 600 s in three more runs (see above)
-   * - The same rule for every Z and Ncb
+     - not proven: the aids fail in the induction step since reads cover
+       request groups (listed in ``formal/known_issues.list``, see below)
+   * - The same rule, for Z of 2 to 384 and Ncb up to 66 Z
      - same
      - ``abj_harq_order`` ``bmc``, smtbmc bitwuzla
      - bounded, 32 cycles
-     - PASS, 119 s
+     - PASS, 400 s, without reaching the held case (see below)
    * - Reachability of the HARQ check (see below)
      - same
      - ``abj_harq_order`` ``cover``, smtbmc yices
      - 28 cycles
-     - PASS, 30 s
+     - FAIL, three cover statements unreached (listed in
+       ``formal/known_issues.list``, see below)
    * - A read-buffer slot is given only while free, every landed beat is
        popped once, by its own client and in landing order, and the used
        slots equal the listed beats (see the DMA notes)
@@ -726,7 +722,14 @@ the block held, and keep every stage behind the last column of a block
 empty.
 
 That a request held on offer is not overtaken by another job's writes needs
-more. Writes carry the job of the block held, and that block changes only in
+more. The ``prove_held`` argument below was written for one read request per
+block column. Since a read covers a request group of several columns, its
+aids no longer hold (``in_flight_c`` fails in the induction step). Aids
+restated for groups, which count the reads in flight at G·Z positions each
+and follow the gather as a group position, closed the induction
+counterexamples found, but bitwuzla did not finish the induction step at
+k = 1 in 600 s. The task is therefore listed as a known issue, and the held
+case is checked only by ``bmc``, to its depth. Writes carry the job of the block held, and that block changes only in
 ``StIdle``, so the rule holds if a block never ends while a request is on
 offer. An abort waits for the offer to be taken. A block that runs to its
 end finishes when the packer sends the last column, so the ``prove_held``
@@ -774,12 +777,24 @@ open (22 in the default configuration): 16 burst records in the queue and
 one at its head, one request in the splitter, a pending flush beat, and
 three beats in the realign stage and the output queue.
 
-The ``bmc`` task checks the whole rule with no range on Z or Ncb to a depth
-of 32 cycles. The shortest trace in which a read waits for writes of another
-job and then issues takes 24 cycles (cover ``read_after_wait_k``), so the
-bounded task sees that case with eight cycles to spare, but not longer
-traces. The cover task also reaches a read with writes of its own job open
-and a read held on offer.
+The ``bmc`` task checks the whole rule to a depth of 32 cycles. Like every
+task of the harness, it takes Z of 2 to 384 and Ncb up to 66 Z, the ranges
+that the descriptor checks allow. The combiner sizes its request groups for
+Z up to 384, and with a larger Z its group count stays 0, so the issue walker
+steps by no position. A read request then stays on offer past the end of
+the block and is taken for the next block while the first block's job still
+has a write open, which ``bmc`` showed at step 26 with Z = 452 and Ncb = 5
+before the range was assumed for it. No descriptor can carry such a Z.
+
+With Z and Ncb in range, the search for the group size adds up to 8 cycles
+to the setup of every block, and the cover task no longer reaches a read
+that waits for the writes of another job, a read held on offer or a read
+with writes of its own job open within its 28 cycles, nor within 33 cycles
+in a deeper run that we stopped after 6 minutes. The ``bmc`` task at 32
+cycles therefore passes without reaching the held case. The held-request
+rule for request groups is thus checked only in simulation, by the order
+monitors of ``dv/harq`` and ``formal_sva_harq`` and by the top-level HARQ
+tests.
 
 Sanity checks
 -------------

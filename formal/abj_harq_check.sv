@@ -299,6 +299,16 @@ module abj_harq_check
     end
   end
 
+  // LIFTING SIZES AND NCB
+  // Every task takes the ranges that the descriptor checks allow. The request groups are sized
+  // for Z up to 384, and a larger Z, which no descriptor can carry, leaves the group count at 0.
+  always_comb begin
+    if (rst_ni && cb_valid_i && cb_ready) begin
+      assume (cb_i.z >= 9'd2 && cb_i.z <= 9'd384);
+      assume (32'(cb_i.ncb) <= 66 * 32'(cb_i.z));
+    end
+  end
+
   // HELD REQUESTS
   // A request held on offer is taken only while its block runs, so no other job can open writes
   // meanwhile. The aids below show that the last column of a block cannot reach the packer while
@@ -312,14 +322,6 @@ module abj_harq_check
       return rem >= PosBits'(32256) ? $signed({3'b000, rem}) - pos_t'(32768)
                                     : $signed({3'b000, rem});
     endfunction
-
-    // Lifting sizes and Ncb as the descriptor checks allow
-    always_comb begin
-      if (rst_ni && cb_valid_i && cb_ready) begin
-        assume (cb_i.z >= 9'd2 && cb_i.z <= 9'd384);
-        assume (32'(cb_i.ncb) <= 66 * 32'(cb_i.z));
-      end
-    end
 
     logic running;
     logic combining;

@@ -161,9 +161,13 @@ Each entry is a limit of this build. None is a data corruption or a hang.
   `harq_rate_bg2`, all listed in `dv/known_issues.list`; `doc/harq.rst`,
   Throughput).
 * Two properties are proven only in part by `make formal`: the HARQ
-  held-request rule outside the descriptor ranges of Z and Ncb, and the
-  clearing bound of the LDPC scoreboard in cycles while edges keep issuing
-  (`doc/formal.rst`, Limits).
+  held-request rule and the clearing bound of the LDPC scoreboard in cycles
+  while edges keep issuing (`doc/formal.rst`, Limits and HARQ read after
+  write). Since HARQ reads cover request groups, the held-request proof
+  `abj_harq_order` `prove_held` does not close, and the bounded task of
+  32 cycles does not reach a read that waits for another job's writes
+  (`abj_harq_order` `cover` fails), so that case is checked only in
+  simulation. Both tasks are listed in `formal/known_issues.list`.
 * The top metric bits of the turbo SISOs are not reached by any test, and
   their widths rest on the asserted spread bound (`doc/turbo_siso.rst`).
 * Some flops turn X after being known in the gate-level runs. Each is read
