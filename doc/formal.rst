@@ -972,13 +972,10 @@ Limits
   window and the unit's chance bound). While edges issue into its bank a row
   can go without a chance past 12 cycles, and no bound shorter than its code
   block is proven.
-* The HARQ rule for a read request held on offer is proved unbounded for Z
-  and Ncb in the ranges the descriptor checks allow, with any number of
-  HARQ reads open. Outside those ranges it is checked to a depth of 32
-  cycles, and only the offer of each request is proved unbounded. The
-  unbounded task took 208 s of process time in its passing run, against
-  58 s for the earlier form with the read limit, and three of its four runs
-  on the loaded machine hit the 600 s limit.
+* The HARQ rule for a read request held on offer is not proved for request
+  groups. Only the offer of each request is proved unbounded, and the held
+  case is checked in simulation (see HARQ read after write). Every HARQ task
+  takes Z and Ncb in the ranges that the descriptor checks allow.
 * The induction aids read registers inside the units. A rename inside a unit
   breaks the harness at elaboration, which fails the task. The aids are not
   repeated as concurrent SVA, because they are not rules of the units.
