@@ -191,6 +191,11 @@ Each entry is a limit of this build. None is a data corruption or a hang.
   K' = 776 and E = Ncb (960 laps) a block takes about 8,800 cycles to load
   against 2,150 to decode (`top_ldpc_loader_laps`, `doc/cb_ctrl.rst`, Loader
   wait).
+* `top_random` fails its start-order check in one run (Verilator, seed 3):
+  a lower-priority ring started 8 cycles after the last beat of a
+  higher-priority head arrived, which is the check's fixed fetch-to-start
+  delay and not a figure of the specification. Whether the engine or the
+  check is at fault was not settled (`dv/known_issues.list`).
 * Jobs other than LDPC_ENC share three job slots, which stay taken until
   their entries are written, so descriptors that need no engine (field
   errors) can wait for a long decode job of another ring. The specification
