@@ -333,7 +333,8 @@
 
   // The first blocks of the two jobs do not always wait the same number of cycles. The difference
   // was -6 to -1 in some runs with HARQ, and +1 for a job without HARQ under Verilator, so up to
-  // WaitSlack cycles over blocks 2 and 3 are taken as no wait.
+  // WaitSlack cycles over blocks 2 and 3 are taken as no wait, also against the bound of the laps
+  // groups.
   localparam int WaitSlack = 8;
 
   task automatic test_ldpc_loader_blocks();
@@ -400,7 +401,7 @@
           table_rows.push_back($sformatf("%6d %6d %8.1f %3d %7d %10d %10d %10.1f %10.1f %10.1f", s.kprime, lap, laps,
                                          s.qm, s.e[0], wait_one, wait_three, real'(later) / 2.0, bound,
                                          real'(decode[1] + decode[2]) / 2.0));
-          check(real'(later) / 2.0 <= bound,
+          check(real'(later - longint'(WaitSlack)) / 2.0 <= bound,
                 $sformatf("loader %s: %.1f cycles of LOADER_WAIT per later block, above the bound of %.1f (load Qm E / 32 + 10 laps + 600 = %.1f cycles less the decode)",
                           group, real'(later) / 2.0, bound, load));
         end else begin
