@@ -656,6 +656,62 @@ with no DRC violation, no negative setup or hold slack and no pin past a limit
 at WC or BC, each equal to its RTL, in 43 minutes (``doc/physical.rst``,
 Layout results). CI was not run on that commit.
 
+Runs of the AXI error stop, encoder intake and HARQ request groups
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of commit ``f3235c2`` stops a job on its first failing AXI
+response, keeps the first failing code where responses merge, follows the
+HARQ_INCOMPLETE rule, keeps the data of failing beats away from the
+datapaths, parks a straddling payload beat in the encoder intake, and reads
+and writes HARQ buffers in request groups. The RTL and ``syn/`` have not
+changed after it. These runs were made on it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Run by
+   * - Synthesis of the whole top
+     - layout estimate +5.2 ps at WC, 139,373 um² with 140 macros,
+       1,046,528 macro bits (``doc/physical.rst``, Results)
+     - ``make synth``
+   * - Layout of the four units whose RTL changed
+     - ``abj_dma``, ``abj_queue``, ``abj_ldpc_enc`` and ``abj_cb_ctrl`` met
+       every rule at WC and BC and are equal to the RTL
+       (``doc/physical.rst``, Layout results)
+     - ``make pnr BLOCK=NAME``
+   * - Synthesized top in the simulator
+     - ``gate_reset``, ``gate_enc_single_cb``, ``gate_ldpc_single_cb``,
+       ``gate_turbo_k40_k6144`` from unknown flops and
+       ``gate_enc_single_cb_2state`` passed, every completion at the cycle
+       of the RTL run
+     - ``make build/test/$(SIM_TAG)/NAME/1.result``
+
+``.ci/run`` on ``ab88f89`` (the RTL of ``f3235c2`` with the unit testbenches
+connected to the DMA's new port), in a fresh clone with an empty ``HOME`` and
+``JOBS=8``, beside the layout runs for its first part, took 6,050 s and
+failed in three steps. Lint and elaboration were clean on 16 file lists, the
+model checks passed, and the mutants gave 39 killed and 1 waived of 40.
+
+* ``make formal``: 23 of 24 tasks passed outside the known issues. The HARQ
+  order ``bmc`` task failed with a lifting size above 384 (see
+  ``doc/formal.rst``, HARQ read after write). Commit ``bf913b1`` gives every
+  HARQ task the descriptor ranges of Z and Ncb. On it ``bmc`` passed in
+  400 s and ``prove`` in 46 s, and ``cover`` failed, which is now listed.
+* ``make test``: 729 runs passed and 2 failed outside the known issues. The
+  Verilator run of ``top_random`` seed 3 failed its start-order check (now
+  listed, see ``README.md``, Known issues), and the Verilator run of
+  ``top_ldpc_loader_laps`` seed 4 saw 1 cycle of LOADER_WAIT for a group
+  that loads within its decode. Commit ``d85c9b7`` gives the laps bound the
+  8-cycle allowance of the other loader checks. That shard passed again
+  under the simulator, and was not rerun under Verilator.
+* ``make coverage`` failed for want of the data of those two runs. Without
+  them it reached 99.4 % of lines (6,254 of 6,291), 98.8 % of branches
+  (2,648 of 2,680) and 214 of 214 cover points.
+
+CI has therefore not passed on one commit after the release.
+
 CI time
 -------
 
