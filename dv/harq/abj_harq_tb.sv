@@ -995,9 +995,8 @@ module abj_harq_tb;
   // The pass budget is the two-iteration decode time less rate recovery, see doc/harq.rst.
   localparam int unsigned PassBudget = 1100;
 
-  task automatic test_rate();
-    int mode_of[3] = '{2, 1, 2};
-    int e0_of  [3] = '{0, 0, 1};
+  // Memory of the rate tests: always ready, 100 cycles of read and write latency
+  task automatic rate_memory();
     ar_ready_pct = 100;
     aw_ready_pct = 100;
     w_ready_pct = 100;
@@ -1005,6 +1004,12 @@ module abj_harq_tb;
     b_valid_pct = 100;
     lat_min = 100;
     lat_max = 100;
+  endtask
+
+  task automatic test_rate();
+    int mode_of[3] = '{2, 1, 2};
+    int e0_of  [3] = '{0, 0, 1};
+    rate_memory();
     land_delay_fixed = 900;
     for (int k = 0; k < 3; k++) begin
       blk_t b = derive('{default: 0, bg2: 0, z: 384, kprime: 22 * 384, mode: mode_of[k]});
@@ -1072,13 +1077,7 @@ module abj_harq_tb;
   endfunction
 
   task automatic test_rate_small(int first, int last);
-    ar_ready_pct = 100;
-    aw_ready_pct = 100;
-    w_ready_pct = 100;
-    r_valid_pct = 100;
-    b_valid_pct = 100;
-    lat_min = 100;
-    lat_max = 100;
+    rate_memory();
     for (int k = first; k <= last; k++) begin
       rate_case_t c = rate_case(k);
       blk_t b = derive('{default: 0, bg2: c.bg2, z: c.z, kprime: (c.bg2 ? 10 : 22) * c.z,
