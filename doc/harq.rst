@@ -45,7 +45,12 @@ own, so that three columns are in flight:
   with rate recovery's own lane mapping (``abj_rr_row``), adds it lane by lane
   to the landing row with 6-bit saturation, writes the row back and spreads it
   into a column of combined values. Reads and writes alternate on the single
-  row port, two chunks apart, which takes 2C cycles per column.
+  row port, two chunks apart, which takes 2C cycles per column. A chunk is
+  spread into the column register only once the pack has let go of the
+  previous column, at the earliest in the cycle that takes its last beat. The
+  gather's column is released with the last chunk, and the record the pack
+  needs is kept with the combined values, so the gather, the combine and the
+  pack each work on a column of their own.
 * Pack (``abj_harq_pack``) turns the column into a bit string. A column covers
   whole bytes only, because a strobe cannot split a byte, and the bits of its
   last, partial byte are carried into the next column's string. The string is
@@ -57,8 +62,8 @@ A group commits when its last column reaches the pack. Its write request goes
 out then, with the address of its first column and the sum of its columns'
 bytes as length, and its beats leave as the DMA takes them. Beats of a group
 that has not committed stay in the store. The combine stage holds the last
-column until its last beat is taken, and an abort does not clear that
-register, so a committed group is always sent whole. The store holds a whole
+column and its record until the last beat is taken, and an abort clears
+neither, so a committed group is always sent whole. The store holds a whole
 group, so a group can wait for its last column without stopping the DMA.
 
 Two walkers (``abj_harq_walk``) step through the block, one a group at a time

@@ -54,22 +54,29 @@ module abj_harq_comb
   // A chunk is issued (landing read and row of stored values), added one cycle later and then
   // retired (written back and spread into the column). At most two chunks are between issue and
   // retirement, and a read never shares the row port with a write, which gives 2C cycles per
-  // column for read and write back.
+  // column for read and write back. A chunk retires into new_o only once the packer has let go
+  // of the previous column, at the latest in the cycle it takes that column's last beat. The
+  // stored values are released with the last retirement, so that the gather can hand on the
+  // next column while the packer still takes beats of this one.
   logic       busy;  // a column is in progress
   logic [2:0] issued_q;
   logic [2:0] retired_q;
   logic       inflight_q;  // a chunk was issued in the previous cycle
   logic [1:0] chunk_inflight_q;
   logic [2:0] count_q;  // rows added, not yet retired
-  logic       done_q;  // every chunk retired, column waits for the packer
+  logic       full_q;  // new_o holds a column for the packer
+  logic       new_room;
+  logic       column_done;
   logic       issue;
   logic       retire;
   logic       can_issue;
 
-  assign busy      = old_valid_i && !done_q && go_i;
+  assign busy = old_valid_i && go_i;
+  assign new_room = !full_q || new_ready_i;
   assign can_issue = busy && (issued_q < chunks_i) && (3'(inflight_q) + count_q < 3'd2);
-  assign issue     = can_issue;
-  assign retire    = busy && (count_q != '0) && !(issue && land_read_i && land_write_i);
+  assign issue = can_issue;
+  assign retire = busy && new_room && (count_q != '0) && !(issue && land_read_i && land_write_i);
+  assign column_done = retire && retired_q + 3'd1 == chunks_i;
 
   // ROW OF STORED VALUES
   // The lane layout of rate recovery, with +31 at filler lanes only when there is no landing row
@@ -135,14 +142,14 @@ module abj_harq_comb
       inflight_q <= 1'b0;
       count_q    <= '0;
       head_q     <= 1'b0;
-      done_q     <= 1'b0;
+      full_q     <= 1'b0;
     end else if (clear_i) begin
       issued_q   <= '0;
       retired_q  <= '0;
       inflight_q <= 1'b0;
       count_q    <= '0;
       head_q     <= 1'b0;
-      done_q     <= 1'b0;
+      full_q     <= 1'b0;
     end else begin
       inflight_q <= issue;
       if (issue) issued_q <= issued_q + 3'd1;
@@ -150,14 +157,14 @@ module abj_harq_comb
       if (retire) begin
         head_q    <= !head_q;
         retired_q <= retired_q + 3'd1;
-        if (retired_q + 3'd1 == chunks_i) done_q <= 1'b1;
       end
-      if (new_valid_o && new_ready_i) begin
+      if (column_done) begin
         issued_q  <= '0;
         retired_q <= '0;
-        done_q    <= 1'b0;
         head_q    <= 1'b0;
       end
+      if (column_done) full_q <= 1'b1;
+      else if (new_ready_i) full_q <= 1'b0;
     end
   end
 
@@ -196,9 +203,14 @@ module abj_harq_comb
     end
   end
 
-  assign new_valid_o = old_valid_i && done_q;
-  assign new_col_o   = old_col_i;
-  assign old_ready_o = new_valid_o && new_ready_i;
+  // The packer needs the column record after the stored values have gone, and an abort
+  // leaves it, so that a committed group can still be streamed from it.
+  always_ff @(posedge clk_i) begin
+    if (column_done) new_col_o <= old_col_i;
+  end
+
+  assign new_valid_o = full_q;
+  assign old_ready_o = column_done;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
