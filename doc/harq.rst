@@ -20,19 +20,30 @@ Datapath
 
 A block column is Z consecutive positions of the circular buffer, so it is
 C landing rows and 6Z consecutive bits of each soft buffer. The DMA sees
-request groups instead of columns. A group is the largest number G of
-consecutive columns with G·Z at most 384, so it never holds more bytes than
-one column at Z = 384 (289 bytes, 10 client beats). G is 1 above Z = 192 and
-reaches 192 at Z = 2. Each group is one read request and one write request,
-which cuts the requests of a block from one per column to
-ceil(columns / G). The block setup finds G bit by bit, from 128 down, in
-8 cycles.
+request groups instead of columns, and reads and writes are grouped apart:
+
+* A read group is the largest number G of consecutive columns with G·Z at
+  most 384, so it never holds more bytes than one column at Z = 384
+  (289 bytes, 10 client beats). G is 1 above Z = 192 and reaches 192 at
+  Z = 2.
+* A write group is the largest number W of consecutive columns with W·Z at
+  most 640, so that its request is one burst of at most 16 bus beats. Above
+  Z = 320 that would be a single column, and bursts of 9 or 10 beats keep the
+  8 open write bursts of the DMA waiting on the write latency for most of
+  their time. W is therefore 3 at Z = 352 and 384, a request of two bursts.
+  W is 2 from Z = 224 to 320 and reaches 320 at Z = 2.
+
+Each group is one request, ceil(columns / G) reads and ceil(columns / W)
+writes per block. A write request other than the last of a block holds
+336 to 480 bytes up to Z = 320, 792 bytes at Z = 352 and 864 bytes at
+Z = 384. The block setup finds G and W bit by bit, from 256 down, in
+9 cycles.
 
 Every column goes through three stages, each with a column register of its
 own, so that three columns are in flight:
 
 * Gather (``abj_harq_gather``) collects the column's read beats. The read of a
-  group starts at the byte holding its first element, and the DMA realigns it
+  read group starts at the byte holding its first element, and the DMA realigns it
   to that byte. The gather keeps one beat of the group's stream and a byte
   pointer into it. Each column beat is cut from that beat and the next one at
   the port, so the column arrives realigned to its own first byte and only a
@@ -55,23 +66,25 @@ own, so that three columns are in flight:
   whole bytes only, because a strobe cannot split a byte, and the bits of its
   last, partial byte are carried into the next column's string. The string is
   taken one beat per cycle, shifted up by the bytes already in the open beat
-  of the group and merged with them, into a store of ten beats. The last
-  column of the block writes its final byte with zeros above 6·Ncb.
+  of the write group and merged with them, into a store of 20 beats. The
+  last column of the block writes its final byte with zeros above 6·Ncb.
 
-A group commits when its last column reaches the pack. Its write request goes
+A write group commits when its last column reaches the pack. Its request goes
 out then, with the address of its first column and the sum of its columns'
 bytes as length, and its beats leave as the DMA takes them. Beats of a group
 that has not committed stay in the store. The combine stage holds the last
 column and its record until the last beat is taken, and an abort clears
-neither, so a committed group is always sent whole. The store holds a whole
-group, so a group can wait for its last column without stopping the DMA.
+neither, so a committed group is always sent whole. Every column of a write
+group but the last fits in the store, at most 18 beats (two columns at
+Z = 384). A group can therefore wait for its last column without stopping
+the DMA, and a full store always holds beats of a committed group.
 
 Two walkers (``abj_harq_walk``) step through the block, one a group at a time
 for the read requests and one a column at a time for the gather stage. Each
 keeps the remaining positions, the bit address and the filler bounds relative
 to its own start, so a step is a few subtractions and no position is divided.
-The column walker also marks the last column of each group and the byte of
-each column relative to its group. The block setup computes Ncb, the filler
+The column walker also marks the last column of each read group and of each
+write group, and the byte of each column relative to its read group. The block setup computes Ncb, the filler
 range and the buffer offset r·S with a shift-and-add over the bits of r, in
 11 or 12 cycles.
 
@@ -126,7 +139,7 @@ is never counted, so HARQ_INCOMPLETE of a job with HARQ on is
 While rate recovery runs, the read requests keep within 16 bus beats of the
 DMA read buffer. The DMA gives one client at most 112 of its 128 beats, so the
 LLR reads keep their full share. After rate recovery the combiner reserves up
-to 112 beats. A group read reserves at most 11 bus beats, and the reservation
+to 112 beats. A read group reserves at most 11 bus beats, and the reservation
 is returned with the group's last column.
 
 An abort stops new requests. Read beats of issued requests are taken and
@@ -215,8 +228,9 @@ count at the ports instead of restating the control logic:
   (``abj_harq_gather``) count the bytes of a group's stream and check that
   each column starts at its byte within the group and that the group's last
   column, and no other, ends the read.
-* ``group_fits_a`` and ``sendable_held_a`` (``abj_harq_pack``) bound the group
-  and check that only held beats are offered.
+* ``group_fits_a``, ``store_drains_a`` and ``sendable_held_a``
+  (``abj_harq_pack``) bound the write group, check that a full store holds
+  beats of a committed group and that only held beats are offered.
 * ``address_a`` (``abj_harq_walk``) compares the split column address with the
   full 48-bit sum.
 
@@ -404,9 +418,10 @@ blocks whose OKAY responses cover all their bytes.
 
 The monitor also checks the shape of every request. Write requests of a block
 tile its bytes in order. A read request starts right after the previous one
-or at its last byte, which two columns share. No request exceeds 320 bytes,
-and every request but the last of a block holds at least 144 bytes, which is
-what keeps the request count down at small Z. The tests count requests of
+or at its last byte, which two columns share. No read request exceeds
+320 bytes, and every read request but the last of a block holds at least
+144 bytes. Write requests keep to the sizes given in Datapath. These bounds
+keep the request count down at small Z. The tests count requests of
 several columns, requests that end inside an element, requests whose inner
 bytes hold the first filler position, requests of several columns up to a
 limited Ncb, errors on requests of several columns and kills that meet a

@@ -94,22 +94,24 @@ module abj_harq
   // BLOCK SIZES
   // Ncb, the filler range and the buffer stride S = ceil(6 Ncb / 8) rounded up to 32 bytes.
   // The offset r * S takes one shift-and-add step per bit of r.
-  logic      [   PosBits-1:0] ncb_q;
-  logic      [   PosBits-1:0] fill_lo_q;
-  logic      [   PosBits-1:0] fill_hi_q;
-  logic      [  ElemBits+2:0] six_z_q;
-  logic      [BitPosBits-1:0] six_ncb_q;
-  logic      [  ByteBits-1:0] total_q;
-  logic      [StrideBits-1:0] stride_q;
-  logic      [StrideBits-1:0] offset_q;
-  logic      [ IndexBits-1:0] index_left_q;
-  axi_addr_t                  rd_base_q;
-  axi_addr_t                  wr_base_q;
-  logic      [   PosBits-1:0] zpos;
-  logic      [ GroupBits-1:0] group_q;  // columns per request group
-  logic      [     ZBits-1:0] group_z_q;  // positions per request group
-  logic      [  ElemBits+2:0] six_group_z_q;
-  logic      [           3:0] search_q;  // group search steps left
+  logic      [       PosBits-1:0] ncb_q;
+  logic      [       PosBits-1:0] fill_lo_q;
+  logic      [       PosBits-1:0] fill_hi_q;
+  logic      [      ElemBits+2:0] six_z_q;
+  logic      [    BitPosBits-1:0] six_ncb_q;
+  logic      [      ByteBits-1:0] total_q;
+  logic      [    StrideBits-1:0] stride_q;
+  logic      [    StrideBits-1:0] offset_q;
+  logic      [     IndexBits-1:0] index_left_q;
+  axi_addr_t                      rd_base_q;
+  axi_addr_t                      wr_base_q;
+  logic      [       PosBits-1:0] zpos;
+  logic      [     GroupBits-1:0] group_q;  // columns per read group
+  logic      [         ZBits-1:0] group_z_q;  // positions per read group
+  logic      [WriteGroupBits-1:0] write_group_q;  // columns per write group
+  logic      [           ZBits:0] write_z_q;  // positions per write group, while searching
+  logic      [      ElemBits+2:0] six_group_z_q;
+  logic      [               3:0] search_q;  // group search steps left
 
   assign zpos = PosBits'(cb_q.z);
 
@@ -136,28 +138,47 @@ module abj_harq
   end
 
   // REQUEST GROUPS
-  // A group is the most columns that hold at most 384 positions, so its bytes fit the column
-  // registers. The count is found bit by bit, from 128 columns down.
+  // A read group is the most columns that hold at most 384 positions, so its bytes fit the
+  // column registers. A write group is the most columns that hold at most 640 positions, one
+  // burst of up to 16 beats. Above Z = 320 that is one column, and single bursts of 9 or 10
+  // beats would leave the 8 open write bursts of the DMA idle for most of the write latency,
+  // so a write group takes three columns there (two bursts). The packer holds every column of
+  // a group but the last, at most 18 beats. Both counts are found bit by bit, from 256 down.
   localparam int unsigned GroupLimit = Elements;
+  localparam int unsigned WriteLimit = 640;
 
-  logic [ElemBits+8:0] group_trial;
+  logic [ElemBits+9:0] z_step;
+  logic [ElemBits+9:0] group_trial;
+  logic [ElemBits+9:0] write_trial;
 
-  assign group_trial = (ElemBits + 9)'(group_z_q) + ((ElemBits + 9)'(cb_q.z) << (search_q - 1'b1));
+  assign z_step      = (ElemBits + 10)'(cb_q.z) << (search_q - 1'b1);
+  assign group_trial = (ElemBits + 10)'(group_z_q) + z_step;
+  assign write_trial = (ElemBits + 10)'(write_z_q) + z_step;
 
   always_ff @(posedge clk_i) begin
     if (state_q == StSizes) begin
-      group_q   <= '0;
-      group_z_q <= '0;
-    end else if (search_q != '0 && group_trial <= (ElemBits + 9)'(GroupLimit)) begin
-      group_q   <= group_q | (GroupBits'(1) << (search_q - 1'b1));
-      group_z_q <= ZBits'(group_trial);
+      group_q       <= '0;
+      group_z_q     <= '0;
+      write_group_q <= '0;
+      write_z_q     <= '0;
+    end else if (search_q != '0) begin
+      if (group_trial <= (ElemBits + 10)'(GroupLimit)) begin
+        group_q   <= group_q | (GroupBits'(1) << (search_q - 1'b1));
+        group_z_q <= ZBits'(group_trial);
+      end
+      if (write_trial <= (ElemBits + 10)'(WriteLimit)) begin
+        write_group_q <= write_group_q | (WriteGroupBits'(1) << (search_q - 1'b1));
+        write_z_q     <= (ZBits + 1)'(write_trial);
+      end
+    end else if (write_group_q == WriteGroupBits'(1)) begin
+      write_group_q <= WriteGroupBits'(3);
     end
     six_group_z_q <= ((ElemBits + 3)'(group_z_q) << 2) + ((ElemBits + 3)'(group_z_q) << 1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) search_q <= '0;
-    else if (state_q == StSizes) search_q <= 4'd8;
+    else if (state_q == StSizes) search_q <= 4'd9;
     else if (search_q != '0) search_q <= search_q - 1'b1;
   end
 
@@ -314,6 +335,7 @@ module abj_harq
       .z_i          (group_z_q),
       .chunks_i     (cb_q.chunks),
       .group_i      (GroupBits'(1)),
+      .write_group_i(WriteGroupBits'(1)),
       .ncb_i        (ncb_q),
       .fill_lo_i    (fill_lo_q),
       .fill_hi_i    (fill_hi_q),
@@ -345,6 +367,7 @@ module abj_harq
       .z_i          (cb_q.z),
       .chunks_i     (cb_q.chunks),
       .group_i      (group_q),
+      .write_group_i(write_group_q),
       .ncb_i        (ncb_q),
       .fill_lo_i    (fill_lo_q),
       .fill_hi_i    (fill_hi_q),

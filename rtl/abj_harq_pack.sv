@@ -1,4 +1,4 @@
-// Packs the combined soft values of each request group into write beats of the HARQ write buffer.
+// Packs the combined soft values of each write group into write beats of the HARQ write buffer.
 module abj_harq_pack
   import abj_harq_pkg::*;
 #(
@@ -36,8 +36,9 @@ module abj_harq_pack
   localparam int unsigned BufBits = ColBeats * BeatBits;
   localparam int unsigned ValueBits = Elements * SoftBits;
   localparam int unsigned BeatIndexBits = $clog2(ColBeats);
-  localparam int unsigned SlotBits = $clog2(ColBeats);
-  localparam int unsigned CountBits = $clog2(ColBeats + 1);
+  localparam int unsigned SlotBits = $clog2(StoreBeats);
+  localparam int unsigned CountBits = $clog2(StoreBeats + 1);
+  localparam int unsigned GroupBytes = 6 * 3 * Elements / 8;  // three columns at Z = 384
 
   // BIT STRING
   // The string starts at the byte that holds element 0. Its low bits are the tail of the
@@ -145,16 +146,16 @@ module abj_harq_pack
   // abort, so after an abort a committed group is streamed to its end from those registers. A
   // string beat is taken only while the store has room for the beat it may complete.
   assign committed    = pending_q || accepted_q;
-  assign room         = count_q != CountBits'(ColBeats);
+  assign room         = count_q != CountBits'(StoreBeats);
   assign may_stream   = !flush_q && room && (committed ? open_q : !stop_i && !pending_q);
   assign stream_beat  = may_stream && (new_valid_i || (committed && stop_i));
   assign new_ready_o  = may_stream && final_string;
-  assign commit       = stream_beat && !committed && beat_q == '0 && new_col_i.group_last;
+  assign commit       = stream_beat && !committed && beat_q == '0 && new_col_i.write_last;
   assign drop         = stop_i && !committed && sendable_q == '0;
 
   assign push         = (stream_beat && filled >= 7'd32) || (flush_q && room);
   assign group_done   = flush_q ? push
-                                : stream_beat && final_string && new_col_i.group_last &&
+                                : stream_beat && final_string && new_col_i.write_last &&
                                   filled[4:0] == '0;
   assign push_beat    = '{last: group_done, data: flush_q ? partial_q : merged[BeatBits-1:0]};
   assign req_fire     = req_valid_o && req_ready_i;
@@ -194,7 +195,7 @@ module abj_harq_pack
         fill_q <= filled[4:0];
         open_q <= 1'b1;
         if (final_string) carry_q <= carry_next;
-        if (final_string && new_col_i.group_last && filled[4:0] != '0) flush_q <= 1'b1;
+        if (final_string && new_col_i.write_last && filled[4:0] != '0) flush_q <= 1'b1;
       end
       if (commit) begin
         pending_q    <= 1'b1;
@@ -236,7 +237,7 @@ module abj_harq_pack
   // BEAT STORE
   // Beats wait here until the DMA takes them. The beats of a group that has not committed are
   // never sent, and an abort drops them once the committed beats are out.
-  beat_t                store_q [ColBeats];
+  beat_t                store_q [StoreBeats];
   logic  [SlotBits-1:0] head_q;
   logic  [SlotBits-1:0] tail_q;
 
@@ -254,8 +255,8 @@ module abj_harq_pack
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      if (push) tail_q <= tail_q == SlotBits'(ColBeats - 1) ? '0 : tail_q + 1'b1;
-      if (beat_fire) head_q <= head_q == SlotBits'(ColBeats - 1) ? '0 : head_q + 1'b1;
+      if (push) tail_q <= tail_q == SlotBits'(StoreBeats - 1) ? '0 : tail_q + 1'b1;
+      if (beat_fire) head_q <= head_q == SlotBits'(StoreBeats - 1) ? '0 : head_q + 1'b1;
       count_q <= count_q + CountBits'(push) - CountBits'(beat_fire);
     end
   end
@@ -264,7 +265,7 @@ module abj_harq_pack
 
   always_comb begin
     head = store_q[0];
-    for (int unsigned slot = 1; slot < ColBeats; slot++) begin
+    for (int unsigned slot = 1; slot < StoreBeats; slot++) begin
       if (head_q == SlotBits'(slot)) head = store_q[slot];
     end
   end
@@ -302,8 +303,14 @@ module abj_harq_pack
   else $error("abj_harq_pack: column write of %0d bytes", new_col_i.wr_len);
   group_fits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_o |-> 32'(req_q.len) <= ColBeats * 32)
+    req_valid_o |-> 32'(req_q.len) <= GroupBytes)
   else $error("abj_harq_pack: group of %0d bytes", req_q.len);
+  // The write group rule keeps the beats of an uncommitted group below the store size, so a
+  // full store always holds beats that the DMA will take.
+  store_drains_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q == CountBits'(StoreBeats) |-> sendable_q != '0 || pending_q)
+  else $error("abj_harq_pack: store full of beats without a request");
   sendable_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sendable_q <= count_q)
   else $error("abj_harq_pack: %0d beats to send, %0d held", sendable_q, count_q);

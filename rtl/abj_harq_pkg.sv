@@ -18,7 +18,9 @@ package abj_harq_pkg;
   localparam int unsigned KprimeBits = 14;
   localparam int unsigned NcbBits = 16;
   localparam int unsigned OffsetBits = 3;
-  localparam int unsigned GroupBits = 8;  // columns of one request group, up to 192
+  localparam int unsigned GroupBits = 8;  // columns of one read group, up to 192
+  localparam int unsigned WriteGroupBits = 9;  // columns of one write group, up to 320
+  localparam int unsigned StoreBeats = 20;  // write beats held by the packer
 
   // Code block from the loader, handed over with its rate recovery
   typedef struct packed {
@@ -49,7 +51,8 @@ package abj_harq_pkg;
     logic [CostBits-1:0]    rd_cost;  // bus beats the read reserves
     abj_pkg::axi_addr_t     wr_addr;  // byte that holds element 0
     logic [ColLenBits-1:0]  wr_len;   // whole bytes, the tail goes with the next column
-    logic                   group_last;  // last column of its request group
+    logic                   group_last;  // last column of its read group
+    logic                   write_last;  // last column of its write group
     logic [ColLenBits-1:0]  group_at;    // first read byte, counted from the group's first
     logic [4:0]             group_lo;    // read address of the group, low bits
   } harq_col_t;

@@ -10,7 +10,8 @@ module abj_harq_walk
     input logic                                clear_i,
     input logic               [           8:0] z_i,
     input logic               [           2:0] chunks_i,
-    input logic               [ GroupBits-1:0] group_i,        // columns per request group
+    input logic               [ GroupBits-1:0] group_i,        // columns per read group
+    input logic               [           8:0] write_group_i,  // columns per write group
     input logic               [   PosBits-1:0] ncb_i,
     input logic               [   PosBits-1:0] fill_lo_i,      // first filler position
     input logic               [   PosBits-1:0] fill_hi_i,      // first position after the filler
@@ -54,6 +55,8 @@ module abj_harq_walk
   logic               [   ByteBits-1:0] group_byte_q;
   logic               [            4:0] group_lo_q;
   logic                                 group_last;
+  logic               [            8:0] write_left_q;  // columns after this one in its write group
+  logic                                 write_last;
 
   assign zrel = rel_t'(z_i);
   assign last = rem_q <= PosBits'(z_i);
@@ -97,17 +100,21 @@ module abj_harq_walk
   end
 
   // REQUEST GROUPS
-  // A group is read and written with one request each. Its columns follow each other in the
-  // soft buffer, so a column is placed by its first byte relative to the group's.
+  // A read group is read with one request. Its columns follow each other in the soft buffer, so
+  // a column is placed by its first byte relative to the group's. Write groups are counted
+  // apart, because they are longer.
   assign group_last = last || group_left_q == '0;
+  assign write_last = last || write_left_q == '0;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       group_first_q <= 1'b1;
       group_left_q  <= group_i - 1'b1;
+      write_left_q  <= write_group_i - 1'b1;
     end else if (load) begin
       group_first_q <= group_last;
       group_left_q  <= group_last ? group_i - 1'b1 : group_left_q - 1'b1;
+      write_left_q  <= write_last ? write_group_i - 1'b1 : write_left_q - 1'b1;
       if (group_first_q) begin
         group_byte_q <= byte_index;
         group_lo_q   <= rd_addr[4:0];
@@ -170,6 +177,7 @@ module abj_harq_walk
       col_o.wr_len  <= last ? ColLenBits'(total_bytes_i - byte_index)
                             : ColLenBits'(((ElemBits + 4)'(offset) + (ElemBits + 4)'(six_z_i)) >> 3);
       col_o.group_last <= group_last;
+      col_o.write_last <= write_last;
       col_o.group_at <= group_first_q ? '0 : ColLenBits'(byte_index - group_byte_q);
       col_o.group_lo <= group_first_q ? rd_addr[4:0] : group_lo_q;
     end
