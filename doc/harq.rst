@@ -20,24 +20,22 @@ Datapath
 
 A block column is Z consecutive positions of the circular buffer, so it is
 C landing rows and 6Z consecutive bits of each soft buffer. The DMA sees
-request groups instead of columns, and reads and writes are grouped apart:
+request groups instead of columns:
 
 * A read group is the largest number G of consecutive columns with G·Z at
-  most 384, so it never holds more bytes than one column at Z = 384
-  (289 bytes, 10 client beats). G is 1 above Z = 192 and reaches 192 at
-  Z = 2.
-* A write group is the largest number W of consecutive columns with W·Z at
-  most 640, so that its request is one burst of at most 16 bus beats. Above
-  Z = 320 that would be a single column, and bursts of 9 or 10 beats keep the
-  8 open write bursts of the DMA waiting on the write latency for most of
-  their time. W is therefore 3 at Z = 352 and 384, a request of two bursts.
-  W is 2 from Z = 224 to 320 and reaches 320 at Z = 2.
+  most 640. Its read takes at most 481 bytes, 16 bus beats, which fits the
+  prefetch reservation below. G is 1 at Z = 352 and 384, 2 from Z = 224 to
+  320, and reaches 320 at Z = 2.
+* A write group is the same as a read group up to Z = 320, one burst of at
+  most 16 bus beats. At Z = 352 and 384 a single column would be a burst of
+  9 or 10 beats, and such bursts keep the 8 open write bursts of the DMA
+  waiting on the write latency for most of their time. A write group there
+  is three columns, two bursts.
 
-Each group is one request, ceil(columns / G) reads and ceil(columns / W)
-writes per block. A write request other than the last of a block holds
-336 to 480 bytes up to Z = 320, 792 bytes at Z = 352 and 864 bytes at
-Z = 384. The block setup finds G and W bit by bit, from 256 down, in
-9 cycles.
+Each group is one request. A read request other than the last of a block
+holds 264 to 481 bytes. A write request other than the last of a block
+holds 336 to 480 bytes up to Z = 320, 792 bytes at Z = 352 and 864 bytes at
+Z = 384. The block setup finds G bit by bit, from 256 down, in 9 cycles.
 
 Every column goes through three stages, each with a column register of its
 own, so that three columns are in flight:
@@ -51,17 +49,25 @@ own, so that three columns are in flight:
   that holds the tail of the earlier one, so the pointer steps to the next
   column's first byte and not past the column's last. The group's last column
   ends the stream, and its beats of the next group are never taken early.
-  Filler elements and elements at or past Ncb are set to 0.
+  Filler elements and elements at or past Ncb are set to 0. A collected
+  column waits in the beat register with a copy of its record until the
+  combine stage takes it, and the next column's record is loaded in the
+  cycle of the last beat. The next column's beats are taken while the
+  waiting column is sure to move in the same cycle, which the free output
+  register shows, so a column costs its beats and the read port never waits
+  on the combine stage's ready.
 * Combine (``abj_harq_comb``) forms the row of stored values for each chunk
   with rate recovery's own lane mapping (``abj_rr_row``), adds it lane by lane
   to the landing row with 6-bit saturation, writes the row back and spreads it
   into a column of combined values. Reads and writes alternate on the single
-  row port, two chunks apart, which takes 2C cycles per column. A chunk is
-  spread into the column register only once the pack has let go of the
-  previous column, at the earliest in the cycle that takes its last beat. The
-  gather's column is released with the last chunk, and the record the pack
-  needs is kept with the combined values, so the gather, the combine and the
-  pack each work on a column of their own.
+  row port, two chunks apart, which takes 2C cycles per column. The gather's
+  column is released when its last chunk is issued. Each row in flight keeps
+  its landing row and chunk, and the record of a column whose last chunk is
+  issued waits in a queue of two until that chunk retires. A chunk is spread
+  into the column register only once the pack has let go of the previous
+  column, at the earliest in the cycle that takes its last beat. On the
+  port, the rest of a column is issued ahead of a write-back and a
+  write-back ahead of the next column's first chunk.
 * Pack (``abj_harq_pack``) turns the column into a bit string. A column covers
   whole bytes only, because a strobe cannot split a byte, and the bits of its
   last, partial byte are carried into the next column's string. The string is
@@ -139,7 +145,7 @@ is never counted, so HARQ_INCOMPLETE of a job with HARQ on is
 While rate recovery runs, the read requests keep within 16 bus beats of the
 DMA read buffer. The DMA gives one client at most 112 of its 128 beats, so the
 LLR reads keep their full share. After rate recovery the combiner reserves up
-to 112 beats. A read group reserves at most 11 bus beats, and the reservation
+to 112 beats. A read group reserves at most 16 bus beats, and the reservation
 is returned with the group's last column.
 
 An abort stops new requests. Read beats of issued requests are taken and
@@ -221,9 +227,13 @@ count at the ports instead of restating the control logic:
 * ``rows_final_a`` counts ``land_done_i`` pulses against the blocks that read
   landing rows, and fails on a landing read of a block whose pulse is missing.
 * ``write_after_read_a`` and ``read_once_a`` (``abj_harq_comb``) follow every
-  landing row from its read to its write-back.
+  landing row from its read to its write-back. ``records_bounded_a`` and
+  ``record_held_a`` check that a column's record waits in the queue from its
+  last issue to its last retirement.
 * ``ready_old_a`` and ``beats_before_move_a`` (``abj_harq_gather``) count the
-  columns in and out and the beats of each column read.
+  columns in and out and the beats of each column read. ``buffer_kept_a``
+  checks that no beat is written over a collected column that does not move
+  in the same cycle.
 * ``column_start_a``, ``group_end_a`` and ``group_inside_a``
   (``abj_harq_gather``) count the bytes of a group's stream and check that
   each column starts at its byte within the group and that the group's last
@@ -418,10 +428,9 @@ blocks whose OKAY responses cover all their bytes.
 
 The monitor also checks the shape of every request. Write requests of a block
 tile its bytes in order. A read request starts right after the previous one
-or at its last byte, which two columns share. No read request exceeds
-320 bytes, and every read request but the last of a block holds at least
-144 bytes. Write requests keep to the sizes given in Datapath. These bounds
-keep the request count down at small Z. The tests count requests of
+or at its last byte, which two columns share. Read and write requests keep
+to the sizes given in Datapath, which is what keeps the request count down
+at small Z. The tests count requests of
 several columns, requests that end inside an element, requests whose inner
 bytes hold the first filler position, requests of several columns up to a
 limited Ncb, errors on requests of several columns and kills that meet a

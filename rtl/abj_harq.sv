@@ -94,24 +94,23 @@ module abj_harq
   // BLOCK SIZES
   // Ncb, the filler range and the buffer stride S = ceil(6 Ncb / 8) rounded up to 32 bytes.
   // The offset r * S takes one shift-and-add step per bit of r.
-  logic      [       PosBits-1:0] ncb_q;
-  logic      [       PosBits-1:0] fill_lo_q;
-  logic      [       PosBits-1:0] fill_hi_q;
-  logic      [      ElemBits+2:0] six_z_q;
-  logic      [    BitPosBits-1:0] six_ncb_q;
-  logic      [      ByteBits-1:0] total_q;
-  logic      [    StrideBits-1:0] stride_q;
-  logic      [    StrideBits-1:0] offset_q;
-  logic      [     IndexBits-1:0] index_left_q;
-  axi_addr_t                      rd_base_q;
-  axi_addr_t                      wr_base_q;
-  logic      [       PosBits-1:0] zpos;
-  logic      [     GroupBits-1:0] group_q;  // columns per read group
-  logic      [         ZBits-1:0] group_z_q;  // positions per read group
-  logic      [WriteGroupBits-1:0] write_group_q;  // columns per write group
-  logic      [           ZBits:0] write_z_q;  // positions per write group, while searching
-  logic      [      ElemBits+2:0] six_group_z_q;
-  logic      [               3:0] search_q;  // group search steps left
+  logic      [   PosBits-1:0] ncb_q;
+  logic      [   PosBits-1:0] fill_lo_q;
+  logic      [   PosBits-1:0] fill_hi_q;
+  logic      [  ElemBits+2:0] six_z_q;
+  logic      [BitPosBits-1:0] six_ncb_q;
+  logic      [  ByteBits-1:0] total_q;
+  logic      [StrideBits-1:0] stride_q;
+  logic      [StrideBits-1:0] offset_q;
+  logic      [ IndexBits-1:0] index_left_q;
+  axi_addr_t                  rd_base_q;
+  axi_addr_t                  wr_base_q;
+  logic      [   PosBits-1:0] zpos;
+  logic      [ GroupBits-1:0] group_q;  // columns per group
+  logic      [       ZBits:0] group_z_q;  // positions per group
+  logic      [ GroupBits-1:0] write_group;  // columns per write group
+  logic      [  ElemBits+2:0] six_group_z_q;
+  logic      [           3:0] search_q;  // group search steps left
 
   assign zpos = PosBits'(cb_q.z);
 
@@ -138,40 +137,28 @@ module abj_harq
   end
 
   // REQUEST GROUPS
-  // A read group is the most columns that hold at most 384 positions, so its bytes fit the
-  // column registers. A write group is the most columns that hold at most 640 positions, one
-  // burst of up to 16 beats. Above Z = 320 that is one column, and single bursts of 9 or 10
-  // beats would leave the 8 open write bursts of the DMA idle for most of the write latency,
-  // so a write group takes three columns there (two bursts). The packer holds every column of
-  // a group but the last, at most 18 beats. Both counts are found bit by bit, from 256 down.
-  localparam int unsigned GroupLimit = Elements;
-  localparam int unsigned WriteLimit = 640;
+  // A group is the most columns that hold at most 640 positions, so that a group read fits the
+  // 16 beats of the prefetch reservation and a group write is one burst. It is read with one
+  // request and written with another. Above Z = 320 that is a single column, and writes of
+  // single columns, bursts of 9 or 10 beats, would keep the 8 open write bursts of the DMA
+  // waiting on the write latency for most of their time, so there a write group takes three
+  // columns (two bursts). The packer holds every column of a write group but the last, at most
+  // 18 beats. The count is found bit by bit, from 256 columns down.
+  localparam int unsigned GroupLimit = 640;
 
-  logic [ElemBits+9:0] z_step;
   logic [ElemBits+9:0] group_trial;
-  logic [ElemBits+9:0] write_trial;
 
-  assign z_step      = (ElemBits + 10)'(cb_q.z) << (search_q - 1'b1);
-  assign group_trial = (ElemBits + 10)'(group_z_q) + z_step;
-  assign write_trial = (ElemBits + 10)'(write_z_q) + z_step;
+  assign group_trial = (ElemBits + 10)'(group_z_q) +
+      ((ElemBits + 10)'(cb_q.z) << (search_q - 1'b1));
+  assign write_group = group_q == GroupBits'(1) ? GroupBits'(3) : group_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == StSizes) begin
-      group_q       <= '0;
-      group_z_q     <= '0;
-      write_group_q <= '0;
-      write_z_q     <= '0;
-    end else if (search_q != '0) begin
-      if (group_trial <= (ElemBits + 10)'(GroupLimit)) begin
-        group_q   <= group_q | (GroupBits'(1) << (search_q - 1'b1));
-        group_z_q <= ZBits'(group_trial);
-      end
-      if (write_trial <= (ElemBits + 10)'(WriteLimit)) begin
-        write_group_q <= write_group_q | (WriteGroupBits'(1) << (search_q - 1'b1));
-        write_z_q     <= (ZBits + 1)'(write_trial);
-      end
-    end else if (write_group_q == WriteGroupBits'(1)) begin
-      write_group_q <= WriteGroupBits'(3);
+      group_q   <= '0;
+      group_z_q <= '0;
+    end else if (search_q != '0 && group_trial <= (ElemBits + 10)'(GroupLimit)) begin
+      group_q   <= group_q | (GroupBits'(1) << (search_q - 1'b1));
+      group_z_q <= (ZBits + 1)'(group_trial);
     end
     six_group_z_q <= ((ElemBits + 3)'(group_z_q) << 2) + ((ElemBits + 3)'(group_z_q) << 1);
   end
@@ -287,8 +274,8 @@ module abj_harq
   // verilator lint_on UNUSEDSIGNAL
   logic                       issue_step;
   logic      [BudgetBits-1:0] budget_q;  // bus beats reserved by columns not yet collected
-  logic      [BudgetBits-1:0] budget_limit;
-  logic      [BudgetBits-1:0] budget_after;
+  logic      [  BudgetBits:0] budget_limit;
+  logic      [  BudgetBits:0] budget_after;  // one bit more, so that it cannot wrap
   logic                       order_ok;
   logic                       offer_q;  // a request was on offer and not taken
   logic      [           7:0] rd_open_q;  // read requests whose last beat has not arrived
@@ -296,8 +283,8 @@ module abj_harq
   logic      [  CostBits-1:0] release_cost;
   logic                       rd_last_beat;
 
-  assign budget_limit = go_q ? BudgetBits'(ReadBeats) : BudgetBits'(PrefetchBeats);
-  assign budget_after = budget_q + BudgetBits'(issue_col.rd_cost);
+  assign budget_limit = go_q ? (BudgetBits + 1)'(ReadBeats) : (BudgetBits + 1)'(PrefetchBeats);
+  assign budget_after = (BudgetBits + 1)'(budget_q) + (BudgetBits + 1)'(issue_col.rd_cost);
   assign order_ok = (wr_open_o & ~(Slots'(1) << cb_q.job)) == '0;
   assign rd_req_valid_o = offer_q ||
       (state_q == StRun && reads && issue_valid && order_ok && budget_after <= budget_limit);
@@ -335,7 +322,7 @@ module abj_harq
       .z_i          (group_z_q),
       .chunks_i     (cb_q.chunks),
       .group_i      (GroupBits'(1)),
-      .write_group_i(WriteGroupBits'(1)),
+      .write_group_i(GroupBits'(1)),
       .ncb_i        (ncb_q),
       .fill_lo_i    (fill_lo_q),
       .fill_hi_i    (fill_hi_q),
@@ -364,10 +351,10 @@ module abj_harq
       .rst_ni       (rst_ni),
       .start_i      (walk_start),
       .clear_i      (clear),
-      .z_i          (cb_q.z),
+      .z_i          ((ZBits + 1)'(cb_q.z)),
       .chunks_i     (cb_q.chunks),
       .group_i      (group_q),
-      .write_group_i(write_group_q),
+      .write_group_i(write_group),
       .ncb_i        (ncb_q),
       .fill_lo_i    (fill_lo_q),
       .fill_hi_i    (fill_hi_q),
@@ -552,8 +539,8 @@ module abj_harq
   // The checks sample the reset in their clocked disable condition, which builds no flop.
   // verilator lint_off SYNCASYNCNET
   initial begin
-    assert (ReadBeats >= PrefetchBeats && PrefetchBeats >= 11)
-    else $fatal(1, "abj_harq: a column read needs up to 11 bus beats of reservation");
+    assert (ReadBeats >= PrefetchBeats && PrefetchBeats >= 16)
+    else $fatal(1, "abj_harq: a group read needs up to 16 bus beats of reservation");
   end
   read_req_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -54,28 +54,36 @@ module abj_harq_comb
   // A chunk is issued (landing read and row of stored values), added one cycle later and then
   // retired (written back and spread into the column). At most two chunks are between issue and
   // retirement, and a read never shares the row port with a write, which gives 2C cycles per
-  // column for read and write back. A chunk retires into new_o only once the packer has let go
-  // of the previous column, at the latest in the cycle it takes that column's last beat. The
-  // stored values are released with the last retirement, so that the gather can hand on the
-  // next column while the packer still takes beats of this one.
-  logic       busy;  // a column is in progress
-  logic [2:0] issued_q;
-  logic [2:0] retired_q;
-  logic       inflight_q;  // a chunk was issued in the previous cycle
-  logic [1:0] chunk_inflight_q;
-  logic [2:0] count_q;  // rows added, not yet retired
-  logic       full_q;  // new_o holds a column for the packer
-  logic       new_room;
-  logic       column_done;
-  logic       issue;
-  logic       retire;
-  logic       can_issue;
+  // column for read and write back. The stored values are released with the last issue, and
+  // each row keeps its landing row and chunk, so the next column can be issued while rows of
+  // this one wait. A chunk retires into new_o only once the packer has let go of the previous
+  // column, at the earliest in the cycle it takes that column's last beat. On the port, the
+  // rest of a column is issued ahead of a retirement, and a retirement ahead of the next
+  // column's first chunk, which keeps the retirements of one column close together.
+  logic                   busy;  // stored values of a column are held
+  logic [            2:0] issued_q;  // chunks issued of the column held
+  logic [            2:0] retired_q;  // chunks retired of the oldest column in flight
+  logic                   inflight_q;  // a chunk was issued in the previous cycle
+  logic [            1:0] chunk_inflight_q;
+  logic [RowAddrBits-1:0] row_inflight_q;
+  logic [            2:0] count_q;  // rows added, not yet retired
+  logic                   full_q;  // new_o holds a column for the packer
+  logic                   new_room;
+  logic                   retire_wants;
+  logic                   port_shared;  // chunks are read and written back
+  logic                   last_issue;
+  logic                   column_done;
+  logic                   issue;
+  logic                   retire;
 
   assign busy = old_valid_i && go_i;
   assign new_room = !full_q || new_ready_i;
-  assign can_issue = busy && (issued_q < chunks_i) && (3'(inflight_q) + count_q < 3'd2);
-  assign issue = can_issue;
-  assign retire = busy && new_room && (count_q != '0) && !(issue && land_read_i && land_write_i);
+  assign retire_wants = go_i && new_room && (count_q != '0);
+  assign port_shared = land_read_i && land_write_i;
+  assign issue = busy && (3'(inflight_q) + count_q < 3'd2) &&
+      !(issued_q == '0 && retire_wants && port_shared);
+  assign last_issue = issue && issued_q + 3'd1 == chunks_i;
+  assign retire = retire_wants && !(issue && port_shared);
   assign column_done = retire && retired_q + 3'd1 == chunks_i;
 
   // ROW OF STORED VALUES
@@ -118,19 +126,25 @@ module abj_harq_comb
   end
 
   // ROWS AWAITING RETIREMENT
-  row_t       rows_q                               [2];
-  logic [1:0] row_chunk_q                          [2];
-  logic       head_q;  // oldest of the two entries
+  row_t                   rows_q                               [2];
+  logic [            1:0] row_chunk_q                          [2];
+  logic [RowAddrBits-1:0] row_addr_q                           [2];
+  logic                   head_q;  // oldest of the two entries
+  logic [RowAddrBits-1:0] read_row;
+
+  assign read_row = old_col_i.row + RowAddrBits'(issued_q[1:0]);
 
   // The entry written this cycle is behind the head by the count before the retirement.
   always_ff @(posedge clk_i) begin
     if (issue) begin
       old_row_q        <= old_row;
       chunk_inflight_q <= issued_q[1:0];
+      row_inflight_q   <= read_row;
     end
     if (inflight_q) begin
       rows_q[head_q^count_q[0]]      <= sum_row;
       row_chunk_q[head_q^count_q[0]] <= chunk_inflight_q;
+      row_addr_q[head_q^count_q[0]]  <= row_inflight_q;
     end
   end
 
@@ -152,19 +166,38 @@ module abj_harq_comb
       full_q     <= 1'b0;
     end else begin
       inflight_q <= issue;
-      if (issue) issued_q <= issued_q + 3'd1;
+      if (issue) issued_q <= last_issue ? '0 : issued_q + 3'd1;
       count_q <= count_q + 3'(inflight_q) - 3'(retire);
       if (retire) begin
         head_q    <= !head_q;
-        retired_q <= retired_q + 3'd1;
-      end
-      if (column_done) begin
-        issued_q  <= '0;
-        retired_q <= '0;
-        head_q    <= 1'b0;
+        retired_q <= column_done ? '0 : retired_q + 3'd1;
       end
       if (column_done) full_q <= 1'b1;
       else if (new_ready_i) full_q <= 1'b0;
+    end
+  end
+
+  // COLUMN RECORDS
+  // A column whose last chunk is issued keeps its record here until its last chunk retires.
+  // Each such column has a row in flight, so two entries suffice.
+  harq_col_t       records_q      [2];
+  logic            record_head_q;
+  logic      [1:0] record_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (last_issue) records_q[record_head_q^record_count_q[0]] <= old_col_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_head_q  <= 1'b0;
+      record_count_q <= '0;
+    end else if (clear_i) begin
+      record_head_q  <= 1'b0;
+      record_count_q <= '0;
+    end else begin
+      if (column_done) record_head_q <= !record_head_q;
+      record_count_q <= record_count_q + 2'(last_issue) - 2'(column_done);
     end
   end
 
@@ -174,13 +207,11 @@ module abj_harq_comb
   logic [            1:0] retire_chunk;
   logic                   port_read;
   logic                   port_write;
-  logic [RowAddrBits-1:0] read_row;
   logic [RowAddrBits-1:0] write_row;
 
   assign retire_row   = rows_q[head_q];
   assign retire_chunk = row_chunk_q[head_q];
-  assign read_row     = old_col_i.row + RowAddrBits'(issued_q[1:0]);
-  assign write_row    = old_col_i.row + RowAddrBits'(retire_chunk);
+  assign write_row    = row_addr_q[head_q];
   assign port_read    = issue && land_read_i;
   assign port_write   = retire && land_write_i;
   assign lb_en_o      = port_read || port_write;
@@ -206,11 +237,11 @@ module abj_harq_comb
   // The packer needs the column record after the stored values have gone, and an abort
   // leaves it, so that a committed group can still be streamed from it.
   always_ff @(posedge clk_i) begin
-    if (column_done) new_col_o <= old_col_i;
+    if (column_done) new_col_o <= records_q[record_head_q];
   end
 
   assign new_valid_o = full_q;
-  assign old_ready_o = column_done;
+  assign old_ready_o = last_issue;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -256,6 +287,12 @@ module abj_harq_comb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lb_en_o && !lb_we_o && land_write_i |-> !row_read_q[lb_addr_o])
   else $error("abj_harq_comb: landing row %0d read twice before its write-back", lb_addr_o);
+  records_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_count_q <= 2'd2)
+  else $error("abj_harq_comb: %0d column records held", record_count_q);
+  record_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) column_done |-> record_count_q != '0)
+  else $error("abj_harq_comb: column retired without its record");
   rows_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 3'(inflight_q) + count_q <= 3'd2)
   else $error("abj_harq_comb: more than two rows between issue and retirement");

@@ -36,20 +36,28 @@ module abj_harq_gather
   localparam int unsigned BeatIndexBits = $clog2(ColBeats);
 
   // BEATS OF THE CURRENT COLUMN
+  // A collected column waits in buf_q until the combine stage takes it, and the next record is
+  // taken from the walker in the cycle of the last beat, so rd_valid_i reaches the walker's
+  // enables. The next column's beats overwrite buf_q only while the waiting column moves in the
+  // same cycle, which a free output register shows from flops alone, so that the read port
+  // never waits on the combine stage's ready.
   logic                                        hold_q;  // a column is being collected
-  logic                                        full_q;  // its last beat is in
+  logic                                        full_q;  // its beats are in after a drain
   harq_col_t                                   col_q;
   logic      [BeatIndexBits-1:0]               beat_q;
   logic      [     ColBeats-1:0][BeatBits-1:0] buf_q;
-  logic                                        complete;
+  logic                                        done_q;  // buf_q holds a collected column
+  harq_col_t                                   done_col_q;
+  logic                                        last_take;
+  logic                                        collected;
   logic                                        move;
   logic                                        want;
   logic                                        beat_take;
 
-  assign complete    = hold_q && (full_q || !read_i);
-  assign move        = complete && (!old_valid_o || old_ready_i);
-  assign col_ready_o = !hold_q || move;
-  assign want        = hold_q && read_i && !full_q;
+  assign move        = done_q && (!old_valid_o || old_ready_i);
+  assign want        = hold_q && read_i && !full_q && (!done_q || !old_valid_o);
+  assign collected   = last_take || (hold_q && (full_q || !read_i) && (!done_q || move));
+  assign col_ready_o = !hold_q || collected;
 
   // STREAM WINDOW
   // A read request covers a group of columns, and its beats arrive aligned to the group's first
@@ -84,6 +92,7 @@ module abj_harq_gather
   assign aligned    = BeatBits'({rd_i.data, window_q} >> {at_q, 3'b000});
 
   assign beat_take  = want && window_valid_q && (!need_port || rd_valid_i);
+  assign last_take  = beat_take && final_beat && !(flush && !read_end);
   // A group ends with the last beat of its read. Should the read run longer than its columns,
   // the rest is dropped up to that beat, so that no group is taken from another group's read.
   assign read_end   = need_port ? rd_i.last : window_last_q;
@@ -134,23 +143,35 @@ module abj_harq_gather
       full_q <= 1'b0;
       beat_q <= '0;
     end else begin
+      if (beat_take) beat_q <= beat_q + 1'b1;
+      if (drain_q && pop && rd_i.last) full_q <= 1'b1;
+      if (collected) begin
+        hold_q <= 1'b0;
+        full_q <= 1'b0;
+      end
       if (col_valid_i && col_ready_o) begin
         hold_q <= 1'b1;
         full_q <= 1'b0;
         beat_q <= '0;
-      end else if (move) begin
-        hold_q <= 1'b0;
       end
-      if (beat_take) begin
-        beat_q <= beat_q + 1'b1;
-        if (final_beat && !(flush && !read_end)) full_q <= 1'b1;
-      end
-      if (drain_q && pop && rd_i.last) full_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else if (clear_i) begin
+      done_q <= 1'b0;
+    end else if (collected) begin
+      done_q <= 1'b1;
+    end else if (move) begin
+      done_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (col_valid_i && col_ready_o) col_q <= col_i;
+    if (collected) done_col_q <= col_q;
     if (beat_take) buf_q[beat_q] <= aligned;
   end
 
@@ -165,13 +186,14 @@ module abj_harq_gather
   always_comb begin
     for (int unsigned x = 0; x < Elements; x++) begin
       logic [SoftBits-1:0] pick;
-      case (col_q.offset)
+      case (done_col_q.offset)
         3'd2:    pick = bits[SoftBits*x+2+:SoftBits];
         3'd4:    pick = bits[SoftBits*x+4+:SoftBits];
         3'd6:    pick = bits[SoftBits*x+6+:SoftBits];
         default: pick = bits[SoftBits*x+:SoftBits];
       endcase
-      if (!read_i || (ElemBits + 1)'(x) >= col_q.count || (ElemBits + 1)'(x) >= col_q.fill) begin
+      if (!read_i || (ElemBits + 1)'(x) >= done_col_q.count ||
+          (ElemBits + 1)'(x) >= done_col_q.fill) begin
         pick = '0;
       end
       value[x] = pick;
@@ -193,7 +215,7 @@ module abj_harq_gather
 
   always_ff @(posedge clk_i) begin
     if (move) begin
-      old_col_o <= col_q;
+      old_col_o <= done_col_q;
       old_o     <= value;
     end
   end
@@ -201,9 +223,10 @@ module abj_harq_gather
   // The reservation of a group read is returned with its last column.
   logic [ColLenBits+1:0] group_end;
 
-  assign group_end      = (ColLenBits + 2)'(col_q.group_lo) + (ColLenBits + 2)'(col_q.group_at) +
-      (ColLenBits + 2)'(col_q.rd_len) + (ColLenBits + 2)'(31);
-  assign release_o      = move && read_i && col_q.group_last;
+  assign group_end      = (ColLenBits + 2)'(done_col_q.group_lo) +
+      (ColLenBits + 2)'(done_col_q.group_at) + (ColLenBits + 2)'(done_col_q.rd_len) +
+      (ColLenBits + 2)'(31);
+  assign release_o      = move && read_i && done_col_q.group_last;
   assign release_cost_o = CostBits'(group_end >> 5);
 
 `ifndef SYNTHESIS
@@ -253,21 +276,25 @@ module abj_harq_gather
   int unsigned cols_in;
   int unsigned cols_out;
   int unsigned col_beats;
+  int unsigned done_beats;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cols_in   <= 0;
-      cols_out  <= 0;
-      col_beats <= 0;
+      cols_in    <= 0;
+      cols_out   <= 0;
+      col_beats  <= 0;
+      done_beats <= 0;
     end else if (clear_i) begin
-      cols_in   <= 0;
-      cols_out  <= 0;
-      col_beats <= 0;
+      cols_in    <= 0;
+      cols_out   <= 0;
+      col_beats  <= 0;
+      done_beats <= 0;
     end else begin
       if (col_valid_i && col_ready_o) cols_in <= cols_in + 1;
       if (old_valid_o && old_ready_i) cols_out <= cols_out + 1;
       if (col_valid_i && col_ready_o) col_beats <= 0;
       else if (beat_take) col_beats <= col_beats + 1;
+      if (collected) done_beats <= col_beats + 32'(beat_take);
     end
   end
 
@@ -276,8 +303,11 @@ module abj_harq_gather
   else $error("abj_harq_gather: stored values taken before a column came in");
   beats_before_move_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    move && read_i |-> 32'(col_beats) == (32'(col_q.rd_len) + 31) / 32)
-  else $error("abj_harq_gather: column handed on after %0d beats", col_beats);
+    move && read_i |-> 32'(done_beats) == (32'(done_col_q.rd_len) + 31) / 32)
+  else $error("abj_harq_gather: column handed on after %0d beats", done_beats);
+  buffer_kept_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take && done_q |-> move)
+  else $error("abj_harq_gather: beat written over a column that does not move");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -6,9 +6,9 @@ package abj_harq_pkg;
   localparam int unsigned PosBits = 15;  // circular-buffer position, Ncb <= 25,344
   localparam int unsigned BitPosBits = 18;  // bit of the soft buffer, 6 Ncb
   localparam int unsigned ByteBits = 15;  // byte of the soft buffer
-  localparam int unsigned ColLenBits = 9;  // bytes of one column or group, at most 289
+  localparam int unsigned ColLenBits = 9;  // bytes of one column or read group, at most 481
   localparam int unsigned ColBeats = 10;  // client beats of one column or group
-  localparam int unsigned CostBits = 4;  // bus beats of one column read
+  localparam int unsigned CostBits = 5;  // bus beats of one group read, at most 16
   localparam int unsigned RowAddrBits = 9;
   localparam int unsigned SoftBits = 6;
   localparam int unsigned IndexBits = 8;  // code block r
@@ -18,8 +18,7 @@ package abj_harq_pkg;
   localparam int unsigned KprimeBits = 14;
   localparam int unsigned NcbBits = 16;
   localparam int unsigned OffsetBits = 3;
-  localparam int unsigned GroupBits = 8;  // columns of one read group, up to 192
-  localparam int unsigned WriteGroupBits = 9;  // columns of one write group, up to 320
+  localparam int unsigned GroupBits = 9;  // columns of one request group, up to 320
   localparam int unsigned StoreBeats = 20;  // write beats held by the packer
 
   // Code block from the loader, handed over with its rate recovery

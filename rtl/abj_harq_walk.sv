@@ -8,10 +8,10 @@ module abj_harq_walk
     // BLOCK
     input logic                                start_i,
     input logic                                clear_i,
-    input logic               [           8:0] z_i,
+    input logic               [           9:0] z_i,            // Z, or positions per group
     input logic               [           2:0] chunks_i,
     input logic               [ GroupBits-1:0] group_i,        // columns per read group
-    input logic               [           8:0] write_group_i,  // columns per write group
+    input logic               [ GroupBits-1:0] write_group_i,  // columns per write group
     input logic               [   PosBits-1:0] ncb_i,
     input logic               [   PosBits-1:0] fill_lo_i,      // first filler position
     input logic               [   PosBits-1:0] fill_hi_i,      // first position after the filler
@@ -55,7 +55,7 @@ module abj_harq_walk
   logic               [   ByteBits-1:0] group_byte_q;
   logic               [            4:0] group_lo_q;
   logic                                 group_last;
-  logic               [            8:0] write_left_q;  // columns after this one in its write group
+  logic               [  GroupBits-1:0] write_left_q;  // columns after this one in its write group
   logic                                 write_last;
 
   assign zrel = rel_t'(z_i);
@@ -195,8 +195,7 @@ module abj_harq_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_i |-> valid_q)
   else $error("abj_harq_walk: step without a column");
   read_fits_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load |-> 32'(rd_len) <= ColBeats * 32 && 32'(rd_end >> 5) <= 11)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> 32'(rd_end >> 5) <= 16)
   else $error("abj_harq_walk: column read of %0d bytes", rd_len);
   address_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |=> col_o.rd_addr == $past(
