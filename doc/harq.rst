@@ -73,7 +73,9 @@ own, so that three columns are in flight:
   last, partial byte are carried into the next column's string. The string is
   taken one beat per cycle, shifted up by the bytes already in the open beat
   of the write group and merged with them, into a store of 20 beats. The
-  last column of the block writes its final byte with zeros above 6·Ncb.
+  store is two banks of 10 beats by the low bit of the slot, because
+  synthesis would take a single array of 5,140 bits for a memory. The last
+  column of the block writes its final byte with zeros above 6·Ncb.
 
 A write group commits when its last column reaches the pack. Its request goes
 out then, with the address of its first column and the sum of its columns'

@@ -236,13 +236,23 @@ module abj_harq_pack
 
   // BEAT STORE
   // Beats wait here until the DMA takes them. The beats of a group that has not committed are
-  // never sent, and an abort drops them once the committed beats are out.
-  beat_t                store_q [StoreBeats];
+  // never sent, and an abort drops them once the committed beats are out. The store is split
+  // into two banks by the low slot bit, because synthesis takes a single array of more than
+  // 4,096 bits as a memory.
+  localparam int unsigned BankBeats = StoreBeats / 2;
+
+  if (StoreBeats % 2 != 0) begin : g_store_even
+    $error("abj_harq_pack: the store of %0d beats does not split into two banks", StoreBeats);
+  end
+
+  beat_t                store_even_q[BankBeats];
+  beat_t                store_odd_q [BankBeats];
   logic  [SlotBits-1:0] head_q;
   logic  [SlotBits-1:0] tail_q;
 
   always_ff @(posedge clk_i) begin
-    if (push) store_q[tail_q] <= push_beat;
+    if (push && !tail_q[0]) store_even_q[tail_q[SlotBits-1:1]] <= push_beat;
+    if (push && tail_q[0]) store_odd_q[tail_q[SlotBits-1:1]] <= push_beat;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,13 +271,20 @@ module abj_harq_pack
     end
   end
 
+  beat_t head_even;
+  beat_t head_odd;
   beat_t head;
 
   always_comb begin
-    head = store_q[0];
-    for (int unsigned slot = 1; slot < StoreBeats; slot++) begin
-      if (head_q == SlotBits'(slot)) head = store_q[slot];
+    head_even = store_even_q[0];
+    head_odd  = store_odd_q[0];
+    for (int unsigned slot = 1; slot < BankBeats; slot++) begin
+      if (head_q[SlotBits-1:1] == (SlotBits - 1)'(slot)) begin
+        head_even = store_even_q[slot];
+        head_odd  = store_odd_q[slot];
+      end
     end
+    head = head_q[0] ? head_odd : head_even;
   end
 
   assign req_valid_o = pending_q;

@@ -19,7 +19,7 @@ package abj_harq_pkg;
   localparam int unsigned NcbBits = 16;
   localparam int unsigned OffsetBits = 3;
   localparam int unsigned GroupBits = 9;  // columns of one request group, up to 320
-  localparam int unsigned StoreBeats = 20;  // write beats held by the packer
+  localparam int unsigned StoreBeats = 20;  // write beats held by the packer, in two banks
 
   // Code block from the loader, handed over with its rate recovery
   typedef struct packed {
