@@ -51,11 +51,13 @@ own, so that three columns are in flight:
   ends the stream, and its beats of the next group are never taken early.
   Filler elements and elements at or past Ncb are set to 0. A collected
   column waits in the beat register with a copy of its record until the
-  combine stage takes it, and the next column's record is loaded in the
-  cycle of the last beat. The next column's beats are taken while the
-  waiting column is sure to move in the same cycle, which the free output
-  register shows, so a column costs its beats and the read port never waits
-  on the combine stage's ready.
+  combine stage takes it. The next column's record waits in a register of
+  its own and becomes current in the cycle of the last beat, so a column of
+  two beats or more costs its beats, and a column of one beat, or of none
+  with HARQ = 1, costs two cycles. The next column's beats are taken while
+  the waiting column is sure to move in the same cycle, which the free
+  output register shows, so the read port never waits on the combine
+  stage's ready and does not reach the walker.
 * Combine (``abj_harq_comb``) forms the row of stored values for each chunk
   with rate recovery's own lane mapping (``abj_rr_row``), adds it lane by lane
   to the landing row with 6-bit saturation, writes the row back and spreads it

@@ -36,11 +36,12 @@ module abj_harq_gather
   localparam int unsigned BeatIndexBits = $clog2(ColBeats);
 
   // BEATS OF THE CURRENT COLUMN
-  // A collected column waits in buf_q until the combine stage takes it, and the next record is
-  // taken from the walker in the cycle of the last beat, so rd_valid_i reaches the walker's
-  // enables. The next column's beats overwrite buf_q only while the waiting column moves in the
-  // same cycle, which a free output register shows from flops alone, so that the read port
-  // never waits on the combine stage's ready.
+  // A collected column waits in buf_q until the combine stage takes it. The next record waits
+  // in next_q and becomes the current one in the cycle of the last beat, so the walker's ready
+  // comes from a flop and the read port does not reach the walker's enables. The next column's
+  // beats overwrite buf_q only while the waiting column moves in the same cycle, which a free
+  // output register shows from flops alone, so that the read port never waits on the combine
+  // stage's ready.
   logic                                        hold_q;  // a column is being collected
   logic                                        full_q;  // its beats are in after a drain
   harq_col_t                                   col_q;
@@ -48,6 +49,9 @@ module abj_harq_gather
   logic      [     ColBeats-1:0][BeatBits-1:0] buf_q;
   logic                                        done_q;  // buf_q holds a collected column
   harq_col_t                                   done_col_q;
+  logic                                        next_valid_q;
+  harq_col_t                                   next_q;
+  logic                                        take_next;
   logic                                        last_take;
   logic                                        collected;
   logic                                        move;
@@ -57,7 +61,8 @@ module abj_harq_gather
   assign move        = done_q && (!old_valid_o || old_ready_i);
   assign want        = hold_q && read_i && !full_q && (!done_q || !old_valid_o);
   assign collected   = last_take || (hold_q && (full_q || !read_i) && (!done_q || move));
-  assign col_ready_o = !hold_q || collected;
+  assign take_next   = next_valid_q && (!hold_q || collected);
+  assign col_ready_o = !next_valid_q;
 
   // STREAM WINDOW
   // A read request covers a group of columns, and its beats arrive aligned to the group's first
@@ -149,7 +154,7 @@ module abj_harq_gather
         hold_q <= 1'b0;
         full_q <= 1'b0;
       end
-      if (col_valid_i && col_ready_o) begin
+      if (take_next) begin
         hold_q <= 1'b1;
         full_q <= 1'b0;
         beat_q <= '0;
@@ -169,8 +174,21 @@ module abj_harq_gather
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      next_valid_q <= 1'b0;
+    end else if (col_valid_i && col_ready_o) begin
+      next_valid_q <= 1'b1;
+    end else if (take_next) begin
+      next_valid_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (col_valid_i && col_ready_o) col_q <= col_i;
+    if (col_valid_i && col_ready_o) next_q <= col_i;
+    if (take_next) col_q <= next_q;
     if (collected) done_col_q <= col_q;
     if (beat_take) buf_q[beat_q] <= aligned;
   end
@@ -292,7 +310,7 @@ module abj_harq_gather
     end else begin
       if (col_valid_i && col_ready_o) cols_in <= cols_in + 1;
       if (old_valid_o && old_ready_i) cols_out <= cols_out + 1;
-      if (col_valid_i && col_ready_o) col_beats <= 0;
+      if (take_next) col_beats <= 0;
       else if (beat_take) col_beats <= col_beats + 1;
       if (collected) done_beats <= col_beats + 32'(beat_take);
     end
