@@ -363,30 +363,38 @@ iterations without early stop and 100 cycles of read and write latency.
      - −59
      - ``cb_ctrl_loader_bg2``
 
-The margin is the decoder period less the other three columns. Nine rows
-pass with 58 cycles or more. Three rows of BG2, whose decode is short for its
-N, miss: Z = 128 by 46 cycles, Z = 240 by 205 and Z = 384 by 59. There the
-decoder waits for the loader by about that much per block. These three rows
-make ``harq_rate_bg2``, which fails and is listed in ``dv/known_issues.list``.
-The other rows make ``harq_rate_small``.
+The margin is the decoder period less the other three columns.
+``harq_rate_small`` and ``harq_rate_bg2`` fail when a pass exceeds it. The
+BG2 rows have the least margin, because the decode of BG2 is short for its N.
 
-Two limits remain in the pass. Up to Z = 128 the combine stage waits until
-the pack has taken every beat of a column before it starts the next one, so
-a column costs its combine cycles plus its beats. Above Z = 192 a group is
-one column, and the 8 open write bursts of the DMA hold the pass near
-14 cycles a column at 100 cycles of latency. Two columns per write would
-need a beat store of 16 beats from Z = 208 to 320 and of 19 beats at
-Z = 384.
+The pass first combines the columns of the prefetched read group and then
+waits for the reads issued when the rows became final, about 110 cycles at
+100 cycles of latency. From then on the three stages overlap, and a column
+costs the largest of these:
+
+* Its read beats, one per 32 bytes, and one more per read group that does
+  not start on a beat. This sets the pass up to Z = 128, a little over
+  3 cycles a column at Z = 128.
+* Its string beats in the pack plus C cycles, because the combine stage
+  spreads the next column's C chunks into the pack's register only once the
+  pack has let go of it. This sets the pass from Z = 144, 8 cycles a column
+  at Z = 256 and 13 at Z = 384 with HARQ = 2.
+* Its share of the write bursts. Each of the 8 open write bursts of the DMA
+  is held for its beats and the 100 cycles of write latency, and a burst
+  holds two columns or more (two bursts for three columns at Z = 352 and
+  384), so the writes keep ahead of the other two.
+
+The beats of the last write group leave after its last column reaches the
+pack, up to 16 beats (28 at Z = 384) at the end of the pass.
 
 Below Z = 32 rate recovery runs at about Z/32 beats per cycle (known issue
 ``rate_rec_rate_small`` in ``rate_rec.rst``), which is inside the rate
 recovery figures above. At Z = 16 the margin stays above 280 cycles.
 
-At Z = 384 a group is one column, a read of 9 or 10 beats and a write of 9 or
-10 beats, so the writes are the limit with a slow memory, because the DMA keeps
-at most 8 write bursts open. ``harq_rate`` runs one BG1 block of Z = 384 and
-Ncb = N against a memory with 100 cycles of read and write latency and no
-stalls. Rate recovery is replaced by a 900-cycle wait before ``land_done_i``.
+At Z = 384 a read group is one column, a read of 9 or 10 beats, and a write
+group three columns, 27 or 28 beats in two bursts. ``harq_rate`` runs one BG1
+block of Z = 384 and Ncb = N against a memory with 100 cycles of read and
+write latency and no stalls. Rate recovery is replaced by a 900-cycle wait before ``land_done_i``.
 Measured by ``make test TESTS=harq_rate`` with seed 1 under Verilator:
 
 .. list-table::
@@ -396,14 +404,14 @@ Measured by ``make test TESTS=harq_rate`` with seed 1 under Verilator:
      - Cycles from final rows to ``cb_done_o``
      - Cycles per column
    * - HARQ = 2, E = Ncb
-     - 1,091
-     - 16.5
+     - 953
+     - 14.4
    * - HARQ = 1, E = Ncb
-     - 1,003
-     - 15.2
+     - 859
+     - 13.0
    * - HARQ = 2, E = 0 (from ``cb_valid_i``)
-     - 1,133
-     - 17.2
+     - 990
+     - 15.0
 
 ``harq_rate`` fails above 1,100 cycles, a bound taken before the decoder
 period above was measured. At the top level, the HARQ
@@ -497,18 +505,21 @@ Verilator with seed 1 against the tests named.
 Known limits
 ------------
 
-* The unit holds four column registers (read beats, stored values, combined
-  values and the beat store) of about 2,300 to 2,600 bits each. In
-  ``make area-units`` of the whole top on ``f3235c2`` it takes 10,791 um² of
-  standard cells with 13,668 registers (``doc/physical.rst``, Area by unit).
+* The unit holds three column registers (read beats, stored values and
+  combined values) of about 2,300 to 2,600 bits each and a beat store of
+  5,140 bits. In ``make area-units`` of the whole top on ``f3235c2``, with a
+  beat store of half that size, it took 10,791 um² of standard cells with
+  13,668 registers (``doc/physical.rst``, Area by unit).
 * The walker adds the byte index to the low 16 bits of the base only and
   takes the high half or its successor, registered while the base is steady.
-* Above Z = 192 a group is one column, so write bursts of 5 to 10 beats use
-  the 8 open write bursts of the DMA poorly at long latency. Longer groups
-  there would need a larger beat store.
+* From Z = 144 a column costs its string beats plus C cycles, because the
+  pack and the combine stage share one register of combined values. A second
+  register of 2,304 bits would take the C cycles out.
+* A write group commits only with its last column, so the beats of the
+  block's last group wait in the store and leave at the end of the pass.
 * The unit does not check that the read and write buffers of a job stay apart.
-  In-place combining works, because a group's write never covers bytes that
-  a later group still has to read.
+  In-place combining works, because a write never covers bytes of a column
+  that is still to be read.
 * ``land_next_q`` keeps one early ``land_done_i`` pulse. A second one before
   the next block is taken is a protocol error (``land_pulse_kept_a``).
 
@@ -647,15 +658,15 @@ cycles. The prefetch holds at most 16 beats, about 5 rows, so after rate
 recovery the combiner waits about 85 of the 100 cycles of latency for the
 next beat. The write-out of the last request adds up to 48 cycles. We
 therefore expect at least about 730 cycles from the final rows to
-``cb_done_o``, against 1,091 cycles in ``harq_rate`` today. This is an
-estimate, and ``harq_rate`` decides it. With 16-beat write bursts the known
-issue of write-back at about 0.6 beats per cycle should go, which
-``harq_rate`` and the ``top_ldpc_loader*`` runs with combining must show.
+``cb_done_o``, against 953 cycles in ``harq_rate`` today. This is an
+estimate, and ``harq_rate`` decides it. The write-back in bursts of 16 beats
+must keep up as well, which ``harq_rate`` and the ``top_ldpc_loader*`` runs
+with combining must show.
 
 The decoder core took 3,239 cycles for three iterations in
 ``ldpc_core_util``, so about 2,160 for two. Against it the loader spends
 about 900 cycles in rate recovery and about 730 in the combiner, about 1,630
-in all, where it spends about 1,990 today. The landing copy runs in the
+in all, where it spends about 1,850 today. The landing copy runs in the
 decoder's time, ahead of its first iteration. It takes no more cycles than
 today at Z = 384, so the margin there grows. Where the copy grows (57 cycles
 more per block at BG1, Z = 120, and 48 at Z = 240) the decoder's block gets
