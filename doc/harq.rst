@@ -37,27 +37,27 @@ holds 264 to 481 bytes. A write request other than the last of a block
 holds 336 to 480 bytes up to Z = 320, 792 bytes at Z = 352 and 864 bytes at
 Z = 384. The block setup finds G bit by bit, from 256 down, in 9 cycles.
 
-Every column goes through three stages, each with a column register of its
-own, so that three columns are in flight:
+Every column goes through three stages, each with column registers of its
+own, so that the stages work on different columns at once:
 
 * Gather (``abj_harq_gather``) collects the column's read beats. The read of a
-  read group starts at the byte holding its first element, and the DMA realigns it
-  to that byte. The gather keeps one beat of the group's stream and a byte
-  pointer into it. Each column beat is cut from that beat and the next one at
-  the port, so the column arrives realigned to its own first byte and only a
-  shift of 0, 2, 4 or 6 bits remains. Two neighbouring columns share the byte
-  that holds the tail of the earlier one, so the pointer steps to the next
-  column's first byte and not past the column's last. The group's last column
-  ends the stream, and its beats of the next group are never taken early.
-  Filler elements and elements at or past Ncb are set to 0. A collected
+  read group starts at the byte holding its first element, and the DMA
+  realigns it to that byte. The gather keeps one beat of the group's stream
+  and a byte pointer into it. Each column beat is cut from that beat and the
+  next one at the port, so the column arrives realigned to its own first byte
+  and only a shift of 0, 2, 4 or 6 bits remains. Two neighbouring columns
+  share the byte that holds the tail of the earlier one, so the pointer steps
+  to the next column's first byte and not past the column's last. The group's
+  last column ends the stream, and its beats of the next group are never taken
+  early. Filler elements and elements at or past Ncb are set to 0. A collected
   column waits in the beat register with a copy of its record until the
-  combine stage takes it. The next column's record waits in a register of
-  its own and becomes current in the cycle of the last beat, so a column of
-  two beats or more costs its beats, and a column of one beat, or of none
-  with HARQ = 1, costs two cycles. The next column's beats are taken while
-  the waiting column is sure to move in the same cycle, which the free
-  output register shows, so the read port never waits on the combine
-  stage's ready and does not reach the walker.
+  combine stage takes it. The next column's record waits in a register of its
+  own and becomes current in the cycle of the last beat, so a column of two
+  beats or more costs its beats, and a column of one beat, or of none with
+  HARQ = 1, costs two cycles. The next column's beats are taken while the
+  waiting column is sure to move in the same cycle, which the free output
+  register shows, so the read port never waits on the combine stage's ready
+  and does not reach the walker.
 * Combine (``abj_harq_comb``) forms the row of stored values for each chunk
   with rate recovery's own lane mapping (``abj_rr_row``), adds it lane by lane
   to the landing row with 6-bit saturation, writes the row back and spreads it
@@ -94,9 +94,9 @@ for the read requests and one a column at a time for the gather stage. Each
 keeps the remaining positions, the bit address and the filler bounds relative
 to its own start, so a step is a few subtractions and no position is divided.
 The column walker also marks the last column of each read group and of each
-write group, and the byte of each column relative to its read group. The block setup computes Ncb, the filler
-range and the buffer offset r·S with a shift-and-add over the bits of r, in
-11 or 12 cycles.
+write group, and the byte of each column relative to its read group. The
+block setup computes Ncb, the filler range and the buffer offset r·S with a
+shift-and-add over the bits of r, in 11 or 12 cycles.
 
 .. list-table:: Modes
    :header-rows: 1
@@ -394,8 +394,9 @@ recovery figures above. At Z = 16 the margin stays above 280 cycles.
 At Z = 384 a read group is one column, a read of 9 or 10 beats, and a write
 group three columns, 27 or 28 beats in two bursts. ``harq_rate`` runs one BG1
 block of Z = 384 and Ncb = N against a memory with 100 cycles of read and
-write latency and no stalls. Rate recovery is replaced by a 900-cycle wait before ``land_done_i``.
-Measured by ``make test TESTS=harq_rate`` with seed 1 under Verilator:
+write latency and no stalls. Rate recovery is replaced by a 900-cycle wait
+before ``land_done_i``. Measured by ``make test TESTS=harq_rate`` with seed 1
+under Verilator:
 
 .. list-table::
    :header-rows: 1
