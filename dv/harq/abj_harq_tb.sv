@@ -1041,72 +1041,156 @@ module abj_harq_tb;
     end
   endtask
 
-  // Combining pass of one block with E = Ncb = N against a memory of 100 cycles and no
-  // stalls, for each class of lifting size in both base graphs. Rate recovery is replaced by a
-  // wait of its time in dv/cb_ctrl, and the budget is the decoder period there less rate
-  // recovery and the hand-over, see doc/harq.rst (Throughput).
+  // LOADER BUDGET
+  // One block per row with E = Ncb = N against the memory of the rate tests. Rate recovery is
+  // replaced by a wait of its time in dv/cb_ctrl with HARQ off, and the pass from the final rows
+  // to cb_done_o must fit the decoder period there less rate recovery and the hand-over. Qm
+  // changes only those three times.
   typedef struct {
     int bg2;
     int z;
+    int qm;
     int mode;
-    int land_delay;
-    int budget;
+    int period;
+    int rate_rec;
+    int handover;
   } rate_case_t;
 
-  localparam int unsigned RateCases = 12;
-
-  // Cases 0 to 8 make harq_rate_small, cases 9 to 11 (BG2 at Z = 128, 240 and 384)
-  // harq_rate_bg2.
-  function automatic rate_case_t rate_case(int k);
-    rate_case_t c;
-    case (k)
-      0: c = '{bg2: 0, z: 16, mode: 1, land_delay: 282, budget: 1166 - 282 - 123};
-      1: c = '{bg2: 1, z: 16, mode: 2, land_delay: 244, budget: 871 - 244 - 123};
-      2: c = '{bg2: 0, z: 64, mode: 2, land_delay: 349, budget: 1166 - 349 - 117};
-      3: c = '{bg2: 1, z: 64, mode: 2, land_delay: 311, budget: 871 - 311 - 117};
-      4: c = '{bg2: 0, z: 104, mode: 2, land_delay: 426, budget: 1167 - 426 - 116};
-      5: c = '{bg2: 0, z: 128, mode: 2, land_delay: 493, budget: 1167 - 493 - 116};
-      6: c = '{bg2: 0, z: 192, mode: 2, land_delay: 609, budget: 1866 - 609 - 116};
-      7: c = '{bg2: 0, z: 352, mode: 2, land_delay: 943, budget: 3329 - 943 - 116};
-      8: c = '{bg2: 0, z: 384, mode: 2, land_delay: 1007, budget: 2552 - 1007 - 116};
-      9: c = '{bg2: 1, z: 128, mode: 2, land_delay: 401, budget: 872 - 401 - 116};
-      10: c = '{bg2: 1, z: 240, mode: 2, land_delay: 596, budget: 1306 - 596 - 116};
-      default: c = '{bg2: 1, z: 384, mode: 2, land_delay: 859, budget: 1770 - 859 - 116};
-    endcase
-    return c;
+  function automatic rate_case_t rate_row(int bg2, int z, int qm, int mode, int period,
+                                          int rate_rec, int handover);
+    return '{bg2: bg2, z: z, qm: qm, mode: mode, period: period, rate_rec: rate_rec,
+             handover: handover};
   endfunction
 
-  task automatic test_rate_small(int first, int last);
-    rate_memory();
-    for (int k = first; k <= last; k++) begin
-      rate_case_t c = rate_case(k);
-      blk_t b = derive('{default: 0, bg2: c.bg2, z: c.z, kprime: (c.bg2 ? 10 : 22) * c.z,
-                         mode: c.mode});
-      longint unsigned go_cycle;
-      longint unsigned end_cycle;
-      bit completed;
-      land_delay_fixed = c.land_delay;
-      b.rd_addr = region(b.stride, 1'b1);
-      b.wr_addr = region(b.stride, 1'b1);
-      watch_buffer(b, 1);
-      start_job(k % Slots);
-      b.job = k % Slots;
-      fork
-        begin
-          @(posedge land_done);
-          go_cycle = cycle;
-          @(posedge cb_done);
-          end_cycle = cycle;
-        end
-        run_block(b, RunClean, 0, completed);
-      join
-      $display("rate_small: BG%0d, Z = %0d, HARQ %0d: %0d cycles from final rows to done, budget %0d",
-               b.bg2 + 1, b.z, b.mode, end_cycle - go_cycle, c.budget);
-      if (end_cycle - go_cycle > c.budget)
-        fail($sformatf("combining pass at Z = %0d takes %0d cycles, budget %0d", b.z,
-                       end_cycle - go_cycle, c.budget));
-      settle("rate_small");
+  // Loader times of BG2 with E = N, K' = K and HARQ off, measured in dv/cb_ctrl
+  typedef struct {
+    int z;
+    int qm;
+    int period;
+    int rate_rec;
+    int handover;
+  } loader_times_t;
+
+  localparam int unsigned Bg2Shapes = 22;
+  loader_times_t bg2_times[Bg2Shapes] = '{
+      '{112, 2, 873, 370, 116},
+      '{112, 8, 873, 388, 116},
+      '{120, 2, 873, 383, 116},
+      '{120, 8, 873, 401, 116},
+      '{128, 2, 872, 395, 116},
+      '{128, 8, 872, 413, 116},
+      '{208, 2, 1288, 522, 116},
+      '{208, 8, 1288, 558, 116},
+      '{224, 2, 1311, 547, 116},
+      '{224, 8, 1311, 583, 116},
+      '{240, 2, 1306, 572, 116},
+      '{240, 8, 1306, 608, 116},
+      '{256, 2, 1316, 597, 116},
+      '{256, 8, 1316, 633, 116},
+      '{288, 2, 1791, 649, 116},
+      '{288, 8, 1791, 703, 116},
+      '{320, 2, 2252, 701, 116},
+      '{320, 8, 2252, 773, 116},
+      '{352, 2, 2249, 751, 116},
+      '{352, 8, 2249, 823, 116},
+      '{384, 2, 1770, 799, 116},
+      '{384, 8, 1770, 853, 116}
+  };
+
+  function automatic rate_case_t bg2_row(int z, int qm, int mode);
+    foreach (bg2_times[i]) begin
+      loader_times_t t = bg2_times[i];
+      if (t.z == z && t.qm == qm) return rate_row(1, z, qm, mode, t.period, t.rate_rec, t.handover);
     end
+    $fatal(1, "no loader times for BG2, Z = %0d, Qm = %0d", z, qm);
+  endfunction
+
+  localparam int unsigned Bg2Sizes[11] = '{112, 120, 128, 208, 224, 240, 256, 288, 320, 352, 384};
+
+  function automatic void rate_cases(string name, ref rate_case_t rows[$]);
+    rows.delete();
+    case (name)
+      "rate_small": begin
+        rows.push_back(rate_row(0, 16, 4, 1, 1166, 282, 123));
+        rows.push_back(rate_row(1, 16, 2, 2, 871, 244, 123));
+        rows.push_back(rate_row(0, 64, 4, 2, 1166, 349, 117));
+        rows.push_back(rate_row(1, 64, 6, 2, 871, 311, 117));
+        rows.push_back(rate_row(0, 104, 2, 2, 1167, 426, 116));
+        rows.push_back(rate_row(0, 128, 8, 2, 1167, 493, 116));
+        rows.push_back(rate_row(0, 192, 2, 2, 1866, 609, 116));
+        rows.push_back(rate_row(0, 352, 2, 2, 3329, 943, 116));
+        rows.push_back(rate_row(0, 384, 2, 2, 2552, 1007, 116));
+      end
+      "rate_bg2": begin
+        rows.push_back(rate_row(1, 128, 4, 2, 872, 401, 116));
+        rows.push_back(rate_row(1, 240, 6, 2, 1306, 596, 116));
+        rows.push_back(rate_row(1, 384, 8, 2, 1770, 859, 116));
+      end
+      default: $fatal(1, "no rate rows for %s", name);
+    endcase
+
+    // BG2 at Qm 2 and 8. The rows that groups of at most 384 positions miss make rate_bg2, the
+    // others rate_small.
+    foreach (Bg2Sizes[i]) begin
+      for (int mode = 1; mode <= 2; mode++) begin
+        int z = Bg2Sizes[i];
+        bit missed = (mode == 2) ? (z <= 256 || z == 384) : (z >= 208 && z <= 256);
+        if (missed == (name == "rate_bg2")) begin
+          rows.push_back(bg2_row(z, 2, mode));
+          rows.push_back(bg2_row(z, 8, mode));
+        end
+      end
+    end
+  endfunction
+
+  // Each row runs twice, with 32-byte aligned buffers and with both buffers off a beat boundary.
+  task automatic test_rate_rows(string name);
+    rate_case_t rows[$];
+    string misses[$];
+    rate_memory();
+    rate_cases(name, rows);
+    foreach (rows[k]) begin
+      rate_case_t c = rows[k];
+      int budget = c.period - c.rate_rec - c.handover;
+      int pass[2];
+      for (int offset = 0; offset < 2; offset++) begin
+        blk_t b = derive('{default: 0, bg2: c.bg2, z: c.z, kprime: (c.bg2 ? 10 : 22) * c.z,
+                           mode: c.mode});
+        longint unsigned go_cycle;
+        longint unsigned end_cycle;
+        bit completed;
+        land_delay_fixed = c.rate_rec;
+        b.rd_addr = region(b.stride + 64, 1'b1) + (offset ? 13 : 0);
+        b.wr_addr = region(b.stride + 64, 1'b1) + (offset ? 7 : 0);
+        watch_buffer(b, 1);
+        start_job(k % Slots);
+        b.job = k % Slots;
+        fork
+          begin
+            @(posedge land_done);
+            go_cycle = cycle;
+            @(posedge cb_done);
+            end_cycle = cycle;
+          end
+          run_block(b, RunClean, 0, completed);
+        join
+        pass[offset] = int'(end_cycle - go_cycle);
+        settle(name);
+      end
+      $display("%s: BG%0d, Z = %0d, Qm = %0d, HARQ %0d: pass %0d (aligned) and %0d (offset)",
+               name, c.bg2 + 1, c.z, c.qm, c.mode, pass[0], pass[1],
+               " cycles, budget %0d = %0d - %0d - %0d, margin %0d", budget, c.period, c.rate_rec,
+               c.handover, budget - (pass[0] > pass[1] ? pass[0] : pass[1]));
+      for (int offset = 0; offset < 2; offset++) begin
+        if (pass[offset] > budget)
+          misses.push_back($sformatf(
+                           "BG%0d Z = %0d Qm = %0d HARQ %0d %s: pass %0d, budget %0d", c.bg2 + 1,
+                           c.z, c.qm, c.mode, offset ? "offset" : "aligned", pass[offset], budget));
+      end
+    end
+
+    // A failure stops the run in some simulators, so every row is printed first.
+    foreach (misses[k]) fail($sformatf("combining pass over budget: %s", misses[k]));
   endtask
 
   // COVER POINTS
@@ -1157,8 +1241,7 @@ module abj_harq_tb;
       "kill":   test_kill();
       "reset":  test_reset();
       "rate":   test_rate();
-      "rate_small": test_rate_small(0, 8);
-      "rate_bg2": test_rate_small(9, RateCases - 1);
+      "rate_small", "rate_bg2": test_rate_rows(test_name);
       default:  $fatal(1, "unknown test %s", test_name);
     endcase
     $display("done: %0d blocks, %0d checks, %0d write requests in %0d cycles", block_id + 1,
