@@ -458,17 +458,33 @@ module abj_harq_tb;
   int       current_job = -1;
 
   // REQUEST SHAPES
-  // A request covers consecutive whole columns of one block. Write requests tile the block's
-  // bytes in order. A read request starts at the byte after the previous one or at its last
-  // byte, which the two columns share. Every request but the last of a block holds at least
-  // 192 positions, which is what keeps the request count down at small Z.
-  localparam int unsigned MaxRequestBytes = 320;
-  localparam int unsigned MinRequestBytes = 144;
+  // Reads and writes are grouped apart. A read group is the largest number of whole columns with
+  // at most ReadPositions positions, a write group the largest with at most WritePositions, or
+  // three columns at Z = 352 and 384. The write of a group covers the whole bytes of its columns,
+  // the bits of a partial last byte going with the next group. The read runs from the byte of its
+  // first element to the byte of its last, so neighbouring reads can share a byte. The last group
+  // of a block ends at the block's last byte.
+  localparam int unsigned ReadPositions = 384;
+  localparam int unsigned WritePositions = 640;
+  localparam int unsigned MaxReadBytes = 6 * ReadPositions / 8 + 1;
+  localparam int unsigned MaxWriteBytes = 6 * 3 * 384 / 8;
+
+  function automatic int group_columns(bit write, int z);
+    if (!write) return ReadPositions / z;
+    if (z == 352 || z == 384) return 3;
+    return WritePositions / z;
+  endfunction
+
+  function automatic int write_group_bytes(blk_t b);
+    return (6 * group_columns(1'b1, b.z) * b.z + 7) / 8;
+  endfunction
 
   blk_t     cur_blk;
   bit       cur_valid = 1'b0;
   int       wr_next;
   int       rd_next;
+  int       wr_column;  // first column of the next group
+  int       rd_column;
   int       rd_lens                   [$];
   bit       rd_bad_beat;
   int       shape_span = 0;  // requests of more than one column
@@ -489,21 +505,35 @@ module abj_harq_tb;
     int offset = int'(addr - base);
     int end_byte = offset + len;
     int fill_byte = 6 * b.fill_lo / 8;
+    int first = write ? wr_column : rd_column;
+    int after = first + group_columns(write, b.z);
+    int want_offset = 6 * first * b.z / 8;
+    int want_end;
+    string what = write ? "write" : "read";
     if (!cur_valid) begin
-      fail($sformatf("%s request with no block held", write ? "write" : "read"));
+      fail($sformatf("%s request with no block held", what));
       return;
     end
-    if (write ? offset != wr_next : (offset != rd_next && offset != rd_next - 1))
-      fail($sformatf("%s request at byte %0d of the block, expected %0d", write ? "write" : "read",
-                     offset, write ? wr_next : rd_next));
-    if (len < 1 || len > MaxRequestBytes || end_byte > b.nbytes)
-      fail($sformatf("%s request of %0d bytes at byte %0d of %0d", write ? "write" : "read", len,
-                     offset, b.nbytes));
-    if (end_byte < b.nbytes && len < MinRequestBytes)
-      fail($sformatf("%s request of %0d bytes at byte %0d, Z = %0d", write ? "write" : "read",
-                     len, offset, b.z));
-    if (write) wr_next = end_byte;
-    else rd_next = end_byte;
+
+    // expected group
+    if (after >= b.landed) want_end = b.nbytes;
+    else if (write) want_end = 6 * after * b.z / 8;
+    else want_end = (6 * after * b.z + 7) / 8;
+    if (offset != want_offset || end_byte != want_end)
+      fail($sformatf(
+           "%s request of bytes %0d to %0d of the block, expected %0d to %0d (columns %0d to %0d, Z = %0d)",
+           what, offset, end_byte - 1, want_offset, want_end - 1, first,
+           (after < b.landed ? after : b.landed) - 1, b.z));
+    if (len < 1 || len > (write ? MaxWriteBytes : MaxReadBytes) || end_byte > b.nbytes)
+      fail($sformatf("%s request of %0d bytes at byte %0d of %0d", what, len, offset, b.nbytes));
+    if (write) begin
+      wr_next   = end_byte;
+      wr_column = after;
+    end else begin
+      rd_next   = end_byte;
+      rd_column = after;
+    end
+
     if (len > column_bytes(b)) shape_span++;
     if (end_byte < b.nbytes && (8 * end_byte) % 6 != 0) shape_partial++;
     if (b.fill_lo < b.fill_hi && b.fill_lo < b.ncb && fill_byte > offset && fill_byte < end_byte - 1)
@@ -670,7 +700,7 @@ module abj_harq_tb;
     longint unsigned start_cycle;
     bit stopped = 1'b0;
     int requests_at_start;
-    int kill_wait = (trigger >= b.nbytes || b.nbytes <= 2 * MaxRequestBytes) ? 0 :
+    int kill_wait = (trigger >= b.nbytes || b.nbytes <= 2 * write_group_bytes(b)) ? 0 :
         $urandom_range(40, 8);
 
     make_soft(b);
@@ -690,6 +720,8 @@ module abj_harq_tb;
     cur_valid = 1'b1;
     wr_next = 0;
     rd_next = 0;
+    wr_column = 0;
+    rd_column = 0;
 
     @(negedge clk);
     if (land_early) begin
@@ -958,8 +990,8 @@ module abj_harq_tb;
       b.wr_addr = region(3 * b.stride, n % 2 == 1);
       watch_buffer(b, 3);
       // A mid-block kill is drawn at least two requests before the end of the block.
-      mid = (b.nbytes > 2 * MaxRequestBytes) ? 1 + $urandom_range(b.nbytes - 2 * MaxRequestBytes)
-                                             : 1;
+      mid = (b.nbytes > 2 * write_group_bytes(b)) ?
+          1 + $urandom_range(b.nbytes - 2 * write_group_bytes(b)) : 1;
       run_job(b, n % Slots, 3, 0, RunKill, 1, (n % 2 == 0 || n >= 4) ? mid : b.nbytes);
       if (blocks_ok[n%Slots] >= 3) fail($sformatf("killed job counts every block written"));
       retry = b;
