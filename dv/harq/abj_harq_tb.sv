@@ -1103,14 +1103,20 @@ module abj_harq_tb;
     int handover;
   } loader_times_t;
 
-  localparam int unsigned Bg2Shapes = 22;
+  localparam int unsigned Bg2Shapes = 28;
   loader_times_t bg2_times[Bg2Shapes] = '{
+      '{96, 2, 872, 345, 116},
+      '{96, 8, 872, 363, 116},
+      '{104, 2, 873, 358, 116},
+      '{104, 8, 873, 376, 116},
       '{112, 2, 873, 370, 116},
       '{112, 8, 873, 388, 116},
       '{120, 2, 873, 383, 116},
       '{120, 8, 873, 401, 116},
       '{128, 2, 872, 395, 116},
       '{128, 8, 872, 413, 116},
+      '{192, 2, 1274, 497, 116},
+      '{192, 8, 1274, 533, 116},
       '{208, 2, 1288, 522, 116},
       '{208, 8, 1288, 558, 116},
       '{224, 2, 1311, 547, 116},
@@ -1137,7 +1143,16 @@ module abj_harq_tb;
     $fatal(1, "no loader times for BG2, Z = %0d, Qm = %0d", z, qm);
   endfunction
 
-  localparam int unsigned Bg2Sizes[11] = '{112, 120, 128, 208, 224, 240, 256, 288, 320, 352, 384};
+  localparam int unsigned Bg2Sizes[14] = '{
+      96, 104, 112, 120, 128, 192, 208, 224, 240, 256, 288, 320, 352, 384
+  };
+
+  // The BG2 rows that groups of at most 384 positions miss make rate_bg2, the others rate_small.
+  function automatic bit bg2_missed(int z, int qm, int mode);
+    bit middle = z >= 208 && z <= 256;
+    if (mode == 1) return middle;
+    return middle || (z >= 104 && z <= 128) || z == 384 || (z == 96 && qm == 8);
+  endfunction
 
   function automatic void rate_cases(string name, ref rate_case_t rows[$]);
     rows.delete();
@@ -1161,15 +1176,12 @@ module abj_harq_tb;
       default: $fatal(1, "no rate rows for %s", name);
     endcase
 
-    // BG2 at Qm 2 and 8. The rows that groups of at most 384 positions miss make rate_bg2, the
-    // others rate_small.
+    // BG2 at Qm 2 and 8
     foreach (Bg2Sizes[i]) begin
       for (int mode = 1; mode <= 2; mode++) begin
-        int z = Bg2Sizes[i];
-        bit missed = (mode == 2) ? (z <= 256 || z == 384) : (z >= 208 && z <= 256);
-        if (missed == (name == "rate_bg2")) begin
-          rows.push_back(bg2_row(z, 2, mode));
-          rows.push_back(bg2_row(z, 8, mode));
+        for (int qm = 2; qm <= 8; qm += 6) begin
+          if (bg2_missed(Bg2Sizes[i], qm, mode) == (name == "rate_bg2"))
+            rows.push_back(bg2_row(Bg2Sizes[i], qm, mode));
         end
       end
     end
