@@ -458,21 +458,18 @@ module abj_harq_tb;
   int       current_job = -1;
 
   // REQUEST SHAPES
-  // Reads and writes are grouped apart. A read group is the largest number of whole columns with
-  // at most ReadPositions positions, a write group the largest with at most WritePositions, or
-  // three columns at Z = 352 and 384. The write of a group covers the whole bytes of its columns,
-  // the bits of a partial last byte going with the next group. The read runs from the byte of its
-  // first element to the byte of its last, so neighbouring reads can share a byte. The last group
-  // of a block ends at the block's last byte.
-  localparam int unsigned ReadPositions = 384;
-  localparam int unsigned WritePositions = 640;
-  localparam int unsigned MaxReadBytes = 6 * ReadPositions / 8 + 1;
+  // A group is the largest number of whole columns with at most GroupPositions positions, but a
+  // write group is three columns at Z = 352 and 384. The write of a group covers the whole bytes
+  // of its columns, the bits of a partial last byte going with the next group. The read runs from
+  // the byte of its first element to the byte of its last, so neighbouring reads can share a
+  // byte. The last group of a block ends at the block's last byte.
+  localparam int unsigned GroupPositions = 640;
+  localparam int unsigned MaxReadBytes = 6 * GroupPositions / 8 + 1;
   localparam int unsigned MaxWriteBytes = 6 * 3 * 384 / 8;
 
   function automatic int group_columns(bit write, int z);
-    if (!write) return ReadPositions / z;
-    if (z == 352 || z == 384) return 3;
-    return WritePositions / z;
+    if (write && (z == 352 || z == 384)) return 3;
+    return GroupPositions / z;
   endfunction
 
   function automatic int write_group_bytes(blk_t b);
