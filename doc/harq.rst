@@ -280,86 +280,328 @@ iterations without early stop and 100 cycles of read and write latency.
      - 1,166
      - 282
      - 123
-     - 274
-     - 487
+     - 114
+     - 647
      - ``cb_ctrl_loader_z16_qm4``
    * - BG2, Z = 16, Qm = 2
      - 871
      - 244
      - 123
-     - 219
-     - 285
+     - 139
+     - 365
      - ``cb_ctrl_loader_z16_bg2``
    * - BG1, Z = 64, Qm = 4
      - 1,166
      - 349
      - 117
-     - 422
-     - 278
+     - 267
+     - 433
      - ``cb_ctrl_loader_z64_bg1``
    * - BG2, Z = 64, Qm = 6
      - 871
      - 311
      - 117
-     - 336
-     - 107
+     - 232
+     - 211
      - ``cb_ctrl_loader_z64_bg2``
    * - BG1, Z = 104, Qm = 2
      - 1,167
      - 426
      - 116
-     - 482
-     - 143
+     - 321
+     - 304
      - ``cb_ctrl_loader_z104_qm2``
    * - BG1, Z = 128, Qm = 8
      - 1,167
      - 493
      - 116
-     - 500
-     - 58
+     - 340
+     - 218
      - ``cb_ctrl_loader_z128_bg1``
    * - BG2, Z = 128, Qm = 4
      - 872
      - 401
      - 116
-     - 401
-     - −46
+     - 288
+     - 67
      - ``cb_ctrl_loader_z128_bg2``
    * - BG1, Z = 192, Qm = 2
      - 1,866
      - 609
      - 116
-     - 698
-     - 443
+     - 509
+     - 632
      - ``cb_ctrl_loader_z192_bg1``
    * - BG2, Z = 240, Qm = 6
      - 1,306
      - 596
      - 116
-     - 799
-     - −205
+     - 508
+     - 86
      - ``cb_ctrl_loader_z240_bg2``
    * - BG1, Z = 352, Qm = 2
      - 3,329
      - 943
      - 116
-     - 1,211
-     - 1,059
+     - 1,038
+     - 1,232
      - ``cb_ctrl_loader_four_bg1``
    * - BG1, Z = 384, Qm = 2
      - 2,552
      - 1,007
      - 116
-     - 1,091
-     - 338
+     - 954
+     - 475
      - ``cb_ctrl_loader_bg1``
    * - BG2, Z = 384, Qm = 8
      - 1,770
      - 859
      - 116
-     - 854
-     - −59
+     - 745
+     - 50
      - ``cb_ctrl_loader_bg2``
+
+The BG2 rows below cover every lifting size from Z = 96 to 384 except 144
+to 176, at Qm 2 and 8. Their first three columns come from the
+``cb_ctrl_loader_bg2_z<Z>_qm<Qm>`` tests in the same way. In both tables
+the pass is the longer of two runs of the block, one with the buffers
+aligned to a bus beat and one with both buffers off a beat boundary.
+
+.. list-table:: Loader budget of BG2 per block at Qm = 2 and 8 (cycles)
+   :header-rows: 1
+
+   * - Z, Qm
+     - Decoder period
+     - Rate recovery
+     - Hand-over
+     - Budget
+     - Pass, HARQ = 1
+     - Pass, HARQ = 2
+     - Measured by
+   * - 96, 2
+     - 872
+     - 345
+     - 116
+     - 411
+     - 175
+     - 269
+     - ``cb_ctrl_loader_bg2_z96_qm2``
+   * - 96, 8
+     - 872
+     - 363
+     - 116
+     - 393
+     - 175
+     - 269
+     - ``cb_ctrl_loader_bg2_z96_qm8``
+   * - 104, 2
+     - 873
+     - 358
+     - 116
+     - 399
+     - 176
+     - 270
+     - ``cb_ctrl_loader_bg2_z104_qm2``
+   * - 104, 8
+     - 873
+     - 376
+     - 116
+     - 381
+     - 176
+     - 270
+     - ``cb_ctrl_loader_bg2_z104_qm8``
+   * - 112, 2
+     - 873
+     - 370
+     - 116
+     - 387
+     - 177
+     - 288
+     - ``cb_ctrl_loader_bg2_z112_qm2``
+   * - 112, 8
+     - 873
+     - 388
+     - 116
+     - 369
+     - 177
+     - 288
+     - ``cb_ctrl_loader_bg2_z112_qm8``
+   * - 120, 2
+     - 873
+     - 383
+     - 116
+     - 374
+     - 184
+     - 289
+     - ``cb_ctrl_loader_bg2_z120_qm2``
+   * - 120, 8
+     - 873
+     - 401
+     - 116
+     - 356
+     - 184
+     - 289
+     - ``cb_ctrl_loader_bg2_z120_qm8``
+   * - 128, 2
+     - 872
+     - 395
+     - 116
+     - 361
+     - 187
+     - 288
+     - ``cb_ctrl_loader_bg2_z128_qm2``
+   * - 128, 8
+     - 872
+     - 413
+     - 116
+     - 343
+     - 187
+     - 288
+     - ``cb_ctrl_loader_bg2_z128_qm8``
+   * - 192, 2
+     - 1,274
+     - 497
+     - 116
+     - 661
+     - 314
+     - 411
+     - ``cb_ctrl_loader_bg2_z192_qm2``
+   * - 192, 8
+     - 1,274
+     - 533
+     - 116
+     - 625
+     - 314
+     - 411
+     - ``cb_ctrl_loader_bg2_z192_qm8``
+   * - 208, 2
+     - 1,288
+     - 522
+     - 116
+     - 650
+     - 316
+     - 413
+     - ``cb_ctrl_loader_bg2_z208_qm2``
+   * - 208, 8
+     - 1,288
+     - 558
+     - 116
+     - 614
+     - 316
+     - 413
+     - ``cb_ctrl_loader_bg2_z208_qm8``
+   * - 224, 2
+     - 1,311
+     - 547
+     - 116
+     - 648
+     - 399
+     - 501
+     - ``cb_ctrl_loader_bg2_z224_qm2``
+   * - 224, 8
+     - 1,311
+     - 583
+     - 116
+     - 612
+     - 399
+     - 501
+     - ``cb_ctrl_loader_bg2_z224_qm8``
+   * - 240, 2
+     - 1,306
+     - 572
+     - 116
+     - 618
+     - 406
+     - 508
+     - ``cb_ctrl_loader_bg2_z240_qm2``
+   * - 240, 8
+     - 1,306
+     - 608
+     - 116
+     - 582
+     - 406
+     - 508
+     - ``cb_ctrl_loader_bg2_z240_qm8``
+   * - 256, 2
+     - 1,316
+     - 597
+     - 116
+     - 603
+     - 408
+     - 514
+     - ``cb_ctrl_loader_bg2_z256_qm2``
+   * - 256, 8
+     - 1,316
+     - 633
+     - 116
+     - 567
+     - 408
+     - 514
+     - ``cb_ctrl_loader_bg2_z256_qm8``
+   * - 288, 2
+     - 1,791
+     - 649
+     - 116
+     - 1,026
+     - 514
+     - 611
+     - ``cb_ctrl_loader_bg2_z288_qm2``
+   * - 288, 8
+     - 1,791
+     - 703
+     - 116
+     - 972
+     - 514
+     - 611
+     - ``cb_ctrl_loader_bg2_z288_qm8``
+   * - 320, 2
+     - 2,252
+     - 701
+     - 116
+     - 1,435
+     - 614
+     - 756
+     - ``cb_ctrl_loader_bg2_z320_qm2``
+   * - 320, 8
+     - 2,252
+     - 773
+     - 116
+     - 1,363
+     - 614
+     - 756
+     - ``cb_ctrl_loader_bg2_z320_qm8``
+   * - 352, 2
+     - 2,249
+     - 751
+     - 116
+     - 1,382
+     - 665
+     - 806
+     - ``cb_ctrl_loader_bg2_z352_qm2``
+   * - 352, 8
+     - 2,249
+     - 823
+     - 116
+     - 1,310
+     - 665
+     - 806
+     - ``cb_ctrl_loader_bg2_z352_qm8``
+   * - 384, 2
+     - 1,770
+     - 799
+     - 116
+     - 855
+     - 650
+     - 745
+     - ``cb_ctrl_loader_bg2_z384_qm2``
+   * - 384, 8
+     - 1,770
+     - 853
+     - 116
+     - 801
+     - 650
+     - 745
+     - ``cb_ctrl_loader_bg2_z384_qm8``
 
 The margin is the decoder period less the other three columns. Nine rows
 pass with 58 cycles or more. Three rows of BG2, whose decode is short for its
@@ -428,16 +670,17 @@ has no response, on any landing access before ``land_done_i``, and on a row
 write in first transmission. The block counts are compared with a count of
 blocks whose OKAY responses cover all their bytes.
 
-The monitor also checks the shape of every request. Write requests of a block
-tile its bytes in order. A read request starts right after the previous one
-or at its last byte, which two columns share. Read and write requests keep
-to the sizes given in Datapath, which is what keeps the request count down
-at small Z. The tests count requests of
-several columns, requests that end inside an element, requests whose inner
-bytes hold the first filler position, requests of several columns up to a
-limited Ncb, errors on requests of several columns and kills that meet a
-group with beats in the store before its request, and fail when one of these
-was not seen.
+The monitor also checks the shape of every request against the group rules
+of Datapath. From the index of a request in its block it works out the
+columns of the group and fails on any other first or last byte. A write
+covers the whole bytes of its columns, a read runs from the byte of its
+first element to the byte of its last, and the last group of a block ends at
+the block's last byte. A request that is too long or a group that is too
+short thus fails at once. The tests count requests of several columns,
+requests that end inside an element, requests whose inner bytes hold the
+first filler position, requests of several columns up to a limited Ncb,
+errors on requests of several columns and kills that meet a group with beats
+in the store before its request, and fail when one of these was not seen.
 
 .. list-table::
    :header-rows: 1
@@ -460,17 +703,29 @@ was not seen.
    * - ``harq_kill``
      - Kill and abort during write-back, in mid-block and right after a block's
        last request, then the retransmission that reads the cut buffer while the
-       killed writes drain. Four of the eight kills are at Z up to 128 and meet
-       a group in the store. Cut bytes must hold their old or new value
+       killed writes drain. Four of the eight kills are at Z up to 128, and
+       the test fails unless one kill meets a group in the store (5 under
+       Verilator and 2 in the simulator with seed 1). Cut bytes must hold
+       their old or new value
    * - ``harq_reset``
      - Reset of the unit, the DMA and the memory in mid-traffic, then a clean
        job that reads the interrupted buffer
    * - ``harq_rate``
      - The Z = 384 measurement above
    * - ``harq_rate_small``
-     - The passing rows of the budget table above
+     - The budget rows above apart from those of ``harq_rate_bg2``
    * - ``harq_rate_bg2``
-     - The three BG2 rows that miss (known issue)
+     - The budget rows of BG2 with HARQ = 2 at Z = 96 (Qm = 8 only), 104 to
+       128, 208 to 256 and 384, and with HARQ = 1 at Z = 208 to 256,
+       including the three BG2 rows of the first table
+
+On the combiner of commit ``bc21ac9`` every test passes with seed 1 under
+Verilator (``make test TESTS=<test> SIMS=verilator SEED=1``) and in the
+simulator (``SIMS=poppy``), and ``harq_random`` passes under Verilator with
+seeds 2 to 4. The exact request check was tried in copies of the testbench
+set to groups of 576 or 704 positions, or to write groups of one column at
+Z = 352 and 384, and ``harq_sizes`` failed in the simulator on the first
+write request of the first block at a size that differs.
 
 The deliberate test bugs below were applied to copies of the RTL under the
 build folder and are not part of the mutant flow. Each copy was run under

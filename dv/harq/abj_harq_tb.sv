@@ -1144,7 +1144,7 @@ module abj_harq_tb;
       96, 104, 112, 120, 128, 192, 208, 224, 240, 256, 288, 320, 352, 384
   };
 
-  // The BG2 rows that groups of at most 384 positions miss make rate_bg2, the others rate_small.
+  // BG2 rows of rate_bg2, the others run in rate_small
   function automatic bit bg2_missed(int z, int qm, int mode);
     bit middle = z >= 208 && z <= 256;
     if (mode == 1) return middle;
