@@ -282,8 +282,8 @@ iterations without early stop and 100 cycles of read and write latency.
      - 1,166
      - 282
      - 123
-     - 114
-     - 647
+     - 144
+     - 617
      - ``cb_ctrl_loader_z16_qm4``
    * - BG2, Z = 16, Qm = 2
      - 871
@@ -729,7 +729,7 @@ in the store before its request, and fail when one of these was not seen.
        128, 208 to 256 and 384, and with HARQ = 1 at Z = 208 to 256,
        including the three BG2 rows of the first table
 
-On the combiner of commit ``bc21ac9`` every test passes with seed 1 under
+On the combiner of commit ``a2a3610`` every test passes with seed 1 under
 Verilator (``make test TESTS=<test> SIMS=verilator SEED=1``) and in the
 simulator (``SIMS=poppy``), and ``harq_random`` passes under Verilator with
 seeds 2 to 4. The exact request check was tried in copies of the testbench
