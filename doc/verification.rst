@@ -302,7 +302,7 @@ build error, a wall-clock timeout or a crash is no kill and fails the step, as
 does a survivor, unless the row carries a waiver with its reason. At most two
 rows may be waived.
 
-The table holds 40 rows, 26 in control logic and 14 in data paths, of which
+The table holds 46 rows, 31 in control logic and 15 in data paths, of which
 one (m005) is waived. The first 30 were killed or waived in the CI runs
 recorded below, the last of them on ``bef8682``, before the job ordering
 change moved the lines of m013, m014, m016 and m018. Those four and m017,
@@ -396,8 +396,83 @@ MUTANT_IDS="m035 m036 m037 m038 m039 m040 m041 m042 m043 m044"`` on commit
      - ``formal_sva_jobs``
      - slot-offer assertion of ``abj_jobs_sva``
 
-Only the simulator ran these rows, as ``make mutants`` does. The other 25
-rows have not run on this RTL, and no CI pass has run all 40.
+Only the simulator ran these rows, as ``make mutants`` does.
+
+Rows m045 to m050 cover the HARQ change that overlaps the gather, combine
+and pack stages and makes the request groups longer. We wrote them by hand
+on lines changed since ``314207d``, each a fault that a designer could make
+in the new hand-over, group and store logic, and committed the table before
+the run. m049 only slows the pass, so it names ``harq_rate_bg2``, whose
+budget check is the one that can see it. The change also moved m031 in
+``abj_harq_walk.sv`` from line 121 to 128 with its text unchanged.
+
+All seven rows were killed in one ``make -j2 mutants MUTANT_IDS="m031 m045
+m046 m047 m048 m049 m050"`` on commit ``f7f7076``, under the simulator with
+seed 1, every unchanged test passing.
+
+.. list-table:: Mutants of the HARQ stages and request groups
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Kind
+     - Fault
+     - Test
+     - Caught by
+   * - m031
+     - ``abj_harq_walk.sv:128``
+     - control
+     - the column walker loads a column only when it holds none and is
+       stepped, which never happens
+     - ``harq_sizes``
+     - cycle watchdog
+   * - m045
+     - ``abj_harq.sv:159``
+     - control
+     - group search takes G·Z below 640 instead of at most 640
+     - ``harq_sizes``
+     - request check, 63 columns instead of 64 at Z = 10
+   * - m046
+     - ``abj_harq_comb.sv:81``
+     - control
+     - a chunk retires into the column register while the pack still takes
+       the previous column
+     - ``harq_sizes``
+     - request check at Z = 44, then the cycle watchdog
+   * - m047
+     - ``abj_harq_pack.sv:153``
+     - control
+     - a group commits on the read group mark instead of the write group
+       mark
+     - ``harq_sizes``
+     - request check at Z = 352, beat count assertion of the DMA, then the
+       cycle watchdog
+   * - m048
+     - ``abj_harq_pack.sv:149``
+     - control
+     - the beat store takes a beat when it holds 20 already
+     - ``harq_rate``
+     - assertion ``beat_stable_a`` and the byte compare
+   * - m049
+     - ``abj_harq_gather.sv:62``
+     - control
+     - the gather takes beats only while no column waits in either register
+     - ``harq_rate_bg2``
+     - pass budget at BG2, Qm = 8, Z = 128 and 384
+   * - m050
+     - ``abj_harq_walk.sv:113``
+     - data
+     - the first write group of a block has two columns more
+     - ``harq_sizes``
+     - request check, first write group at Z = 10
+
+m049 is caught by a small margin. Its passes exceed the budget by 10 and 11
+cycles at Z = 128 (353 and 354 against 343) and by 2 to 9 cycles at
+Z = 384 (803 and 804 against 795 and 801), so a looser budget in
+``harq_rate_bg2`` would let it through.
+
+Of the 46 rows, the 39 outside the HARQ unit have not run since the HARQ
+change, and no CI pass has run all 46.
 
 Coverage
 --------
