@@ -407,8 +407,8 @@ budget check is the one that can see it. The change also moved m031 in
 ``abj_harq_walk.sv`` from line 121 to 128 with its text unchanged.
 
 All seven rows were killed in one ``make -j2 mutants MUTANT_IDS="m031 m045
-m046 m047 m048 m049 m050"`` on commit ``f7f7076``, under the simulator with
-seed 1, every unchanged test passing.
+m046 m047 m048 m049 m050"`` on commit ``ec3acf4``, whose HARQ RTL is that of
+``a2a3610``, under the simulator with seed 1, every unchanged test passing.
 
 .. list-table:: Mutants of the HARQ stages and request groups
    :header-rows: 1
