@@ -335,7 +335,17 @@ and completion come from the C reference model. Every test compares the job
 result with the model's completion entry and every written byte with the
 model's writes, and fails on any other write outside the performance words of
 the code-block table. Every committed landing image is compared with the
-model's rate recovery over DPI.
+model's rate recovery over DPI. For a combining block the testbench adds the
+stored values it finds in memory, with 6-bit saturation, before the compare.
+
+The sweep tests (``+sweep``) run the groups of jobs that
+``cb_ctrl_cases.py --sweep`` lists, one group per lifting size and Qm, with a
+reset before each group. The jobs of a group share one transport block and
+run one after another, so LOADER_WAIT is cleared at the decode start of each
+job's first block and read at its result. Memory answers reads and write
+responses after exactly 100 cycles and never stalls. Each job logs its wait
+and its loader times on a ``sweep`` line, and a job whose wait is above 0
+fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +414,15 @@ model's rate recovery over DPI.
      - Four jobs alternating between Z = 384 and Z = 352 at BG1 and at BG2,
        the four-chunk jobs with their buffers 256 MB apart (``+mix``). BG2
        runs with filler, Qm = 8, 20 % stalls and 60-cycle latency
+   * - ``cb_ctrl_sweep_bg1_qm2``, ``cb_ctrl_sweep_bg1_qm8``,
+       ``cb_ctrl_sweep_bg2_qm2``, ``cb_ctrl_sweep_bg2_qm8``
+     - At every lifting size whose three blocks hold the TB CRC (51 sizes at
+       BG1, 49 at BG2), a first transmission and then a combining job on the
+       buffer it wrote, one Qm per test. LOADER_WAIT must stay 0 after the
+       first block of each job
+   * - ``cb_ctrl_sweep_bg2_off``
+     - The same with HARQ off at BG2, Z = 112 to 128 and 208 to 384, Qm = 2
+       and 8
    * - ``cb_ctrl_skip_bits``
      - BG2, Z = 3, twelve blocks of 4 output bits, E = 0 first, last, alone
        and in runs of two and three, so that E = 0 blocks share bytes with
@@ -419,8 +438,9 @@ model's rate recovery over DPI.
 Known limits
 ------------
 
-* No job of the ``dv/cb_ctrl`` tests has HARQ on. The combiner is tested in
-  ``dv/harq`` and, inside this unit, at the top level in ``dv/top_harq``.
+* Only the sweep tests run jobs with HARQ on, and only with E = Ncb and
+  RV 0. The combiner's data path is tested in ``dv/harq`` and, inside this
+  unit, at the top level in ``dv/top_harq``.
 * An LDPC job with an order table waits for the decoder side to check the
   table before its first LLR read, so its first block is not loaded during
   the previous job's last decode.

@@ -158,6 +158,7 @@ module abj_cb_ctrl_tb;
   byte unsigned mem               [longint];
   bit           written           [longint];
   int           read_latency = 20;
+  int           write_latency = 0;  // from the last W beat to its B response
   int           stall_pct = 0;
 
   typedef struct {
@@ -173,6 +174,7 @@ module abj_cb_ctrl_tb;
   longint err_hi = -1;
   bit     err_on_write = 1'b0;
   int     b_q                                              [$];
+  longint b_due_q                                          [$];
   bit     b_err_q                                          [$];
   bit     w_err = 1'b0;
   int     r_beat = 0;
@@ -188,6 +190,7 @@ module abj_cb_ctrl_tb;
       read_q.delete();
       write_q.delete();
       b_q.delete();
+      b_due_q.delete();
       b_err_q.delete();
       r_beat <= 0;
       w_beat <= 0;
@@ -251,6 +254,7 @@ module abj_cb_ctrl_tb;
           if (axi_req.w.last != (w_beat == write_q[0].beats - 1)) $error("WLAST misplaced");
           if (w_beat == write_q[0].beats - 1) begin
             b_q.push_back(write_q[0].id);
+            b_due_q.push_back(cycle + longint'(write_latency));
             b_err_q.push_back(w_err);
             w_err = 1'b0;
             void'(write_q.pop_front());
@@ -264,7 +268,8 @@ module abj_cb_ctrl_tb;
       // write responses
       if (!axi_rsp.b_valid || axi_req.b_ready) begin
         axi_rsp.b_valid <= 1'b0;
-        if (b_q.size() > 0 && !stall()) begin
+        if (b_q.size() > 0 && b_due_q[0] <= cycle && !stall()) begin
+          void'(b_due_q.pop_front());
           axi_rsp.b_valid <= 1'b1;
           axi_rsp.b.id    <= axi_id_t'(b_q.pop_front());
           axi_rsp.b.resp  <= b_err_q.pop_front() ? AxiRespSlvErr : AxiRespOkay;
@@ -315,30 +320,44 @@ module abj_cb_ctrl_tb;
   // TEST
   // Every job runs the same descriptor in the next slot, or with +mix the odd jobs run the
   // descriptor of a second case placed elsewhere in memory. Jobs are offered back to back, so
-  // the loader starts a job while the decoder side still works on the one before.
+  // the loader starts a job while the decoder side still works on the one before. With +sweep
+  // the testbench runs the groups of a sweep list, each after a reset, and the jobs of a group
+  // one after another, so that the loader wait is counted for each job alone.
+  localparam int Variants = 4;
+
   string test_name;
   string mix_name = "";
+  string sweep_name = "";
   string run_name;
+  string groups[$];
   int errors = 0;
   int jobs = 1;
+  int total_jobs = 0;
+  bit serial = 1'b0;  // each job waits for the result of the one before
   longint kill_after = -1;  // kill the first job this many cycles after its start
   bit llr_error = 1'b0;  // SLVERR on the LLRs of the last code block of the first job
   bit out_error = 1'b0;  // SLVERR on a write of the first output byte
   bit table_error = 1'b0;  // SLVERR with random data on the code tables for the first job
   bit fault_job = 1'b0;  // the first job ends with a stop
   byte unsigned expected[longint];
-  byte unsigned expected_mix[longint];
+  int expected_variant[longint];
   byte unsigned descs[];
-  byte unsigned cpls[2][];
-  job_t job[2];
-  longint cb_addr[2];
-  longint in_addr[2];
-  longint out_addr[2];
+  byte unsigned cpls[Variants][];
+  job_t job[Variants];
+  string variant_name[Variants];
+  int variants = 1;
+  longint cb_addr[Variants];
+  longint in_addr[Variants];
+  longint out_addr[Variants];
   longint llr_addr;
-  int num_cb[2];
+  int num_cb[Variants];
   longint first_start = 0;
+  longint group_start = 0;
+  int checked_jobs = 0;
+  int results_base = 0;
   int loader_wait_max = -1;  // checked limit of the loader wait count, none when negative
   int warmup_min = 0;  // least wait expected for the first code block
+  int over_limit = 0;
 
   task automatic check(bit condition, string what);
     if (!condition) begin
@@ -348,7 +367,7 @@ module abj_cb_ctrl_tb;
   endtask
 
   function automatic int variant(int n);
-    return (mix_name != "" && n % 2 == 1) ? 1 : 0;
+    return n % variants;
   endfunction
 
   function automatic int job_of_slot(job_id_t slot);
@@ -361,13 +380,20 @@ module abj_cb_ctrl_tb;
     return value;
   endfunction
 
+  task automatic generate_vectors(string arguments);
+    if ($system({"python3 dv/cb_ctrl/cb_ctrl_cases.py --out build/cbctl/vectors ", arguments}) != 0)
+      $fatal(1, "vector generation failed for %s", arguments);
+  endtask
+
   task automatic load_case(int v, string name);
     string prefix = {"build/cbctl/vectors/", name};
-    if ($system({"python3 dv/cb_ctrl/cb_ctrl_cases.py --out build/cbctl/vectors ", name}) != 0)
-      $fatal(1, "vector generation failed for %s", name);
+    byte unsigned image[longint];
     load_image({prefix, ".mem"}, mem);
-    if (v == 0) load_image({prefix, ".exp"}, expected);
-    else load_image({prefix, ".exp"}, expected_mix);
+    load_image({prefix, ".exp"}, image);
+    foreach (image[a]) begin
+      expected[a] = image[a];
+      expected_variant[a] = v;
+    end
     load_bytes({prefix, ".desc"}, 64 * (JobDesc + 1), descs);
     load_bytes({prefix, ".cpl"}, 32 * (JobDesc + 1), cpls[v]);
     job[v] = '0;
@@ -377,12 +403,38 @@ module abj_cb_ctrl_tb;
     in_addr[v]  = longint'(job[v].desc[16*8+:48]);
     out_addr[v] = longint'(job[v].desc[24*8+:48]);
     num_cb[v]   = int'(job[v].desc[14*8+:8]);
+    variant_name[v] = name;
   endtask
 
+  task automatic read_groups(string path);
+    int fd;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() > 1) groups.push_back(line);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void split_words(string line, ref string words[$]);
+    int start = 0;
+    words.delete();
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line[i] == " " || line[i] == "\n") begin
+        if (i > start) words.push_back(line.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
   initial begin
+    string names[$];
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_cb";
-    if (!$value$plusargs("name=%s", run_name)) run_name = test_name;
+    void'($value$plusargs("sweep=%s", sweep_name));
+    if (!$value$plusargs("name=%s", run_name)) run_name = sweep_name != "" ? sweep_name : test_name;
     void'($value$plusargs("latency=%d", read_latency));
+    void'($value$plusargs("write_latency=%d", write_latency));
     void'($value$plusargs("stall=%d", stall_pct));
     void'($value$plusargs("jobs=%d", jobs));
     void'($value$plusargs("kill=%d", kill_after));
@@ -393,9 +445,48 @@ module abj_cb_ctrl_tb;
     out_error = $test$plusargs("out_error");
     table_error = $test$plusargs("table_error");
     fault_job = kill_after >= 0 || llr_error || out_error || table_error;
-    load_case(0, test_name);
-    if (mix_name != "") load_case(1, mix_name);
-    llr_addr = in_addr[0];
+    serial = sweep_name != "";
+
+    if (serial) begin
+      generate_vectors({"--sweep ", sweep_name});
+      read_groups({"build/cbctl/vectors/", sweep_name, ".list"});
+      if (groups.size() == 0) $fatal(1, "sweep %s lists no jobs", sweep_name);
+    end else begin
+      groups.push_back(mix_name != "" ? {test_name, " ", mix_name} : test_name);
+      generate_vectors(groups[0]);
+    end
+
+    foreach (groups[g]) begin
+      split_words(groups[g], names);
+      run_group(names);
+    end
+
+    if (serial) begin
+      $display("sweep %s: %0d jobs, %0d over the loader wait limit", sweep_name, total_jobs,
+               over_limit);
+    end
+    if (errors > 0) $fatal(1, "%0d mismatches in %s", errors, run_name);
+    $display("PASS cb_ctrl_%s (%0d jobs, %0d cycles)", run_name, total_jobs, cycle);
+    $finish;
+  end
+
+  // GROUP
+  task automatic run_group(string names[$]);
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+
+    mem.delete();
+    written.delete();
+    expected.delete();
+    expected_variant.delete();
+    variants = names.size();
+    if (variants > Variants) $fatal(1, "group of %0d jobs, at most %0d", variants, Variants);
+    for (int v = 0; v < variants; v++) load_case(v, names[v]);
+    if (serial) jobs = variants;
+
+    llr_addr    = in_addr[0];
+    landing_job = '0;
+    cb_index    = 0;
     if (llr_error) begin
       err_lo = in_addr[0];
       for (int r = 0; r < num_cb[0] - 1; r++) err_lo += longint'(cb_e(0, r));
@@ -410,22 +501,42 @@ module abj_cb_ctrl_tb;
       err_lo = out_addr[0];
       err_hi = out_addr[0] + 1;
     end
-    start_job = job_in_slot(0);
 
-    repeat (5) @(posedge clk);
+    checked_jobs = 0;
+    results_base = results_seen;
+    group_start  = cycle;
+    reset_times();
+    loader_arms = loader_armed + 1;
+    start_job   = job_in_slot(0);
+
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    // Handshakes are sampled at the falling edge, where every design output has settled.
-    start_valid <= 1'b1;
+    fork
+      offer_jobs();
+      check_results();
+    join
+    total_jobs += jobs;
+  endtask
+
+  // Handshakes are sampled at the falling edge, where every design output has settled.
+  task automatic offer_jobs();
     for (int n = 0; n < jobs; n++) begin
-      start_job <= job_in_slot(n);
+      if (serial && n > 0) begin
+        wait (checked_jobs == n);
+        @(posedge clk);
+        reset_times();
+        loader_arms = loader_armed + 1;
+      end
+      start_job   <= job_in_slot(n);
+      start_valid <= 1'b1;
       do @(negedge clk); while (!start_ready);
       @(posedge clk);
       if (n == 0) first_start = cycle;
+      if (serial) start_valid <= 1'b0;
     end
     start_valid <= 1'b0;
-  end
+  endtask
 
   // FAILING TABLE DATA
   // Every code-table word that leaves the table reader while it holds a failing beat must be the
@@ -459,16 +570,17 @@ module abj_cb_ctrl_tb;
   end
 
   // RESULT CHECKS
-  task automatic check_memory(int n, int v, ref byte unsigned model[longint]);
-    foreach (model[a]) begin
+  task automatic check_memory(int n, int v);
+    foreach (expected[a]) begin
+      if (expected_variant[a] != v) continue;
       if (!written.exists(a)) begin
         check(0, $sformatf("job %0d: byte %0h not written", n, a));
-      end else if (mem[a] != model[a]) begin
-        check(0, $sformatf("job %0d: byte %0h is %02h, model %02h", n, a, mem[a], model[a]));
+      end else if (mem[a] != expected[a]) begin
+        check(0, $sformatf("job %0d: byte %0h is %02h, model %02h", n, a, mem[a], expected[a]));
       end
     end
     foreach (written[a]) begin
-      if (!model.exists(a)) begin
+      if (!expected.exists(a) || expected_variant[a] != v) begin
         automatic longint offset = a - cb_addr[v];
         automatic bit perf = offset >= 0 && offset < 16 * longint'(num_cb[v]) && (offset % 16) >= 8;
         check(perf, $sformatf("job %0d: unexpected write at %0h", n, a));
@@ -477,12 +589,12 @@ module abj_cb_ctrl_tb;
     check(written.size() > 0, $sformatf("job %0d wrote nothing", n));
   endtask
 
-  initial begin
+  task automatic check_results();
     int unsigned w1;
     int unsigned w2;
     int unsigned w3;
     int unsigned w4;
-    @(posedge rst_n);
+    int unsigned job_wait;
     for (int n = 0; n < jobs; n++) begin
       automatic int v = variant(n);
       automatic longint cba = cb_addr[v];
@@ -491,6 +603,7 @@ module abj_cb_ctrl_tb;
       w3 = word_at(cpls[v], 32 * JobDesc + 12);
       w4 = word_at(cpls[v], 32 * JobDesc + 16);
       do @(negedge clk); while (!result_valid);
+      job_wait = loader_wait;
       $display(
           "job %0d at cycle %0d: status %0d tb_crc_ok %0d cb_crc_all %0d cb_done %0d iterations %0d max %0d weight %0d decode_cycles %0d hazard %0d bank %0d",
           n, cycle, result.status, result.tb_crc_ok, result.cb_crc_all, result.cb_done,
@@ -498,10 +611,9 @@ module abj_cb_ctrl_tb;
           result.decode_cycles, result.hazard_stalls, result.bank_stalls);
       for (int r = 0; r < num_cb[v]; r++) begin
         $display("  code block %0d: word 1 %08h, model %08h", r, {
-                 mem[cba+16*r+7], mem[cba+16*r+6], mem[cba+16*r+5], mem[cba+16*r+4]}, v == 0 ? {
+                 mem[cba+16*r+7], mem[cba+16*r+6], mem[cba+16*r+5], mem[cba+16*r+4]}, {
                  expected[cba+16*r+7], expected[cba+16*r+6], expected[cba+16*r+5],
-                 expected[cba+16*r+4]} : {expected_mix[cba+16*r+7], expected_mix[cba+16*r+6],
-                 expected_mix[cba+16*r+5], expected_mix[cba+16*r+4]});
+                 expected[cba+16*r+4]});
       end
       check(result.id == job_id_t'((n + 1) % Slots), $sformatf(
             "job %0d: result for slot %0d", n, result.id));
@@ -528,57 +640,70 @@ module abj_cb_ctrl_tb;
               "MAX_ITERATIONS %0d, model %0d", result.max_iterations, w3[23:16]));
         check(result.syndrome_weight == w4, $sformatf(
               "SYNDROME_WEIGHT %0d, model %0d", result.syndrome_weight, w4));
-        if (v == 0) check_memory(n, v, expected);
-        else check_memory(n, v, expected_mix);
+        check_memory(n, v);
       end
       written.delete();
+
+      // per-job loader wait
+      if (serial) begin
+        $display("sweep %s: loader wait %0d cycles after the first code block (%0d before it),",
+                 variant_name[v], job_wait, warmup_wait, " rate recovery up to %0d,", rr_most,
+                 " hand-over up to %0d, decoder period at least %0d", handover_most, period_least);
+        if (loader_wait_max >= 0 && job_wait > loader_wait_max) begin
+          over_limit++;
+          check(0, $sformatf("%s: loader wait %0d cycles after the first code block, limit %0d",
+                             variant_name[v], job_wait, loader_wait_max));
+        end
+      end
+      checked_jobs = n + 1;
     end
 
     // nothing may move after the last result
     repeat (200) @(posedge clk);
     check(written.size() == 0, "writes after the last result");
-    $display("landing: %0d blocks checked, %0d read-backs", landed_blocks, landing_reads);
-    $display("loader wait: %0d cycles for the first code block, %0d after its decode started",
-             warmup_wait, loader_wait);
-    $display("loader times: rate recovery up to %0d cycles, hand-over up to %0d,", rr_most,
-             handover_most, " decoder period at least %0d", period_least);
-    if (loader_wait_max >= 0) begin
-      check(warmup_wait >= warmup_min, $sformatf(
-            "loader wait %0d cycles for the first code block, at least %0d expected",
-            warmup_wait,
-            warmup_min
-            ));
-      check(loader_wait <= loader_wait_max, $sformatf(
-            "loader wait %0d cycles after the first code block, limit %0d",
-            loader_wait,
-            loader_wait_max
-            ));
+    if (!serial) begin
+      $display("landing: %0d blocks checked, %0d read-backs", landed_blocks, landing_reads);
+      $display("loader wait: %0d cycles for the first code block, %0d after its decode started",
+               warmup_wait, loader_wait);
+      $display("loader times: rate recovery up to %0d cycles, hand-over up to %0d,", rr_most,
+               handover_most, " decoder period at least %0d", period_least);
+      if (loader_wait_max >= 0) begin
+        check(warmup_wait >= warmup_min, $sformatf(
+              "loader wait %0d cycles for the first code block, at least %0d expected",
+              warmup_wait,
+              warmup_min
+              ));
+        check(loader_wait <= loader_wait_max, $sformatf(
+              "loader wait %0d cycles after the first code block, limit %0d",
+              loader_wait,
+              loader_wait_max
+              ));
+      end
     end
-    if (errors > 0) $fatal(1, "%0d mismatches in %s", errors, test_name);
-    $display("PASS cb_ctrl_%s (%0d jobs, %0d cycles)", run_name, jobs, cycle);
-    $finish;
-  end
+  endtask
 
   int results_seen = 0;
 
   // LOADER WAIT
   // The first code block waits for its landing with nothing to decode meanwhile. Its count is
   // kept and the counter is cleared when its decode starts, so that the rest is measured alone.
+  // The test arms this for the first block of a run, or of every job with +sweep.
   int unsigned warmup_wait = 0;
-  bit warmup_done = 1'b0;
+  int loader_arms = 0;
+  int loader_armed = 0;
 
   always @(posedge clk) begin
     loader_wait_clear <= 1'b0;
-    if (rst_n && !warmup_done && u_dut.core_cb_start) begin
+    if (rst_n && loader_armed != loader_arms && u_dut.core_cb_start) begin
       warmup_wait       <= loader_wait;
-      warmup_done       <= 1'b1;
+      loader_armed      <= loader_arms;
       loader_wait_clear <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && result_valid) begin
-      if (results_seen == jobs) $error("result beyond the jobs started");
+      if (results_seen - results_base == jobs) $error("result beyond the jobs started");
       results_seen <= results_seen + 1;
     end
   end
@@ -618,6 +743,32 @@ module abj_cb_ctrl_tb;
 
   job_id_t landing_job = '0;
 
+  function automatic byte unsigned mem_byte(longint a);
+    return mem.exists(a) ? mem[a] : 8'hA5;
+  endfunction
+
+  // A combining block lands sat6(stored + new) at every position below Ncb but filler, which
+  // stays +31. The stored values are those in memory now, written by an earlier job.
+  function automatic void combine_stored(ldpc_desc_t d, int r, ref byte llr[26112]);
+    int z = int'(d.z);
+    int k = (d.ctrl.bg2 ? 10 : 22) * z;
+    int ncb = d.ncb != 0 ? int'(d.ncb) : (d.ctrl.bg2 ? 50 : 66) * z;
+    longint stride = longint'(((6 * ncb + 7) / 8 + 31) / 32 * 32);
+    longint base = longint'(d.harq_rd_addr) + longint'(r) * stride;
+    for (int p = 0; p < ncb; p++) begin
+      int stored = 0;
+      int sum;
+      if (p >= int'(d.kprime) - 2 * z && p < k - 2 * z) continue;
+      for (int t = 0; t < 6; t++) begin
+        int position = 6 * p + t;
+        stored |= int'((mem_byte(base + longint'(position / 8)) >> (position % 8)) & 8'd1) << t;
+      end
+      if (stored >= 32) stored -= 64;
+      sum = stored + int'(llr[2*z+p]);
+      llr[2*z+p] = byte'(sum > 31 ? 31 : (sum < -31 ? -31 : sum));
+    end
+  endfunction
+
   task automatic check_landing();
     byte in_llr[131072];
     byte llr[26112];
@@ -654,6 +805,7 @@ module abj_cb_ctrl_tb;
             llr
         ) != 0)
       $fatal(1, "model refused the rate recovery of code block %0d", cb_index);
+    if (d.ctrl.harq == 2'(HarqCombine)) combine_stored(d, cb_index, llr);
     count = abj_model_ldpc_landing_dpi(d.ctrl.bg2 ? 2 : 1, int'(d.z), llr, rows);
     // Rows past the landed columns are never written, because the decoder fills those columns
     // with zeros itself, so they are left out.
@@ -690,6 +842,16 @@ module abj_cb_ctrl_tb;
   longint handover_most = 0;
   longint period_least = -1;
   int     timed_blocks = 0;
+
+  function automatic void reset_times();
+    rr_start      = -1;
+    push_cycle    = -1;
+    record_cycle  = -1;
+    rr_most       = 0;
+    handover_most = 0;
+    period_least  = -1;
+    timed_blocks  = 0;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_ctrl.u_land.u_load.state_q != $past(u_dut.u_ctrl.u_land.u_load.state_q))
@@ -729,11 +891,11 @@ module abj_cb_ctrl_tb;
 
   // WATCHDOG
   always @(posedge clk) begin
-    if (cycle > Watchdog) begin
+    if (cycle - group_start > Watchdog) begin
       $display("loader %s, decoder side %s, output pass %s, landing empty %0d",
                u_dut.u_ctrl.u_land.u_load.state_q.name(), u_dut.u_ctrl.u_seq.state_q.name(),
                u_dut.u_ctrl.u_outpass.state_q.name(), u_dut.core_land_empty);
-      $fatal(1, "watchdog: no result after %0d cycles", cycle);
+      $fatal(1, "watchdog: no result after %0d cycles", cycle - group_start);
     end
   end
 

@@ -6,6 +6,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
+import ldpc_model  # noqa: E402
 import ldpc_vectors  # noqa: E402
 
 # The first cases take E = 2·m·Z at Qm = 2 with no filler, where every stream starts on a column
@@ -97,30 +98,131 @@ CASES = {
                       e=[180] * 7 + [0, 0] + [180] * 7 + [0, 180, 0, 0]),
 }
 
-# A case at place k keeps its buffers 256 MB on per step, apart from the code tables.
+# A case at place k keeps its buffers 256 MB on per step, apart from the code tables. The HARQ
+# buffers of a sweep job are set apart by the job itself.
 PLACED = ("ORDER_ADDR", "CB_ADDR", "OUT_ADDR", "IN_ADDR")
+HARQ_PLACED = {"harq_rd": "HARQ_RD_ADDR", "harq_wr": "HARQ_WR_ADDR"}
 PLACE_STEP = 0x1000_0000
 
 
 def build_placed(case, rng):
-    saved = {name: getattr(ldpc_vectors, name) for name in PLACED}
+    names = PLACED + tuple(HARQ_PLACED.values())
+    saved = {name: getattr(ldpc_vectors, name) for name in names}
     try:
         for name in PLACED:
             setattr(ldpc_vectors, name, saved[name] + case.get("place", 0) * PLACE_STEP)
+        for key, name in HARQ_PLACED.items():
+            if key in case:
+                setattr(ldpc_vectors, name, case[key])
         return ldpc_vectors.build_job(case, rng)
     finally:
         for name, value in saved.items():
             setattr(ldpc_vectors, name, value)
 
 
+# LOADER SWEEPS
+# Every lifting size of 38.212 Table 5.3.2-1 with K' = K cut to whole bytes, E = Ncb = N cut to a
+# multiple of Qm, two iterations and TB CRC16. A point runs its jobs one after another: HARQ off
+# where asked, a first transmission, then a combining job that reads the buffer the first
+# transmission wrote. Sizes whose three blocks leave no room for the TB CRC are left out.
+LIFTING_SIZES = (2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 18, 20, 22, 24, 26, 28, 30,
+                 32, 36, 40, 44, 48, 52, 56, 60, 64, 72, 80, 88, 96, 104, 112, 120, 128, 144, 160,
+                 176, 192, 208, 224, 240, 256, 288, 320, 352, 384)
+SWEEP_BLOCKS = 3
+HARQ_STEP = 0x0010_0000
+
+SWEEPS = {
+    "sweep_bg1_qm2": dict(bg=1, qm=(2,), harq=(1, 2)),
+    "sweep_bg1_qm8": dict(bg=1, qm=(8,), harq=(1, 2)),
+    "sweep_bg2_qm2": dict(bg=2, qm=(2,), harq=(1, 2)),
+    "sweep_bg2_qm8": dict(bg=2, qm=(8,), harq=(1, 2)),
+    "sweep_bg2_off": dict(bg=2, qm=(2, 8), harq=(0,),
+                          sizes=(112, 120, 128, 208, 224, 240, 256, 288, 320, 352, 384)),
+}
+
+
+def sweep_sizes(bg):
+    shape = ldpc_vectors.SHAPE[bg]
+    sizes = []
+    for z in LIFTING_SIZES:
+        kprime = shape["sys"] * z // 8 * 8
+        if SWEEP_BLOCKS * (kprime - 24) > 16:
+            sizes.append(z)
+    return sizes
+
+
+def sweep_point(bg, z, qm, modes):
+    shape = ldpc_vectors.SHAPE[bg]
+    n = (shape["cols"] - 2) * z
+    base = dict(bg=bg, z=z, kprime=shape["sys"] * z // 8 * 8, num_cb=SWEEP_BLOCKS, qm=qm,
+                e=[n // qm * qm] * SWEEP_BLOCKS, maxit=2, stop_syn=0, stop_crc=0, tb_crc16=1,
+                snr_db=1.0)
+    jobs = {}
+    for place, harq in enumerate(modes, start=1):
+        job = dict(base, harq=harq, place=place,
+                   harq_wr=ldpc_vectors.HARQ_WR_ADDR + place * HARQ_STEP)
+        if harq == 2:
+            job["harq_rd"] = jobs[f"bg{bg}_z{z}_qm{qm}_h1"]["harq_wr"]
+        if harq == 0:
+            del job["harq_wr"]
+        jobs[f"bg{bg}_z{z}_qm{qm}_h{harq}"] = job
+    return jobs
+
+
+def build_point(jobs, seed):
+    """Builds the inputs of each job alone, then runs the jobs in order through one model, so
+    that a combining job sees the buffer of the first transmission. Every job takes the same
+    seed, so that the retransmission carries the same transport block."""
+    memory = ldpc_model.Memory()
+    model = ldpc_model.JobModel(memory)
+    built = {}
+    for name, job in jobs.items():
+        initial, descriptors, completions, _, _ = build_placed(job, np.random.default_rng(seed))
+        built[name] = (initial, descriptors, completions)
+    first_initial, first_descriptors, _ = built[next(iter(built))]
+    memory.data.update(first_initial)
+    for index, load in enumerate(first_descriptors[:2]):
+        status, _ = model.run(load)
+        if status != 0:
+            raise RuntimeError(f"model returned {status} for code load {index}")
+    results = {}
+    for name, (initial, descriptors, completions) in built.items():
+        memory.data.update(initial)
+        status, cpl = model.run(descriptors[-1])
+        if status != 0:
+            raise RuntimeError(f"model returned {status} for {name}")
+        completions = completions[:-1] + [ldpc_model.JobModel.pack(cpl, 0, len(descriptors) - 1)]
+        results[name] = (initial, descriptors, completions, list(model.writes), cpl)
+    return results
+
+
+def write_sweep(out, name, seed):
+    sweep = SWEEPS[name]
+    lines = []
+    for z in sweep.get("sizes", sweep_sizes(sweep["bg"])):
+        for qm in sweep["qm"]:
+            jobs = sweep_point(sweep["bg"], z, qm, sweep["harq"])
+            for job, built in build_point(jobs, [seed, sum(map(ord, name)), z, qm]).items():
+                initial, descriptors, completions, writes, cpl = built
+                ldpc_vectors.write_job(out, job, initial, descriptors, completions, writes)
+                print(f"{job}: status {cpl.status} cb_done {cpl.cb_done} "
+                      f"harq_incomplete {cpl.harq_incomplete} iterations {cpl.iterations}")
+            lines.append(" ".join(jobs))
+    ldpc_vectors.write_file(out / f"{name}.list", "\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the job vectors of the code-block tests.")
     parser.add_argument("--out", default="build/cbctl/vectors")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sweep", choices=sorted(SWEEPS), help="write the jobs of a loader sweep")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
+    if args.sweep:
+        write_sweep(out, args.sweep, args.seed)
+        return
     for name in args.cases or list(CASES):
         if name not in CASES:
             parser.error(f"unknown case {name}")

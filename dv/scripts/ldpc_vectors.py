@@ -115,7 +115,7 @@ def code_load(bg, tag=0):
 def build_job(case, rng):
     """Memory image, descriptors and expected writes of one job case."""
     bg, z, kprime, num_cb = case["bg"], case["z"], case["kprime"], case["num_cb"]
-    params = {k: case[k] for k in ("rv", "qm", "ncb", "offset", "stop_syn", "stop_crc",
+    params = {k: case[k] for k in ("rv", "qm", "ncb", "harq", "offset", "stop_syn", "stop_crc",
                                    "maxit", "tb_crc16", "layers") if k in case}
     memory = ldpc_model.Memory()
     for graph in (1, 2):
