@@ -649,10 +649,13 @@ module abj_cb_ctrl_tb;
         $display("sweep %s: loader wait %0d cycles after the first code block (%0d before it),",
                  variant_name[v], job_wait, warmup_wait, " rate recovery up to %0d,", rr_most,
                  " hand-over up to %0d, decoder period at least %0d", handover_most, period_least);
+        // A wait over the limit is counted and fails the run at its end, so that one run
+        // reports every point of the sweep under both simulators.
         if (loader_wait_max >= 0 && job_wait > loader_wait_max) begin
           over_limit++;
-          check(0, $sformatf("%s: loader wait %0d cycles after the first code block, limit %0d",
-                             variant_name[v], job_wait, loader_wait_max));
+          errors++;
+          $display("over the limit: %s waited %0d cycles after the first code block, limit %0d",
+                   variant_name[v], job_wait, loader_wait_max);
         end
       end
       checked_jobs = n + 1;
@@ -761,7 +764,9 @@ module abj_cb_ctrl_tb;
       if (p >= int'(d.kprime) - 2 * z && p < k - 2 * z) continue;
       for (int t = 0; t < 6; t++) begin
         int position = 6 * p + t;
-        stored |= int'((mem_byte(base + longint'(position / 8)) >> (position % 8)) & 8'd1) << t;
+        int offset = position / 8;
+        byte unsigned value = mem_byte(base + longint'(offset));
+        if (value[position%8]) stored |= 1 << t;
       end
       if (stored >= 32) stored -= 64;
       sum = stored + int'(llr[2*z+p]);

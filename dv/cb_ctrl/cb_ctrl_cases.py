@@ -98,6 +98,13 @@ CASES = {
                       e=[180] * 7 + [0, 0] + [180] * 7 + [0, 180, 0, 0]),
 }
 
+# E = Ncb = N and K' = K at the middle and large BG2 sizes, the rows of the HARQ loader budget
+for z in (112, 120, 128, 208, 224, 240, 256, 288, 320, 352, 384):
+    for qm in (2, 8):
+        CASES[f"loader_bg2_z{z}_qm{qm}"] = dict(bg=2, z=z, kprime=10 * z, num_cb=3, qm=qm,
+                                                e=[50 * z] * 3, maxit=2, stop_syn=0, stop_crc=0,
+                                                tb_crc16=1, snr_db=1.0)
+
 # A case at place k keeps its buffers 256 MB on per step, apart from the code tables. The HARQ
 # buffers of a sweep job are set apart by the job itself.
 PLACED = ("ORDER_ADDR", "CB_ADDR", "OUT_ADDR", "IN_ADDR")
