@@ -397,8 +397,8 @@ fails the test.
        240 in both base graphs. Their logs give the rate recovery, hand-over
        and decoder period per block that ``harq.rst`` (Throughput) uses
    * - ``cb_ctrl_loader_bg2_z<Z>_qm<Qm>``
-     - As above at BG2 for Z = 112, 120, 128, 208, 224, 240, 256, 288, 320,
-       352 and 384, each at Qm = 2 and 8
+     - As above at BG2 for Z = 96, 104, 112, 120, 128, 192, 208, 224, 240,
+       256, 288, 320, 352 and 384, each at Qm = 2 and 8
    * - ``cb_ctrl_loader_filler``
      - As above with filler and E = Ncb − F. The count is reported only
    * - ``cb_ctrl_loader_four_bg1``, ``cb_ctrl_loader_four_z320``

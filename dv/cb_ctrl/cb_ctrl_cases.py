@@ -99,7 +99,7 @@ CASES = {
 }
 
 # E = Ncb = N and K' = K at the middle and large BG2 sizes, the rows of the HARQ loader budget
-for z in (112, 120, 128, 208, 224, 240, 256, 288, 320, 352, 384):
+for z in (96, 104, 112, 120, 128, 192, 208, 224, 240, 256, 288, 320, 352, 384):
     for qm in (2, 8):
         CASES[f"loader_bg2_z{z}_qm{qm}"] = dict(bg=2, z=z, kprime=10 * z, num_cb=3, qm=qm,
                                                 e=[50 * z] * 3, maxit=2, stop_syn=0, stop_crc=0,

@@ -225,8 +225,8 @@ cb_ctrl_loader_z240_bg2_SEEDS := 1
 cb_ctrl_loader_z240_bg2_ARGS := +test=loader_z240_bg2 +name=loader_z240_bg2 +jobs=2 +latency=100 +loader_wait_max=0
 cb_ctrl_loader_z240_bg2_C := dv/model/abj_model_ldpc.c
 
-# The same at BG2, Z = 112 to 128 and 208 to 384, Qm = 2 and 8
-LOADER_BG2_ROWS := $(foreach z,112 120 128 208 224 240 256 288 320 352 384,$(foreach q,2 8,loader_bg2_z$(z)_qm$(q)))
+# The same at BG2, Z = 96 to 128 and 192 to 384, Qm = 2 and 8
+LOADER_BG2_ROWS := $(foreach z,96 104 112 120 128 192 208 224 240 256 288 320 352 384,$(foreach q,2 8,loader_bg2_z$(z)_qm$(q)))
 TESTS += $(LOADER_BG2_ROWS:%=cb_ctrl_%)
 $(foreach row,$(LOADER_BG2_ROWS),$(eval cb_ctrl_$(row)_FILES := dv/cb_ctrl/tb.f))
 $(foreach row,$(LOADER_BG2_ROWS),$(eval cb_ctrl_$(row)_TOP := abj_cb_ctrl_tb))
