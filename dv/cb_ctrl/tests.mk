@@ -225,6 +225,15 @@ cb_ctrl_loader_z240_bg2_SEEDS := 1
 cb_ctrl_loader_z240_bg2_ARGS := +test=loader_z240_bg2 +name=loader_z240_bg2 +jobs=2 +latency=100 +loader_wait_max=0
 cb_ctrl_loader_z240_bg2_C := dv/model/abj_model_ldpc.c
 
+# The same at BG2, Z = 96 to 128 and 192 to 384, Qm = 2 and 8
+LOADER_BG2_ROWS := $(foreach z,96 104 112 120 128 192 208 224 240 256 288 320 352 384,$(foreach q,2 8,loader_bg2_z$(z)_qm$(q)))
+TESTS += $(LOADER_BG2_ROWS:%=cb_ctrl_%)
+$(foreach row,$(LOADER_BG2_ROWS),$(eval cb_ctrl_$(row)_FILES := dv/cb_ctrl/tb.f))
+$(foreach row,$(LOADER_BG2_ROWS),$(eval cb_ctrl_$(row)_TOP := abj_cb_ctrl_tb))
+$(foreach row,$(LOADER_BG2_ROWS),$(eval cb_ctrl_$(row)_SEEDS := 1))
+$(foreach row,$(LOADER_BG2_ROWS),$(eval cb_ctrl_$(row)_ARGS := +test=$(row) +name=$(row) +jobs=2 +latency=100 +loader_wait_max=0))
+$(foreach row,$(LOADER_BG2_ROWS),$(eval cb_ctrl_$(row)_C := dv/model/abj_model_ldpc.c))
+
 TESTS += cb_ctrl_loader_repeat
 cb_ctrl_loader_repeat_FILES := dv/cb_ctrl/tb.f
 cb_ctrl_loader_repeat_TOP := abj_cb_ctrl_tb
@@ -329,3 +338,44 @@ cb_ctrl_table_error_TOP := abj_cb_ctrl_tb
 cb_ctrl_table_error_SEEDS := 1
 cb_ctrl_table_error_ARGS := +test=bg2_two_cb +jobs=2 +table_error +name=table_error
 cb_ctrl_table_error_C := dv/model/abj_model_ldpc.c
+
+# Loader sweeps over every lifting size with three-block jobs, two iterations, E = Ncb and
+# 100 cycles of latency on reads and write responses. At each size a first transmission runs,
+# then a combining job on the buffer it wrote, and each must keep LOADER_WAIT at 0 after its
+# first block.
+TESTS += cb_ctrl_sweep_bg1_qm2
+cb_ctrl_sweep_bg1_qm2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_sweep_bg1_qm2_TOP := abj_cb_ctrl_tb
+cb_ctrl_sweep_bg1_qm2_SEEDS := 1
+cb_ctrl_sweep_bg1_qm2_ARGS := +sweep=sweep_bg1_qm2 +latency=100 +write_latency=100 +loader_wait_max=0
+cb_ctrl_sweep_bg1_qm2_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_sweep_bg1_qm8
+cb_ctrl_sweep_bg1_qm8_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_sweep_bg1_qm8_TOP := abj_cb_ctrl_tb
+cb_ctrl_sweep_bg1_qm8_SEEDS := 1
+cb_ctrl_sweep_bg1_qm8_ARGS := +sweep=sweep_bg1_qm8 +latency=100 +write_latency=100 +loader_wait_max=0
+cb_ctrl_sweep_bg1_qm8_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_sweep_bg2_qm2
+cb_ctrl_sweep_bg2_qm2_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_sweep_bg2_qm2_TOP := abj_cb_ctrl_tb
+cb_ctrl_sweep_bg2_qm2_SEEDS := 1
+cb_ctrl_sweep_bg2_qm2_ARGS := +sweep=sweep_bg2_qm2 +latency=100 +write_latency=100 +loader_wait_max=0
+cb_ctrl_sweep_bg2_qm2_C := dv/model/abj_model_ldpc.c
+
+TESTS += cb_ctrl_sweep_bg2_qm8
+cb_ctrl_sweep_bg2_qm8_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_sweep_bg2_qm8_TOP := abj_cb_ctrl_tb
+cb_ctrl_sweep_bg2_qm8_SEEDS := 1
+cb_ctrl_sweep_bg2_qm8_ARGS := +sweep=sweep_bg2_qm8 +latency=100 +write_latency=100 +loader_wait_max=0
+cb_ctrl_sweep_bg2_qm8_C := dv/model/abj_model_ldpc.c
+
+# The same with HARQ off at the middle and large BG2 sizes, Qm = 2 and 8, for the loader times of
+# the HARQ budget.
+TESTS += cb_ctrl_sweep_bg2_off
+cb_ctrl_sweep_bg2_off_FILES := dv/cb_ctrl/tb.f
+cb_ctrl_sweep_bg2_off_TOP := abj_cb_ctrl_tb
+cb_ctrl_sweep_bg2_off_SEEDS := 1
+cb_ctrl_sweep_bg2_off_ARGS := +sweep=sweep_bg2_off +latency=100 +write_latency=100 +loader_wait_max=0
+cb_ctrl_sweep_bg2_off_C := dv/model/abj_model_ldpc.c
