@@ -485,6 +485,11 @@ set-up of the test.
        each class above it, BG2 without Z = 2), with Qm going through 2, 4,
        6 and 8, HARQ 1 in one test and HARQ 2 in the other. Four seeds, and
        seed k runs the groups whose index is k − 1 modulo 4
+   * - ``top_ldpc_loader_harq_bg2``
+     - The same measurement at BG2 for Z = 112, 120, 128, 208, 224, 240, 256
+       and 384, each at Qm 2 and 8, with HARQ 1 and with HARQ 2. The count
+       after three blocks must equal the count after one, with no allowance.
+       The test prints a table of both counts per group
    * - ``top_ldpc_loader_laps``
      - BG1, Z = 384, measured as in ``top_ldpc_loader_blocks``. With
        NCB = K − 2Z = 7,680 and E = Ncb, K' goes from 776 to 2,504, so a lap

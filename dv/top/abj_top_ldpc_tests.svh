@@ -334,7 +334,7 @@
   // The first blocks of the two jobs do not always wait the same number of cycles. The difference
   // was -6 to -1 in some runs with HARQ, and +1 for a job without HARQ under Verilator, so up to
   // WaitSlack cycles over blocks 2 and 3 are taken as no wait, also against the bound of the laps
-  // groups.
+  // groups. With +loader_exact the two counts must be equal, and a table of the groups is printed.
   localparam int WaitSlack = 8;
 
   task automatic test_ldpc_loader_blocks();
@@ -346,6 +346,8 @@
     int n = 0;
     int loader_groups[4] = '{0, 0, 0, 0};  // HARQ 0 to 2, and laps
     string table_rows[$];
+    string exact_rows[$];
+    bit exact = $test$plusargs("loader_exact");
     void'($value$plusargs("loader_shards=%d", shards));
     void'($value$plusargs("loader_shard=%d", shard));
     if (shards < 1 || shard < 1) $fatal(1, "FAIL %s: shard %0d of %0d", test_name, shard, shards);
@@ -404,6 +406,12 @@
           check(real'(later - longint'(WaitSlack)) / 2.0 <= bound,
                 $sformatf("loader %s: %.1f cycles of LOADER_WAIT per later block, above the bound of %.1f (load Qm E / 32 + 10 laps + 600 = %.1f cycles less the decode)",
                           group, real'(later) / 2.0, bound, load));
+        end else if (exact) begin
+          exact_rows.push_back($sformatf("%2d %4d %4d %3d %6d %10d %10d %10d", s.bg, s.harq, s.z, s.qm, s.e[0], wait_one,
+                                         wait_three, later));
+          check(later == 0,
+                $sformatf("loader %s: LOADER_WAIT %0d after three blocks and %0d after one, a difference of %0d where the specification allows none",
+                          group, wait_three, wait_one, later));
         end else begin
           check(later <= longint'(WaitSlack),
                 $sformatf("loader %s: the decoder waited %0d cycles for blocks 2 and 3 (LOADER_WAIT %0d after one block, %0d after three), the specification allows 0",
@@ -419,6 +427,11 @@
       $display("loader laps: BG1 Z 384, MAXIT 2 without early stop, memory latency %0d", Latency);
       $display("    K'    lap laps/blk  Qm       E wait 1 blk wait 3 blk wait/later      bound decode/blk");
       foreach (table_rows[i]) $display("%s", table_rows[i]);
+    end
+    if (exact_rows.size() != 0) begin
+      $display("loader wait of blocks 2 and 3: MAXIT 2 without early stop, E = Ncb, memory latency %0d", Latency);
+      $display("BG HARQ    Z  Qm      E wait 1 blk wait 3 blk difference");
+      foreach (exact_rows[i]) $display("%s", exact_rows[i]);
     end
     check(judged > 0, "no group of the shard was run");
   endtask

@@ -140,6 +140,18 @@ def loader_sweep(bg, harq):
     return jobs
 
 
+# BG2 with HARQ combining at the lifting sizes where the combining pass used to outlast the decode,
+# and their neighbours 128 and 384, at Qm 2 and 8
+HARQ_BG2_SIZES = (112, 120, 128, 208, 224, 240, 256, 384)
+
+
+def loader_harq_bg2(harq):
+    jobs = []
+    for index, (z, qm) in enumerate((z, qm) for z in HARQ_BG2_SIZES for qm in (2, 8)):
+        jobs += loader_blocks(f"harq{harq}bg2z{z}qm{qm}", 2, z, qm, harq, first_buf=3 * index)
+    return jobs
+
+
 # Rate recovery of many laps at BG1, Z = 384 and NCB = K - 2Z = 7680. A lap of Ncb - F = K' - 768
 # positions, so K' = 776 gives laps of 8 positions and E = Ncb takes 960 of them. Blocks without
 # filler at E of 2.5 and 4 times the full buffer follow, where the loader reads each beat Qm times.
@@ -343,6 +355,7 @@ CASES = {
     "loader_sweep_harq1": loader_sweep(1, 1) + loader_sweep(2, 1),
     "loader_sweep_harq2": loader_sweep(1, 2) + loader_sweep(2, 2),
     "loader_laps": loader_laps(),
+    "loader_harq_bg2": loader_harq_bg2(1) + loader_harq_bg2(2),
 }
 
 

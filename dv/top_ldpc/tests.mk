@@ -219,3 +219,14 @@ top_ldpc_loader_laps_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc
   +loader_shard=$(TB_SEED) +watchdog=3000000
 top_ldpc_loader_laps_C = $(TOP_C)
 top_ldpc_loader_laps_PREP = $(LOADER_BLOCKS_PREP) loader_laps
+
+# BG2 with HARQ 1 and 2 at Z = 112 to 384, Qm 2 and 8. The two counts of each group must be equal,
+# without the allowance of the other loader checks.
+TESTS += top_ldpc_loader_harq_bg2
+top_ldpc_loader_harq_bg2_FILES := dv/top/top_tb.f
+top_ldpc_loader_harq_bg2_TOP := abj_top_tb
+top_ldpc_loader_harq_bg2_SEEDS := 1
+top_ldpc_loader_harq_bg2_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc/loader_harq_bg2 +loader_exact \
+  +watchdog=6000000
+top_ldpc_loader_harq_bg2_C = $(TOP_C)
+top_ldpc_loader_harq_bg2_PREP = $(LOADER_BLOCKS_PREP) loader_harq_bg2

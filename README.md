@@ -93,7 +93,7 @@ a list of names in quotes.
 | Target (requirement) | Figure | Measured by |
 |---|---|---|
 | LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level (on commit 0d86e8c), 87.8 % at core level in row order and 90.0 % with a computed order table | `top_ldpc_utilization`, `ldpc_core_util`, `ldpc_core_util_order` |
-| Loader: the decoder never waits for the loader at two or more iterations, every lifting size (E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block without HARQ at Z = 2, 16, 36, 64, 104, 320, 352 and 384, and with HARQ 1 and 2 at every Z of the sweep (2 to 384) of BG1 and at BG2 Z = 8 to 104, 176, 320 and 352, within the tests' allowance of 8 cycles for blocks 2 and 3. Missed with HARQ at BG2 Z = 128 (185 cycles for blocks 2 and 3), 240 (236 with HARQ 1, 401 with HARQ 2) and 384 (17), and past two laps of the circular buffer (known issues) | `top_ldpc_loader_blocks`, `top_ldpc_loader_sweep_harq1`, `top_ldpc_loader_sweep_harq2`, `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z`, `top_ldpc_loader_laps` |
+| Loader: the decoder never waits for the loader at two or more iterations, every lifting size (E = Ncb, 100 cycles of latency) | LOADER_WAIT 0 after the first block without HARQ at Z = 2, 16, 36, 64, 104, 320, 352 and 384, and with HARQ 1 and 2 at every Z of the sweep (2 to 384) of BG1 and at BG2 Z = 8 to 104, 176, 320 and 352, within the tests' allowance of 8 cycles for blocks 2 and 3. Missed with HARQ at BG2 Z = 112 to 128 and 208 to 256 (up to 447 cycles for blocks 2 and 3) and 384 (up to 105), and past two laps of the circular buffer (known issues) | `top_ldpc_loader_blocks`, `top_ldpc_loader_harq_bg2`, `top_ldpc_loader_sweep_harq1`, `top_ldpc_loader_sweep_harq2`, `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z`, `top_ldpc_loader_laps` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
 | LDPC encoder rotator, reported beside the shifter target and not part of it | 776 um² (on commit f5f5497), against 935 um² for the plain 128-lane rotator | `make area` |
@@ -155,12 +155,15 @@ Each entry is a limit of this build. None is a data corruption or a hang.
   when OFFSET is 1 or more, so such a block runs to MAXIT
   (`doc/interface.rst`, LDPC decoding).
 * With HARQ on, E = Ncb and two iterations the decoder waits for the loader
-  at BG2 Z = 128, 240 and 384, because the combining pass of a block outlasts
-  the decode less rate recovery. The top-level wait for blocks 2 and 3 was
+  at BG2, because the combining pass of a block outlasts the decode less rate
+  recovery. In `top_ldpc_loader_harq_bg2` (simulator, seed 1) the wait for
+  blocks 2 and 3 was 152 to 204 cycles at Z = 112, 120 and 128 with HARQ 2,
+  113 to 296 with HARQ 1 and 348 to 447 with HARQ 2 at Z = 208, 224, 240 and
+  256, and 1 (Qm 2) and 105 (Qm 8) at Z = 384 with HARQ 2. The sweeps saw
   185 cycles at Z = 128, 236 (HARQ 1) and 401 (HARQ 2) at Z = 240 and 17 at
-  Z = 384 (`top_ldpc_loader_sweep_harq1`, `top_ldpc_loader_sweep_harq2`,
-  `harq_rate_bg2`, all listed in `dv/known_issues.list`; `doc/harq.rst`,
-  Throughput).
+  Z = 384 (`top_ldpc_loader_harq_bg2`, `top_ldpc_loader_sweep_harq1`,
+  `top_ldpc_loader_sweep_harq2`, `harq_rate_bg2`, all listed in
+  `dv/known_issues.list`; `doc/harq.rst`, Throughput).
 * Two properties are proven only in part by `make formal`: the HARQ
   held-request rule and the clearing bound of the LDPC scoreboard in cycles
   while edges keep issuing (`doc/formal.rst`, Limits and HARQ read after
