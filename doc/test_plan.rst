@@ -489,7 +489,16 @@ set-up of the test.
      - The same measurement at BG2 for Z = 112, 120, 128, 208, 224, 240, 256
        and 384, each at Qm 2 and 8, with HARQ 1 and with HARQ 2. The count
        after three blocks must equal the count after one, with no allowance.
-       The test prints a table of both counts per group
+       The test prints a table of both counts per group. Every area of a
+       group's jobs starts at one offset within a 4 KB page, drawn per group,
+       so that the first blocks of the two measured jobs meet the same beat,
+       burst and page boundaries
+   * - ``top_ldpc_loader_harq_all_bg1_harq0`` to ``_harq2``,
+       ``top_ldpc_loader_harq_all_bg2_harq0`` to ``_harq2``
+     - The same measurement and check at every lifting size of TS 38.212,
+       Table 5.3.2-1, at Qm 2 and 8, one test per graph and HARQ mode. Shapes
+       too short for three blocks with their CRC are left out (BG2 Z = 2
+       and 3)
    * - ``top_ldpc_loader_laps``
      - BG1, Z = 384, measured as in ``top_ldpc_loader_blocks``. With
        NCB = K − 2Z = 7,680 and E = Ncb, K' goes from 776 to 2,504, so a lap

@@ -254,9 +254,14 @@
     $display("%0d jobs read from %s", ldpc_cases.size(), case_dir);
   endtask
 
-  // Byte-aligned areas at random offsets, with room for the guard bytes between them
+  // Byte-aligned areas at random offsets, with room for the guard bytes between them. A test can
+  // fix the offset of every area within a 4 KB page (alloc_phase), so that jobs it compares see the
+  // same beat, burst and page boundaries.
+  int alloc_phase = -1;
+
   function automatic longint alloc(longint bytes, longint align = 1);
     longint addr = next_addr + 2 * Guard + longint'(draw(0, 63));
+    if (alloc_phase >= 0) addr = (next_addr + 2 * Guard + 4095) / 4096 * 4096 + longint'(alloc_phase);
     addr = (addr + align - 1) / align * align;
     next_addr = addr + bytes;
     return addr;

@@ -335,6 +335,9 @@
   // was -6 to -1 in some runs with HARQ, and +1 for a job without HARQ under Verilator, so up to
   // WaitSlack cycles over blocks 2 and 3 are taken as no wait, also against the bound of the laps
   // groups. With +loader_exact the two counts must be equal, and a table of the groups is printed.
+  // Its groups place every area at one offset within a 4 KB page, drawn per group. At BG1 with
+  // HARQ 2 the counts of the two jobs differed by -8 to +11 cycles with areas at random offsets, and
+  // by -6 to +14 with only the offset within 64 bytes fixed, so burst and page ends must fall alike.
   localparam int WaitSlack = 8;
 
   task automatic test_ldpc_loader_blocks();
@@ -363,6 +366,7 @@
         while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group) n++;
         continue;
       end
+      if (exact) alloc_phase = draw(0, 4095);
       while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group) begin
         ldpc_case_t s;
         s = ldpc_cases[n];
@@ -407,7 +411,7 @@
                 $sformatf("loader %s: %.1f cycles of LOADER_WAIT per later block, above the bound of %.1f (load Qm E / 32 + 10 laps + 600 = %.1f cycles less the decode)",
                           group, real'(later) / 2.0, bound, load));
         end else if (exact) begin
-          exact_rows.push_back($sformatf("%2d %4d %4d %3d %6d %10d %10d %10d", s.bg, s.harq, s.z, s.qm, s.e[0], wait_one,
+          exact_rows.push_back($sformatf("%2d %4d %4d %3d %6d %6d %10d %10d %10d", s.bg, s.harq, s.z, s.qm, s.e[0], alloc_phase, wait_one,
                                          wait_three, later));
           check(later == 0,
                 $sformatf("loader %s: LOADER_WAIT %0d after three blocks and %0d after one, a difference of %0d where the specification allows none",
@@ -430,7 +434,7 @@
     end
     if (exact_rows.size() != 0) begin
       $display("loader wait of blocks 2 and 3: MAXIT 2 without early stop, E = Ncb, memory latency %0d", Latency);
-      $display("BG HARQ    Z  Qm      E wait 1 blk wait 3 blk difference");
+      $display("BG HARQ    Z  Qm      E offset wait 1 blk wait 3 blk difference");
       foreach (exact_rows[i]) $display("%s", exact_rows[i]);
     end
     check(judged > 0, "no group of the shard was run");

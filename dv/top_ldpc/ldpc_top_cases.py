@@ -19,6 +19,9 @@ DEFAULTS = dict(bg=1, z=384, num_cb=1, rv=0, qm=2, ncb=0, offset=1, stop_syn=1, 
 
 FIXED2 = dict(maxit=2, stop_syn=0, stop_crc=0, snr_db=2.0)
 
+# The 51 lifting sizes of TS 38.212 Table 5.3.2-1
+LIFTING_SIZES = sorted({a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if a << j <= 384})
+
 
 def job(**fields):
     spec = dict(DEFAULTS)
@@ -149,6 +152,19 @@ def loader_harq_bg2(harq):
     jobs = []
     for index, (z, qm) in enumerate((z, qm) for z in HARQ_BG2_SIZES for qm in (2, 8)):
         jobs += loader_blocks(f"harq{harq}bg2z{z}qm{qm}", 2, z, qm, harq, first_buf=3 * index)
+    return jobs
+
+
+# Every lifting size at Qm 2 and 8, without the shapes too short for three blocks with their CRC
+def loader_harq_all(bg, harq):
+    jobs = []
+    index = 0
+    for z in LIFTING_SIZES:
+        if SHAPE[bg]["sys"] * z // 8 * 8 <= 24:
+            continue
+        for qm in (2, 8):
+            jobs += loader_blocks(f"harq{harq}bg{bg}z{z}qm{qm}", bg, z, qm, harq, first_buf=3 * index)
+            index += 1
     return jobs
 
 
@@ -356,6 +372,7 @@ CASES = {
     "loader_sweep_harq2": loader_sweep(1, 2) + loader_sweep(2, 2),
     "loader_laps": loader_laps(),
     "loader_harq_bg2": loader_harq_bg2(1) + loader_harq_bg2(2),
+    **{f"loader_harq_all_bg{bg}_harq{harq}": loader_harq_all(bg, harq) for bg in (1, 2) for harq in (0, 1, 2)},
 }
 
 
@@ -398,7 +415,6 @@ def random_pool(rng, count):
 # Lengths that are no whole number of bytes need an even count of blocks (a multiple of four for
 # a length of 2 mod 4 bits, of eight for an odd one), and a block then ends inside a byte that its
 # neighbour shares. No block length is a multiple of 32 bytes, so block boundaries fall anywhere in a beat.
-LIFTING_SIZES = sorted({a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if a << j <= 384})
 QM = (1, 2, 4, 6, 8)
 ZERO_PATTERNS = ("first", "last", "middle", "pair", "all_but_one", "subset")
 

@@ -230,3 +230,17 @@ top_ldpc_loader_harq_bg2_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_
   +watchdog=6000000
 top_ldpc_loader_harq_bg2_C = $(TOP_C)
 top_ldpc_loader_harq_bg2_PREP = $(LOADER_BLOCKS_PREP) loader_harq_bg2
+
+# Every lifting size of both graphs at Qm 2 and 8, measured and judged as top_ldpc_loader_harq_bg2,
+# one test per graph and HARQ mode
+define loader_harq_all_test
+TESTS += top_ldpc_loader_harq_all_bg$(1)_harq$(2)
+top_ldpc_loader_harq_all_bg$(1)_harq$(2)_FILES := dv/top/top_tb.f
+top_ldpc_loader_harq_all_bg$(1)_harq$(2)_TOP := abj_top_tb
+top_ldpc_loader_harq_all_bg$(1)_harq$(2)_SEEDS := 1
+top_ldpc_loader_harq_all_bg$(1)_harq$(2)_ARGS = +test=ldpc_loader_blocks \
+  +cases=$$(TEST_DIR)/top_ldpc/loader_harq_all_bg$(1)_harq$(2) +loader_exact +watchdog=20000000
+top_ldpc_loader_harq_all_bg$(1)_harq$(2)_C = $$(TOP_C)
+top_ldpc_loader_harq_all_bg$(1)_harq$(2)_PREP = $$(LOADER_BLOCKS_PREP) loader_harq_all_bg$(1)_harq$(2)
+endef
+$(foreach bg,1 2,$(foreach harq,0 1 2,$(eval $(call loader_harq_all_test,$(bg),$(harq)))))
