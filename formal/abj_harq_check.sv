@@ -247,7 +247,8 @@ module abj_harq_check
               || u_harq.u_pack.req_q.job == u_harq.cb_q.job);
       stages_in_block_c :
       assert (u_harq.state_q inside {StRun, StAbort}
-              || (!u_harq.u_gather.hold_q && !u_harq.u_gather.old_valid_o));
+              || (!u_harq.u_gather.hold_q && !u_harq.u_gather.old_valid_o
+                  && !u_harq.u_comb.full_q));
       walk_in_block_c :
       assert (u_harq.state_q inside {StBase, StRun, StAbort} || (!walk_valid && !walk_next));
       walk_after_last_c : assert (!(walk_valid && u_harq.u_walk.col_o.last) || !walk_next);
@@ -256,14 +257,22 @@ module abj_harq_check
       combine_after_last_c :
       assert (!(u_harq.u_gather.old_valid_o && u_harq.u_gather.old_col_o.last)
               || (!u_harq.u_gather.hold_q && !walk_valid && !walk_next));
+      new_after_last_c :
+      assert (!(u_harq.u_comb.full_q && u_harq.u_comb.new_col_o.last)
+              || (!u_harq.u_gather.old_valid_o && !u_harq.u_gather.hold_q && !walk_valid
+                  && !walk_next));
       pack_after_last_c :
       assert (!(u_harq.u_pack.last_group_q
                 && (u_harq.u_pack.committed || u_harq.u_pack.sendable_q != '0))
-              || (!u_harq.u_gather.hold_q && !walk_valid && !walk_next));
-      pack_last_done_c :
-      assert (!(u_harq.u_pack.last_group_q && (u_harq.u_pack.flush_q || !u_harq.u_pack.open_q))
               || (!u_harq.u_gather.old_valid_o && !u_harq.u_gather.hold_q && !walk_valid
                   && !walk_next));
+      pack_last_done_c :
+      assert (!(u_harq.u_pack.last_group_q && (u_harq.u_pack.flush_q || !u_harq.u_pack.open_q))
+              || (!u_harq.u_comb.full_q && !u_harq.u_gather.old_valid_o && !u_harq.u_gather.hold_q
+                  && !walk_valid && !walk_next));
+      pack_last_column_c :
+      assert (!(u_harq.u_pack.last_group_q && u_harq.u_pack.committed && u_harq.u_comb.full_q)
+              || u_harq.u_comb.new_col_o.last);
       pack_last_group_c :
       assert (!u_harq.u_pack.last_group_q || u_harq.u_pack.committed || !u_harq.u_pack.open_q);
       pack_flush_c :
@@ -279,11 +288,11 @@ module abj_harq_check
       assert (u_harq.u_pack.open_q || u_harq.u_pack.committed || u_harq.u_pack.group_beats_q == '0);
       pack_column_c :
       assert (u_harq.u_pack.beat_q == '0 || u_harq.u_pack.committed || u_harq.state_q == StAbort
-              || (u_harq.u_gather.old_valid_o && !u_harq.u_gather.old_col_o.group_last));
+              || (u_harq.u_comb.full_q && !u_harq.u_comb.new_col_o.write_last));
       pack_store_c :
       assert (32'(u_harq.u_pack.count_q) == 32'(u_harq.u_pack.sendable_q)
                                             + 32'(u_harq.u_pack.group_beats_q)
-              && 32'(u_harq.u_pack.count_q) <= ColBeats);
+              && 32'(u_harq.u_pack.count_q) <= StoreBeats);
     end
   end
 
