@@ -211,8 +211,9 @@ module abj_harq_check
 
   // INDUCTION STRENGTHENING
   // These tie the record of open writes to the tag FIFO and the per-slot counters of the
-  // combiner, keep the packer's column inside the block held, and keep every stage behind the
-  // last column of a block empty. They are proof aids only.
+  // combiner, keep the packer's column inside the block held, count the combine stage's chunks
+  // and column records, and keep every stage behind the last column of a block empty. They are
+  // proof aids only.
   typedef logic [2:0] harq_state_t;
   localparam harq_state_t StIdle = 3'd0;
   localparam harq_state_t StStride = 3'd2;
@@ -224,9 +225,39 @@ module abj_harq_check
   logic [Slots-1:0] counts_match;
   logic             walk_valid;
   logic             walk_next;
+  logic             walk_empty;
+  logic             gather_empty;
+  logic             records_empty;
+  logic             record_last;  // a column record in the combine stage is the block's last
 
-  assign walk_valid = u_harq.u_walk.valid_q;
-  assign walk_next  = u_harq.u_walk.next_valid_q;
+  assign walk_valid    = u_harq.u_walk.valid_q;
+  assign walk_next     = u_harq.u_walk.next_valid_q;
+  assign walk_empty    = !walk_valid && !walk_next;
+  assign gather_empty  = !u_harq.u_gather.hold_q && !u_harq.u_gather.done_q;
+  assign records_empty = u_harq.u_comb.record_count_q == '0;
+
+  // Chunks in flight between issue and retirement, counted from both ends. A chunk count of 0
+  // wraps the 3-bit counters and acts as 8.
+  logic [3:0] chunks;
+  logic [5:0] chunks_issued;
+  logic [5:0] chunks_retired;
+
+  assign chunks = u_harq.cb_q.chunks == '0 ? 4'd8 : 4'(u_harq.cb_q.chunks);
+  assign chunks_issued = 6'(u_harq.u_comb.issued_q)
+      + (u_harq.u_comb.record_count_q == 2'd0 ? 6'd0
+         : u_harq.u_comb.record_count_q == 2'd1 ? 6'(chunks) : 6'(chunks) << 1);
+  assign chunks_retired = 6'(u_harq.u_comb.retired_q) + 6'(u_harq.u_comb.inflight_q)
+      + 6'(u_harq.u_comb.count_q);
+
+  always_comb begin
+    record_last = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (k < 32'(u_harq.u_comb.record_count_q)
+          && u_harq.u_comb.records_q[u_harq.u_comb.record_head_q ^ 1'(k)].last) begin
+        record_last = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -247,29 +278,45 @@ module abj_harq_check
               || u_harq.u_pack.req_q.job == u_harq.cb_q.job);
       stages_in_block_c :
       assert (u_harq.state_q inside {StRun, StAbort}
-              || (!u_harq.u_gather.hold_q && !u_harq.u_gather.old_valid_o
+              || (gather_empty && !u_harq.u_gather.old_valid_o && records_empty
                   && !u_harq.u_comb.full_q));
+      combine_idle_c :
+      assert (u_harq.state_q inside {StRun, StAbort}
+              || (u_harq.u_comb.issued_q == '0 && u_harq.u_comb.retired_q == '0
+                  && u_harq.u_comb.count_q == '0 && !u_harq.u_comb.inflight_q));
+      combine_rows_c :
+      assert (4'(u_harq.u_comb.inflight_q) + 4'(u_harq.u_comb.count_q) <= 4'd2
+              && u_harq.u_comb.record_count_q <= 2'd2
+              && 4'(u_harq.u_comb.issued_q) < chunks && 4'(u_harq.u_comb.retired_q) < chunks
+              && chunks_retired == chunks_issued);
+      combine_issue_c : assert (u_harq.u_comb.issued_q == '0 || u_harq.u_gather.old_valid_o);
       walk_in_block_c :
-      assert (u_harq.state_q inside {StBase, StRun, StAbort} || (!walk_valid && !walk_next));
+      assert (u_harq.state_q inside {StBase, StRun, StAbort} || walk_empty);
       walk_after_last_c : assert (!(walk_valid && u_harq.u_walk.col_o.last) || !walk_next);
       gather_after_last_c :
-      assert (!(u_harq.u_gather.hold_q && u_harq.u_gather.col_q.last) || (!walk_valid && !walk_next));
+      assert (!(u_harq.u_gather.hold_q && u_harq.u_gather.col_q.last) || walk_empty);
+      collected_after_last_c :
+      assert (!(u_harq.u_gather.done_q && u_harq.u_gather.done_col_q.last)
+              || (!u_harq.u_gather.hold_q && walk_empty));
       combine_after_last_c :
       assert (!(u_harq.u_gather.old_valid_o && u_harq.u_gather.old_col_o.last)
-              || (!u_harq.u_gather.hold_q && !walk_valid && !walk_next));
+              || (gather_empty && walk_empty));
+      record_after_last_c :
+      assert (!record_last || (!u_harq.u_gather.old_valid_o && gather_empty && walk_empty));
+      record_order_c :
+      assert (u_harq.u_comb.record_count_q != 2'd2
+              || !u_harq.u_comb.records_q[u_harq.u_comb.record_head_q].last);
       new_after_last_c :
       assert (!(u_harq.u_comb.full_q && u_harq.u_comb.new_col_o.last)
-              || (!u_harq.u_gather.old_valid_o && !u_harq.u_gather.hold_q && !walk_valid
-                  && !walk_next));
+              || (records_empty && !u_harq.u_gather.old_valid_o && gather_empty && walk_empty));
       pack_after_last_c :
       assert (!(u_harq.u_pack.last_group_q
                 && (u_harq.u_pack.committed || u_harq.u_pack.sendable_q != '0))
-              || (!u_harq.u_gather.old_valid_o && !u_harq.u_gather.hold_q && !walk_valid
-                  && !walk_next));
+              || (records_empty && !u_harq.u_gather.old_valid_o && gather_empty && walk_empty));
       pack_last_done_c :
       assert (!(u_harq.u_pack.last_group_q && (u_harq.u_pack.flush_q || !u_harq.u_pack.open_q))
-              || (!u_harq.u_comb.full_q && !u_harq.u_gather.old_valid_o && !u_harq.u_gather.hold_q
-                  && !walk_valid && !walk_next));
+              || (!u_harq.u_comb.full_q && records_empty && !u_harq.u_gather.old_valid_o
+                  && gather_empty && walk_empty));
       pack_last_column_c :
       assert (!(u_harq.u_pack.last_group_q && u_harq.u_pack.committed && u_harq.u_comb.full_q)
               || u_harq.u_comb.new_col_o.last);
