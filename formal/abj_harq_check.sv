@@ -233,7 +233,8 @@ module abj_harq_check
   assign walk_valid    = u_harq.u_walk.valid_q;
   assign walk_next     = u_harq.u_walk.next_valid_q;
   assign walk_empty    = !walk_valid && !walk_next;
-  assign gather_empty  = !u_harq.u_gather.hold_q && !u_harq.u_gather.done_q;
+  assign gather_empty  = !u_harq.u_gather.next_valid_q && !u_harq.u_gather.hold_q
+                         && !u_harq.u_gather.done_q;
   assign records_empty = u_harq.u_comb.record_count_q == '0;
 
   // Chunks in flight between issue and retirement, counted from both ends. A chunk count of 0
@@ -293,11 +294,14 @@ module abj_harq_check
       walk_in_block_c :
       assert (u_harq.state_q inside {StBase, StRun, StAbort} || walk_empty);
       walk_after_last_c : assert (!(walk_valid && u_harq.u_walk.col_o.last) || !walk_next);
+      next_after_last_c :
+      assert (!(u_harq.u_gather.next_valid_q && u_harq.u_gather.next_q.last) || walk_empty);
       gather_after_last_c :
-      assert (!(u_harq.u_gather.hold_q && u_harq.u_gather.col_q.last) || walk_empty);
+      assert (!(u_harq.u_gather.hold_q && u_harq.u_gather.col_q.last)
+              || (!u_harq.u_gather.next_valid_q && walk_empty));
       collected_after_last_c :
       assert (!(u_harq.u_gather.done_q && u_harq.u_gather.done_col_q.last)
-              || (!u_harq.u_gather.hold_q && walk_empty));
+              || (!u_harq.u_gather.next_valid_q && !u_harq.u_gather.hold_q && walk_empty));
       combine_after_last_c :
       assert (!(u_harq.u_gather.old_valid_o && u_harq.u_gather.old_col_o.last)
               || (gather_empty && walk_empty));
