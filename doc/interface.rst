@@ -1461,9 +1461,8 @@ model does not model them.
 * The loader prepares the next code block during the current decode for every
   lifting size, across job boundaries. With two or more iterations, E = Ncb
   and 100 cycles of memory latency, the decoder never waits for the loader.
-  This build misses the rule in two cases. With HARQ on, the decoder waits
-  at BG2 for Z = 128, 240 and 384. Past two laps of the circular buffer
-  (E above 2·(Ncb − F), which includes E = Ncb when F is more than Ncb/2),
+  This build misses the rule past two laps of the circular buffer (E above
+  2·(Ncb − F), which includes E = Ncb when F is more than Ncb/2). There,
   loading a block takes up to Qm·E/32 + 10·E/(Ncb − F) + 600 cycles, and the
   decoder waits whenever that is longer than the decode.
 * A turbo half-iteration takes at most K/8 + 80 cycles for every K, with no
