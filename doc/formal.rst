@@ -27,8 +27,8 @@ task passes only when SymbiYosys ends with PASS. A counterexample, an
 undecided proof, an error or the timeout (``FORMAL_TIMEOUT``, 600 s of wall
 time per task) fails it. Tasks named in ``formal/known_issues.list`` still
 run, and their failures are printed as KNOWN-FAIL and are not counted. The
-list is empty in this build. The step ends with ``N formal tasks passed, N
-failed``.
+list names two ``abj_harq_order`` tasks in this build. The step ends with
+``N formal tasks passed, N failed``.
 
 Results
 -------
@@ -67,11 +67,20 @@ failing response was added, each by ``make
 build/formal/abj_jobs_order-TASK.proof`` alone, beside other work on the
 machine.
 
-The ``abj_harq_order`` rows were measured again after the request groups,
-each by ``make build/formal/abj_harq_order-TASK.proof`` beside a CI run:
-``prove`` passed in 46 s and ``bmc`` in 400 s, and ``cover`` failed in
-106 s with three statements unreached. ``prove_held`` with its aids as they
-are fails in the induction step in about 15 s.
+The ``abj_harq_order`` rows were measured again on commit ``beefd47``. It
+holds the combiner with overlapped gather, combine and pack stages, read and
+write groups of up to 640 positions and a 20-beat write store (RTL of
+``a2a3610``), and the harness aids for them. The four tasks were run by one
+``make -j2`` that named the four targets
+``build/formal/abj_harq_order-TASK.proof``, beside other work at a load
+average of 4 to 12. ``prove`` passed in 12 s and ``bmc`` in 127 s.
+``prove_held`` failed in the induction step in 14 s, and ``cover`` failed in
+51 s with three statements unreached. Both are listed. The same command on
+the RTL before the change (commit ``314207d``, load average below 4) gave
+the same four results in 9 s, 64 s, 11 s and 24 s. On ``beefd47``,
+``make formal`` with ``FORMAL_RUNS`` set to the four tasks printed the two
+listed tasks as KNOWN-FAIL and ended with ``2 formal tasks passed, 0
+failed``.
 
 The four ``abj_ldpc_drain`` tasks came later. They were run with
 ``make build/formal/abj_ldpc_drain-TASK.proof``, two at a time beside other
@@ -218,7 +227,7 @@ to 34 s.
      - ``abj_harq``, four slots, four open writes
      - ``abj_harq_order`` ``prove``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 13 s
+     - PASS, 12 s
    * - The same, and no HARQ read request is taken while a job other than its
        own has a HARQ write without its response, counting requests held on
        offer, for Z of 2 to 384 and Ncb up to 66 Z (see below)
@@ -226,17 +235,18 @@ to 34 s.
      - ``abj_harq_order`` ``prove_held``, smtbmc bitwuzla
      - k-induction, k = 2
      - not proven: the aids fail in the induction step since reads cover
-       request groups (listed in ``formal/known_issues.list``, see below)
+       request groups, 14 s (listed in ``formal/known_issues.list``, see
+       below)
    * - The same rule, for Z of 2 to 384 and Ncb up to 66 Z
      - same
      - ``abj_harq_order`` ``bmc``, smtbmc bitwuzla
      - bounded, 32 cycles
-     - PASS, 400 s, without reaching the held case (see below)
+     - PASS, 127 s, without reaching the held case (see below)
    * - Reachability of the HARQ check (see below)
      - same
      - ``abj_harq_order`` ``cover``, smtbmc yices
      - 28 cycles
-     - FAIL, three cover statements unreached (listed in
+     - FAIL, 51 s, three cover statements unreached (listed in
        ``formal/known_issues.list``, see below)
    * - A read-buffer slot is given only while free, every landed beat is
        popped once, by its own client and in landing order, and the used
@@ -719,17 +729,31 @@ offered only while no other job has a write without its response, and that
 ``wr_open_o`` flags exactly the slots with such writes. Its aids match the
 record to the tag FIFO and the per-slot counters, keep the packer's column in
 the block held, and keep every stage behind the last column of a block
-empty.
+empty. The stages are the walkers, the column collecting beats and the
+collected column of the gather stage, the stored values, the column records
+of the combine stage and its output register, and the packer.
+
+The combine stage needs one aid of its own. It counts the chunks in flight
+from both ends: the chunks issued of the column held plus C for each column
+record must equal the chunks retired of the oldest column plus the rows
+between issue and retirement. The harness assumes nothing about C, and a C
+of 0 wraps the stage's 3-bit counters, so the aid counts it as 8. A last
+column record must also be the younger of two.
 
 That a request held on offer is not overtaken by another job's writes needs
 more. The ``prove_held`` argument below was written for one read request per
-block column. Since a read covers a request group of several columns, its
-aids no longer hold (``in_flight_c`` fails in the induction step). Aids
-restated for groups, which count the reads in flight at G·Z positions each
-and follow the gather as a group position, closed the induction
-counterexamples found, but bitwuzla did not finish the induction step at
-k = 1 in 600 s. The task is therefore listed as a known issue, and the held
-case is checked only by ``bmc``, to its depth. Writes carry the job of the block held, and that block changes only in
+block column. Since a read covers a request group of several columns (now up
+to 640 positions), its aids no longer hold. The induction step fails at
+``in_flight_c`` on ``314207d`` and at ``issue_col_c``, which places the
+issue walker's column by Z, on ``beefd47``. Aids restated for groups, which
+count the reads in flight at G·Z positions each and follow the gather as a
+group position, closed the induction counterexamples found on the RTL before
+the overlapped stages, but bitwuzla did not finish the induction step at
+k = 1 in 600 s. They were not carried over to the collected column of the
+gather stage. The task is therefore listed as a known issue, and the held
+case is checked only by ``bmc``, to its depth, and in simulation.
+
+Writes carry the job of the block held, and that block changes only in
 ``StIdle``, so the rule holds if a block never ends while a request is on
 offer. An abort waits for the offer to be taken. A block that runs to its
 end finishes when the packer sends the last column, so the ``prove_held``
@@ -786,15 +810,46 @@ the block and is taken for the next block while the first block's job still
 has a write open, which ``bmc`` showed at step 26 with Z = 452 and Ncb = 5
 before the range was assumed for it. No descriptor can carry such a Z.
 
-With Z and Ncb in range, the search for the group size adds up to 8 cycles
-to the setup of every block, and the cover task no longer reaches a read
-that waits for the writes of another job, a read held on offer or a read
-with writes of its own job open within its 28 cycles, nor within 33 cycles
-in a deeper run that we stopped after 6 minutes. The ``bmc`` task at 32
-cycles therefore passes without reaching the held case. The held-request
-rule for request groups is thus checked only in simulation, by the order
-monitors of ``dv/harq`` and ``formal_sva_harq`` and by the top-level HARQ
-tests.
+With Z and Ncb in range, the search for the group size takes 9 cycles of
+the setup of every block, and the first write request of a block waits for a
+write group of up to 640 positions. The cover task therefore does not reach
+a read that waits for the writes of another job, a read held on offer with
+writes of its own job open or a read with writes of its own job open within
+its 28 cycles. We ran copies of the task at 44 cycles under ``build/`` to
+find the steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - ``read_with_own_writes_k``
+     - ``read_held_k``
+     - ``read_after_wait_k``
+     - Wall clock
+   * - ``314207d``
+     - step 28
+     - step 28
+     - step 36
+     - 108 s
+   * - ``55e9bb5``
+     - step 36
+     - step 36
+     - step 39
+     - 1,286 s
+   * - ``beefd47``
+     - step 36
+     - step 36
+     - step 40
+     - 1,658 s
+
+The ``55e9bb5`` run shared the machine at a load average of 18 to 25, and
+the ``beefd47`` run at 7 to 14. A cover depth that reaches all three would
+take the task past its 600 s limit on a loaded machine, so the depth stays
+at 28 and the task stays listed. The ``bmc`` task at 32 cycles does not
+reach a held read with writes of its own job open on the new RTL, nor a read
+of a second job after a wait. The held-request rule for request groups is
+thus checked past that depth only in simulation, by the order monitors of
+``dv/harq`` and ``formal_sva_harq`` and by the top-level HARQ tests.
 
 Sanity checks
 -------------
