@@ -111,7 +111,8 @@ SLOW_TOPS    := abj_top_tb abj_cb_ctrl_tb abj_ldpc_core_tb \
                 abj_harq_tb abj_turbo_core_tb abj_dma_tb abj_model_ldpc_tb abj_cn_array_tb
 # Tests whose Verilator runs take a minute and a half of CPU or more, longest first, so that none of
 # them starts late and holds up the end of the run.
-LONG_TESTS   := top_index_wrap top_random top_ldpc_stop_next top_ldpc_unscheduled_random top_probe_num_cb_max \
+LONG_TESTS   := top_index_wrap top_random cb_ctrl_sweep_bg1_qm8 cb_ctrl_sweep_bg1_qm2 cb_ctrl_sweep_bg2_qm8 \
+                cb_ctrl_sweep_bg2_qm2 top_ldpc_stop_next top_ldpc_unscheduled_random top_probe_num_cb_max \
                 top_ldpc_abort_small_z top_arbitration top_soak top_ldpc_loader_repetition top_ring_basic \
                 top_ldpc_stop_next_small top_ring_wrap_full
 SLOW_TESTS   := $(filter $(TESTS),$(LONG_TESTS)) \

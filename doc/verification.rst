@@ -929,6 +929,9 @@ timed. Every other top-level run took at most 122 s (``top_ring_basic``, 98 s
 of CPU). The unit tests ran as one ``make -j2 test SIMS=verilator`` of all
 104 of them, which took 14 minutes with their 23 models, and no unit run took
 more than 28 s (``cb_ctrl_mix_bg1``, by the times of its log file). The
+loader sweeps of ``dv/cb_ctrl``, added later, each took 182 to 227 s of wall
+time under Verilator at seed 1, run one at a time, and ``cb_ctrl_sweep_bg2_off``
+took 53 s. In the simulator they took 23 to 84 s each. The
 top-level runs timed, 95 of the 112, took 5,193 s of CPU together with the
 shards above, about 11 minutes of eight cores.
 

@@ -651,6 +651,9 @@ module abj_cb_ctrl_tb;
                  " hand-over up to %0d, decoder period at least %0d", handover_most, period_least);
         // A wait over the limit is counted and fails the run at its end, so that one run
         // reports every point of the sweep under both simulators.
+        check(warmup_wait >= warmup_min, $sformatf(
+              "%s: loader wait %0d cycles for the first code block, at least %0d expected",
+              variant_name[v], warmup_wait, warmup_min));
         if (loader_wait_max >= 0 && job_wait > loader_wait_max) begin
           over_limit++;
           errors++;
