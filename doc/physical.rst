@@ -127,9 +127,10 @@ Results
 The top level holds both decoders and the encoder, so ``make synth``
 synthesizes it whole. Cell areas are at the slow corner and include the
 macros. The synthesis figures below come from ``make synth`` with ``JOBS=4`` on
-commit ``f3235c2``. The netlist's SHA-256 begins ``00b04213e049``. It has
-695,364 cells, 130,356 of them registers. The figures of the build before the
-encoder, on ``fef0fa6``, follow in Clock sign-off.
+commit ``ec8d11b``, which carries the faster HARQ combining pass (the RTL of
+``a2a3610``). The netlist's SHA-256 begins ``52f567ee1b55``. It has 698,551
+cells, 133,453 of them registers. The figures of the two builds before it, on
+``f3235c2`` and ``fef0fa6``, follow in Clock sign-off.
 
 .. list-table::
    :header-rows: 1
@@ -139,7 +140,7 @@ encoder, on ``fef0fa6``, follow in Clock sign-off.
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 139,373 um², of which 42,540 um² are 140 macros
+     - 140,513 um², of which 42,540 um² are 140 macros
      -
      - ``make synth``
    * - SRAM per instance
@@ -147,11 +148,11 @@ encoder, on ``fef0fa6``, follow in Clock sign-off.
      - under 1,048,576 bits, the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate of the whole top
-     - +5.2 ps
+     - +12.7 ps
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair (not a sign-off figure)
-     - -570.1 ps at 415 endpoints
+     - -513.9 ps at 977 endpoints
      -
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
@@ -223,6 +224,27 @@ so it is set by nets that have no buffers yet (fan-outs of 22 to 52 on the
 worst path below), and it moves with every change elsewhere,
 because synthesis spends the spare time of each path on area. We add no
 register stage only to move it.
+
+In ``make synth`` on ``ec8d11b`` the layout estimate is +12.7 ps, on the
+path from ``scale_q[1]`` of the turbo SISO array to ``prod_q[18]`` of the
+extrinsic scaling of SISO lane 3 (``gen_siso[3].u_lane.u_ext``). The same
+start point reaches lanes 4 and 0 at +13.0 ps and +21.9 ps, and the path from
+``head_q`` of the encoder to ``col_num_q[9]`` of its setup follows at
++19.4 ps. None of these units changed against ``f3235c2``, only the HARQ
+combiner did. The release rule holds, with 12.7 ps in hand.
+
+Before repair, 977 endpoints miss, -153,934 ps in total. The encoder holds
+906 of them and the worst, -513.9 ps from ``fill_q[2]`` to ``acc_q[63]`` of
+its intake: 724 in the intake, 162 in the rate matcher (worst -259.4 ps), 6
+in the table fetch, 5 in the setup, 5 in the input share (``u_in_share``,
+-334.5 ps) and 4 in the output. Outside the encoder the worst are -326.9 ps
+in the DMA read path (6 endpoints), -183.6 ps in ``abj_job_ctrl`` (57) and
+-54.4 ps at ``head_q`` of rate recovery's input (8, from ``state_q[1]`` of
+rate recovery). The HARQ combiner has no endpoint among them. We did not
+trace them further. This is the movement described above, because none of
+these units changed.
+
+The build before the faster combining pass gave the figures below.
 
 In ``make synth`` on ``f3235c2`` the layout estimate is +5.2 ps, on the
 path from ``fresh_q`` of the encoder's parity engine to its rotator shift
@@ -367,76 +389,76 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - Share
    * - Rate recovery
      - ``u_ldpc.u_ctrl.u_land.u_rate_rec``
-     - 24,371 um²
-     - 25.2%
+     - 24,275 um²
+     - 24.8%
    * - HARQ combiner
      - ``u_ldpc.u_ctrl.u_land.u_harq``
-     - 10,791 um²
-     - 11.1%
+     - 12,007 um²
+     - 12.3%
    * - Loader
      - ``u_ldpc.u_ctrl.u_land`` with ``u_load``, without the two above
-     - 272 um²
+     - 273 um²
      - 0.3%
    * - Output pass and packer
      - ``u_ldpc.u_ctrl.u_outpass``, ``u_ldpc.u_ctrl.u_pack``, without their
        CRC
-     - 2,589 um²
-     - 2.7%
+     - 2,533 um²
+     - 2.6%
    * - CRC of the output pass and packer
      - ``u_outpass.u_crc``, ``u_pack.u_crc``
-     - 902 um²
+     - 886 um²
      - 0.9%
    * - Code-block sequencer
      - ``u_ldpc.u_ctrl.u_seq``
-     - 577 um²
+     - 575 um²
      - 0.6%
    * - Code-block control glue
      - ``u_ldpc.u_ctrl`` (job and record FIFOs, table read share)
-     - 335 um²
+     - 336 um²
      - 0.3%
    * - LDPC intake
      - ``u_ldpc.u_core.u_intake``
-     - 2,240 um²
+     - 2,233 um²
      - 2.3%
    * - LDPC scheduler
      - ``u_ldpc.u_core.u_sched`` without the scoreboard
-     - 6,718 um²
-     - 6.9%
+     - 6,638 um²
+     - 6.8%
    * - LDPC scoreboard
      - ``u_ldpc.u_core.u_sched.u_board``
-     - 1,042 um²
+     - 1,057 um²
      - 1.1%
    * - Check-node array
      - ``u_ldpc.u_core.u_cn``
-     - 9,566 um²
-     - 9.9%
+     - 9,553 um²
+     - 9.8%
    * - Shifter
      - ``u_ldpc.u_core.u_shift``
      - no row, see above
      -
    * - LDPC memories glue
      - ``u_ldpc.u_core.u_mem``
-     - 3,589 um²
-     - 3.7%
+     - 3,560 um²
+     - 3.6%
    * - LDPC core glue
      - ``u_ldpc.u_core``
-     - 1,435 um²
+     - 1,507 um²
      - 1.5%
    * - LDPC glue
      - ``u_ldpc`` (logic feeding both the code-block control and the core)
-     - 714 um²
+     - 724 um²
      - 0.7%
    * - SISO array
      - ``u_turbo.u_siso``
-     - 6,373 um²
-     - 6.6%
+     - 6,371 um²
+     - 6.5%
    * - Turbo control
      - ``u_turbo.u_ctrl``
-     - 1,916 um²
+     - 1,912 um²
      - 2.0%
    * - Turbo interleaver
      - ``u_turbo.u_qpp``
-     - 272 um²
+     - 269 um²
      - 0.3%
    * - Turbo networks
      - ``u_turbo.u_rd_net``, ``u_turbo.u_wr_net``
@@ -448,35 +470,35 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 0.8%
    * - Turbo core glue
      - ``u_turbo``
-     - 480 um²
+     - 479 um²
      - 0.5%
    * - DMA
      - ``u_dma``
-     - 9,924 um²
-     - 10.2%
+     - 10,066 um²
+     - 10.3%
    * - Queue (fetch, checks, arbitration, job control, completion)
      - ``u_queue``
-     - 4,471 um²
-     - 4.6%
+     - 4,427 um²
+     - 4.5%
    * - Registers
      - ``u_regs``
      - 416 um²
      - 0.4%
    * - Dispatch
      - ``u_dispatch``
-     - 2 um²
+     - 3 um²
      - 0.0%
    * - LDPC encoder
      - ``u_enc``
-     - 6,608 um²
+     - 6,629 um²
      - 6.8%
    * - Top glue
      - ``u_rst_sync``, ``u_table_share`` and logic feeding several units
-     - 425 um²
+     - 439 um²
      - 0.4%
    * - Standard cells
      -
-     - 96,834 um²
+     - 97,973 um²
      - 100%
    * - Macros
      - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 30
@@ -485,24 +507,28 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Total
      -
-     - 139,373 um²
+     - 140,513 um²
      -
 
-The figures come from ``make synth`` with ``JOBS=4`` on commit ``f3235c2``,
+The figures come from ``make synth`` with ``JOBS=4`` on commit ``ec8d11b``,
 split by ``make area-units`` on the same commit, which fails unless the rows
 and macros add up to the cell area and macro count of the synthesis summary.
-They add up to 139,373.362 um² against 139,373.360 um² reported.
+They add up to 140,512.803 um² against 140,512.801 um² reported.
 
-Rate recovery is the largest unit, with 25.2%, and together with the HARQ
-combiner it holds 36.3%. The DMA, the check-node array, the LDPC scheduler,
-the encoder and the SISO array come next, at 6.6 to 10.2% each. The encoder's
+Rate recovery is the largest unit, with 24.8%, and together with the HARQ
+combiner it holds 37.0%. The DMA, the check-node array, the LDPC scheduler,
+the encoder and the SISO array come next, at 6.5 to 10.3% each. The encoder's
 12 macros (six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``) are
-counted with the other macros, which are 30.5% of the total cell area.
-Against the split of ``86437ec`` the standard cells grew by 1,509 um²: the
-HARQ combiner by 803 um² for its request groups (beat store, read window and
-byte shifters), the DMA by 445 um² for the job of every open burst and the
-error report, the encoder by 73 um² for the intake's park register, and the
-queue by 20 um². No other row moved by more than 85 um².
+counted with the other macros, which are 30.3% of the total cell area.
+
+Against the split of ``f3235c2`` the standard cells grew by 1,139 um². The
+HARQ combiner grew by 1,216 um² for its faster pass (overlapped stages, write
+groups apart from the read groups, a beat store of 20 beats in two banks and
+a register for the next column's record). Only the combiner's RTL changed,
+yet the DMA grew by 142 um², rate recovery shrank by 96 um² and the LDPC
+scheduler by 80 um², and no other row moved by more than 72 um². That is the
+spread of synthesis between runs described in Paths closed in the RTL, not a
+change of those units.
 
 Layout
 ------
@@ -665,11 +691,14 @@ check out (``set_false_path -hold -from rst_ni``), and no unit made it.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is the last layout of its unit. ``abj_dma``, ``abj_queue``,
-``abj_ldpc_enc`` and ``abj_cb_ctrl`` were laid out with
-``make pnr BLOCK=NAME JOBS=4`` on commit ``f3235c2``, one after the other, in
-36 minutes on a machine shared with simulation and CI jobs. The other four
-rows come from ``make pnr-all JOBS=4`` on commit ``fae9f26``. Since then the
+Each row is the last layout of its unit. ``abj_cb_ctrl`` was laid out again
+with ``make pnr BLOCK=abj_cb_ctrl JOBS=4`` on commit ``ec8d11b``, for the
+faster HARQ combining pass (the RTL of ``a2a3610``), in 23 minutes with its
+synthesis and equivalence check, on a machine shared with simulation jobs.
+``abj_dma``, ``abj_queue`` and ``abj_ldpc_enc`` were laid out with
+``make pnr BLOCK=NAME JOBS=4`` on commit ``f3235c2``, one after the other,
+and their RTL has not changed since. The other four rows come from
+``make pnr-all JOBS=4`` on commit ``fae9f26``. Since then the
 sources of those four units changed only in the shared package, by comments
 and by types that they do not use, and ``make pnr-all`` on ``2d49c74`` gave
 the same rows for them.
@@ -764,14 +793,14 @@ unit has a fanout limit.
      - 0
      - equivalent
    * - ``abj_cb_ctrl``
-     - ``f3235c2``
-     - 389,757, 0
-     - 48,234 um², 48%
-     - 352.8 ps, 664.1 ps
-     - 49.2 ps, 6.6 ps
-     - 36.1 ps, 977.4 ps
-     - 287.0 ps, 224.7 ps
-     - 11.0 fF, 9.9 fF
+     - ``ec8d11b``
+     - 400,581, 0
+     - 49,900 um², 48%
+     - 300.2 ps, 657.9 ps
+     - 19.4 ps, 4.3 ps
+     - 30.7 ps, 1,088.5 ps
+     - 288.7 ps, 231.7 ps
+     - 9.0 fF, 8.4 fF
      - 0
      - equivalent
    * - ``abj_ldpc_enc``
@@ -813,6 +842,21 @@ of the reference, because the reference holds a constant x in each
   ``make pnr BLOCK=abj_turbo_core`` missed hold at BC by 10.9 ps at 318 output ports, because
   the port clock was set from placement parasitics and arrived 18.6 ps late
   against the extracted tree.
+
+The faster HARQ combining pass made ``abj_cb_ctrl`` 10,824 cells and
+1,666 um² larger than on ``f3235c2``. Its synthesis in ``make pnr`` gave
+307,851 cells and a layout estimate of +56.8 ps. The worst setup path at WC
+runs from ``edge_offset_q[2]`` to ``edge_addr_q[47]`` of the code-block
+sequencer (+300.2 ps, against +352.8 ps before), the worst hold path at BC
+between two flops of the CRC tail of the output pass (``u_outpass.u_crc``,
++4.3 ps), and the worst removal path from ``rst_ni`` to ``cb_done_q[12]`` of
+the sequencer. None of them is in the combiner. The detailed router ended
+with no violation. The equivalence check
+took 7.5 minutes, with the job in ``golden_x: dont_care`` because the
+reference holds a constant x. An earlier layout of the combiner's
+intermediate commit ``bc21ac9``, stopped before its equivalence check, gave
+setup of +329.7 ps and +651.9 ps and hold of +39.6 ps and +5.5 ps at WC and
+BC, so the layout result does not hang on the last change to the gather.
 
 Slew, capacitance and fanout limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1176,6 +1220,11 @@ that the slot loaded. It reads these registers by their instance names in the
 netlist, so a run fails to build if synthesis renames them. The report comes
 half a cycle after the clock edge that took the job, and the testbench stamps
 it with the cycle of that edge, as it does the handshake.
+
+The netlist of the faster HARQ combining pass (``make synth`` on
+``ec8d11b``) ran ``gate_reset``, ``gate_ldpc_single_cb`` and a HARQ job at
+gate level. Those runs are given in ``doc/verification.rst`` (Runs of the
+faster HARQ combining pass). The tables below are of earlier netlists.
 
 Results with the encoder
 ~~~~~~~~~~~~~~~~~~~~~~~~

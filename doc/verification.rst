@@ -663,8 +663,9 @@ The RTL of commit ``f3235c2`` stops a job on its first failing AXI
 response, keeps the first failing code where responses merge, follows the
 HARQ_INCOMPLETE rule, keeps the data of failing beats away from the
 datapaths, parks a straddling payload beat in the encoder intake, and reads
-and writes HARQ buffers in request groups. The RTL and ``syn/`` have not
-changed after it. These runs were made on it:
+and writes HARQ buffers in request groups. The RTL and ``syn/`` did not
+change after it until the faster HARQ combining pass below. These runs were
+made on it:
 
 .. list-table::
    :header-rows: 1
@@ -711,6 +712,66 @@ model checks passed, and the mutants gave 39 killed and 1 waived of 40.
   (2,648 of 2,680) and 214 of 214 cover points.
 
 CI has therefore not passed on one commit after the release.
+
+Runs of the faster HARQ combining pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of commit ``a2a3610`` makes the HARQ combining pass faster. Its
+stages overlap, the write groups are apart from the read groups and longer,
+and the packer holds 20 beats in two banks. Only ``rtl/abj_harq*.sv``
+changed against ``f3235c2``, and all of it lies in the unit ``abj_cb_ctrl``.
+These runs were made on ``ec8d11b``, whose RTL is that of ``a2a3610``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Run by
+   * - Layout of ``abj_cb_ctrl``
+     - met every rule at WC and BC (setup +300.2 ps and +657.9 ps, hold
+       +19.4 ps and +4.3 ps, no DRC violation, no pin past a limit) and is
+       equal to the RTL (``doc/physical.rst``, Layout results)
+     - ``make pnr BLOCK=abj_cb_ctrl JOBS=4``
+   * - Synthesis of the whole top
+     - layout estimate +12.7 ps at WC, 140,513 um² with 140 macros,
+       1,046,528 macro bits (``doc/physical.rst``, Results)
+     - ``make synth``
+   * - Area by unit
+     - the HARQ combiner at 12,007 um², 1,216 um² more than on ``f3235c2``
+       (``doc/physical.rst``, Area by unit)
+     - ``make area-units``
+   * - Synthesized top in the simulator
+     - ``gate_reset`` (9 s) and ``gate_ldpc_single_cb`` (180 s, 5
+       completions and 2,298 written bytes equal to the C model in 23,030
+       cycles) passed from unknown flops, every completion at the cycle of
+       the RTL run of ``top_ldpc_single_cb`` at seed 1 on the same commit
+       (190, 210, 11,122, 16,009 and 22,828, as on ``f3235c2``)
+     - ``make build/test/$(SIM_TAG)/NAME/1.result``
+
+``gate_ldpc_single_cb`` runs its jobs without HARQ (its ``ldpc_harq_off``
+cover point counts 3 and ``ldpc_harq_combine`` 0), so it passes through
+``abj_cb_ctrl`` but not through the combining pass. To run that pass at gate
+level as well, we ran ``top_harq_rv_chain`` once on the same netlist, as a
+fourth pair of ``GATE_JOBS`` given on the make command line
+(``gate_harq_rv_chain:top_harq_rv_chain``). The Makefile does not list it, so
+``make gate`` does not run it. It passed from
+unknown flops in 435 s, with 10 completions and 41,416 written bytes equal
+to the C model over 49,264 cycles, and six combined jobs
+(``ldpc_harq_combine``). Every completion came at the cycle of the RTL run of
+``top_harq_rv_chain`` at seed 1 on the same commit (247, 248, 5,674, 11,140,
+16,589, 21,559, 28,759, 36,040, 43,327 and 49,053).
+
+``gate_ldpc_single_cb_2state`` was started on this netlist alone and
+stopped about nine minutes in, while the simulator was still building it,
+because a CI run was about to start on the same machine and a two-state run
+beside CI had run out of memory before. It was not rerun, and its last pass
+is that of the release netlist. The gate-level runs of the other decoders
+were not rerun either, because their units did not change:
+``gate_turbo_k40_k6144``, ``gate_enc_single_cb`` and their two-state runs.
+Their last results are those of ``f3235c2`` and of the release
+(``doc/physical.rst``, Gate level). The other seven units were not laid out
+again, and ``make area`` and CI were not run on this commit.
 
 CI time
 -------
