@@ -498,7 +498,10 @@ set-up of the test.
      - The same measurement and check at every lifting size of TS 38.212,
        Table 5.3.2-1, at Qm 2 and 8, one test per graph and HARQ mode. Shapes
        too short for three blocks with their CRC are left out (BG2 Z = 2
-       and 3)
+       and 3). The groups run in shards, one a seed (six for BG1 with
+       HARQ 2, four for BG1 with HARQ 0 and 1 and for BG2 with HARQ 2, three
+       for BG2 with HARQ 0 and 1), and seed k runs the groups whose index is
+       k − 1 modulo the count of seeds
    * - ``top_ldpc_loader_laps``
      - BG1, Z = 384, measured as in ``top_ldpc_loader_blocks``. With
        NCB = K − 2Z = 7,680 and E = Ncb, K' goes from 776 to 2,504, so a lap

@@ -232,15 +232,23 @@ top_ldpc_loader_harq_bg2_C = $(TOP_C)
 top_ldpc_loader_harq_bg2_PREP = $(LOADER_BLOCKS_PREP) loader_harq_bg2
 
 # Every lifting size of both graphs at Qm 2 and 8, measured and judged as top_ldpc_loader_harq_bg2,
-# one test per graph and HARQ mode
+# one test per graph and HARQ mode. Seed k runs the groups whose index is k - 1 modulo the count of
+# seeds, because a whole test at BG1 with HARQ 2 takes 1.6 million cycles, about 40 minutes under
+# Verilator at the speed of top_ldpc_loader_harq_bg2.
 define loader_harq_all_test
 TESTS += top_ldpc_loader_harq_all_bg$(1)_harq$(2)
 top_ldpc_loader_harq_all_bg$(1)_harq$(2)_FILES := dv/top/top_tb.f
 top_ldpc_loader_harq_all_bg$(1)_harq$(2)_TOP := abj_top_tb
-top_ldpc_loader_harq_all_bg$(1)_harq$(2)_SEEDS := 1
+top_ldpc_loader_harq_all_bg$(1)_harq$(2)_SEEDS := $(3)
 top_ldpc_loader_harq_all_bg$(1)_harq$(2)_ARGS = +test=ldpc_loader_blocks \
-  +cases=$$(TEST_DIR)/top_ldpc/loader_harq_all_bg$(1)_harq$(2) +loader_exact +watchdog=20000000
+  +cases=$$(TEST_DIR)/top_ldpc/loader_harq_all_bg$(1)_harq$(2) +loader_exact \
+  +loader_shards=$(words $(3)) +loader_shard=$$(TB_SEED) +watchdog=6000000
 top_ldpc_loader_harq_all_bg$(1)_harq$(2)_C = $$(TOP_C)
 top_ldpc_loader_harq_all_bg$(1)_harq$(2)_PREP = $$(LOADER_BLOCKS_PREP) loader_harq_all_bg$(1)_harq$(2)
 endef
-$(foreach bg,1 2,$(foreach harq,0 1 2,$(eval $(call loader_harq_all_test,$(bg),$(harq)))))
+$(eval $(call loader_harq_all_test,1,0,1 2 3 4))
+$(eval $(call loader_harq_all_test,1,1,1 2 3 4))
+$(eval $(call loader_harq_all_test,1,2,1 2 3 4 5 6))
+$(eval $(call loader_harq_all_test,2,0,1 2 3))
+$(eval $(call loader_harq_all_test,2,1,1 2 3))
+$(eval $(call loader_harq_all_test,2,2,1 2 3 4))
