@@ -848,6 +848,38 @@ Their last results are those of ``f3235c2`` and of the release
 (``doc/physical.rst``, Gate level). The other seven units were not laid out
 again, and ``make area`` and CI were not run on this commit.
 
+The loader rule with HARQ combining was checked before and after the change,
+each test at seed 1 under the simulator unless noted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - On ``314207d``
+     - On ``a2a3610``
+   * - ``top_ldpc_loader_harq_bg2``
+     - failed 23 of 32 cases, BG2 blocks 2 and 3 waiting 95 to 200 cycles at
+       Z = 112 to 128 with HARQ 2, 138 to 450 at Z = 208 to 256 and 109 at
+       Z = 384 with HARQ 2 and Qm = 8
+     - passed, every case 0, also under Verilator
+   * - ``top_ldpc_loader_harq_all_*`` (every lifting size, both graphs,
+       HARQ 0, 1 and 2, Qm 2 and 8)
+     - the BG2 tests with HARQ 1 and 2 failed, also at Z = 96 and 104 with
+       HARQ 2 and Qm = 8; BG1 and HARQ 0 passed
+     - all 24 shards passed, seed 1 of the BG1 HARQ 2 shard also under
+       Verilator
+   * - ``cb_ctrl_sweep_*`` (the same sizes at loader level)
+     - the two BG2 sweeps failed at the sizes above
+     - all five passed under the simulator and Verilator, least margin
+       63 cycles (BG2, Z = 128, Qm = 8, HARQ 2)
+   * - ``harq_rate_bg2`` (budget rows of BG2, ``doc/harq.rst``)
+     - every row missed, under Verilator
+     - every row passed under both, least margin 50 cycles (BG2, Z = 384,
+       Qm = 8, HARQ 2)
+
+The formal tasks of ``abj_harq_order`` on the new RTL are in
+``doc/formal.rst``.
+
 CI time
 -------
 
