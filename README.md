@@ -185,8 +185,9 @@ Each entry is a limit of this build. None is a data corruption or a hang.
   K' = 776 and E = Ncb (960 laps) a block takes about 8,800 cycles to load
   against 2,150 to decode (`top_ldpc_loader_laps`, `doc/cb_ctrl.rst`, Loader
   wait).
-* `top_random` fails its start-order check in one run (Verilator, seed 3):
-  a lower-priority ring started 8 cycles after the last beat of a
+* `top_random` fails its start-order check in one run under Verilator
+  (seed 2 on the current RTL, seed 3 before the faster HARQ pass moved the
+  timing): a lower-priority ring started 8 cycles after the last beat of a
   higher-priority head arrived, which is the check's fixed fetch-to-start
   delay and not a figure of the specification. Whether the engine or the
   check is at fault was not settled (`dv/known_issues.list`).
