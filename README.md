@@ -103,7 +103,7 @@ a list of names in quotes.
 | 400 MHz at the ASAP7 slow corner | not signed off for the assembled top: paths between units after layout, hold across units and the top's own logic are not timed (known issues). The pre-layout estimate of the whole top is +12.7 ps on commit ec8d11b (+6.4 ps on the release), and every unit met setup and hold at WC and BC after routing against port delays of 30% of the period (`doc/physical.rst`, Clock sign-off and Layout results) | `make synth`, `make pnr-all`, `make pnr` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | every unit, with no pin past its slew, capacitance or fanout limit at WC or BC: `abj_cb_ctrl` on commit ec8d11b, `abj_dma`, `abj_queue` and `abj_ldpc_enc` (12 macros) on commit f3235c2, and `abj_regs`, `abj_dispatch`, `abj_turbo_core` and `abj_ldpc_core` (124 macros) on commit fae9f26, whose sources have changed since only in comments and unused types of the shared package. `abj_ldpc_core` holds at BC by +1.5 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps (`doc/physical.rst`, Layout results) | `make pnr BLOCK=NAME`, `make pnr-all` |
 | Synthesized top in the simulator: one encode, one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | on the netlist of commit ec8d11b the reset check and the LDPC job pass from unknown flops, every completion at the cycle of the RTL run. The LDPC job from a two-state start was stopped during its build to leave memory to a CI run, and last passed on the release netlist. The turbo and encode jobs last passed on the netlist of f3235c2 (the encode job also from a random two-state start) and the turbo job from a two-state start on the release netlist, and were not rerun, because only the HARQ combiner changed | `make gate` |
-| Coverage (90 % of lines and of branches, every cover point hit) | 99.4 % of lines (6,254 of 6,291), 98.8 % of branches (2,648 of 2,680), 214 of 214 cover points hit, on commit ab88f89 in `.ci/run` without the data of its two failed Verilator runs (99.2 %, 98.6 % and 191 of 191 on the release) | `make coverage` |
+| Coverage (90 % of lines and of branches, every cover point hit) | 99.4 % of lines (6,295 of 6,332), 98.9 % of branches (2,673 of 2,704), 214 of 214 cover points hit, on commit 44653fe in `.ci/run` (99.2 %, 98.6 % and 191 of 191 on the release) | `make coverage` |
 
 A release needs the layout estimate of `make synth` for the whole top at
 0 ps or more at WC, and no negative setup or hold slack at WC and BC after
@@ -117,11 +117,9 @@ sign-off) and is not a release check.
 Release 1.0 is commit 09bef62, tagged v1.0, and every release check (CI,
 synthesis, layout of every unit and the gate-level runs) passed on it. The
 runs, and those made on later commits, are recorded in `doc/verification.rst`
-(Release runs). The last `.ci/run`, on commit ab88f89, took 6,050 s and
-failed in its formal, test and coverage steps, each on a case that later
-commits list or mend, so CI has not yet passed on one commit after the
-release (`doc/verification.rst`, Runs of the AXI error stop, encoder intake
-and HARQ request groups).
+(Release runs). The last `.ci/run`, on commit 44653fe with the faster HARQ
+combining pass, passed every step in 8,070 s, far over the half hour that CI
+aims at (`doc/verification.rst`, Runs of the faster HARQ combining pass).
 
 ## Known issues
 
