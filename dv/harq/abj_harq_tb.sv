@@ -817,6 +817,23 @@ module abj_harq_tb;
     end
   endtask
 
+  // Runs one clean block and counts the cycles from its final rows to cb_done, or from
+  // cb_valid when E = 0, where the rows are not waited for.
+  task automatic time_pass(blk_t b, output longint unsigned cycles);
+    longint unsigned go_cycle;
+    bit completed;
+    fork
+      begin
+        if (b.e0) @(posedge cb_valid);
+        else @(posedge land_done);
+        go_cycle = cycle;
+        @(posedge cb_done);
+        cycles = cycle - go_cycle;
+      end
+      run_block(b, RunClean, 0, completed);
+    join
+  endtask
+
   // BLOCK DRAWING
   function automatic blk_t draw_block(int bg2, int z, int mode);
     blk_t b = '{default: 0};
@@ -1042,30 +1059,18 @@ module abj_harq_tb;
     land_delay_fixed = 900;
     for (int k = 0; k < 3; k++) begin
       blk_t b = derive('{default: 0, bg2: 0, z: 384, kprime: 22 * 384, mode: mode_of[k]});
-      longint unsigned go_cycle;
-      longint unsigned end_cycle;
-      bit completed;
+      longint unsigned pass;
       b.rd_addr = region(b.stride, 1'b1);
       b.wr_addr = region(b.stride, 1'b1);
       b.e0 = e0_of[k];
       watch_buffer(b, 1);
       start_job(k);
       b.job = k;
-      fork
-        begin
-          if (b.e0) @(posedge cb_valid);
-          else @(posedge land_done);
-          go_cycle = cycle;
-          @(posedge cb_done);
-          end_cycle = cycle;
-        end
-        run_block(b, RunClean, 0, completed);
-      join
+      time_pass(b, pass);
       $display("rate: mode %0d, E = %s: %0d cycles from final rows to done, %0d columns", b.mode,
-               b.e0 ? "0" : "Ncb", end_cycle - go_cycle, b.landed);
-      if (!b.e0 && b.mode == 2 && end_cycle - go_cycle > PassBudget)
-        fail($sformatf(
-             "combining pass takes %0d cycles, budget %0d", end_cycle - go_cycle, PassBudget));
+               b.e0 ? "0" : "Ncb", pass, b.landed);
+      if (!b.e0 && b.mode == 2 && pass > PassBudget)
+        fail($sformatf("combining pass takes %0d cycles, budget %0d", pass, PassBudget));
       settle("rate");
     end
   endtask
@@ -1197,25 +1202,15 @@ module abj_harq_tb;
       for (int offset = 0; offset < 2; offset++) begin
         blk_t b = derive('{default: 0, bg2: c.bg2, z: c.z, kprime: (c.bg2 ? 10 : 22) * c.z,
                            mode: c.mode});
-        longint unsigned go_cycle;
-        longint unsigned end_cycle;
-        bit completed;
+        longint unsigned cycles;
         land_delay_fixed = c.rate_rec;
         b.rd_addr = region(b.stride + 64, 1'b1) + (offset ? 13 : 0);
         b.wr_addr = region(b.stride + 64, 1'b1) + (offset ? 7 : 0);
         watch_buffer(b, 1);
         start_job(k % Slots);
         b.job = k % Slots;
-        fork
-          begin
-            @(posedge land_done);
-            go_cycle = cycle;
-            @(posedge cb_done);
-            end_cycle = cycle;
-          end
-          run_block(b, RunClean, 0, completed);
-        join
-        pass[offset] = int'(end_cycle - go_cycle);
+        time_pass(b, cycles);
+        pass[offset] = int'(cycles);
         settle(name);
       end
       $display("%s: BG%0d, Z = %0d, Qm = %0d, HARQ %0d: pass %0d (aligned) and %0d (offset)",
