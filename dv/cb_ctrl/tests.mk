@@ -343,40 +343,12 @@ cb_ctrl_table_error_C := dv/model/abj_model_ldpc.c
 # 100 cycles of latency on reads and write responses. At each size a first transmission runs,
 # then a combining job on the buffer it wrote, and each must keep LOADER_WAIT at 0 after its
 # first block. The first block of every job waits for its landing, which shows that the count
-# runs.
-TESTS += cb_ctrl_sweep_bg1_qm2
-cb_ctrl_sweep_bg1_qm2_FILES := dv/cb_ctrl/tb.f
-cb_ctrl_sweep_bg1_qm2_TOP := abj_cb_ctrl_tb
-cb_ctrl_sweep_bg1_qm2_SEEDS := 1
-cb_ctrl_sweep_bg1_qm2_ARGS := +sweep=sweep_bg1_qm2 +latency=100 +write_latency=100 +loader_wait_max=0 +warmup_min=1
-cb_ctrl_sweep_bg1_qm2_C := dv/model/abj_model_ldpc.c
-
-TESTS += cb_ctrl_sweep_bg1_qm8
-cb_ctrl_sweep_bg1_qm8_FILES := dv/cb_ctrl/tb.f
-cb_ctrl_sweep_bg1_qm8_TOP := abj_cb_ctrl_tb
-cb_ctrl_sweep_bg1_qm8_SEEDS := 1
-cb_ctrl_sweep_bg1_qm8_ARGS := +sweep=sweep_bg1_qm8 +latency=100 +write_latency=100 +loader_wait_max=0 +warmup_min=1
-cb_ctrl_sweep_bg1_qm8_C := dv/model/abj_model_ldpc.c
-
-TESTS += cb_ctrl_sweep_bg2_qm2
-cb_ctrl_sweep_bg2_qm2_FILES := dv/cb_ctrl/tb.f
-cb_ctrl_sweep_bg2_qm2_TOP := abj_cb_ctrl_tb
-cb_ctrl_sweep_bg2_qm2_SEEDS := 1
-cb_ctrl_sweep_bg2_qm2_ARGS := +sweep=sweep_bg2_qm2 +latency=100 +write_latency=100 +loader_wait_max=0 +warmup_min=1
-cb_ctrl_sweep_bg2_qm2_C := dv/model/abj_model_ldpc.c
-
-TESTS += cb_ctrl_sweep_bg2_qm8
-cb_ctrl_sweep_bg2_qm8_FILES := dv/cb_ctrl/tb.f
-cb_ctrl_sweep_bg2_qm8_TOP := abj_cb_ctrl_tb
-cb_ctrl_sweep_bg2_qm8_SEEDS := 1
-cb_ctrl_sweep_bg2_qm8_ARGS := +sweep=sweep_bg2_qm8 +latency=100 +write_latency=100 +loader_wait_max=0 +warmup_min=1
-cb_ctrl_sweep_bg2_qm8_C := dv/model/abj_model_ldpc.c
-
-# The same with HARQ off at the middle and large BG2 sizes, Qm = 2 and 8, for the loader times of
-# the HARQ budget.
-TESTS += cb_ctrl_sweep_bg2_off
-cb_ctrl_sweep_bg2_off_FILES := dv/cb_ctrl/tb.f
-cb_ctrl_sweep_bg2_off_TOP := abj_cb_ctrl_tb
-cb_ctrl_sweep_bg2_off_SEEDS := 1
-cb_ctrl_sweep_bg2_off_ARGS := +sweep=sweep_bg2_off +latency=100 +write_latency=100 +loader_wait_max=0 +warmup_min=1
-cb_ctrl_sweep_bg2_off_C := dv/model/abj_model_ldpc.c
+# runs. sweep_bg2_off runs the middle and large BG2 sizes with HARQ off at Qm = 2 and 8, for the
+# loader times of the HARQ budget.
+LOADER_SWEEPS := sweep_bg1_qm2 sweep_bg1_qm8 sweep_bg2_qm2 sweep_bg2_qm8 sweep_bg2_off
+TESTS += $(LOADER_SWEEPS:%=cb_ctrl_%)
+$(foreach sweep,$(LOADER_SWEEPS),$(eval cb_ctrl_$(sweep)_FILES := dv/cb_ctrl/tb.f))
+$(foreach sweep,$(LOADER_SWEEPS),$(eval cb_ctrl_$(sweep)_TOP := abj_cb_ctrl_tb))
+$(foreach sweep,$(LOADER_SWEEPS),$(eval cb_ctrl_$(sweep)_SEEDS := 1))
+$(foreach sweep,$(LOADER_SWEEPS),$(eval cb_ctrl_$(sweep)_ARGS := +sweep=$(sweep) +latency=100 +write_latency=100 +loader_wait_max=0 +warmup_min=1))
+$(foreach sweep,$(LOADER_SWEEPS),$(eval cb_ctrl_$(sweep)_C := dv/model/abj_model_ldpc.c))
