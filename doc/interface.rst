@@ -372,7 +372,9 @@ job start. Q_TAIL advances when a descriptor's data has arrived, so a slot may
 be rewritten once Q_TAIL has passed it. Clearing Q_CTRL.ENABLE stops fetching,
 but descriptors already fetched still start and complete normally.
 
-A fetched descriptor is ready two cycles after its data has arrived. It starts
+A fetched descriptor is ready five cycles after the cycle in which ``m_axi``
+takes its last beat, and a slot held until its entry is written is free from
+the cycle in which ``m_axi`` takes that entry's B response. A descriptor starts
 as soon as its ring is eligible (see `Job start`_), which needs a free job
 slot of its side. When several rings are eligible in the same cycle, the
 highest Q_CTRL.PRIORITY wins. Among rings of equal priority the choice is
@@ -1303,8 +1305,9 @@ Ordering rules
 Same-cycle events
 ~~~~~~~~~~~~~~~~~
 
-* When a commit and an abort or timeout fall in the same cycle, the commit
-  wins.
+* An ABORT write accepted in the cycle in which ``m_axi`` takes a job's last B
+  response, or earlier, stops the job. When a commit and a timeout fall in the
+  same cycle, the commit wins.
 * When hardware sets an ERR_STATUS bit and software clears the same bit in
   the same cycle, the bit stays set.
 * When Q_HEAD is written while the engine reads it, the engine sees either
