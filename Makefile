@@ -111,7 +111,7 @@ SLOW_TOPS    := abj_top_tb abj_cb_ctrl_tb abj_ldpc_core_tb \
                 abj_harq_tb abj_turbo_core_tb abj_dma_tb abj_model_ldpc_tb abj_cn_array_tb
 # Tests whose Verilator runs take a minute and a half of CPU or more, longest first, so that none of
 # them starts late and holds up the end of the run.
-LONG_TESTS   := top_index_wrap top_random cb_ctrl_sweep_bg1_qm8 cb_ctrl_sweep_bg1_qm2 cb_ctrl_sweep_bg2_qm8 \
+LONG_TESTS   := top_ldpc_loader_harq_filler top_index_wrap top_random cb_ctrl_sweep_bg1_qm8 cb_ctrl_sweep_bg1_qm2 cb_ctrl_sweep_bg2_qm8 \
                 cb_ctrl_sweep_bg2_qm2 top_ldpc_stop_next top_ldpc_unscheduled_random top_probe_num_cb_max \
                 top_ldpc_abort_small_z top_arbitration top_soak top_ldpc_loader_repetition top_ring_basic \
                 top_ldpc_stop_next_small top_ring_wrap_full
@@ -120,8 +120,12 @@ SLOW_TESTS   := $(filter $(TESTS),$(LONG_TESTS)) \
 ORDERED      := $(SLOW_TESTS) $(filter-out $(SLOW_TESTS),$(TESTS))
 MODEL_KEYS   := $(foreach t,$(ORDERED),$(if $(filter $(t),$(call model_test,$(call model_key,$(t)))),$(call model_key,$(t))))
 
+# A test may name its own simulators in NAME_SIMS, and runs in those of them that SIMS holds. A test
+# without the list runs in every simulator of SIMS.
 test_seeds = $(or $(SEED),$($(1)_SEEDS),1)
-RUNS := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(SIMS),$(TEST_DIR)/$(m)/$(t)/$(s).result)))
+own_sims   = $(if $(filter undefined,$(origin $(1)_SIMS)),$(2),$(filter $($(1)_SIMS),$(2)))
+RUNS := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(call own_sims,$(t),$(SIMS)),$(TEST_DIR)/$(m)/$(t)/$(s).result)))
+VL_MODEL_KEYS = $(filter $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(call model_key,$(t)))),$(MODEL_KEYS))
 
 TB_NAME   = $(*D)
 TB_SEED   = $(*F)
@@ -260,7 +264,7 @@ $(DPI_OBJECTS)/%.o: FORCE
 # SUMMARY
 # A test in the known-issues list still runs. Its failures are listed and kept out of the count.
 # The model builds come first in the list, so that make starts them before the runs.
-test: $(call ci_start,test) $(if $(filter verilator,$(SIMS)),$(MODEL_KEYS:%=$(VL_MODELS)/%/build.done)) $(RUNS)
+test: $(call ci_start,test) $(if $(filter verilator,$(SIMS)),$(VL_MODEL_KEYS:%=$(VL_MODELS)/%/build.done)) $(RUNS)
 	@$(ci_end) $(if $(TESTS),,echo "no test is registered in dv/*/tests.mk" >&2; exit 1;) \
 	known=""; \
 	if [ -f $(KNOWN_ISSUES) ]; then \
@@ -302,13 +306,14 @@ mutants: $(call ci_start,mutants) $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$
 
 # COVERAGE
 # The Verilator runs of make test are the data. A run of any SIMS setting is taken, so that
-# make coverage alone runs the suite under Verilator only.
+# make coverage alone runs the suite under Verilator only. Tests whose NAME_SIMS leaves Verilator
+# out give no data.
 COV_DIR        := build/coverage
 COV_MIN        := 90
 COV_EXCLUSIONS := dv/coverage_exclusions.list
-VL_RUNS        := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(TEST_DIR)/verilator/$(t)/$(s).result))
+VL_RUNS        := $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(foreach s,$(call test_seeds,$(t)),$(TEST_DIR)/verilator/$(t)/$(s).result)))
 
-coverage: $(call ci_start,coverage) $(MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
+coverage: $(call ci_start,coverage) $(VL_MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
 	@$(ci_end) mkdir -p $(COV_DIR); \
 	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclusions $(COV_EXCLUSIONS) --known $(KNOWN_ISSUES) \
 	  --sources $(SHIPPED) --out $(COV_DIR) $(VL_RUNS)

@@ -440,6 +440,185 @@
     check(judged > 0, "no group of the shard was run");
   endtask
 
+  // LOADER WAIT FROM ONE JOB
+  // Each group is a job of three code blocks (_three). A combining group runs a first transmission
+  // (_first) ahead of it, which writes the buffer that the job of three reads. Areas lie at random
+  // byte offsets. LOADER_WAIT is read back to back while the job of three runs. The count stands still while a block decodes, so its value during the first decode
+  // is the wait for block 1, which the rule leaves out, and its later gain is the wait for blocks 2
+  // and 3.
+  // The decode of block r ends before its result write and lasts its DECODE_CYCLES D. The count
+  // during it is the value of the last stretch that stood still for D cycles from D or more cycles
+  // before that write. This holds while the result write follows the decode by less than a decode,
+  // which is checked wherever a wait shows the start of the decode.
+  typedef struct {
+    longint start;
+    longint stop;
+    longint from;
+    longint to;
+  } wait_rise_t;
+
+  typedef struct {
+    longint start;  // cycle of the last read before the value first showed
+    longint stop;   // cycle of the first read with another value
+    longint value;
+  } plateau_t;
+
+  task automatic test_ldpc_loader_series();
+    localparam int Latency = 100;
+    int shards = 1;
+    int shard = 1;
+    int group_index = 0;
+    int judged = 0;
+    int n = 0;
+    int harq_groups[3] = '{0, 0, 0};
+    string rows[$];
+    bit exact = $test$plusargs("loader_exact");
+    void'($value$plusargs("loader_shards=%d", shards));
+    void'($value$plusargs("loader_shard=%d", shard));
+    if (shards < 1 || shard < 1) $fatal(1, "FAIL %s: shard %0d of %0d", test_name, shard, shards);
+    alloc_phase = -1;
+    start(100, Latency, Latency, 0);
+    while (n < ldpc_cases.size()) begin
+      string group = group_of(ldpc_cases[n].label);
+      ldpc_case_t s;
+      longint sample_cycle[$];
+      logic [31:0] sample_value[$];
+      wait_rise_t rises[$];
+      logic [31:0] value, final_count;
+      plateau_t plateaus[$];
+      longint decode[3], done[3], gap[3];
+      int stretch[3];
+      longint block_wait[3], during[3];
+      longint t0, acked, later;
+      int number = -1;
+      string gaps = "";
+      if (group_index++ % shards != (shard - 1) % shards) begin
+        while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group) n++;
+        continue;
+      end
+
+      // Jobs ahead of the measured one
+      while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group && part_of(ldpc_cases[n].label) != "three")
+      begin
+        run_alone(ldpc_cases[n], value, number);
+        $display("loader %s: LOADER_WAIT %0d after %s alone", group, value, ldpc_cases[n].label);
+        n++;
+      end
+      if (n >= ldpc_cases.size() || group_of(ldpc_cases[n].label) != group)
+        $fatal(1, "FAIL %s: group %s lacks its _three job", test_name, group);
+      s = ldpc_cases[n++];
+      if (s.num_cb != 3) $fatal(1, "FAIL %s: %s has %0d code blocks, not 3", test_name, s.label, s.num_cb);
+
+      // Measured job
+      llr_bursts.delete();
+      done_watch.delete();
+      lead_log = 1'b1;
+      reg_write(RegLoaderWaitClr, 0);
+      submit_ldpc(0, s);
+      number = jobs.size() - 1;
+      watch_results(number);
+      job_doorbell(0);
+      t0 = cycle;
+      while (outstanding() != 0) begin
+        if (cycle - t0 > watchdog_limit) $fatal(1, "FAIL watchdog: %s without a completion after %0d cycles", s.label,
+                                                 watchdog_limit);
+        reg_read(RegLoaderWait, value);
+        sample_cycle.push_back(cycle);
+        sample_value.push_back(value);
+      end
+      reg_read(RegLoaderWait, final_count);
+      lead_log = 1'b0;
+
+      // The acknowledge process takes the bus only at a falling edge where it is free, which the
+      // back-to-back reads never leave, so the completion ring would fill after 64 jobs. The test
+      // waits for it here.
+      acked = cycle;
+      while (cpl_acked != cpl_count) begin
+        if (cycle - acked > 10_000) $fatal(1, "FAIL watchdog: CPL_CONS not written within 10000 cycles");
+        wait_cycles(0, 16);
+      end
+
+      // Rises of the count
+      for (int i = 0; i < sample_value.size(); i++) begin
+        longint previous = i == 0 ? 0 : longint'(sample_value[i-1]);
+        longint since = i == 0 ? t0 : sample_cycle[i-1];
+        if (longint'(sample_value[i]) < previous)
+          check(1'b0, $sformatf("loader %s: LOADER_WAIT fell from %0d to %0d at cycle %0d", group, previous,
+                                sample_value[i], sample_cycle[i] - t0));
+        else if (longint'(sample_value[i]) > previous) begin
+          if (rises.size() != 0 && rises[rises.size()-1].stop == since) begin
+            rises[rises.size()-1].stop = sample_cycle[i];
+            rises[rises.size()-1].to = longint'(sample_value[i]);
+          end else begin
+            rises.push_back('{since, sample_cycle[i], previous, longint'(sample_value[i])});
+          end
+        end
+      end
+      check(longint'(final_count) == (sample_value.size() == 0 ? 0 : longint'(sample_value[sample_value.size()-1])),
+            $sformatf("loader %s: LOADER_WAIT %0d after the job, %0d at its completion", group, final_count,
+                      sample_value.size() == 0 ? 0 : sample_value[sample_value.size()-1]));
+      foreach (rises[i])
+        $display("loader %s: LOADER_WAIT rose from %0d to %0d between cycles %0d and %0d of the job", group,
+                 rises[i].from, rises[i].to, rises[i].start - t0, rises[i].stop - t0);
+
+      // Value of the count during each decode
+      for (int i = 0; i < sample_value.size(); i++)
+        if (i == 0 || sample_value[i] != sample_value[i-1])
+          plateaus.push_back('{i == 0 ? t0 : sample_cycle[i-1], sample_cycle[i], longint'(sample_value[i])});
+        else
+          plateaus[plateaus.size()-1].stop = sample_cycle[i];
+      foreach (plateaus[i]) if (i + 1 < plateaus.size()) plateaus[i].stop = plateaus[i+1].start;
+      for (int r = 0; r < 3; r++) begin
+        int chosen = -1;
+        int ahead = r == 0 ? 0 : stretch[r-1];
+        decode[r] = longint'(unsigned'(abj_mem_read32(jobs[number].cb_addr + 16 * r + 8)));
+        done[r] = done_watch[r].cycle;
+        check(done[r] >= 0 && decode[r] > 0, $sformatf("loader %s: block %0d has no result write or no decode cycles",
+                                                       group, r));
+        foreach (plateaus[i])
+          if (plateaus[i].stop - plateaus[i].start >= decode[r] && plateaus[i].start <= done[r] - decode[r]) chosen = i;
+        stretch[r] = chosen;
+        during[r] = chosen >= 0 ? plateaus[chosen].value : 0;
+        check(chosen >= 0, $sformatf("loader %s: LOADER_WAIT stood still for no %0d cycles before the result write of block %0d",
+                                     group, decode[r], r));
+
+        // A wait just ahead of the decode shows when it started, and so how long after its end the
+        // result was written.
+        gap[r] = -1;
+        if (chosen > ahead && plateaus[chosen].value > plateaus[chosen-1].value)
+          gap[r] = done[r] - decode[r] - plateaus[chosen].start;
+        gaps = {gaps, gap[r] >= 0 ? $sformatf(" %0d", gap[r]) : " -"};
+        if (gap[r] >= decode[r])
+          check(1'b0, $sformatf("loader %s: the result of block %0d was written %0d cycles after its decode, which is longer than the decode",
+                                group, r, gap[r]));
+      end
+
+      block_wait[0] = during[0];
+      block_wait[1] = during[1] - during[0];
+      block_wait[2] = longint'(final_count) - during[1];
+      later = longint'(final_count) - during[0];
+      $display("loader %s: BG%0d Z %0d K' %0d NCB %0d RV %0d HARQ %0d Qm %0d E %0d, block waits %0d %0d %0d, %0d for blocks 2 and 3, decode %0d %0d %0d cycles, result write after decode end%s",
+               group, s.bg, s.z, s.kprime, s.ncb, s.rv, s.harq, s.qm, s.e[0], block_wait[0], block_wait[1],
+               block_wait[2], later, decode[0], decode[1], decode[2], gaps);
+      rows.push_back($sformatf("%2d %4d %5d %5d %2d %4d %3d %6d %7d %7d %7d %7d", s.bg, s.z, s.kprime, s.ncb, s.rv,
+                               s.harq, s.qm, s.e[0], block_wait[0], block_wait[1], block_wait[2], later));
+      if (exact)
+        check(later == 0, $sformatf("loader %s: the decoder waited %0d cycles for blocks 2 and 3 (%0d and %0d) after %0d for block 1, the specification allows 0",
+                                    group, later, block_wait[1], block_wait[2], block_wait[0]));
+      else
+        check(later <= longint'(WaitSlack),
+              $sformatf("loader %s: the decoder waited %0d cycles for blocks 2 and 3 (%0d and %0d), the specification allows 0",
+                        group, later, block_wait[1], block_wait[2]));
+      judged++;
+      harq_groups[s.harq]++;
+    end
+    foreach (harq_groups[h]) $display("cover loader_series_harq%0d_groups %0d", h, harq_groups[h]);
+    $display("loader wait by block: MAXIT 2 without early stop, memory latency %0d, areas at random offsets", Latency);
+    $display("BG    Z    K'   NCB RV HARQ  Qm      E   blk 1   blk 2   blk 3   later");
+    foreach (rows[i]) $display("%s", rows[i]);
+    check(judged > 0, "no group of the shard was run");
+  endtask
+
   // HARQ processes on ring 0, one job at a time unless a job is announced together with the next.
   // An abort_wb job is aborted at its first HARQ write burst, a slverr_wb job meets SLVERR in the
   // middle of its write buffer, and both must leave the buffer they read intact.
@@ -494,6 +673,7 @@
       "ldpc_utilization": test_ldpc_utilization();
       "ldpc_loader": test_ldpc_loader();
       "ldpc_loader_blocks": test_ldpc_loader_blocks();
+      "ldpc_loader_series": test_ldpc_loader_series();
       "harq": test_ldpc_harq();
       "harq_faults": test_harq_faults();
       "ldpc_faults": test_ldpc_faults();

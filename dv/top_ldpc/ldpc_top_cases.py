@@ -108,22 +108,29 @@ def loader_repeat(group, bg, laps, qm=2, first_buf=None, blocks=(2, 3, 2)):
 # One job of a single code block and the same job with three, each run alone after a clear of
 # LOADER_WAIT, so that the difference of the two counts is the wait for blocks 2 and 3. K' is K
 # rounded down to whole bytes, which both block counts accept, and E is Ncb rounded down to a
-# multiple of Qm. A combining group first writes the buffer that both measured jobs read.
-def loader_blocks(group, bg, z, qm=2, harq=0, kprime=None, ncb=0, first_buf=0, laps=1):
+# multiple of Qm. A combining group first writes the buffer that both measured jobs read, as a
+# first transmission at RV 0. counts=(3,) leaves out the job of one block, for the tests that
+# take the wait of each block from the job of three. With process set, every job of the group sends
+# the same transport block, as the transmissions of one HARQ process do.
+def loader_blocks(group, bg, z, qm=2, harq=0, kprime=None, ncb=0, first_buf=0, laps=1, rv=0, counts=(1, 3),
+                  process=False):
     k = SHAPE[bg]["sys"] * z
     kprime = kprime or k // 8 * 8
     ncb = ncb or (SHAPE[bg]["cols"] - 2) * z
     e = int(laps * ncb) // qm * qm
     shape = dict(bg=bg, z=z, kprime=kprime, qm=qm, ncb=ncb if ncb != (SHAPE[bg]["cols"] - 2) * z else 0,
                  tb_crc16=1, **FIXED2)
+    if process:
+        shape["tb"] = group
     jobs = []
     read = -1
     if harq == 2:
         jobs.append(job(name=f"{group}_first", num_cb=3, e=[e] * 3, harq=1, wr_buf=first_buf, **shape))
         read = first_buf
     for part, count, buf in (("one", 1, first_buf + 1), ("three", 3, first_buf + 2)):
-        jobs.append(job(name=f"{group}_{part}", num_cb=count, e=[e] * count, harq=harq,
-                        rd_buf=read, wr_buf=buf if harq else -1, **shape))
+        if count in counts:
+            jobs.append(job(name=f"{group}_{part}", num_cb=count, e=[e] * count, harq=harq, rv=rv,
+                            rd_buf=read, wr_buf=buf if harq else -1, **shape))
     return jobs
 
 
@@ -182,6 +189,54 @@ def loader_laps():
     for laps in (2.5, 4):
         for qm in (2, 8):
             jobs += loader_blocks(f"laps8448e{int(laps * 100)}qm{qm}", 1, 384, qm, kprime=8448, laps=laps)
+    return jobs
+
+
+# BG2 with HARQ combining and filler at Z = 384 and 256, and the same shapes at K' = K. The wait of
+# each block is taken from the job of three blocks.
+HARQ_FILLER_CASES = (
+    [(384, 776, qm, 0) for qm in (1, 2, 4, 6, 8)] +
+    [(384, 1192, 8, rv) for rv in (0, 2)] +
+    [(384, 1920, qm, 0) for qm in (1, 2, 4, 6, 8)] +
+    [(256, 520, 8, 0)] +
+    [(z, 10 * z, qm, 0) for z in (384, 256) for qm in (1, 2, 4, 6, 8)])
+
+
+def loader_harq_filler():
+    jobs = []
+    for index, (z, kprime, qm, rv) in enumerate(HARQ_FILLER_CASES):
+        jobs += loader_blocks(f"bg2z{z}k{kprime}qm{qm}rv{rv}", 2, z, qm, 2, kprime=kprime, rv=rv,
+                              first_buf=3 * index, counts=(3,), process=True)
+    return jobs
+
+
+# The most filler that three blocks with their CRC allow, and no more than half the circular buffer,
+# so that E = Ncb stays within two laps. K' is above 2Z and C (K' - 24) a whole number of bytes.
+def most_filler_kprime(bg, z, ncb):
+    k = SHAPE[bg]["sys"] * z
+    low = max(2 * z + 1, k - ncb // 2, 25)
+    return -(-low // 8) * 8
+
+
+# Every lifting size of a graph with the most filler, at Qm 2 and 8 with Ncb = N, and a third point
+# with an Ncb drawn between K - 2Z and N, where a small Ncb limits the filler to half of it. The
+# redundancy version turns over the points so that each Qm meets all four.
+def loader_filler_sweep(bg, harq):
+    rng = np.random.default_rng([bg, harq, 4242])
+    jobs = []
+    index = 0
+    for count, z in enumerate(LIFTING_SIZES):
+        k = SHAPE[bg]["sys"] * z
+        n = (SHAPE[bg]["cols"] - 2) * z
+        limited = int(rng.integers(k - 2 * z, n + 1))
+        for point, (qm, ncb) in enumerate(((2, 0), (8, 0), ((2, 8)[count % 2], limited))):
+            kprime = most_filler_kprime(bg, z, ncb or n)
+            if kprime > k:
+                continue
+            name = f"h{harq}bg{bg}z{z}qm{qm}" + (f"ncb{ncb}" if ncb else "")
+            jobs += loader_blocks(name, bg, z, qm, harq, kprime=kprime, ncb=ncb, rv=(count + point) % 4,
+                                  first_buf=3 * index, counts=(3,), process=True)
+            index += 1
     return jobs
 
 
@@ -373,6 +428,8 @@ CASES = {
     "loader_laps": loader_laps(),
     "loader_harq_bg2": loader_harq_bg2(1) + loader_harq_bg2(2),
     **{f"loader_harq_all_bg{bg}_harq{harq}": loader_harq_all(bg, harq) for bg in (1, 2) for harq in (0, 1, 2)},
+    "loader_harq_filler": loader_harq_filler(),
+    **{f"loader_filler_bg{bg}_harq{harq}": loader_filler_sweep(bg, harq) for bg in (1, 2) for harq in (1, 2)},
 }
 
 

@@ -252,3 +252,37 @@ $(eval $(call loader_harq_all_test,1,2,1 2 3 4 5 6))
 $(eval $(call loader_harq_all_test,2,0,1 2 3))
 $(eval $(call loader_harq_all_test,2,1,1 2 3))
 $(eval $(call loader_harq_all_test,2,2,1 2 3 4))
+
+# HARQ COMBINING WITH FILLER
+# BG2 blocks with filler at Z = 384 and 256, and the same shapes at K' = K. LOADER_WAIT is read while
+# the job of three blocks runs, so the wait of each block is taken from one job.
+TESTS += top_ldpc_loader_harq_filler
+top_ldpc_loader_harq_filler_FILES := dv/top/top_tb.f
+top_ldpc_loader_harq_filler_TOP := abj_top_tb
+top_ldpc_loader_harq_filler_SEEDS := 1
+top_ldpc_loader_harq_filler_ARGS = +test=ldpc_loader_series +cases=$(TEST_DIR)/top_ldpc/loader_harq_filler +loader_exact \
+  +watchdog=3000000
+top_ldpc_loader_harq_filler_C = $(TOP_C)
+top_ldpc_loader_harq_filler_PREP = $(LOADER_BLOCKS_PREP) loader_harq_filler
+
+# Every lifting size of both graphs with the most filler within two laps, HARQ 1 and 2, Qm 2 and 8,
+# all four redundancy versions and some limited Ncb. Seed k runs the groups whose index is k - 1
+# modulo the count of seeds, so that no seed runs much past 360,000 cycles, about six minutes under
+# Verilator. These run in the simulator alone, because their Verilator runs would add about 75
+# minutes of CPU to CI.
+define loader_filler_test
+TESTS += top_ldpc_loader_filler_bg$(1)_harq$(2)
+top_ldpc_loader_filler_bg$(1)_harq$(2)_FILES := dv/top/top_tb.f
+top_ldpc_loader_filler_bg$(1)_harq$(2)_TOP := abj_top_tb
+top_ldpc_loader_filler_bg$(1)_harq$(2)_SEEDS := $(3)
+top_ldpc_loader_filler_bg$(1)_harq$(2)_SIMS := $$(SIM_TAG)
+top_ldpc_loader_filler_bg$(1)_harq$(2)_ARGS = +test=ldpc_loader_series \
+  +cases=$$(TEST_DIR)/top_ldpc/loader_filler_bg$(1)_harq$(2) +loader_exact \
+  +loader_shards=$(words $(3)) +loader_shard=$$(TB_SEED) +watchdog=6000000
+top_ldpc_loader_filler_bg$(1)_harq$(2)_C = $$(TOP_C)
+top_ldpc_loader_filler_bg$(1)_harq$(2)_PREP = $$(LOADER_BLOCKS_PREP) loader_filler_bg$(1)_harq$(2)
+endef
+$(eval $(call loader_filler_test,1,1,1 2 3))
+$(eval $(call loader_filler_test,1,2,1 2 3 4 5))
+$(eval $(call loader_filler_test,2,1,1 2))
+$(eval $(call loader_filler_test,2,2,1 2 3 4))
