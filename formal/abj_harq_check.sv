@@ -280,7 +280,7 @@ module abj_harq_check
       stages_in_block_c :
       assert (u_harq.state_q inside {StRun, StAbort}
               || (gather_empty && !u_harq.u_gather.old_valid_o && records_empty
-                  && !u_harq.u_comb.full_q));
+                  && !u_harq.u_comb.staged_q && !u_harq.u_comb.full_q));
       combine_idle_c :
       assert (u_harq.state_q inside {StRun, StAbort}
               || (u_harq.u_comb.issued_q == '0 && u_harq.u_comb.retired_q == '0
@@ -310,17 +310,22 @@ module abj_harq_check
       record_order_c :
       assert (u_harq.u_comb.record_count_q != 2'd2
               || !u_harq.u_comb.records_q[u_harq.u_comb.record_head_q].last);
+      staged_after_last_c :
+      assert (!(u_harq.u_comb.staged_q && u_harq.u_comb.staged_col_q.last)
+              || (records_empty && !u_harq.u_gather.old_valid_o && gather_empty && walk_empty));
       new_after_last_c :
       assert (!(u_harq.u_comb.full_q && u_harq.u_comb.new_col_o.last)
-              || (records_empty && !u_harq.u_gather.old_valid_o && gather_empty && walk_empty));
+              || (!u_harq.u_comb.staged_q && records_empty && !u_harq.u_gather.old_valid_o
+                  && gather_empty && walk_empty));
       pack_after_last_c :
       assert (!(u_harq.u_pack.last_group_q
                 && (u_harq.u_pack.committed || u_harq.u_pack.sendable_q != '0))
-              || (records_empty && !u_harq.u_gather.old_valid_o && gather_empty && walk_empty));
+              || (!u_harq.u_comb.staged_q && records_empty && !u_harq.u_gather.old_valid_o
+                  && gather_empty && walk_empty));
       pack_last_done_c :
       assert (!(u_harq.u_pack.last_group_q && (u_harq.u_pack.flush_q || !u_harq.u_pack.open_q))
-              || (!u_harq.u_comb.full_q && records_empty && !u_harq.u_gather.old_valid_o
-                  && gather_empty && walk_empty));
+              || (!u_harq.u_comb.full_q && !u_harq.u_comb.staged_q && records_empty
+                  && !u_harq.u_gather.old_valid_o && gather_empty && walk_empty));
       pack_last_column_c :
       assert (!(u_harq.u_pack.last_group_q && u_harq.u_pack.committed && u_harq.u_comb.full_q)
               || u_harq.u_comb.new_col_o.last);
@@ -423,7 +428,8 @@ module abj_harq_check
 
     always_comb begin
       if (rst_ni) begin
-        held_state_c : assert (offered_q == u_harq.offer_q && reads_open_q == u_harq.rd_open_q);
+        held_state_c :
+        assert (offered_q == u_harq.offer_q && 32'(reads_open_q) == 32'(u_harq.u_reads.count_q));
         live_c : assert (u_harq.state_q == StIdle || u_harq.live_q);
         held_block_c :
         assert (!offered_q || (u_harq.state_q inside {StRun, StAbort} && combining && issue_valid

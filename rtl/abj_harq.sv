@@ -11,6 +11,7 @@ module abj_harq
     parameter int unsigned PrefetchBeats = 16,  // read reservation while rate recovery runs
     parameter int unsigned ReadBeats = 112,  // read reservation afterwards
     parameter int unsigned OpenWrites = 16,  // write requests awaiting their response
+    parameter int unsigned OpenReads = 16,  // read requests awaiting their last beat
     localparam int unsigned Slots = Cfg.JobSlots,
     localparam int unsigned Lanes = Cfg.Lanes,
     localparam int unsigned LlrBits = Cfg.LlrWidth
@@ -273,43 +274,68 @@ module abj_harq
   harq_col_t                  issue_col;
   // verilator lint_on UNUSEDSIGNAL
   logic                       issue_step;
-  logic      [BudgetBits-1:0] budget_q;  // bus beats reserved by columns not yet collected
+  logic                       issue_skip;  // a group of filler only is passed over
+  logic      [BudgetBits-1:0] budget_q;  // bus beats reserved in the DMA read buffer
   logic      [  BudgetBits:0] budget_limit;
   logic      [  BudgetBits:0] budget_after;  // one bit more, so that it cannot wrap
   logic                       order_ok;
   logic                       offer_q;  // a request was on offer and not taken
-  logic      [           7:0] rd_open_q;  // read requests whose last beat has not arrived
-  logic                       release_read;
-  logic      [  CostBits-1:0] release_cost;
+  logic                       rd_pop;
   logic                       rd_last_beat;
+  logic      [  CostBits-1:0] head_cost;  // bus beats of the oldest open read
+  logic      [  CostBits-1:0] head_taken_q;  // its beats taken so far
+  logic      [  CostBits-1:0] rd_release;
+  logic                       reads_empty;
+  logic                       reads_full;
 
   assign budget_limit = go_q ? (BudgetBits + 1)'(ReadBeats) : (BudgetBits + 1)'(PrefetchBeats);
   assign budget_after = (BudgetBits + 1)'(budget_q) + (BudgetBits + 1)'(issue_col.rd_cost);
   assign order_ok = (wr_open_o & ~(Slots'(1) << cb_q.job)) == '0;
-  assign rd_req_valid_o = offer_q ||
-      (state_q == StRun && reads && issue_valid && order_ok && budget_after <= budget_limit);
+  assign rd_req_valid_o = offer_q || (state_q == StRun && reads && issue_valid &&
+                                      !issue_col.filler_group && order_ok &&
+                                      budget_after <= budget_limit && !reads_full);
   assign rd_req_o = '{
           addr: issue_col.rd_addr,
           len: DmaLenWidth'(issue_col.rd_len),
           job: cb_q.job
       };
   assign issue_step = rd_req_valid_o && rd_req_ready_i;
-  assign rd_last_beat = rd_valid_i && rd_ready_o && rd_i.last;
+  assign issue_skip = state_q == StRun && reads && issue_valid && issue_col.filler_group &&
+      !offer_q;
+  assign rd_pop = rd_valid_i && rd_ready_o;
+  assign rd_last_beat = rd_pop && rd_i.last;
+
+  // The reservation follows the DMA's own. Each beat taken returns one bus beat, and the last
+  // beat of a read returns the rest, which covers the extra bus beat of a read off a beat
+  // boundary. A group thus holds its share only while its beats are in flight or wait in the
+  // DMA, not while its columns wait in the gather stage.
+  assign rd_release = rd_last_beat ? head_cost - head_taken_q : CostBits'(rd_pop);
+
+  abj_fifo #(
+      .data_t(logic [CostBits-1:0]),
+      .Depth (OpenReads)
+  ) u_reads (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (issue_step),
+      .data_i (issue_col.rd_cost),
+      .pop_i  (rd_last_beat),
+      .data_o (head_cost),
+      .empty_o(reads_empty),
+      .full_o (reads_full)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offer_q   <= 1'b0;
-      budget_q  <= '0;
-      rd_open_q <= '0;
+      offer_q      <= 1'b0;
+      budget_q     <= '0;
+      head_taken_q <= '0;
     end else begin
-      offer_q   <= rd_req_valid_o && !rd_req_ready_i;
-      rd_open_q <= rd_open_q + 8'(issue_step) - 8'(rd_last_beat);
-      if (clear) begin
-        budget_q <= '0;
-      end else begin
-        budget_q <= budget_q + (issue_step ? BudgetBits'(issue_col.rd_cost) : '0) -
-            (release_read ? BudgetBits'(release_cost) : '0);
-      end
+      offer_q <= rd_req_valid_o && !rd_req_ready_i;
+      if (rd_last_beat) head_taken_q <= '0;
+      else if (rd_pop) head_taken_q <= head_taken_q + 1'b1;
+      budget_q <= budget_q + (issue_step ? BudgetBits'(issue_col.rd_cost) : '0) -
+          BudgetBits'(rd_release);
     end
   end
 
@@ -320,6 +346,7 @@ module abj_harq
       .start_i      (walk_start),
       .clear_i      (clear),
       .z_i          (group_z_q),
+      .group_z_i    (group_z_q),
       .chunks_i     (cb_q.chunks),
       .group_i      (GroupBits'(1)),
       .write_group_i(GroupBits'(1)),
@@ -332,7 +359,7 @@ module abj_harq
       .rd_base_i    (rd_base_q),
       .wr_base_i    (wr_base_q),
       .valid_o      (issue_valid),
-      .step_i       (issue_step),
+      .step_i       (issue_step || issue_skip),
       .col_o        (issue_col)
   );
 
@@ -352,6 +379,7 @@ module abj_harq
       .start_i      (walk_start),
       .clear_i      (clear),
       .z_i          ((ZBits + 1)'(cb_q.z)),
+      .group_z_i    (group_z_q),
       .chunks_i     (cb_q.chunks),
       .group_i      (group_q),
       .write_group_i(write_group),
@@ -385,9 +413,7 @@ module abj_harq
       .old_valid_o   (old_valid),
       .old_ready_i   (old_ready),
       .old_col_o     (old_col),
-      .old_o         (old_values),
-      .release_o     (release_read),
-      .release_cost_o(release_cost)
+      .old_o         (old_values)
   );
 
   assign rd_ready_o = live_q && (state_q == StAbort || (state_q == StRun && gather_ready));
@@ -460,7 +486,7 @@ module abj_harq
   );
 
   assign wr_req_valid_o = pack_req_valid && !tags_full;
-  assign drained = rd_open_q == '0 && pack_idle && !offer_q;
+  assign drained = reads_empty && pack_idle && !offer_q;
 
   // WRITE RESPONSES
   // Responses return in request order. A block counts as written when every one of its
@@ -555,8 +581,12 @@ module abj_harq
   ))
   else $error("abj_harq: write request changed before it was accepted");
   beat_expected_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> rd_open_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> !reads_empty)
   else $error("abj_harq: read beat with no read open");
+  beat_within_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_pop && !rd_i.last |-> head_taken_q + 1'b1 < head_cost)
+  else $error("abj_harq: read of %0d bus beats gave more beats", head_cost);
   response_expected_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> !tags_empty)
   else $error("abj_harq: write response with no write open");

@@ -52,14 +52,13 @@ module abj_harq_comb
 
   // CHUNK SCHEDULE
   // A chunk is issued (landing read and row of stored values), added one cycle later and then
-  // retired (written back and spread into the column). At most two chunks are between issue and
-  // retirement, and a read never shares the row port with a write, which gives 2C cycles per
-  // column for read and write back. The stored values are released with the last issue, and
-  // each row keeps its landing row and chunk, so the next column can be issued while rows of
-  // this one wait. A chunk retires into new_o only once the packer has let go of the previous
-  // column, at the earliest in the cycle it takes that column's last beat. On the port, the
-  // rest of a column is issued ahead of a retirement, and a retirement ahead of the next
-  // column's first chunk, which keeps the retirements of one column close together.
+  // retired (written back and spread into the staged column). At most two chunks are between
+  // issue and retirement, and a read never shares the row port with a write, which gives 2C
+  // cycles per column for read and write back. The stored values are released with the last
+  // issue, and each row keeps its landing row and chunk, so the next column can be issued while
+  // rows of this one wait. On the port, the rest of a column is issued ahead of a retirement, and
+  // a retirement ahead of the next column's first chunk, which keeps the retirements of one
+  // column close together.
   logic                   busy;  // stored values of a column are held
   logic [            2:0] issued_q;  // chunks issued of the column held
   logic [            2:0] retired_q;  // chunks retired of the oldest column in flight
@@ -68,6 +67,8 @@ module abj_harq_comb
   logic [RowAddrBits-1:0] row_inflight_q;
   logic [            2:0] count_q;  // rows added, not yet retired
   logic                   full_q;  // new_o holds a column for the packer
+  logic                   staged_q;  // staged_values_q holds a whole column
+  logic                   hand_on;  // the staged column moves to new_o
   logic                   new_room;
   logic                   retire_wants;
   logic                   port_shared;  // chunks are read and written back
@@ -77,7 +78,8 @@ module abj_harq_comb
   logic                   retire;
 
   assign busy = old_valid_i && go_i;
-  assign new_room = !full_q || new_ready_i;
+  assign hand_on = staged_q && (!full_q || new_ready_i);
+  assign new_room = !staged_q || hand_on;
   assign retire_wants = go_i && new_room && (count_q != '0);
   assign port_shared = land_read_i && land_write_i;
   assign issue = busy && (3'(inflight_q) + count_q < 3'd2) &&
@@ -157,6 +159,7 @@ module abj_harq_comb
       count_q    <= '0;
       head_q     <= 1'b0;
       full_q     <= 1'b0;
+      staged_q   <= 1'b0;
     end else if (clear_i) begin
       issued_q   <= '0;
       retired_q  <= '0;
@@ -164,6 +167,7 @@ module abj_harq_comb
       count_q    <= '0;
       head_q     <= 1'b0;
       full_q     <= 1'b0;
+      staged_q   <= 1'b0;
     end else begin
       inflight_q <= issue;
       if (issue) issued_q <= last_issue ? '0 : issued_q + 3'd1;
@@ -172,7 +176,9 @@ module abj_harq_comb
         head_q    <= !head_q;
         retired_q <= column_done ? '0 : retired_q + 3'd1;
       end
-      if (column_done) full_q <= 1'b1;
+      if (column_done) staged_q <= 1'b1;
+      else if (hand_on) staged_q <= 1'b0;
+      if (hand_on) full_q <= 1'b1;
       else if (new_ready_i) full_q <= 1'b0;
     end
   end
@@ -220,24 +226,34 @@ module abj_harq_comb
   assign lb_wdata_o   = retire_row;
 
   // COLUMN OF COMBINED VALUES
-  // Element x of chunk k sits in lane x for C = 1 and in lane x / C when x mod C = k.
+  // Chunks are spread into a staged column, which moves to new_o whole once the packer has let
+  // go of the previous column, at the earliest in the cycle it takes that column's last beat.
+  // The packer thus streams one column while the next one is combined. Element x of chunk k
+  // sits in lane x for C = 1 and in lane x / C when x mod C = k.
+  logic      [SoftBits-1:0] staged_values_q[Elements];
+  harq_col_t                staged_col_q;
+
   always_ff @(posedge clk_i) begin
     if (retire) begin
       for (int unsigned x = 0; x < Elements; x++) begin
         case (chunks_i)
-          3'd2: if (x % 2 == 32'(retire_chunk)) new_o[x] <= retire_row[x/2];
-          3'd3: if (x % 3 == 32'(retire_chunk)) new_o[x] <= retire_row[x/3];
-          3'd4: if (x % 4 == 32'(retire_chunk)) new_o[x] <= retire_row[x/4];
-          default: if (x < Lanes) new_o[x] <= retire_row[x];
+          3'd2: if (x % 2 == 32'(retire_chunk)) staged_values_q[x] <= retire_row[x/2];
+          3'd3: if (x % 3 == 32'(retire_chunk)) staged_values_q[x] <= retire_row[x/3];
+          3'd4: if (x % 4 == 32'(retire_chunk)) staged_values_q[x] <= retire_row[x/4];
+          default: if (x < Lanes) staged_values_q[x] <= retire_row[x];
         endcase
       end
     end
+    if (column_done) staged_col_q <= records_q[record_head_q];
   end
 
   // The packer needs the column record after the stored values have gone, and an abort
-  // leaves it, so that a committed group can still be streamed from it.
+  // leaves both, so that a committed group can still be streamed from them.
   always_ff @(posedge clk_i) begin
-    if (column_done) new_col_o <= records_q[record_head_q];
+    if (hand_on) begin
+      new_o     <= staged_values_q;
+      new_col_o <= staged_col_q;
+    end
   end
 
   assign new_valid_o = full_q;

@@ -26,9 +26,7 @@ module abj_harq_gather
     output logic                     old_valid_o,
     input  logic                     old_ready_i,
     output harq_col_t                old_col_o,
-    output logic      [SoftBits-1:0] old_o         [Elements],
-    output logic                     release_o,                 // a column read is complete
-    output logic      [CostBits-1:0] release_cost_o
+    output logic      [SoftBits-1:0] old_o         [Elements]
 );
 
   localparam int unsigned BeatBits = abj_pkg::AxiDataBits;
@@ -57,10 +55,12 @@ module abj_harq_gather
   logic                                        move;
   logic                                        want;
   logic                                        beat_take;
+  logic                                        col_read;  // the column has beats to collect
 
+  assign col_read    = read_i && !col_q.filler_group;
   assign move        = done_q && (!old_valid_o || old_ready_i);
-  assign want        = hold_q && read_i && !full_q && (!done_q || !old_valid_o);
-  assign collected   = last_take || (hold_q && (full_q || !read_i) && (!done_q || move));
+  assign want        = hold_q && col_read && !full_q && (!done_q || !old_valid_o);
+  assign collected   = last_take || (hold_q && (full_q || !col_read) && (!done_q || move));
   assign take_next   = next_valid_q && (!hold_q || collected);
   assign col_ready_o = !next_valid_q;
 
@@ -238,15 +238,6 @@ module abj_harq_gather
     end
   end
 
-  // The reservation of a group read is returned with its last column.
-  logic [ColLenBits+1:0] group_end;
-
-  assign group_end      = (ColLenBits + 2)'(done_col_q.group_lo) +
-      (ColLenBits + 2)'(done_col_q.group_at) + (ColLenBits + 2)'(done_col_q.rd_len) +
-      (ColLenBits + 2)'(31);
-  assign release_o      = move && read_i && done_col_q.group_last;
-  assign release_cost_o = CostBits'(group_end >> 5);
-
 `ifndef SYNTHESIS
   // ASSERTIONS
   // The checks sample the reset in their clocked disable condition, which builds no flop.
@@ -321,7 +312,8 @@ module abj_harq_gather
   else $error("abj_harq_gather: stored values taken before a column came in");
   beats_before_move_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    move && read_i |-> 32'(done_beats) == (32'(done_col_q.rd_len) + 31) / 32)
+    move && read_i && !done_col_q.filler_group |->
+        32'(done_beats) == (32'(done_col_q.rd_len) + 31) / 32)
   else $error("abj_harq_gather: column handed on after %0d beats", done_beats);
   buffer_kept_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take && done_q |-> move)

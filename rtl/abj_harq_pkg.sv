@@ -52,8 +52,8 @@ package abj_harq_pkg;
     logic [ColLenBits-1:0]  wr_len;   // whole bytes, the tail goes with the next column
     logic                   group_last;  // last column of its read group
     logic                   write_last;  // last column of its write group
+    logic                   filler_group;  // its read group holds filler only and is not read
     logic [ColLenBits-1:0]  group_at;    // first read byte, counted from the group's first
-    logic [4:0]             group_lo;    // read address of the group, low bits
   } harq_col_t;
 
 endpackage

@@ -9,6 +9,7 @@ module abj_harq_walk
     input logic                                start_i,
     input logic                                clear_i,
     input logic               [           9:0] z_i,            // Z, or positions per group
+    input logic               [           9:0] group_z_i,      // positions per read group
     input logic               [           2:0] chunks_i,
     input logic               [ GroupBits-1:0] group_i,        // columns per read group
     input logic               [ GroupBits-1:0] write_group_i,  // columns per write group
@@ -53,10 +54,11 @@ module abj_harq_walk
   logic                                 group_first_q;
   logic               [  GroupBits-1:0] group_left_q;  // columns after this one in its group
   logic               [   ByteBits-1:0] group_byte_q;
-  logic               [            4:0] group_lo_q;
   logic                                 group_last;
   logic               [  GroupBits-1:0] write_left_q;  // columns after this one in its write group
   logic                                 write_last;
+  logic                                 filler_group;  // the read group starting here
+  logic                                 filler_group_q;
 
   assign zrel = rel_t'(z_i);
   assign last = rem_q <= PosBits'(z_i);
@@ -106,6 +108,10 @@ module abj_harq_walk
   assign group_last = last || group_left_q == '0;
   assign write_last = last || write_left_q == '0;
 
+  // A group that starts inside the filler and ends before it does, or at Ncb, holds no value to
+  // read. The filler always ends on a column boundary.
+  assign filler_group = lo_q <= 0 && (hi_q >= rel_t'(group_z_i) || hi_q >= rel_t'(rem_q));
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       group_first_q <= 1'b1;
@@ -116,8 +122,8 @@ module abj_harq_walk
       group_left_q  <= group_last ? group_i - 1'b1 : group_left_q - 1'b1;
       write_left_q  <= write_last ? write_group_i - 1'b1 : write_left_q - 1'b1;
       if (group_first_q) begin
-        group_byte_q <= byte_index;
-        group_lo_q   <= rd_addr[4:0];
+        group_byte_q   <= byte_index;
+        filler_group_q <= filler_group;
       end
     end
   end
@@ -179,7 +185,7 @@ module abj_harq_walk
       col_o.group_last <= group_last;
       col_o.write_last <= write_last;
       col_o.group_at <= group_first_q ? '0 : ColLenBits'(byte_index - group_byte_q);
-      col_o.group_lo <= group_first_q ? rd_addr[4:0] : group_lo_q;
+      col_o.filler_group <= group_first_q ? filler_group : filler_group_q;
     end
   end
 

@@ -472,6 +472,14 @@ module abj_harq_tb;
     return GroupPositions / z;
   endfunction
 
+  // A read group whose positions below Ncb are all filler is not read.
+  function automatic bit filler_group(blk_t b, int first);
+    int lo = first * b.z;
+    int hi = (first + group_columns(1'b0, b.z)) * b.z;
+    if (hi > b.ncb) hi = b.ncb;
+    return lo >= b.fill_lo && hi <= b.fill_hi;
+  endfunction
+
   function automatic int write_group_bytes(blk_t b);
     return (6 * group_columns(1'b1, b.z) * b.z + 7) / 8;
   endfunction
@@ -491,6 +499,15 @@ module abj_harq_tb;
   int       shape_rd_err = 0;  // error beats on reads of several columns
   int       shape_wr_err = 0;  // error responses on writes of several columns
   int       shape_kill_open = 0;  // kills while a group is part written
+  int       shape_skipped = 0;  // read groups of filler only, passed over
+
+  // Read groups of filler only are passed over, counted once each.
+  task automatic skip_filler_groups();
+    while (rd_column < cur_blk.landed && filler_group(cur_blk, rd_column)) begin
+      rd_column += group_columns(1'b0, cur_blk.z);
+      shape_skipped++;
+    end
+  endtask
 
   function automatic int column_bytes(blk_t b);
     return (6 * b.z + 7) / 8 + 1;
@@ -502,15 +519,19 @@ module abj_harq_tb;
     int offset = int'(addr - base);
     int end_byte = offset + len;
     int fill_byte = 6 * b.fill_lo / 8;
-    int first = write ? wr_column : rd_column;
-    int after = first + group_columns(write, b.z);
-    int want_offset = 6 * first * b.z / 8;
+    int first;
+    int after;
+    int want_offset;
     int want_end;
     string what = write ? "write" : "read";
     if (!cur_valid) begin
       fail($sformatf("%s request with no block held", what));
       return;
     end
+    if (!write) skip_filler_groups();
+    first = write ? wr_column : rd_column;
+    after = first + group_columns(write, b.z);
+    want_offset = 6 * first * b.z / 8;
 
     // expected group
     if (after >= b.landed) want_end = b.nbytes;
@@ -594,8 +615,12 @@ module abj_harq_tb;
         done_seen = 1'b1;
         if (wr_next != cur_blk.nbytes)
           fail($sformatf("block done after %0d of %0d bytes requested", wr_next, cur_blk.nbytes));
-        if (cur_blk.mode == 2 && rd_next != cur_blk.nbytes)
-          fail($sformatf("block done after %0d of %0d bytes read", rd_next, cur_blk.nbytes));
+        if (cur_blk.mode == 2) begin
+          skip_filler_groups();
+          if (rd_column < cur_blk.landed)
+            fail($sformatf("block done after reading up to column %0d of %0d, byte %0d of %0d",
+                           rd_column, cur_blk.landed, rd_next, cur_blk.nbytes));
+        end
       end
       if (rd_err_valid) rd_err_seen = 1'b1;
       if (wr_err_valid) begin
@@ -894,9 +919,10 @@ module abj_harq_tb;
     end
     settle("sizes");
     $display("sizes: requests of several columns %0d, ending inside an element %0d,",
-             shape_span, shape_partial, " holding the first filler position %0d, up to Ncb %0d",
-             shape_filler, shape_ncb);
-    if (shape_span == 0 || shape_partial == 0 || shape_filler == 0 || shape_ncb == 0)
+             shape_span, shape_partial, " holding the first filler position %0d, up to Ncb %0d,",
+             shape_filler, shape_ncb, " read groups of filler only passed over %0d", shape_skipped);
+    if (shape_span == 0 || shape_partial == 0 || shape_filler == 0 || shape_ncb == 0 ||
+        shape_skipped == 0)
       fail("a request shape was not seen");
   endtask
 
@@ -1228,6 +1254,8 @@ module abj_harq_tb;
     // A failure stops the run in some simulators, so every row is printed first.
     foreach (misses[k]) fail($sformatf("combining pass over budget: %s", misses[k]));
   endtask
+
+
 
   // COVER POINTS
   // Saturation is seen at the adder of the combine stage, before its result is written back.
