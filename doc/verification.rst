@@ -892,6 +892,110 @@ tests at the end, the loader sweeps with HARQ among them. Two later commits
 change only documents and the text of the ``top_random`` entry in
 ``dv/known_issues.list``.
 
+Loader wait with filler
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The loader tests above were all taken at K' = K. With filler and HARQ
+combining, BG2 blocks at Z = 384 and 256 still waited for the loader. We
+added tests that take the wait of each block from one job of three blocks.
+LOADER_WAIT is read back to back while the job runs, with every area at a
+random byte offset, 100 cycles of latency on reads and write responses and
+the memory always ready. The count stands still while a block decodes, and
+the test places each decode by the block's result write and DECODE_CYCLES.
+Blocks 2 and 3 must wait 0 cycles.
+
+* ``top_ldpc_loader_harq_filler`` runs BG2 with HARQ 2 and E = Ncb = N at
+  Z = 384 (K' = 776 and 1,920 at every Qm, K' = 1,192 at Qm 8 with RV 0 and
+  2), at Z = 256 (K' = 520, Qm 8), and at K' = K for both sizes and every Qm.
+  It runs in both simulators.
+* ``top_ldpc_loader_filler_bg1_harq1``, ``_bg1_harq2``, ``_bg2_harq1`` and
+  ``_bg2_harq2`` run every lifting size with the most filler that three
+  blocks with their CRC allow within two laps, at Qm 2 and 8 with Ncb = N and
+  at one drawn Ncb per size, with the four redundancy versions spread over
+  the points. They run in 2 to 5 shards, in the simulator only
+  (``NAME_SIMS`` in ``dv/top_ldpc/tests.mk``), because their Verilator runs
+  would take about 75 minutes of CPU.
+
+The tests were added in ``5618893`` and run on the RTL of ``800fd02`` and
+of ``f03cd61``, which changes the HARQ combining pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - On ``800fd02``
+     - On ``f03cd61``
+   * - ``top_ldpc_loader_harq_filler``, simulator, seeds 1 to 3
+     - failed 10 to 11 of 23 cases, see the table below
+     - passed, every case 0
+   * - ``top_ldpc_loader_harq_filler``, Verilator, seed 1
+     - failed the same 11 cases in two runs, 3 to 260 and 8 to 242 cycles,
+       both with the test before its wait for CPL_CONS after each job
+     - passed, every case 0
+   * - ``top_ldpc_loader_filler_bg2_harq2``, 4 shards
+     - failed at Z = 384 with Qm 2 (173 cycles) and Qm 8 (282), and at
+       Z = 256 with Qm 8 (90), each at Ncb = N
+     - passed, every point 0
+   * - ``top_ldpc_loader_filler_bg2_harq1``, ``_bg1_harq1`` and
+       ``_bg1_harq2``, every shard
+     - passed, every point 0
+     - passed, every point 0
+
+The wait of blocks 2 and 3 on ``800fd02`` in the simulator, over seeds 1 to
+3, in cycles (BG2, HARQ 2):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Qm 1
+     - Qm 2
+     - Qm 4
+     - Qm 6
+     - Qm 8
+   * - Z = 384, K' = 776, RV 0
+     - 205 to 207
+     - 176 to 178
+     - 207
+     - 230 to 234
+     - 252 to 261
+   * - Z = 384, K' = 1,192, RV 0 and RV 2
+     -
+     -
+     -
+     -
+     - 235 to 244, 228 to 263
+   * - Z = 384, K' = 1,920, RV 0
+     - 0
+     - 0
+     - 0 to 8
+     - 3 to 10
+     - 91 to 147
+   * - Z = 256, K' = 520, RV 0
+     -
+     -
+     -
+     -
+     - 40 to 67
+   * - Z = 384 and 256, K' = K, RV 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+
+The first block waited 1,412 to 1,413 cycles at Z = 384, K' = 776 and
+Qm 8 on ``800fd02``, and 1,259 to 1,266 on ``f03cd61``. The waits move by up
+to 56 cycles between seeds, because each seed places the areas at other
+offsets. Where a wait showed the start of a decode, the result write
+followed the end of that decode by at most 461 cycles, against decodes of
+759 cycles or more.
+
+Each make call of one seed took 63 to 128 s of CPU in the simulator (19 to
+38 s of wall time), the input script included. The Verilator run of
+``top_ldpc_loader_harq_filler`` took 328 s of CPU for its 337,432 cycles on
+``800fd02``.
+
 CI time
 -------
 
