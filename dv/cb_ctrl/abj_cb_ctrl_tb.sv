@@ -648,7 +648,10 @@ module abj_cb_ctrl_tb;
       if (serial) begin
         $display("sweep %s: loader wait %0d cycles after the first code block (%0d before it),",
                  variant_name[v], job_wait, warmup_wait, " rate recovery up to %0d,", rr_most,
-                 " hand-over up to %0d, decoder period at least %0d", handover_most, period_least);
+                 " pass up to %0d, hand-over up to %0d,", pass_most, handover_most,
+                 " decoder period at least %0d,", period_least, " margin %s",
+                 least_margin(decoded_blocks));
+        show_block_times(timed_blocks > decoded_blocks ? timed_blocks : decoded_blocks);
         // A wait over the limit is counted and fails the run at its end, so that one run
         // reports every point of the sweep under both simulators.
         check(warmup_wait >= warmup_min, $sformatf(
@@ -671,8 +674,10 @@ module abj_cb_ctrl_tb;
       $display("landing: %0d blocks checked, %0d read-backs", landed_blocks, landing_reads);
       $display("loader wait: %0d cycles for the first code block, %0d after its decode started",
                warmup_wait, loader_wait);
-      $display("loader times: rate recovery up to %0d cycles, hand-over up to %0d,", rr_most,
-               handover_most, " decoder period at least %0d", period_least);
+      $display("loader times: rate recovery up to %0d cycles, pass up to %0d,", rr_most,
+               pass_most, " hand-over up to %0d, decoder period at least %0d,", handover_most,
+               period_least, " margin %s", least_margin(decoded_blocks));
+      show_block_times(timed_blocks > decoded_blocks ? timed_blocks : decoded_blocks);
       if (loader_wait_max >= 0) begin
         check(warmup_wait >= warmup_min, $sformatf(
               "loader wait %0d cycles for the first code block, at least %0d expected",
@@ -840,46 +845,143 @@ module abj_cb_ctrl_tb;
   end
 
   // LOADER TIMES
-  // Rate recovery runs from the loader's commit wait to its record, the hand-over from the
-  // record to the next landing start, and the decoder period from one decode start to the next.
-  // The largest of each over the job's blocks after the first is reported.
+  // Rate recovery runs from the loader's commit wait to the last row of rate recovery, the pass
+  // from there to the combiner's done (none with HARQ off), the hand-over from the record to the
+  // next landing start, and the decoder period from one decode start to the next. The margin of
+  // a block runs from the arrival of its record at the decoder side to the first cycle that side
+  // is free to take it, so a negative margin is the wait of that block. Each is kept per block
+  // of the job, and the largest (the least for the period and the margin) over the blocks after
+  // the first is reported. A combining block with E = 0 has no rate recovery, so all of its
+  // commit time counts as pass.
+  localparam int TimedBlocks = 256;
+
   longint rr_start = -1;
+  longint rr_end = -1;
   longint push_cycle = -1;
   longint record_cycle = -1;
   longint rr_most = 0;
+  longint pass_most = 0;
   longint handover_most = 0;
   longint period_least = -1;
   int     timed_blocks = 0;
+  int     decoded_blocks = 0;
+  longint block_rr[TimedBlocks];
+  longint block_pass[TimedBlocks];
+  longint block_handover[TimedBlocks];
+  longint block_period[TimedBlocks];
+  longint block_record[TimedBlocks];
+  longint block_free[TimedBlocks];
+  longint block_wait[TimedBlocks];
+  logic   decoder_free;
+  logic   record_arrived;
+  logic   other_taken;  // a skip or end record, after which the decoder side is free again
+
+  assign decoder_free = u_dut.u_ctrl.u_seq.state_q.name() == "SqRecord" &&
+      !u_dut.u_ctrl.u_seq.op_busy_i && !u_dut.u_ctrl.u_seq.core_cb_busy_i;
+  assign record_arrived = u_dut.u_ctrl.u_seq.rec_valid_i && !u_dut.u_ctrl.u_seq.rec_skip_i &&
+      !u_dut.u_ctrl.u_seq.rec_end_i;
+  assign other_taken = u_dut.u_ctrl.u_seq.rec_valid_i && u_dut.u_ctrl.u_seq.rec_ready_o &&
+      (u_dut.u_ctrl.u_seq.rec_skip_i || u_dut.u_ctrl.u_seq.rec_end_i);
 
   function automatic void reset_times();
-    rr_start      = -1;
-    push_cycle    = -1;
-    record_cycle  = -1;
-    rr_most       = 0;
-    handover_most = 0;
-    period_least  = -1;
-    timed_blocks  = 0;
+    rr_start       = -1;
+    rr_end         = -1;
+    push_cycle     = -1;
+    record_cycle   = -1;
+    rr_most        = 0;
+    pass_most      = 0;
+    handover_most  = 0;
+    period_least   = -1;
+    timed_blocks   = 0;
+    decoded_blocks = 0;
+    foreach (block_rr[b]) begin
+      block_rr[b]       = -1;
+      block_pass[b]     = -1;
+      block_handover[b] = -1;
+      block_period[b]   = -1;
+      block_record[b]   = -1;
+      block_free[b]     = -1;
+      block_wait[b]     = 0;
+    end
+  endfunction
+
+  function automatic string block_time(longint value);
+    return value < 0 ? "-" : $sformatf("%0d", value);
+  endfunction
+
+  function automatic string block_margin(int b);
+    if (block_record[b] < 0 || block_free[b] < 0) return "-";
+    return $sformatf("%0d", block_free[b] - block_record[b]);
+  endfunction
+
+  // The first block of a job has no margin, because its record and decode only wait for each
+  // other.
+  function automatic string least_margin(int blocks);
+    longint least = 0;
+    bit seen = 1'b0;
+    for (int b = 1; b < blocks && b < TimedBlocks; b++) begin
+      if (block_record[b] < 0 || block_free[b] < 0) continue;
+      if (!seen || block_free[b] - block_record[b] < least) least = block_free[b] - block_record[b];
+      seen = 1'b1;
+    end
+    return seen ? $sformatf("%0d", least) : "-";
+  endfunction
+
+  function automatic void show_block_times(int blocks);
+    for (int b = 0; b < blocks && b < TimedBlocks; b++) begin
+      $display("  block %0d times: loader wait %0d, margin %s, rate recovery %s, pass %s,", b,
+               block_wait[b], block_margin(b), block_time(block_rr[b]), block_time(block_pass[b]
+               ), " hand-over %s, decoder period %s", block_time(block_handover[b]),
+               block_time(block_period[b]));
+    end
   endfunction
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_ctrl.u_land.u_load.state_q != $past(u_dut.u_ctrl.u_land.u_load.state_q))
     begin
       if (u_dut.u_ctrl.u_land.u_load.state_q.name() == "LdLand") begin
-        if (push_cycle >= 0 && cycle - push_cycle > handover_most)
-          handover_most = cycle - push_cycle;
+        if (push_cycle >= 0) begin
+          if (timed_blocks < TimedBlocks) block_handover[timed_blocks] = cycle - push_cycle;
+          if (cycle - push_cycle > handover_most) handover_most = cycle - push_cycle;
+        end
       end
-      if (u_dut.u_ctrl.u_land.u_load.state_q.name() == "LdCommit") rr_start = cycle;
+      if (u_dut.u_ctrl.u_land.u_load.state_q.name() == "LdCommit") begin
+        rr_start = cycle;
+        rr_end   = -1;
+      end
       if (u_dut.u_ctrl.u_land.u_load.state_q.name() == "LdPush" && rr_start >= 0) begin
-        if (timed_blocks > 0 && cycle - rr_start > rr_most) rr_most = cycle - rr_start;
+        automatic longint rr = rr_end >= 0 ? rr_end - rr_start : 0;
+        automatic longint pass = cycle - rr_start - rr;
+        if (timed_blocks < TimedBlocks) begin
+          block_rr[timed_blocks]   = rr;
+          block_pass[timed_blocks] = pass;
+        end
+        if (timed_blocks > 0) begin
+          if (rr > rr_most) rr_most = rr;
+          if (pass > pass_most) pass_most = pass;
+        end
         push_cycle = cycle;
         timed_blocks++;
       end
     end
+    if (rst_n && u_dut.u_ctrl.u_land.u_load.rr_done_i) rr_end = cycle + 1;
+
+    // decoder side
+    if (rst_n && decoded_blocks < TimedBlocks) begin
+      if (u_dut.u_ctrl.rec_wait) block_wait[decoded_blocks]++;
+      if (decoder_free && block_free[decoded_blocks] < 0) block_free[decoded_blocks] = cycle;
+      if (record_arrived && block_record[decoded_blocks] < 0) block_record[decoded_blocks] = cycle;
+      if (other_taken) block_free[decoded_blocks] = -1;
+    end
     if (rst_n && u_dut.u_ctrl.u_seq.state_q != $past(u_dut.u_ctrl.u_seq.state_q) &&
         u_dut.u_ctrl.u_seq.state_q.name() == "SqDecode") begin
-      if (record_cycle >= 0 && (period_least < 0 || cycle - record_cycle < period_least))
-        period_least = cycle - record_cycle;
+      if (record_cycle >= 0) begin
+        if (decoded_blocks < TimedBlocks) block_period[decoded_blocks] = cycle - record_cycle;
+        if (period_least < 0 || cycle - record_cycle < period_least)
+          period_least = cycle - record_cycle;
+      end
       record_cycle = cycle;
+      decoded_blocks++;
     end
   end
 

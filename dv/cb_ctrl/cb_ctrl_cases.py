@@ -138,6 +138,13 @@ LIFTING_SIZES = (2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 18, 20, 22,
 SWEEP_BLOCKS = 3
 HARQ_STEP = 0x0010_0000
 
+# The filler sweeps take the least K' that the descriptor accepts (2Z + 1, or 25 below Z = 12,
+# in whole bytes) and that keeps E = Ncb within two laps of the Ncb - F positions that carry
+# bits. RV alternates with the size and Qm, so that each Qm sees RV 0 and 2 at neighbouring
+# sizes. A sweep that lists only HARQ 2 starts each combining job on a buffer that the model's
+# first transmission wrote into memory, which halves its run time. Limited Ncb is 3K/2, about
+# where LBRM puts it, and there the two-lap bound sets K'. The sweeps are split by lifting size
+# (span, lowest and first size left out) to keep each run near a minute.
 SWEEPS = {
     "sweep_bg1_qm2": dict(bg=1, qm=(2,), harq=(1, 2)),
     "sweep_bg1_qm8": dict(bg=1, qm=(8,), harq=(1, 2)),
@@ -145,41 +152,122 @@ SWEEPS = {
     "sweep_bg2_qm8": dict(bg=2, qm=(8,), harq=(1, 2)),
     "sweep_bg2_off": dict(bg=2, qm=(2, 8), harq=(0,),
                           sizes=(112, 120, 128, 208, 224, 240, 256, 288, 320, 352, 384)),
+    "sweep_filler_bg1_small": dict(bg=1, qm=(2, 8), harq=(2,), filler=True, rv=(0, 2),
+                                   span=(2, 32)),
+    "sweep_filler_bg1_middle": dict(bg=1, qm=(2, 8), harq=(2,), filler=True, rv=(0, 2),
+                                    span=(32, 144)),
+    "sweep_filler_bg1_large": dict(bg=1, qm=(2, 8), harq=(2,), filler=True, rv=(0, 2),
+                                   span=(144, 385)),
+    "sweep_filler_bg2_small": dict(bg=2, qm=(2, 8), harq=(2,), filler=True, rv=(0, 2),
+                                   span=(2, 96)),
+    "sweep_filler_bg2_large": dict(bg=2, qm=(2, 8), harq=(2,), filler=True, rv=(0, 2),
+                                   span=(96, 385)),
+    "sweep_filler_ncb": dict(qm=(2, 8), harq=(2,), filler=True, rv=(1, 3), ncb="limited",
+                             points=[(1, 104), (1, 208), (1, 288), (1, 352),
+                                     (2, 16), (2, 240), (2, 320), (2, 384)]),
+    # BG2 blocks at Z = 256 and 384 with K' from 2Z + 8 to K/2, at every Qm, with HARQ 0, 1, 2
+    "sweep_filler_fault": dict(bg=2, harq=(0, 1, 2), filler=True, points=[
+        dict(z=384, kprime=776, qm=qm, rv=0) for qm in (1, 2, 4, 6, 8)] + [
+        dict(z=384, kprime=1192, qm=8, rv=0), dict(z=384, kprime=1192, qm=8, rv=2),
+        dict(z=384, kprime=1920, qm=8, rv=0), dict(z=256, kprime=520, qm=8, rv=0)]),
 }
 
 
+def full_kprime(bg, z):
+    return ldpc_vectors.SHAPE[bg]["sys"] * z // 8 * 8
+
+
+def filler_kprime(bg, z, ncb, e):
+    """Least K' in whole bytes with E <= 2(Ncb - F), or None where that passes K."""
+    k = ldpc_vectors.SHAPE[bg]["sys"] * z
+    least = max(25 if z < 12 else 2 * z + 1, k - (ncb - (e + 1) // 2))
+    kprime = (least + 7) // 8 * 8
+    return kprime if kprime <= k else None
+
+
 def sweep_sizes(bg):
-    shape = ldpc_vectors.SHAPE[bg]
     sizes = []
     for z in LIFTING_SIZES:
-        kprime = shape["sys"] * z // 8 * 8
-        if SWEEP_BLOCKS * (kprime - 24) > 16:
+        if SWEEP_BLOCKS * (full_kprime(bg, z) - 24) > 16:
             sizes.append(z)
     return sizes
 
 
-def sweep_point(bg, z, qm, modes):
+def buffer_size(bg, z, limit):
     shape = ldpc_vectors.SHAPE[bg]
     n = (shape["cols"] - 2) * z
-    base = dict(bg=bg, z=z, kprime=shape["sys"] * z // 8 * 8, num_cb=SWEEP_BLOCKS, qm=qm,
-                e=[n // qm * qm] * SWEEP_BLOCKS, maxit=2, stop_syn=0, stop_crc=0, tb_crc16=1,
-                snr_db=1.0)
+    return n if limit != "limited" else min(n, 3 * shape["sys"] * z // 2)
+
+
+def make_point(sweep, bg, z, qm, rv=0, kprime=None):
+    """Job fields of one point, with a name tag and a seed for its vectors."""
+    shape = ldpc_vectors.SHAPE[bg]
+    n = (shape["cols"] - 2) * z
+    ncb = buffer_size(bg, z, sweep.get("ncb"))
+    e = ncb // qm * qm
+    if not sweep.get("filler"):
+        return dict(bg=bg, z=z, qm=qm, e=e, kprime=full_kprime(bg, z), fields={}, tag="",
+                    seed=[z, qm])
+    if kprime is None:
+        kprime = filler_kprime(bg, z, ncb, e)
+        if kprime is None:
+            return None
+    fields = dict(rv=rv, ncb=ncb if ncb < n else 0)
+    tag = f"_k{kprime}_rv{rv}" + (f"_ncb{ncb}" if ncb < n else "")
+    return dict(bg=bg, z=z, qm=qm, e=e, kprime=kprime, fields=fields, tag=tag,
+                seed=[z, qm, rv, kprime, ncb])
+
+
+def size_points(sweep, bg, z):
+    rvs = sweep.get("rv", (0,))
+    for index, qm in enumerate(sweep["qm"]):
+        yield make_point(sweep, bg, z, qm, rvs[(LIFTING_SIZES.index(z) + index) % len(rvs)])
+
+
+def sweep_points(sweep):
+    if "points" in sweep:
+        points = []
+        for entry in sweep["points"]:
+            if isinstance(entry, dict):
+                points.append(make_point(sweep, sweep["bg"], **entry))
+            else:
+                points.extend(size_points(sweep, *entry))
+        return points
+    if "span" in sweep:
+        low, high = sweep["span"]
+        sizes = [z for z in LIFTING_SIZES if low <= z < high]
+    else:
+        sizes = sweep.get("sizes", sweep_sizes(sweep["bg"]))
+    return [point for z in sizes for point in size_points(sweep, sweep["bg"], z)
+            if point is not None]
+
+
+def sweep_jobs(point, modes):
+    """The jobs of a point by name, and the names that the testbench runs. A combining job
+    needs its first transmission, which is modelled but not run where modes leave it out."""
+    bg, z, qm = point["bg"], point["z"], point["qm"]
+    base = dict(bg=bg, z=z, kprime=point["kprime"], num_cb=SWEEP_BLOCKS, qm=qm,
+                e=[point["e"]] * SWEEP_BLOCKS, maxit=2, stop_syn=0, stop_crc=0, tb_crc16=1,
+                snr_db=1.0, **point["fields"])
+    needed = sorted(set(modes) | ({1} if 2 in modes else set()))
     jobs = {}
-    for place, harq in enumerate(modes, start=1):
+    for place, harq in enumerate(needed, start=1):
         job = dict(base, harq=harq, place=place,
                    harq_wr=ldpc_vectors.HARQ_WR_ADDR + place * HARQ_STEP)
         if harq == 2:
-            job["harq_rd"] = jobs[f"bg{bg}_z{z}_qm{qm}_h1"]["harq_wr"]
+            job["harq_rd"] = jobs[f"bg{bg}_z{z}{point['tag']}_qm{qm}_h1"]["harq_wr"]
         if harq == 0:
             del job["harq_wr"]
-        jobs[f"bg{bg}_z{z}_qm{qm}_h{harq}"] = job
-    return jobs
+        jobs[f"bg{bg}_z{z}{point['tag']}_qm{qm}_h{harq}"] = job
+    shown = [name for name, job in jobs.items() if job["harq"] in modes]
+    return jobs, shown
 
 
-def build_point(jobs, seed):
+def build_point(jobs, shown, seed):
     """Builds the inputs of each job alone, then runs the jobs in order through one model, so
     that a combining job sees the buffer of the first transmission. Every job takes the same
-    seed, so that the retransmission carries the same transport block."""
+    seed, so that the retransmission carries the same transport block. The HARQ buffer that a
+    job left out of the run has written goes into the memory image of the jobs after it."""
     memory = ldpc_model.Memory()
     model = ldpc_model.JobModel(memory)
     built = {}
@@ -193,28 +281,37 @@ def build_point(jobs, seed):
         if status != 0:
             raise RuntimeError(f"model returned {status} for code load {index}")
     results = {}
+    carried = {}
     for name, (initial, descriptors, completions) in built.items():
         memory.data.update(initial)
         status, cpl = model.run(descriptors[-1])
         if status != 0:
             raise RuntimeError(f"model returned {status} for {name}")
+        if name not in shown:
+            low = jobs[name]["harq_wr"]
+            for addr, payload in model.writes:
+                for i, byte in enumerate(payload):
+                    if low <= addr + i < low + HARQ_STEP:
+                        carried[addr + i] = byte
+            continue
         completions = completions[:-1] + [ldpc_model.JobModel.pack(cpl, 0, len(descriptors) - 1)]
-        results[name] = (initial, descriptors, completions, list(model.writes), cpl)
+        results[name] = ({**initial, **carried}, descriptors, completions, list(model.writes),
+                         cpl)
     return results
 
 
 def write_sweep(out, name, seed):
     sweep = SWEEPS[name]
     lines = []
-    for z in sweep.get("sizes", sweep_sizes(sweep["bg"])):
-        for qm in sweep["qm"]:
-            jobs = sweep_point(sweep["bg"], z, qm, sweep["harq"])
-            for job, built in build_point(jobs, [seed, sum(map(ord, name)), z, qm]).items():
-                initial, descriptors, completions, writes, cpl = built
-                ldpc_vectors.write_job(out, job, initial, descriptors, completions, writes)
-                print(f"{job}: status {cpl.status} cb_done {cpl.cb_done} "
-                      f"harq_incomplete {cpl.harq_incomplete} iterations {cpl.iterations}")
-            lines.append(" ".join(jobs))
+    for point in sweep_points(sweep):
+        jobs, shown = sweep_jobs(point, sweep["harq"])
+        key = [seed, sum(map(ord, name))] + point["seed"]
+        for job, built in build_point(jobs, shown, key).items():
+            initial, descriptors, completions, writes, cpl = built
+            ldpc_vectors.write_job(out, job, initial, descriptors, completions, writes)
+            print(f"{job}: status {cpl.status} cb_done {cpl.cb_done} "
+                  f"harq_incomplete {cpl.harq_incomplete} iterations {cpl.iterations}")
+        lines.append(" ".join(shown))
     ldpc_vectors.write_file(out / f"{name}.list", "\n".join(lines) + "\n")
 
 

@@ -346,6 +346,13 @@ cb_ctrl_table_error_C := dv/model/abj_model_ldpc.c
 # runs. sweep_bg2_off runs the middle and large BG2 sizes with HARQ off at Qm = 2 and 8, for the
 # loader times of the HARQ budget.
 LOADER_SWEEPS := sweep_bg1_qm2 sweep_bg1_qm8 sweep_bg2_qm2 sweep_bg2_qm8 sweep_bg2_off
+
+# The same with the most filler that keeps E = Ncb within two laps, at every lifting size, HARQ 2
+# and Qm 2 and 8, RV 0 and 2 taken in turn. sweep_filler_ncb takes limited Ncb with RV 1 and 3,
+# and sweep_filler_fault BG2 blocks at Z = 256 and 384 with several K' and every Qm, with HARQ 0,
+# 1 and 2.
+LOADER_SWEEPS += sweep_filler_bg1_small sweep_filler_bg1_middle sweep_filler_bg1_large \
+                 sweep_filler_bg2_small sweep_filler_bg2_large sweep_filler_ncb sweep_filler_fault
 TESTS += $(LOADER_SWEEPS:%=cb_ctrl_%)
 $(foreach sweep,$(LOADER_SWEEPS),$(eval cb_ctrl_$(sweep)_FILES := dv/cb_ctrl/tb.f))
 $(foreach sweep,$(LOADER_SWEEPS),$(eval cb_ctrl_$(sweep)_TOP := abj_cb_ctrl_tb))
