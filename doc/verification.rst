@@ -302,7 +302,7 @@ build error, a wall-clock timeout or a crash is no kill and fails the step, as
 does a survivor, unless the row carries a waiver with its reason. At most two
 rows may be waived.
 
-The table holds 46 rows, 31 in control logic and 15 in data paths, of which
+The table holds 52 rows, 35 in control logic and 17 in data paths, of which
 one (m005) is waived. The first 30 were killed or waived in the CI runs
 recorded below, the last of them on ``bef8682``, before the job ordering
 change moved the lines of m013, m014, m016 and m018. Those four and m017,
@@ -403,14 +403,24 @@ and pack stages and makes the request groups longer. We wrote them by hand
 on lines changed since ``314207d``, each a fault that a designer could make
 in the new hand-over, group and store logic, and committed the table before
 the run. m049 only slows the pass, so it names ``harq_rate_bg2``, whose
-budget check is the one that can see it. The change also moved m031 in
-``abj_harq_walk.sv`` from line 121 to 128 with its text unchanged.
+budget check is the one that can see it.
 
-All seven rows were killed in one ``make -j2 mutants MUTANT_IDS="m031 m045
-m046 m047 m048 m049 m050"`` on commit ``ec3acf4``, whose HARQ RTL is that of
-``a2a3610``, under the simulator with seed 1, every unchanged test passing.
+Rows m051 to m056 cover the change of ``f03cd61``: the staged column in the
+combine stage, the read reservation returned beat by beat, and read groups of
+filler only that are passed over without a read. They were written by hand
+on lines added in that commit and committed before the run. Four are in
+control logic and two in data paths. m053 and m054 only slow the pass, so
+they name ``harq_rate_bg2``. The same commit moved m031, m045, m046, m049 and
+m050 to the lines below with their text unchanged. m046 now lets a chunk
+retire into the staged column while that column still waits for the packer.
 
-.. list-table:: Mutants of the HARQ stages and request groups
+Rows m031, m045, m046, m049, m050 and m051 to m056 ran in one ``make -j2
+mutants MUTANT_IDS="m031 m045 m046 m049 m050 m051 m052 m053 m054 m055
+m056"`` on commit ``3dd0c14``, whose HARQ RTL is that of ``f03cd61``, under
+the simulator with seed 1, with ``harq_sizes`` and ``harq_rate_bg2``
+passing unchanged. Nine were killed and two survived.
+
+.. list-table:: Mutants of the HARQ stages, request groups and read reservation
    :header-rows: 1
 
    * - Row
@@ -418,61 +428,117 @@ m046 m047 m048 m049 m050"`` on commit ``ec3acf4``, whose HARQ RTL is that of
      - Kind
      - Fault
      - Test
-     - Caught by
+     - Result
    * - m031
-     - ``abj_harq_walk.sv:128``
+     - ``abj_harq_walk.sv:134``
      - control
      - the column walker loads a column only when it holds none and is
        stepped, which never happens
      - ``harq_sizes``
-     - cycle watchdog
+     - killed by the cycle watchdog
    * - m045
-     - ``abj_harq.sv:159``
+     - ``abj_harq.sv:160``
      - control
      - group search takes G·Z below 640 instead of at most 640
      - ``harq_sizes``
-     - request check, 63 columns instead of 64 at Z = 10
+     - killed by the request check, 63 columns instead of 64 at Z = 10
    * - m046
-     - ``abj_harq_comb.sv:81``
+     - ``abj_harq_comb.sv:83``
      - control
-     - a chunk retires into the column register while the pack still takes
-       the previous column
+     - a chunk retires into the staged column while that column waits for
+       the packer
      - ``harq_sizes``
-     - request check at Z = 44, then the cycle watchdog
+     - killed by the request check at Z = 44, then assertions of the packer
+       and the cycle watchdog
    * - m047
      - ``abj_harq_pack.sv:153``
      - control
      - a group commits on the read group mark instead of the write group
        mark
      - ``harq_sizes``
-     - request check at Z = 352, beat count assertion of the DMA, then the
-       cycle watchdog
+     - not run on ``f03cd61``
    * - m048
      - ``abj_harq_pack.sv:149``
      - control
      - the beat store takes a beat when it holds 20 already
      - ``harq_rate``
-     - assertion ``beat_stable_a`` and the byte compare
+     - not run on ``f03cd61``
    * - m049
      - ``abj_harq_gather.sv:62``
      - control
      - the gather takes beats only while no column waits in either register
      - ``harq_rate_bg2``
-     - pass budget at BG2, Qm = 8, Z = 128 and 384
+     - killed by the pass budget at BG2, Qm = 8, Z = 128 and 384
    * - m050
-     - ``abj_harq_walk.sv:113``
+     - ``abj_harq_walk.sv:119``
      - data
      - the first write group of a block has two columns more
      - ``harq_sizes``
-     - request check, first write group at Z = 10
+     - killed by the request check, first write group at Z = 10
+   * - m051
+     - ``abj_harq.sv:312``
+     - control
+     - the rest of a read's reservation is returned on a last beat that is
+       shown but not yet taken
+     - ``harq_sizes``
+     - killed by assertion ``budget_bound_a`` (126 beats reserved), then the
+       cycle watchdog
+   * - m052
+     - ``abj_harq.sv:295``
+     - control
+     - a group of filler only is offered to the DMA as well as passed over
+     - ``harq_sizes``
+     - killed by the request check at Z = 96, the landing-row compare and
+       assertion ``read_req_stable_a``
+   * - m053
+     - ``abj_harq_comb.sv:81``
+     - control
+     - the staged column moves on only once the packer register is empty,
+       a cycle after the packer takes the last beat
+     - ``harq_rate_bg2``
+     - survived
+   * - m054
+     - ``abj_harq_comb.sv:82``
+     - control
+     - a chunk retires only when the packer register is free, as before the
+       staged column, so packing and combining no longer overlap
+     - ``harq_rate_bg2``
+     - survived
+   * - m055
+     - ``abj_harq_walk.sv:188``
+     - data
+     - the later columns of a read group take the filler flag of their own
+       position instead of the group's
+     - ``harq_sizes``
+     - killed by assertion ``column_start_a`` of the gather, then the cycle
+       watchdog
+   * - m056
+     - ``abj_harq_comb.sv:247``
+     - data
+     - the staged column takes the record at the combine input instead of
+       the retiring one
+     - ``harq_sizes``
+     - killed by the request check at Z = 2, then assertions of the packer
+       and the cycle watchdog
 
-m049 is caught by a small margin. Its passes exceed the budget by 10 and 11
-cycles at Z = 128 (353 and 354 against 343) and by 2 to 9 cycles at
-Z = 384 (803 and 804 against 795 and 801), so a looser budget in
-``harq_rate_bg2`` would let it through.
+m053 and m054 are not equivalent mutants. Both slow the pass, and no budget
+row of ``harq_rate_bg2`` is tight enough to see it. m053 adds 28 to 35
+cycles at Z = 96 to 128 and leaves a least margin of 32 cycles (BG2,
+Z = 128, Qm = 8, HARQ 2). m054 adds 131 cycles at Z = 384 and leaves 20
+(BG2, Z = 384, Qm = 8, HARQ 2, budget 795). ``make test TESTS=harq_rate SEED=1``,
+run in the copies of both rows, does not see them either, with passes of 838
+and 1,001 cycles against 818 unchanged and a budget of 1,100. The budget rows run K' = K, so they hold no filler, and
+their hand-over of 116 cycles leaves out the landing copy. Both rows stay
+in the table as survivors, so ``make mutants`` fails on them.
 
-Of the 46 rows, the 39 outside the HARQ unit have not run since the HARQ
-change, and no CI pass has run all 46.
+m049 is caught by a small margin. Its passes exceed the budget by 11 and 12
+cycles at Z = 128 (354 and 355 against 343) and by 3 to 10 cycles at
+Z = 384 (804 and 805 against 795 and 801), so a looser budget in
+``harq_rate_bg2`` would let it through. m052 and m055 need read groups of
+filler only, and seed 1 of ``harq_sizes`` passes over only 11 of them.
+
+Of the 52 rows, the 39 outside the HARQ unit and m047 and m048 have not run
+on ``f03cd61``, and no CI pass has run all 52.
 
 Coverage
 --------
