@@ -234,9 +234,11 @@ top_ldpc_loader_harq_bg2_PREP = $(LOADER_BLOCKS_PREP) loader_harq_bg2
 # Every lifting size of both graphs at Qm 2 and 8, measured and judged as top_ldpc_loader_harq_bg2,
 # one test per graph and HARQ mode. Seed k runs the groups whose index is k - 1 modulo the count of
 # seeds, because a whole test at BG1 with HARQ 2 takes 1.6 million cycles, about 40 minutes under
-# Verilator at the speed of top_ldpc_loader_harq_bg2.
+# Verilator at the speed of top_ldpc_loader_harq_bg2. They run in the simulator alone, as the filler
+# sweeps below, to keep CI short. top_ldpc_loader_harq_bg2 runs the same check in both.
 define loader_harq_all_test
 TESTS += top_ldpc_loader_harq_all_bg$(1)_harq$(2)
+top_ldpc_loader_harq_all_bg$(1)_harq$(2)_SIMS := $$(SIM_TAG)
 top_ldpc_loader_harq_all_bg$(1)_harq$(2)_FILES := dv/top/top_tb.f
 top_ldpc_loader_harq_all_bg$(1)_harq$(2)_TOP := abj_top_tb
 top_ldpc_loader_harq_all_bg$(1)_harq$(2)_SEEDS := $(3)
