@@ -892,6 +892,68 @@ tests at the end, the loader sweeps with HARQ among them. Two later commits
 change only documents and the text of the ``top_random`` entry in
 ``dv/known_issues.list``.
 
+Runs of the loader sweeps with filler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The seven ``cb_ctrl_sweep_filler_*`` tests of ``dv/cb_ctrl`` run the loader
+rule with filler. Their jobs are those of the K' = K sweeps (three blocks, two
+iterations, E = Ncb, 100 cycles of read and write latency), but K' is the least
+that the descriptor accepts and that keeps E within two laps of Ncb − F. The
+BG1 and BG2 sweeps take every lifting size with HARQ 2 at Qm 2 and 8, and RV 0
+and 2 in turn. ``cb_ctrl_sweep_filler_ncb`` takes Ncb = 3K/2 with RV 1 and 3,
+and ``cb_ctrl_sweep_filler_fault`` takes BG2 blocks at Z = 384 (K' = 776 at
+every Qm, 1,192 and 1,920 at Qm 8) and at Z = 256 (K' = 520, Qm 8) with HARQ 0,
+1 and 2.
+
+We ran them at seed 1 under Verilator and the simulator, first on ``670405b``,
+whose RTL is that of ``800fd02``, then on ``b7968b0``, which adds the combiner
+of ``f03cd61``. Both simulators gave the same wait and times for every block.
+The margin is the least, over the blocks after the first of each job, of the
+cycles from the arrival of a block's record at the decoder side to the first
+cycle that side is free to take it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - On ``670405b``
+     - On ``b7968b0``, least margin
+   * - ``cb_ctrl_sweep_filler_fault``
+     - failed, every HARQ 2 job waited: 182 to 262 cycles at K' = 776,
+       245 at 1,192 (RV 0 and 2), 135 at 1,920, 1 at Z = 256. HARQ 0 and 1
+       waited 0
+     - passed, 70 cycles (Z = 256, Qm 8, HARQ 2)
+   * - ``cb_ctrl_sweep_filler_bg2_large`` (Z = 96 to 384)
+     - failed at Z = 384 (Qm 2 RV 0, 182 cycles, Qm 8 RV 2, 258) and Z = 256
+       (Qm 8 RV 2, 1)
+     - passed, 26 cycles (Z = 128, Qm 8, RV 2)
+   * - ``cb_ctrl_sweep_filler_bg2_small`` (Z = 4 to 88)
+     - passed, 107 cycles
+     - passed, 106 cycles (Z = 88, Qm 8)
+   * - ``cb_ctrl_sweep_filler_bg1_small`` (Z = 2 to 30)
+     - passed, 418 cycles
+     - passed, 417 cycles (Z = 30, Qm 8)
+   * - ``cb_ctrl_sweep_filler_bg1_middle`` (Z = 32 to 128)
+     - passed, 139 cycles
+     - passed, 189 cycles (Z = 128, Qm 8)
+   * - ``cb_ctrl_sweep_filler_bg1_large`` (Z = 144 to 384)
+     - passed, 111 cycles
+     - passed, 224 cycles (Z = 256, Qm 8)
+   * - ``cb_ctrl_sweep_filler_ncb``
+     - passed, 457 cycles
+     - passed, 474 cycles (BG2, Z = 16, Qm 8)
+
+Four of the seven pass on the older RTL, because the wait did not reach BG1,
+the BG2 sizes below 96 or limited Ncb there. The K' = K sweeps
+(``cb_ctrl_sweep_bg*``) also passed on ``b7968b0`` under both simulators, with
+least margins of 64 cycles (BG2, Z = 128, Qm 8, HARQ 2), 82 (BG2, Qm 2), 227
+(BG1, Qm 8), 245 (BG1, Qm 2) and 347 (``cb_ctrl_sweep_bg2_off``).
+
+On ``670405b`` the seven tests took 341 s of CPU under Verilator with their
+vector generation, 32 to 58 s each, run two at a time. Under the simulator,
+which runs on several threads, they took 383 s of CPU and 13 to 23 s of wall
+time each, run one at a time.
+
 CI time
 -------
 
