@@ -1103,79 +1103,117 @@ module abj_harq_tb;
 
   // LOADER BUDGET
   // One block per row with E = Ncb = N against the memory of the rate tests. Rate recovery is
-  // replaced by a wait of its time in dv/cb_ctrl with HARQ off, and the pass from the final rows
-  // to cb_done_o must fit the decoder period there less rate recovery and the hand-over. Qm
-  // changes only those three times.
+  // replaced by a wait of its time, and the pass from the final rows to cb_done_o must fit the
+  // decoder period less rate recovery and the hand-over. The period and rate recovery come from
+  // the HARQ loader sweeps of dv/cb_ctrl (two iterations, 100 cycles of latency), rate recovery
+  // from their HARQ 2 jobs, so that it includes the reads made while it runs.
   typedef struct {
     int bg2;
     int z;
-    int qm;
-    int mode;
-    int period;
-    int rate_rec;
-    int handover;
-  } rate_case_t;
-
-  function automatic rate_case_t rate_row(int bg2, int z, int qm, int mode, int period,
-                                          int rate_rec, int handover);
-    return '{bg2: bg2, z: z, qm: qm, mode: mode, period: period, rate_rec: rate_rec,
-             handover: handover};
-  endfunction
-
-  // Loader times of BG2 with E = N, K' = K and HARQ off, measured in dv/cb_ctrl
-  typedef struct {
-    int z;
+    int kprime;  // 0 for K
+    int rv;
     int qm;
     int period;
     int rate_rec;
-    int handover;
   } loader_times_t;
 
-  localparam int unsigned Bg2Shapes = 28;
-  loader_times_t bg2_times[Bg2Shapes] = '{
-      '{96, 2, 872, 345, 116},
-      '{96, 8, 872, 363, 116},
-      '{104, 2, 873, 358, 116},
-      '{104, 8, 873, 376, 116},
-      '{112, 2, 873, 370, 116},
-      '{112, 8, 873, 388, 116},
-      '{120, 2, 873, 383, 116},
-      '{120, 8, 873, 401, 116},
-      '{128, 2, 872, 395, 116},
-      '{128, 8, 872, 413, 116},
-      '{192, 2, 1274, 497, 116},
-      '{192, 8, 1274, 533, 116},
-      '{208, 2, 1288, 522, 116},
-      '{208, 8, 1288, 558, 116},
-      '{224, 2, 1311, 547, 116},
-      '{224, 8, 1311, 583, 116},
-      '{240, 2, 1306, 572, 116},
-      '{240, 8, 1306, 608, 116},
-      '{256, 2, 1316, 597, 116},
-      '{256, 8, 1316, 633, 116},
-      '{288, 2, 1791, 649, 116},
-      '{288, 8, 1791, 703, 116},
-      '{320, 2, 2252, 701, 116},
-      '{320, 8, 2252, 773, 116},
-      '{352, 2, 2249, 751, 116},
-      '{352, 8, 2249, 823, 116},
-      '{384, 2, 1770, 799, 116},
-      '{384, 8, 1770, 853, 116}
+  localparam int unsigned LoaderPoints = 58;
+  loader_times_t loader_times[LoaderPoints] = '{
+      '{1, 16, 0, 0, 2, 871, 244},
+      '{1, 16, 0, 0, 8, 871, 262},
+      '{1, 64, 0, 0, 2, 871, 295},
+      '{1, 64, 0, 0, 8, 871, 313},
+      '{1, 96, 0, 0, 2, 872, 345},
+      '{1, 96, 0, 0, 8, 872, 363},
+      '{1, 104, 0, 0, 2, 873, 358},
+      '{1, 104, 0, 0, 8, 873, 376},
+      '{1, 112, 0, 0, 2, 873, 370},
+      '{1, 112, 0, 0, 8, 873, 388},
+      '{1, 120, 0, 0, 2, 873, 383},
+      '{1, 120, 0, 0, 8, 873, 401},
+      '{1, 128, 0, 0, 2, 872, 395},
+      '{1, 128, 0, 0, 8, 872, 413},
+      '{1, 192, 0, 0, 2, 1274, 497},
+      '{1, 192, 0, 0, 8, 1274, 533},
+      '{1, 208, 0, 0, 2, 1288, 522},
+      '{1, 208, 0, 0, 8, 1288, 558},
+      '{1, 224, 0, 0, 2, 1311, 558},
+      '{1, 224, 0, 0, 8, 1311, 594},
+      '{1, 240, 0, 0, 2, 1306, 584},
+      '{1, 240, 0, 0, 8, 1306, 620},
+      '{1, 256, 0, 0, 2, 1316, 609},
+      '{1, 256, 0, 0, 8, 1316, 645},
+      '{1, 288, 0, 0, 2, 1831, 663},
+      '{1, 288, 0, 0, 8, 1831, 717},
+      '{1, 320, 0, 0, 2, 2284, 716},
+      '{1, 320, 0, 0, 8, 2284, 788},
+      '{1, 352, 0, 0, 2, 2289, 769},
+      '{1, 352, 0, 0, 8, 2289, 841},
+      '{1, 384, 0, 0, 2, 1828, 817},
+      '{1, 384, 0, 0, 8, 1828, 871},
+      '{0, 16, 0, 0, 2, 1166, 276},
+      '{0, 16, 0, 0, 8, 1166, 294},
+      '{0, 64, 0, 0, 2, 1166, 343},
+      '{0, 64, 0, 0, 8, 1166, 361},
+      '{0, 104, 0, 0, 2, 1167, 426},
+      '{0, 104, 0, 0, 8, 1167, 444},
+      '{0, 128, 0, 0, 2, 1167, 475},
+      '{0, 128, 0, 0, 8, 1167, 493},
+      '{0, 192, 0, 0, 2, 1896, 609},
+      '{0, 192, 0, 0, 8, 1896, 645},
+      '{0, 352, 0, 0, 2, 3465, 961},
+      '{0, 352, 0, 0, 8, 3465, 1033},
+      '{0, 384, 0, 0, 2, 2738, 1025},
+      '{0, 384, 0, 0, 8, 2738, 1079},
+      '{1, 384, 776, 0, 1, 1709, 849},
+      '{1, 384, 776, 0, 2, 1709, 844},
+      '{1, 384, 776, 0, 4, 1709, 854},
+      '{1, 384, 776, 0, 6, 1709, 872},
+      '{1, 384, 776, 0, 8, 1709, 890},
+      '{1, 384, 776, 2, 8, 1709, 888},
+      '{1, 384, 1192, 0, 8, 1717, 897},
+      '{1, 384, 1192, 2, 8, 1717, 895},
+      '{1, 384, 1920, 0, 8, 1730, 887},
+      '{1, 256, 520, 0, 2, 1271, 627},
+      '{1, 256, 520, 0, 8, 1271, 662},
+      '{1, 256, 520, 2, 8, 1271, 662}
   };
 
-  function automatic rate_case_t bg2_row(int z, int qm, int mode);
-    foreach (bg2_times[i]) begin
-      loader_times_t t = bg2_times[i];
-      if (t.z == z && t.qm == qm) return rate_row(1, z, qm, mode, t.period, t.rate_rec, t.handover);
+  // Rate recovery of the next block starts once the decoder side has copied the recorded block
+  // out of the landing buffer. From three chunks that copy is longer than the E read, and it sets
+  // the hand-over from the loader's record to the next rate recovery.
+  function automatic int handover(int bg2, int z);
+    blk_t b = derive('{default: 0, bg2: bg2, z: z, kprime: 1});
+    case (b.chunks)
+      2: return bg2 ? 112 : 143;
+      3: return bg2 ? 163 : 211;
+      4: return bg2 ? 231 : 295;
+      default: return 112;
+    endcase
+  endfunction
+
+  typedef struct {
+    loader_times_t times;
+    int mode;
+  } rate_case_t;
+
+  function automatic rate_case_t rate_row(int bg2, int z, int kprime, int rv, int qm, int mode);
+    foreach (loader_times[i]) begin
+      loader_times_t t = loader_times[i];
+      if (t.bg2 == bg2 && t.z == z && t.kprime == kprime && t.rv == rv && t.qm == qm)
+        return '{times: t, mode: mode};
     end
-    $fatal(1, "no loader times for BG2, Z = %0d, Qm = %0d", z, qm);
+    $fatal(1, "no loader times for BG%0d, Z = %0d, K' = %0d, RV %0d, Qm = %0d", bg2 + 1, z, kprime,
+           rv, qm);
   endfunction
 
   localparam int unsigned Bg2Sizes[14] = '{
       96, 104, 112, 120, 128, 192, 208, 224, 240, 256, 288, 320, 352, 384
   };
 
-  // BG2 rows of rate_bg2, the others run in rate_small
+  localparam int unsigned FillerQms[5] = '{1, 2, 4, 6, 8};
+
+  // BG2 rows of rate_bg2 at K' = K, the others run in rate_small
   function automatic bit bg2_missed(int z, int qm, int mode);
     bit middle = z >= 208 && z <= 256;
     if (mode == 1) return middle;
@@ -1186,20 +1224,29 @@ module abj_harq_tb;
     rows.delete();
     case (name)
       "rate_small": begin
-        rows.push_back(rate_row(0, 16, 4, 1, 1166, 282, 123));
-        rows.push_back(rate_row(1, 16, 2, 2, 871, 244, 123));
-        rows.push_back(rate_row(0, 64, 4, 2, 1166, 349, 117));
-        rows.push_back(rate_row(1, 64, 6, 2, 871, 311, 117));
-        rows.push_back(rate_row(0, 104, 2, 2, 1167, 426, 116));
-        rows.push_back(rate_row(0, 128, 8, 2, 1167, 493, 116));
-        rows.push_back(rate_row(0, 192, 2, 2, 1866, 609, 116));
-        rows.push_back(rate_row(0, 352, 2, 2, 3329, 943, 116));
-        rows.push_back(rate_row(0, 384, 2, 2, 2552, 1007, 116));
+        rows.push_back(rate_row(0, 16, 0, 0, 2, 1));
+        rows.push_back(rate_row(1, 16, 0, 0, 2, 2));
+        rows.push_back(rate_row(0, 64, 0, 0, 2, 2));
+        rows.push_back(rate_row(1, 64, 0, 0, 8, 2));
+        rows.push_back(rate_row(0, 104, 0, 0, 2, 2));
+        rows.push_back(rate_row(0, 128, 0, 0, 8, 2));
+        rows.push_back(rate_row(0, 192, 0, 0, 2, 2));
+        rows.push_back(rate_row(0, 352, 0, 0, 2, 2));
+        rows.push_back(rate_row(0, 384, 0, 0, 2, 2));
       end
+      // The filler rows take the least K' in whole bytes at Z = 256 and 384, and K' = 1,192 and
+      // 1,920 at Z = 384, which all keep E = N within two laps.
       "rate_bg2": begin
-        rows.push_back(rate_row(1, 128, 4, 2, 872, 401, 116));
-        rows.push_back(rate_row(1, 240, 6, 2, 1306, 596, 116));
-        rows.push_back(rate_row(1, 384, 8, 2, 1770, 859, 116));
+        foreach (FillerQms[i]) rows.push_back(rate_row(1, 384, 776, 0, FillerQms[i], 2));
+        rows.push_back(rate_row(1, 384, 776, 2, 8, 2));
+        rows.push_back(rate_row(1, 384, 776, 0, 8, 1));
+        rows.push_back(rate_row(1, 384, 1192, 0, 8, 2));
+        rows.push_back(rate_row(1, 384, 1192, 2, 8, 2));
+        rows.push_back(rate_row(1, 384, 1920, 0, 8, 2));
+        rows.push_back(rate_row(1, 256, 520, 0, 2, 2));
+        rows.push_back(rate_row(1, 256, 520, 0, 8, 2));
+        rows.push_back(rate_row(1, 256, 520, 2, 8, 2));
+        rows.push_back(rate_row(1, 256, 520, 0, 8, 1));
       end
       default: $fatal(1, "no rate rows for %s", name);
     endcase
@@ -1209,7 +1256,7 @@ module abj_harq_tb;
       for (int mode = 1; mode <= 2; mode++) begin
         for (int qm = 2; qm <= 8; qm += 6) begin
           if (bg2_missed(Bg2Sizes[i], qm, mode) == (name == "rate_bg2"))
-            rows.push_back(bg2_row(Bg2Sizes[i], qm, mode));
+            rows.push_back(rate_row(1, Bg2Sizes[i], 0, 0, qm, mode));
         end
       end
     end
@@ -1222,14 +1269,19 @@ module abj_harq_tb;
     rate_memory();
     rate_cases(name, rows);
     foreach (rows[k]) begin
-      rate_case_t c = rows[k];
-      int budget = c.period - c.rate_rec - c.handover;
+      loader_times_t t = rows[k].times;
+      int mode = rows[k].mode;
+      int handover_cycles = handover(t.bg2, t.z);
+      int budget = t.period - t.rate_rec - handover_cycles;
       int pass[2];
+      string shape;
+      shape = $sformatf("BG%0d, Z = %0d, K' = %s, RV %0d, Qm = %0d, HARQ %0d", t.bg2 + 1, t.z,
+                        t.kprime != 0 ? $sformatf("%0d", t.kprime) : "K", t.rv, t.qm, mode);
       for (int offset = 0; offset < 2; offset++) begin
-        blk_t b = derive('{default: 0, bg2: c.bg2, z: c.z, kprime: (c.bg2 ? 10 : 22) * c.z,
-                           mode: c.mode});
+        blk_t b = derive('{default: 0, bg2: t.bg2, z: t.z, mode: mode,
+                           kprime: t.kprime != 0 ? t.kprime : (t.bg2 ? 10 : 22) * t.z});
         longint unsigned cycles;
-        land_delay_fixed = c.rate_rec;
+        land_delay_fixed = t.rate_rec;
         b.rd_addr = region(b.stride + 64, 1'b1) + (offset ? 13 : 0);
         b.wr_addr = region(b.stride + 64, 1'b1) + (offset ? 7 : 0);
         watch_buffer(b, 1);
@@ -1239,23 +1291,19 @@ module abj_harq_tb;
         pass[offset] = int'(cycles);
         settle(name);
       end
-      $display("%s: BG%0d, Z = %0d, Qm = %0d, HARQ %0d: pass %0d (aligned) and %0d (offset)",
-               name, c.bg2 + 1, c.z, c.qm, c.mode, pass[0], pass[1],
-               " cycles, budget %0d = %0d - %0d - %0d, margin %0d", budget, c.period, c.rate_rec,
-               c.handover, budget - (pass[0] > pass[1] ? pass[0] : pass[1]));
+      $display("%s: %s: pass %0d (aligned) and %0d (offset) cycles,", name, shape, pass[0],
+               pass[1], " budget %0d = %0d - %0d - %0d, margin %0d", budget, t.period, t.rate_rec,
+               handover_cycles, budget - (pass[0] > pass[1] ? pass[0] : pass[1]));
       for (int offset = 0; offset < 2; offset++) begin
         if (pass[offset] > budget)
-          misses.push_back($sformatf(
-                           "BG%0d Z = %0d Qm = %0d HARQ %0d %s: pass %0d, budget %0d", c.bg2 + 1,
-                           c.z, c.qm, c.mode, offset ? "offset" : "aligned", pass[offset], budget));
+          misses.push_back($sformatf("%s %s: pass %0d, budget %0d", shape,
+                                     offset ? "offset" : "aligned", pass[offset], budget));
       end
     end
 
     // A failure stops the run in some simulators, so every row is printed first.
     foreach (misses[k]) fail($sformatf("combining pass over budget: %s", misses[k]));
   endtask
-
-
 
   // COVER POINTS
   // Saturation is seen at the adder of the combine stage, before its result is written back.
