@@ -731,7 +731,8 @@ record to the tag FIFO and the per-slot counters, keep the packer's column in
 the block held, and keep every stage behind the last column of a block
 empty. The stages are the walkers, the column collecting beats and the
 collected column of the gather stage, the stored values, the column records
-of the combine stage and its output register, and the packer.
+of the combine stage, its staged column and its output register, and the
+packer.
 
 The combine stage needs one aid of its own. It counts the chunks in flight
 from both ends: the chunks issued of the column held plus C for each column

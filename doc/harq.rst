@@ -32,10 +32,13 @@ request groups instead of columns:
   waiting on the write latency for most of their time. A write group there
   is three columns, two bursts.
 
-Each group is one request. A read request other than the last of a block
-holds 264 to 481 bytes. A write request other than the last of a block
-holds 336 to 480 bytes up to Z = 320, 792 bytes at Z = 352 and 864 bytes at
-Z = 384. The block setup finds G bit by bit, from 256 down, in 9 cycles.
+Each group is one request. A read group whose positions below Ncb are all
+filler is not read, because its stored values are 0. Filler ends on a column
+boundary, so at the least K' most of the filler columns are passed over this
+way. A read request other than the last of a block holds 264 to 481 bytes.
+A write request other than the last of a block holds 336 to 480 bytes up to
+Z = 320, 792 bytes at Z = 352 and 864 bytes at Z = 384. The block setup finds
+G bit by bit, from 256 down, in 9 cycles.
 
 Every column goes through three stages, each with column registers of its
 own, so that the stages work on different columns at once:
@@ -49,7 +52,8 @@ own, so that the stages work on different columns at once:
   share the byte that holds the tail of the earlier one, so the pointer steps
   to the next column's first byte and not past the column's last. The group's
   last column ends the stream, and its beats of the next group are never taken
-  early. Filler elements and elements at or past Ncb are set to 0. A collected
+  early. A column of a group that is not read takes no beats. Filler
+  elements and elements at or past Ncb are set to 0. A collected
   column waits in the beat register with a copy of its record until the
   combine stage takes it. The next column's record waits in a register of its
   own and becomes current in the cycle of the last beat, so a column of two
@@ -65,9 +69,11 @@ own, so that the stages work on different columns at once:
   row port, two chunks apart, which takes 2C cycles per column. The gather's
   column is released when its last chunk is issued. Each row in flight keeps
   its landing row and chunk, and the record of a column whose last chunk is
-  issued waits in a queue of two until that chunk retires. A chunk is spread
-  into the column register only once the pack has let go of the previous
-  column, at the earliest in the cycle that takes its last beat. On the
+  issued waits in a queue of two until that chunk retires. Retired chunks are
+  spread into a staged column. The staged column and its record move whole
+  into the column register of combined values once the pack has let go of
+  the previous column, at the earliest in the cycle that takes its last beat,
+  so the pack streams one column while the next one is combined. On the
   port, the rest of a column is issued ahead of a write-back and a
   write-back ahead of the next column's first chunk.
 * Pack (``abj_harq_pack``) turns the column into a bit string. A column covers
@@ -94,7 +100,8 @@ for the read requests and one a column at a time for the gather stage. Each
 keeps the remaining positions, the bit address and the filler bounds relative
 to its own start, so a step is a few subtractions and no position is divided.
 The column walker also marks the last column of each read group and of each
-write group, and the byte of each column relative to its read group. The
+write group, the columns of read groups of filler only, and the byte of each
+column relative to its read group. The
 block setup computes Ncb, the filler range and the buffer offset r·S with a
 shift-and-add over the bits of r, in 11 or 12 cycles.
 
@@ -146,11 +153,14 @@ without a kill. A block that was cut short never sends its last request and
 is never counted, so HARQ_INCOMPLETE of a job with HARQ on is
 ``blocks_ok[slot] != NUM_CB`` once ``wr_open[slot]`` is low.
 
-While rate recovery runs, the read requests keep within 16 bus beats of the
-DMA read buffer. The DMA gives one client at most 112 of its 128 beats, so the
-LLR reads keep their full share. After rate recovery the combiner reserves up
-to 112 beats. A read group reserves at most 16 bus beats, and the reservation
-is returned with the group's last column.
+A read reserves its bus beats when it is requested. Every beat taken from
+the DMA returns one, and the last beat of the read returns the rest, which is
+the extra bus beat of a read that does not start on a beat. The reservation
+thus counts the beats in flight and waiting in the DMA read buffer, as the
+DMA's own does. While rate recovery runs, the reads keep within 16 bus beats.
+The DMA gives one client at most 112 of its 128 beats, so the LLR reads keep
+their full share. After rate recovery the reads keep within 112 beats. A
+read group reserves at most 16 bus beats, and up to 16 reads are open.
 
 An abort stops new requests. Read beats of issued requests are taken and
 dropped. A committed group is sent whole, including a request that is on
@@ -211,8 +221,8 @@ Ports
      - Landing row port, the same as rate recovery's
 
 The DMA request and response structs are type parameters. ``PrefetchBeats``
-(16), ``ReadBeats`` (112) and ``OpenWrites`` (16) set the read reservations and
-the depth of the tag FIFO.
+(16) and ``ReadBeats`` (112) set the read reservations, ``OpenReads`` (16) the
+reads open at once and ``OpenWrites`` (16) the depth of the tag FIFO.
 
 In ``abj_cb_ctrl`` the loader hands a block to the combiner and to rate
 recovery in the same cycle, and ``land_done_i`` is the rate-recovery pulse of
@@ -228,6 +238,8 @@ count at the ports instead of restating the control logic:
 
 * ``order_a`` numbers the write requests and responses and checks that, at a
   read request, every write of another job has its response.
+* ``beat_within_read_a`` checks that no read gives more beats than the bus
+  beats it reserved.
 * ``rows_final_a`` counts ``land_done_i`` pulses against the blocks that read
   landing rows, and fails on a landing read of a block whose pulse is missing.
 * ``write_after_read_a`` and ``read_once_a`` (``abj_harq_comb``) follow every
@@ -253,123 +265,253 @@ Throughput
 
 The decoder never waits for the loader when, in steady state, rate recovery,
 the combining pass and the hand-over to the next block take no longer than
-the decoder side needs per block. The hand-over is the loader's record, the E
-read of the next block and the start of its landing, about 120 cycles at
-100 cycles of latency. The decoder period runs from one decode start to the
+the decoder period. The decoder period runs from one decode start to the
 next and holds the two iterations, the output pass and the landing copy of
-the next block.
+the next block. The hand-over runs from the loader's record to the start of
+the next block's rate recovery. That rate recovery can start only once the
+decoder side has copied the recorded block out of the landing buffer, so the
+hand-over is the longer of the next block's E read and that landing copy.
+With 100 cycles of latency it takes these cycles:
 
-The first three columns below come from ``dv/cb_ctrl`` with HARQ off, one
-test per row (``make test TESTS=<test> SIMS=verilator SEED=1``, line "loader
-times" of the log). The pass runs from the final rows to ``cb_done_o`` in
-``harq_rate_small`` (``make test TESTS=harq_rate_small``), which replaces rate
-recovery by a wait of its measured time and fails when a pass exceeds the
-period less rate recovery and the hand-over. Every row has E = Ncb = N
-(3,198 at BG2, Z = 64, the largest multiple of Qm below N), K' = K, two
-iterations without early stop and 100 cycles of read and write latency.
-
-.. list-table:: Loader budget per block (cycles)
+.. list-table:: Hand-over (cycles)
    :header-rows: 1
 
-   * - Block (HARQ = 2 unless given)
+   * - Chunks C
+     - BG1
+     - BG2
+   * - 1
+     - 112
+     - 112
+   * - 2
+     - 143
+     - 112
+   * - 3
+     - 211
+     - 163
+   * - 4
+     - 295
+     - 231
+
+Each value is the decoder period less rate recovery, the pass and the margin
+in the loader sweeps at K' = K named below, the largest over their lifting
+sizes.
+
+The tables below give, per block, the decoder period and rate recovery from
+the HARQ loader sweeps of ``dv/cb_ctrl``. Every job there has three blocks,
+E = Ncb = N, two iterations without early stop, TB_CRC16 and 100 cycles of
+read and write latency. The period is that of the HARQ = 1 job, and rate
+recovery that of the HARQ = 2 job, which includes the combiner's reads made
+while it runs. The budget is the period less rate recovery and the
+hand-over. The pass runs from the final rows to ``cb_done_o`` in
+``harq_rate_small`` and ``harq_rate_bg2``
+(``make test TESTS=<test> SIMS=verilator SEED=1``), which replace rate
+recovery by a wait of its time and fail when a pass exceeds the budget. It
+is the longer of two runs of the block, one with both buffers aligned to a
+bus beat and one with both off a beat boundary. The margin is measured in
+the loader by the sweep: the cycles from the record reaching the decoder
+side to that side being free for it, the least over the blocks after the
+first.
+
+The blocks with filler take the least K' in whole bytes (2Z + 8) at Z = 256
+and 384, and K' = 1,192 and 1,920 at Z = 384. All keep E = N within two laps
+of the circular buffer. Filler shortens the decoder period, because the
+output pass has fewer bits, and lengthens rate recovery by 17 to 27 cycles
+where both are measured. The loader figures come from
+``cb_ctrl_sweep_filler_fault``, and those of the rows with RV 2 at K' = 776
+and 520 and of Z = 256 at Qm = 2 from ``cb_ctrl_sweep_filler_bg2_large``.
+
+.. list-table:: Loader budget of BG2 with filler (cycles, HARQ = 2 unless given)
+   :header-rows: 1
+
+   * - Z, K', RV, Qm
      - Decoder period
      - Rate recovery
      - Hand-over
+     - Budget
      - Pass
      - Margin
-     - Measured by
-   * - BG1, Z = 16, Qm = 4, HARQ = 1
+   * - 384, 776, 0, 1
+     - 1,709
+     - 849
+     - 163
+     - 697
+     - 586
+     - 112
+   * - 384, 776, 0, 2
+     - 1,709
+     - 844
+     - 163
+     - 702
+     - 586
+     - 117
+   * - 384, 776, 0, 4
+     - 1,709
+     - 854
+     - 163
+     - 692
+     - 586
+     - 107
+   * - 384, 776, 0, 6
+     - 1,709
+     - 872
+     - 163
+     - 674
+     - 586
+     - 89
+   * - 384, 776, 0, 8
+     - 1,709
+     - 890
+     - 163
+     - 656
+     - 586
+     - 71
+   * - 384, 776, 2, 8
+     - 1,709
+     - 888
+     - 163
+     - 658
+     - 586
+     - 73
+   * - 384, 776, 0, 8, HARQ = 1
+     - 1,709
+     - 890
+     - 163
+     - 656
+     - 556
+     - 97
+   * - 384, 1,192, 0, 8
+     - 1,717
+     - 897
+     - 163
+     - 657
+     - 586
+     - 72
+   * - 384, 1,192, 2, 8
+     - 1,717
+     - 895
+     - 163
+     - 659
+     - 586
+     - 74
+   * - 384, 1,920, 0, 8
+     - 1,730
+     - 887
+     - 163
+     - 680
+     - 596
+     - 87
+   * - 256, 520, 0, 2
+     - 1,271
+     - 627
+     - 112
+     - 532
+     - 444
+     - 105
+   * - 256, 520, 0, 8
+     - 1,271
+     - 662
+     - 112
+     - 497
+     - 444
+     - 70
+   * - 256, 520, 2, 8
+     - 1,271
+     - 662
+     - 112
+     - 497
+     - 444
+     - 70
+   * - 256, 520, 0, 8, HARQ = 1
+     - 1,271
+     - 662
+     - 112
+     - 497
+     - 407
+     - 116
+
+The blocks at K' = K come from ``cb_ctrl_sweep_bg1_qm2``,
+``cb_ctrl_sweep_bg1_qm8``, ``cb_ctrl_sweep_bg2_qm2`` and
+``cb_ctrl_sweep_bg2_qm8``.
+
+.. list-table:: Loader budget at K' = K (cycles, HARQ = 2 unless given)
+   :header-rows: 1
+
+   * - Block
+     - Decoder period
+     - Rate recovery
+     - Hand-over
+     - Budget
+     - Pass
+     - Margin
+   * - BG1, Z = 16, Qm = 2, HARQ = 1
      - 1,166
-     - 282
-     - 123
-     - 144
-     - 617
-     - ``cb_ctrl_loader_z16_qm4``
+     - 276
+     - 112
+     - 778
+     - 145
+     - 633
    * - BG2, Z = 16, Qm = 2
      - 871
      - 244
-     - 123
-     - 139
-     - 365
-     - ``cb_ctrl_loader_z16_bg2``
-   * - BG1, Z = 64, Qm = 4
+     - 112
+     - 515
+     - 140
+     - 376
+   * - BG1, Z = 64, Qm = 2
      - 1,166
-     - 349
-     - 117
-     - 267
-     - 433
-     - ``cb_ctrl_loader_z64_bg1``
-   * - BG2, Z = 64, Qm = 6
+     - 343
+     - 112
+     - 711
+     - 262
+     - 451
+   * - BG2, Z = 64, Qm = 8
      - 871
-     - 311
-     - 117
-     - 232
-     - 211
-     - ``cb_ctrl_loader_z64_bg2``
+     - 313
+     - 112
+     - 446
+     - 228
+     - 219
    * - BG1, Z = 104, Qm = 2
      - 1,167
      - 426
-     - 116
-     - 321
-     - 304
-     - ``cb_ctrl_loader_z104_qm2``
+     - 112
+     - 629
+     - 322
+     - 307
    * - BG1, Z = 128, Qm = 8
      - 1,167
      - 493
-     - 116
-     - 340
-     - 218
-     - ``cb_ctrl_loader_z128_bg1``
-   * - BG2, Z = 128, Qm = 4
-     - 872
-     - 401
-     - 116
-     - 288
-     - 67
-     - ``cb_ctrl_loader_z128_bg2``
+     - 112
+     - 562
+     - 339
+     - 227
    * - BG1, Z = 192, Qm = 2
-     - 1,866
+     - 1,896
      - 609
-     - 116
-     - 509
-     - 632
-     - ``cb_ctrl_loader_z192_bg1``
-   * - BG2, Z = 240, Qm = 6
-     - 1,306
-     - 596
-     - 116
-     - 508
-     - 86
-     - ``cb_ctrl_loader_z240_bg2``
+     - 143
+     - 1,144
+     - 483
+     - 666
    * - BG1, Z = 352, Qm = 2
-     - 3,329
-     - 943
-     - 116
-     - 1,038
-     - 1,232
-     - ``cb_ctrl_loader_four_bg1``
+     - 3,465
+     - 961
+     - 295
+     - 2,209
+     - 820
+     - 1,393
    * - BG1, Z = 384, Qm = 2
-     - 2,552
-     - 1,007
-     - 116
-     - 954
-     - 475
-     - ``cb_ctrl_loader_bg1``
-   * - BG2, Z = 384, Qm = 8
-     - 1,770
-     - 859
-     - 116
-     - 745
-     - 50
-     - ``cb_ctrl_loader_bg2``
+     - 2,738
+     - 1,025
+     - 211
+     - 1,502
+     - 825
+     - 669
 
-The BG2 rows below cover every lifting size from Z = 96 to 384 except 144
-to 176, at Qm 2 and 8. Their first three columns come from the
-``cb_ctrl_loader_bg2_z<Z>_qm<Qm>`` tests in the same way. In both tables
-the pass is the longer of two runs of the block, one with the buffers
-aligned to a bus beat and one with both buffers off a beat boundary.
+The BG2 rows below cover every lifting size from Z = 96 to 384 except 144 to
+176, at Qm 2 and 8, with HARQ = 1 and 2. The margin is that of the HARQ = 2
+job.
 
-.. list-table:: Loader budget of BG2 per block at Qm = 2 and 8 (cycles)
+.. list-table:: Loader budget of BG2 at K' = K (cycles)
    :header-rows: 1
 
    * - Z, Qm
@@ -379,259 +521,264 @@ aligned to a bus beat and one with both buffers off a beat boundary.
      - Budget
      - Pass, HARQ = 1
      - Pass, HARQ = 2
-     - Measured by
+     - Margin
    * - 96, 2
      - 872
      - 345
-     - 116
-     - 411
-     - 175
-     - 269
-     - ``cb_ctrl_loader_bg2_z96_qm2``
+     - 112
+     - 415
+     - 176
+     - 270
+     - 146
    * - 96, 8
      - 872
      - 363
-     - 116
-     - 393
-     - 175
-     - 269
-     - ``cb_ctrl_loader_bg2_z96_qm8``
+     - 112
+     - 397
+     - 176
+     - 270
+     - 128
    * - 104, 2
      - 873
      - 358
-     - 116
-     - 399
-     - 176
-     - 270
-     - ``cb_ctrl_loader_bg2_z104_qm2``
+     - 112
+     - 403
+     - 177
+     - 271
+     - 133
    * - 104, 8
      - 873
      - 376
-     - 116
-     - 381
-     - 176
-     - 270
-     - ``cb_ctrl_loader_bg2_z104_qm8``
+     - 112
+     - 385
+     - 177
+     - 271
+     - 115
    * - 112, 2
      - 873
      - 370
-     - 116
-     - 387
-     - 177
-     - 288
-     - ``cb_ctrl_loader_bg2_z112_qm2``
+     - 112
+     - 391
+     - 178
+     - 283
+     - 109
    * - 112, 8
      - 873
      - 388
-     - 116
-     - 369
-     - 177
-     - 288
-     - ``cb_ctrl_loader_bg2_z112_qm8``
+     - 112
+     - 373
+     - 178
+     - 283
+     - 91
    * - 120, 2
      - 873
      - 383
-     - 116
-     - 374
-     - 184
-     - 289
-     - ``cb_ctrl_loader_bg2_z120_qm2``
+     - 112
+     - 378
+     - 185
+     - 284
+     - 93
    * - 120, 8
      - 873
      - 401
-     - 116
-     - 356
-     - 184
-     - 289
-     - ``cb_ctrl_loader_bg2_z120_qm8``
+     - 112
+     - 360
+     - 185
+     - 284
+     - 75
    * - 128, 2
      - 872
      - 395
-     - 116
-     - 361
-     - 187
-     - 288
-     - ``cb_ctrl_loader_bg2_z128_qm2``
+     - 112
+     - 365
+     - 188
+     - 287
+     - 82
    * - 128, 8
      - 872
      - 413
-     - 116
-     - 343
-     - 187
-     - 288
-     - ``cb_ctrl_loader_bg2_z128_qm8``
+     - 112
+     - 347
+     - 188
+     - 287
+     - 64
    * - 192, 2
      - 1,274
      - 497
-     - 116
-     - 661
-     - 314
-     - 411
-     - ``cb_ctrl_loader_bg2_z192_qm2``
+     - 112
+     - 665
+     - 290
+     - 389
+     - 269
    * - 192, 8
      - 1,274
      - 533
-     - 116
-     - 625
-     - 314
-     - 411
-     - ``cb_ctrl_loader_bg2_z192_qm8``
+     - 112
+     - 629
+     - 290
+     - 389
+     - 233
    * - 208, 2
      - 1,288
      - 522
-     - 116
-     - 650
-     - 316
-     - 413
-     - ``cb_ctrl_loader_bg2_z208_qm2``
+     - 112
+     - 654
+     - 294
+     - 404
+     - 252
    * - 208, 8
      - 1,288
      - 558
-     - 116
-     - 614
-     - 316
-     - 413
-     - ``cb_ctrl_loader_bg2_z208_qm8``
+     - 112
+     - 618
+     - 294
+     - 404
+     - 216
    * - 224, 2
      - 1,311
-     - 547
-     - 116
-     - 648
-     - 399
-     - 501
-     - ``cb_ctrl_loader_bg2_z224_qm2``
+     - 558
+     - 112
+     - 641
+     - 397
+     - 487
+     - 152
    * - 224, 8
      - 1,311
-     - 583
+     - 594
+     - 112
+     - 605
+     - 397
+     - 487
      - 116
-     - 612
-     - 399
-     - 501
-     - ``cb_ctrl_loader_bg2_z224_qm8``
    * - 240, 2
      - 1,306
-     - 572
-     - 116
-     - 618
-     - 406
-     - 508
-     - ``cb_ctrl_loader_bg2_z240_qm2``
+     - 584
+     - 112
+     - 610
+     - 404
+     - 494
+     - 117
    * - 240, 8
      - 1,306
-     - 608
-     - 116
-     - 582
-     - 406
-     - 508
-     - ``cb_ctrl_loader_bg2_z240_qm8``
+     - 620
+     - 112
+     - 574
+     - 404
+     - 494
+     - 90
    * - 256, 2
      - 1,316
-     - 597
-     - 116
-     - 603
-     - 408
-     - 514
-     - ``cb_ctrl_loader_bg2_z256_qm2``
+     - 609
+     - 112
+     - 595
+     - 407
+     - 492
+     - 118
    * - 256, 8
      - 1,316
-     - 633
-     - 116
-     - 567
-     - 408
-     - 514
-     - ``cb_ctrl_loader_bg2_z256_qm8``
+     - 645
+     - 112
+     - 559
+     - 407
+     - 492
+     - 107
    * - 288, 2
-     - 1,791
-     - 649
-     - 116
-     - 1,026
-     - 514
-     - 611
-     - ``cb_ctrl_loader_bg2_z288_qm2``
+     - 1,831
+     - 663
+     - 163
+     - 1,005
+     - 420
+     - 513
+     - 486
    * - 288, 8
-     - 1,791
-     - 703
-     - 116
-     - 972
-     - 514
-     - 611
-     - ``cb_ctrl_loader_bg2_z288_qm8``
+     - 1,831
+     - 717
+     - 163
+     - 951
+     - 420
+     - 513
+     - 432
    * - 320, 2
-     - 2,252
-     - 701
-     - 116
-     - 1,435
-     - 614
-     - 756
-     - ``cb_ctrl_loader_bg2_z320_qm2``
+     - 2,284
+     - 716
+     - 231
+     - 1,337
+     - 437
+     - 543
+     - 809
    * - 320, 8
-     - 2,252
-     - 773
-     - 116
-     - 1,363
-     - 614
-     - 756
-     - ``cb_ctrl_loader_bg2_z320_qm8``
+     - 2,284
+     - 788
+     - 231
+     - 1,265
+     - 437
+     - 543
+     - 737
    * - 352, 2
-     - 2,249
-     - 751
-     - 116
-     - 1,382
-     - 665
-     - 806
-     - ``cb_ctrl_loader_bg2_z352_qm2``
+     - 2,289
+     - 769
+     - 231
+     - 1,289
+     - 553
+     - 644
+     - 648
    * - 352, 8
-     - 2,249
-     - 823
-     - 116
-     - 1,310
-     - 665
-     - 806
-     - ``cb_ctrl_loader_bg2_z352_qm8``
+     - 2,289
+     - 841
+     - 231
+     - 1,217
+     - 553
+     - 644
+     - 576
    * - 384, 2
-     - 1,770
-     - 799
-     - 116
-     - 855
-     - 650
-     - 745
-     - ``cb_ctrl_loader_bg2_z384_qm2``
+     - 1,828
+     - 817
+     - 163
+     - 848
+     - 556
+     - 652
+     - 189
    * - 384, 8
-     - 1,770
-     - 853
-     - 116
-     - 801
-     - 650
-     - 745
-     - ``cb_ctrl_loader_bg2_z384_qm8``
-
-The margin is the decoder period less the other three columns.
-``harq_rate_small`` and ``harq_rate_bg2`` fail when a pass exceeds it. The
-BG2 rows have the least margin, because the decode of BG2 is short for its N.
-
-The pass first combines the columns of the prefetched read group and then
-waits for the reads issued when the rows became final, about 110 cycles at
-100 cycles of latency. From then on the three stages overlap, and a column
-costs the largest of these:
-
-* Its read beats, one per 32 bytes, and one more per read group that does
-  not start on a beat. This sets the pass up to Z = 128, a little over
-  3 cycles a column at Z = 128.
-* Its string beats in the pack plus C cycles, because the combine stage
-  spreads the next column's C chunks into the pack's register only once the
-  pack has let go of it. This sets the pass from Z = 144, 8 cycles a column
-  at Z = 256 and 13 at Z = 384 with HARQ = 2.
-* Its share of the write bursts. Each of the 8 open write bursts of the DMA
-  is held for its beats and the 100 cycles of write latency, and a burst
-  holds two columns or more (two bursts for three columns at Z = 352 and
-  384), so the writes keep ahead of the other two.
-
-The beats of the last write group leave after its last column reaches the
-pack, up to 16 beats (28 at Z = 384) at the end of the pass.
+     - 1,828
+     - 871
+     - 163
+     - 794
+     - 556
+     - 652
+     - 174
 
 Below Z = 32 rate recovery runs at about Z/32 beats per cycle (known issue
 ``rate_rec_rate_small`` in ``rate_rec.rst``), which is inside the rate
-recovery figures above. At Z = 16 the margin stays above 280 cycles.
+recovery figures above.
+
+The least margins are at BG2 from Z = 112 to 128 with the least K', 26 to
+54 cycles in ``cb_ctrl_sweep_filler_bg2_large``, the least at Z = 128 with
+Qm = 8 and RV 2. There the pass waits for its first reads (see Known
+limits). At K' = K the least is 64 cycles (Z = 128, Qm = 8). Every other job
+of the sweeps with the least K' (``cb_ctrl_sweep_filler_bg1_small``,
+``_bg1_middle``, ``_bg1_large``, ``_bg2_small``, ``_bg2_large``, ``_ncb`` and
+``_fault``) has at least 69 cycles.
+
+The pass first combines the prefetched columns and the columns of groups of
+filler only, which need no read, and then waits for the reads issued when
+the rows became final, about 110 cycles at 100 cycles of latency. From then
+on the three stages overlap, and a column costs the largest of these:
+
+* Its read beats, one bus beat per 32 bytes and one more per read group that
+  does not start on a beat. The reservation is returned as the beats leave
+  the DMA, so 112 beats keep about one beat a cycle in flight. This sets the
+  pass at most sizes, 10 cycles a column at Z = 384 with the read buffer off
+  a beat boundary.
+* Its string beats in the pack, 9 at Z = 384. The combine stage fills the
+  staged column meanwhile in 2C cycles.
+* Its share of the write bursts. Each of the 8 open write bursts of the DMA
+  is held for its beats and the 100 cycles of write latency, 115 to 121
+  cycles. At Z = 352 and 384 a write group of three columns is two bursts,
+  which allows about one column every 10 cycles. With the least K' the
+  filler columns need no reads, and the writes set the pace there.
+
+The beats of the last write group leave after its last column reaches the
+pack, up to 16 beats (28 at Z = 384) at the end of the pass.
 
 At Z = 384 a read group is one column, a read of 9 or 10 beats, and a write
 group three columns, 27 or 28 beats in two bursts. ``harq_rate`` runs one BG1
@@ -647,14 +794,14 @@ under Verilator:
      - Cycles from final rows to ``cb_done_o``
      - Cycles per column
    * - HARQ = 2, E = Ncb
-     - 953
-     - 14.4
+     - 819
+     - 12.4
    * - HARQ = 1, E = Ncb
-     - 859
-     - 13.0
+     - 729
+     - 11.0
    * - HARQ = 2, E = 0 (from ``cb_valid_i``)
-     - 990
-     - 15.0
+     - 862
+     - 13.1
 
 ``harq_rate`` fails above 1,100 cycles, a bound taken before the decoder
 period above was measured. At the top level, the HARQ
@@ -686,12 +833,14 @@ of Datapath. From the index of a request in its block it works out the
 columns of the group and fails on any other first or last byte. A write
 covers the whole bytes of its columns, a read runs from the byte of its
 first element to the byte of its last, and the last group of a block ends at
-the block's last byte. A request that is too long or a group that is too
-short thus fails at once. The tests count requests of several columns,
-requests that end inside an element, requests whose inner bytes hold the
-first filler position, requests of several columns up to a limited Ncb,
-errors on requests of several columns and kills that meet a group with beats
-in the store before its request, and fail when one of these was not seen.
+the block's last byte. Read groups of filler only are passed over, and a
+block must have read every other group by ``cb_done_o``. A request that is
+too long or a group that is too short thus fails at once. The tests count
+requests of several columns, requests that end inside an element, requests
+whose inner bytes hold the first filler position, requests of several
+columns up to a limited Ncb, read groups of filler only, errors on requests
+of several columns and kills that meet a group with beats in the store
+before its request, and fail when one of these was not seen.
 
 .. list-table::
    :header-rows: 1
@@ -715,8 +864,8 @@ in the store before its request, and fail when one of these was not seen.
      - Kill and abort during write-back, in mid-block and right after a block's
        last request, then the retransmission that reads the cut buffer while the
        killed writes drain. Four of the eight kills are at Z up to 128, and
-       the test fails unless one kill meets a group in the store (5 under
-       Verilator and 2 in the simulator with seed 1). Cut bytes must hold
+       the test fails unless one kill meets a group in the store (2 under
+       Verilator and in the simulator with seed 1). Cut bytes must hold
        their old or new value
    * - ``harq_reset``
      - Reset of the unit, the DMA and the memory in mid-traffic, then a clean
@@ -724,19 +873,21 @@ in the store before its request, and fail when one of these was not seen.
    * - ``harq_rate``
      - The Z = 384 measurement above
    * - ``harq_rate_small``
-     - The budget rows above apart from those of ``harq_rate_bg2``
+     - The budget rows above at K' = K apart from those of ``harq_rate_bg2``
    * - ``harq_rate_bg2``
-     - The budget rows of BG2 with HARQ = 2 at Z = 96 (Qm = 8 only), 104 to
-       128, 208 to 256 and 384, and with HARQ = 1 at Z = 208 to 256,
-       including the three BG2 rows of the first table
+     - The budget rows of BG2 with filler, and those at K' = K with HARQ = 2
+       at Z = 96 (Qm = 8 only), 104 to 128, 208 to 256 and 384, and with
+       HARQ = 1 at Z = 208 to 256
 
-On the combiner of commit ``a2a3610`` every test passes with seed 1 under
+On the combiner of commit ``f03cd61`` every test passes with seed 1 under
 Verilator (``make test TESTS=<test> SIMS=verilator SEED=1``) and in the
-simulator (``SIMS=poppy``), and ``harq_random`` passes under Verilator with
-seeds 2 to 4. The exact request check was tried in copies of the testbench
-set to groups of 576 or 704 positions, or to write groups of one column at
-Z = 352 and 384, and ``harq_sizes`` failed in the simulator on the first
-write request of the first block at a size that differs.
+simulator (``SIMS=poppy``), and ``harq_sizes``, ``harq_chain``,
+``harq_errors``, ``harq_kill`` and ``harq_reset`` pass under Verilator with
+seed 2 and ``harq_random`` with seeds 2 and 3. The exact request check was
+tried in copies of the testbench set to groups of 576 or 704 positions, or to
+write groups of one column at Z = 352 and 384, and ``harq_sizes`` failed in
+the simulator on the first write request of the first block at a size that
+differs.
 
 The deliberate test bugs below were applied to copies of the RTL under the
 build folder and are not part of the mutant flow. Each copy was run under
@@ -761,16 +912,25 @@ Verilator with seed 1 against the tests named.
 Known limits
 ------------
 
-* The unit holds three column registers (read beats, stored values and
-  combined values) of about 2,300 to 2,600 bits each and a beat store of
-  5,140 bits. In ``make area-units`` of the whole top on ``f3235c2``, with a
-  beat store of half that size, it took 10,791 um² of standard cells with
-  13,668 registers (``doc/physical.rst``, Area by unit).
+* The unit holds four column registers (read beats, stored values, staged
+  and combined values) of about 2,300 to 2,600 bits each and a beat store of
+  5,140 bits. Synthesized alone with the libraries and constraints of
+  ``make synth`` (``make build/synth/abj_harq.stat`` once
+  ``build/synth/abj_harq.f`` holds ``rtl/abj_harq.f``), it takes 13,766 um²
+  of standard cells with 19,172 registers, of which the staged column holds
+  2,304 bits.
 * The walker adds the byte index to the low 16 bits of the base only and
   takes the high half or its successor, registered while the base is steady.
-* From Z = 144 a column costs its string beats plus C cycles, because the
-  pack and the combine stage share one register of combined values. A second
-  register of 2,304 bits would take the C cycles out.
+* Read groups are not cut at the filler. A group that holds columns of
+  filler only and others is read whole, and at BG2 below Z = 144 (groups of
+  five columns or more) that covers every filler column. There the pass
+  waits about 100 cycles for its first reads once the rows are final, and
+  from Z = 112 to 128 the margin at the least K' is only 26 to 54 cycles
+  (see Throughput).
+* While rate recovery runs, the combiner's first reads share the read
+  channel with the LLR reads, and rate recovery of a block with HARQ = 2
+  takes up to 18 cycles longer than with HARQ = 1 (BG2, Z = 352 and 384).
+  The budgets include it.
 * A write group commits only with its last column, so the beats of the
   block's last group wait in the store and leave at the end of the pass.
 * The unit does not check that the read and write buffers of a job stay apart.
@@ -914,7 +1074,7 @@ cycles. The prefetch holds at most 16 beats, about 5 rows, so after rate
 recovery the combiner waits about 85 of the 100 cycles of latency for the
 next beat. The write-out of the last request adds up to 48 cycles. We
 therefore expect at least about 730 cycles from the final rows to
-``cb_done_o``, against 953 cycles in ``harq_rate`` today. This is an
+``cb_done_o``, against 819 cycles in ``harq_rate`` today. This is an
 estimate, and ``harq_rate`` decides it. The write-back in bursts of 16 beats
 must keep up as well, which ``harq_rate`` and the ``top_ldpc_loader*`` runs
 with combining must show.
@@ -922,7 +1082,7 @@ with combining must show.
 The decoder core took 3,239 cycles for three iterations in
 ``ldpc_core_util``, so about 2,160 for two. Against it the loader spends
 about 900 cycles in rate recovery and about 730 in the combiner, about 1,630
-in all, where it spends about 1,850 today. The landing copy runs in the
+in all, where it spends about 1,720 today. The landing copy runs in the
 decoder's time, ahead of its first iteration. It takes no more cycles than
 today at Z = 384, so the margin there grows. Where the copy grows (57 cycles
 more per block at BG1, Z = 120, and 48 at Z = 240) the decoder's block gets
@@ -991,7 +1151,9 @@ The first column counts the registers of ``make area-units`` on commit
      - 2,760
 
 At the combiner's 0.790 um² per register, logic included, the planned bits
-give about 2,180 um² against 10,053 um². The row builder of the combiner
+give about 2,180 um² against 10,053 um². Since that commit the combine
+stage has gained a staged column of 2,304 bits, which the row organization
+does not need either. The row builder of the combiner
 (``abj_rr_row``) goes, because the landing copy builds the chunk rows. The
 estimate of the whole organization is in ``rate_rec.rst`` (Row organization,
 Bits and area).
