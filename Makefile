@@ -68,10 +68,10 @@ build/elab/%: FORCE
 
 
 # REFERENCE MODEL CHECKS
-# The models against py3gpp and independent implementations, short accuracy sweeps and the
-# turbo clique test.
+# The models against py3gpp and independent implementations, the start-order check of the
+# front-end model on fixed event sequences, short accuracy sweeps and the turbo clique test.
 MODEL_CHECKS := ldpc_check_rr ldpc_check_decode ldpc_check_job ldpc_check_harq lte_qpp turbo_check_encoder \
-                turbo_check_decode enc_check
+                turbo_check_decode enc_check order_check
 
 model-check:
 	@$(ci_end) mkdir -p build; status=0; \

@@ -376,7 +376,7 @@ module abj_axi_mem
           if (b_mark) rules[p][b.rule].hits++;
           if (b.id == 4'd7 && job_logs[p]) cpl_log[p].push_back('{longint'(b.addr), b.resp});
           if (b.id == 4'd7 && fe_model[p]) begin
-            if (abj_model_cpl_write(p, longint'(b.addr), b.resp, b.aw_cycle) != 0)
+            if (abj_model_cpl_write(p, longint'(b.addr), b.resp, b.aw_cycle, cycle[p]) != 0)
               $error("abj_axi_mem port %0d: completion at 0x%h does not match the model", p, b.addr);
           end
         end

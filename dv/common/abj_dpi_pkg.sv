@@ -22,7 +22,7 @@ package abj_dpi_pkg;
   import "DPI-C" function void abj_model_fetch_beat(input int inst, input longint beat_addr, input int resp,
                                                     input longint cycle);
   import "DPI-C" function int abj_model_cpl_write(input int inst, input longint addr, input int resp,
-                                                  input longint aw_cycle);
+                                                  input longint aw_cycle, input longint b_cycle);
   import "DPI-C" function void abj_model_expect_status(input int inst, input int ring, input int index,
                                                        input int status);
   import "DPI-C" function int abj_model_desc_check(input longint addr);

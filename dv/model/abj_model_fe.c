@@ -159,9 +159,10 @@ void abj_mem_init(int seed) {
 
 /* REFERENCE MODEL STATE */
 #define FIFO_DEPTH     8192u
-/* Earliest start after the last beat of a descriptor, through the DMA read path and the checks,
-   as seen in top_arbitration */
-#define READY_DELAY    8
+#define READY_AFTER    5     /* cycles from the last descriptor beat to ready */
+#define SIDE_SLOTS     3
+#define ALL_SLOTS      4
+#define LONG_AGO       INT64_MIN
 
 struct desc_rec {
   uint16_t index;
@@ -190,6 +191,7 @@ struct ring {
   uint32_t aborting;
   uint32_t abort_left;
   uint32_t fetch_stopped;
+  int64_t entry_aw[2];      /* AW cycles of the last two entries */
   struct desc_rec fifo[FIFO_DEPTH];
   unsigned first;
   unsigned count;
@@ -224,6 +226,11 @@ struct instance {
   int ambiguous;
   int order_checked;
   int64_t starts;
+  int slots_held[2];        /* decode side, encode side */
+  int64_t slot_free_from[2];
+  int slots_known;          /* cleared by a failed entry write until no slot is held */
+  int64_t last_pick;        /* earliest arbitration cycle of the previous start */
+  int64_t code_load_aw;     /* AW cycle of the last CODE_LOAD entry */
   int passed;               /* entries written ahead of an older start of another ring */
   int completed;
   int status_count[16];
@@ -264,8 +271,17 @@ void abj_model_reset(int inst) {
   memset(m, 0, sizeof(*m));
   m->irq_threshold = 1;
   m->cpl_size = 1;
-  for (int q = 0; q < (int)ABJ_QUEUES; q++) m->rings[q].size = 1;
+  for (int q = 0; q < (int)ABJ_QUEUES; q++) {
+    m->rings[q].size = 1;
+    m->rings[q].entry_aw[0] = LONG_AGO;
+    m->rings[q].entry_aw[1] = LONG_AGO;
+  }
   for (int p = 0; p < 4; p++) m->rr_last[p] = -1;
+  m->slot_free_from[0] = LONG_AGO;
+  m->slot_free_from[1] = LONG_AGO;
+  m->slots_known = 1;
+  m->last_pick = LONG_AGO;
+  m->code_load_aw = LONG_AGO;
 }
 
 int abj_model_errors(void) { return model_errors; }
@@ -1029,10 +1045,14 @@ void abj_model_drain_timeout(int inst) {
 
 /* JOB STARTS AND ARBITRATION ORDER
    The testbench reports every job start with its cycle. A ring starts its descriptors in ring
-   order. With the order check on, a ring that arbitration passed over must have had its head
-   fetched too late, or a reason to wait that the model cannot rule out: a job of the ring that may
-   have committed behind an older one, the slots of the other side, or a busy engine. Such a start
-   is counted as open rather than guessed. */
+   order. No port shows the cycle in which arbitration picked a job, so each start is given the
+   earliest cycle that the pick can have had. That is the latest of the cycle after the previous
+   pick, the cycle in which the descriptor became ready, READY_AFTER cycles after its last beat,
+   and the cycle of the B response that freed a slot of its side. With the order check on, a ring
+   that arbitration passed over must not have had its head ready by that cycle, unless it may
+   have waited for a reason that the model cannot rule out: a job of the ring that may have
+   ended behind an older one, a slot of the other side, or a busy engine. Such a start is counted
+   as open rather than guessed. */
 static struct desc_rec *first_unstarted(struct ring *r) {
   for (unsigned i = 0; i < r->count; i++)
     if (!fifo_at(r, i)->started) return fifo_at(r, i);
@@ -1053,14 +1073,51 @@ static int encode_side(const struct desc_rec *d) {
   return !d->fetch_resp && (raw32(d->raw, 0) & 0xFF) == ABJ_OP_LDPC_ENC;
 }
 
-static int head_may_wait(int inst, int r, const struct desc_rec *h, const struct desc_rec *d) {
+/* JOB SLOTS */
+static int slot_free(const struct instance *m, int side) {
+  return m->slots_held[side] < SIDE_SLOTS && m->slots_held[0] + m->slots_held[1] < ALL_SLOTS;
+}
+
+static void slot_release(struct instance *m, int side, int64_t cycle) {
+  int was_free[2] = {slot_free(m, 0), slot_free(m, 1)};
+  if (m->slots_held[side] > 0) m->slots_held[side]--;
+  for (int k = 0; k < 2; k++)
+    if (!was_free[k] && slot_free(m, k)) m->slot_free_from[k] = cycle;
+  if (!m->slots_known && m->slots_held[0] + m->slots_held[1] == 0) {
+    m->slots_known = 1;
+    m->slot_free_from[0] = LONG_AGO;
+    m->slot_free_from[1] = LONG_AGO;
+  }
+}
+
+/* A start can be reported ahead of an entry's B response taken in the same cycle, so a side that
+   looks full here had its slot freed in the start's own cycle. */
+static int64_t earliest_pick(const struct instance *m, const struct desc_rec *d, int64_t cycle) {
+  int side = encode_side(d);
+  int64_t pick = m->last_pick == LONG_AGO ? LONG_AGO : m->last_pick + 1;
+  if (d->fetched && d->fetch_cycle + READY_AFTER > pick) pick = d->fetch_cycle + READY_AFTER;
+  if (m->slots_known) {
+    int64_t free_from = slot_free(m, side) ? m->slot_free_from[side] : cycle;
+    if (free_from > pick) pick = free_from;
+  }
+  return pick;
+}
+
+/* An entry is written only once its job is ready, so a job whose entry AW came before the pick
+   was ready at the pick. Entries with a later AW may belong to jobs that were not. */
+static unsigned entries_since(const struct ring *r, int64_t pick) {
+  return (r->entry_aw[0] >= pick ? 1u : 0u) + (r->entry_aw[1] >= pick ? 1u : 0u);
+}
+
+static int head_may_wait(int inst, int r, const struct desc_rec *h, const struct desc_rec *d, int64_t pick) {
   struct instance *m = inst_get(inst);
   uint32_t opcode = raw32(h->raw, 0) & 0xFF;
   int runs = !h->fetch_resp && desc_check_raw(h->raw) == ABJ_ST_OK;
-  if (started_open(&m->rings[r]) >= 2) return 1;
+  if (started_open(&m->rings[r]) + entries_since(&m->rings[r], pick) >= 2) return 1;
   if (encode_side(h) != encode_side(d)) return 1;
   if (runs && opcode == ABJ_OP_LDPC_ENC) return 1;
   if (runs && opcode == ABJ_OP_CODE_LOAD) {
+    if (m->code_load_aw >= pick) return 1;
     for (int q = 0; q < (int)ABJ_QUEUES; q++)
       for (unsigned i = 0; i < m->rings[q].count; i++) {
         const struct desc_rec *c = fifo_at(&m->rings[q], i);
@@ -1070,13 +1127,13 @@ static int head_may_wait(int inst, int r, const struct desc_rec *h, const struct
   return 0;
 }
 
-static void order_check(int inst, int q, const struct desc_rec *d, int64_t cycle) {
+static void order_check(int inst, int q, const struct desc_rec *d, int64_t cycle, int64_t pick) {
   struct instance *m = inst_get(inst);
   uint32_t p = m->rings[q].priority;
-  char text[320];
-  if (d->fetched && d->fetch_cycle + READY_DELAY > cycle) {
-    snprintf(text, sizeof(text), "ring %d index %u started at %lld, %lld cycles after its fetch", q, d->index,
-             (long long)cycle, (long long)(cycle - d->fetch_cycle));
+  char text[360];
+  if (d->fetched && d->fetch_cycle + READY_AFTER > cycle) {
+    snprintf(text, sizeof(text), "ring %d index %u started at %lld, %lld cycles after its last descriptor beat",
+             q, d->index, (long long)cycle, (long long)(cycle - d->fetch_cycle));
     fail(inst, text);
   }
   for (int r = 0; r < (int)ABJ_QUEUES; r++) {
@@ -1092,17 +1149,20 @@ static void order_check(int inst, int q, const struct desc_rec *d, int64_t cycle
         if (k == r) passed = 1;
     }
     if (!passed) continue;
-    if (h->fetch_cycle + READY_DELAY <= cycle && !head_may_wait(inst, r, h, d)) {
+    if (h->fetch_cycle + READY_AFTER <= pick && !head_may_wait(inst, r, h, d, pick)) {
       snprintf(text, sizeof(text),
-               "ring %d index %u (priority %u) started at %lld, when ring %d (priority %u) had index %u ready "
-               "(fetched at %lld)",
-               q, d->index, p, (long long)cycle, r, ring->priority, h->index, (long long)h->fetch_cycle);
+               "ring %d index %u (priority %u) started at %lld and was picked at %lld or later, when ring %d "
+               "(priority %u) had index %u ready from %lld (last beat at %lld)",
+               q, d->index, p, (long long)cycle, (long long)pick, r, ring->priority, h->index,
+               (long long)(h->fetch_cycle + READY_AFTER), (long long)h->fetch_cycle);
       fail(inst, text);
     } else {
       m->ambiguous++;
       if (model_verbose)
-        printf("abj_model[%d]: ring %d index %u started at %lld, ring %d fetched at %lld, order open\n", inst, q,
-               d->index, (long long)cycle, r, (long long)h->fetch_cycle);
+        printf("abj_model[%d]: ring %d index %u started at %lld (picked at %lld or later), ring %d index %u ready "
+               "from %lld, order open\n",
+               inst, q, d->index, (long long)cycle, (long long)pick, r, h->index,
+               (long long)(h->fetch_cycle + READY_AFTER));
     }
   }
   m->rr_last[p] = q;
@@ -1113,6 +1173,7 @@ void abj_model_job_start(int inst, int queue, int index, int64_t cycle) {
   struct instance *m = inst_get(inst);
   struct ring *r = &m->rings[(unsigned)queue % ABJ_QUEUES];
   struct desc_rec *d = first_unstarted(r);
+  int64_t pick;
   char text[160];
   if (!d || d->index != (uint16_t)index) {
     snprintf(text, sizeof(text), "ring %d started index %u, expected %s %u", queue, (unsigned)(index & 0xFFFF),
@@ -1120,13 +1181,19 @@ void abj_model_job_start(int inst, int queue, int index, int64_t cycle) {
     fail(inst, text);
     return;
   }
-  if (m->order_check) order_check(inst, queue, d, cycle);
+  pick = earliest_pick(m, d, cycle);
+  if (model_verbose)
+    printf("abj_model[%d]: ring %d index %u started at %lld, picked at %lld or later, slots held %d %d\n", inst,
+           queue, d->index, (long long)cycle, (long long)pick, m->slots_held[0], m->slots_held[1]);
+  if (m->order_check) order_check(inst, queue, d, cycle, pick);
+  m->last_pick = pick;
+  m->slots_held[encode_side(d)]++;
   d->started = 1;
   d->start_number = m->starts++;
 }
 
 /* COMPLETIONS */
-int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
+int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle, int64_t b_cycle) {
   struct instance *m = inst_get(inst);
   uint32_t size = 1u << log2_clamp(m->cpl_size);
   uint64_t expect_addr = cpl_base(m) + (uint64_t)ABJ_CPL_BYTES * (m->cpl_prod % size);
@@ -1145,8 +1212,8 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
   char text[240];
 
   if (model_verbose)
-    printf("abj_model[%d]: completion write at 0x%llx response %d, CPL_PROD %u\n", inst, (unsigned long long)addr,
-           resp, m->cpl_prod & 0xFFFF);
+    printf("abj_model[%d]: completion write at 0x%llx response %d at %lld, CPL_PROD %u\n", inst,
+           (unsigned long long)addr, resp, (long long)b_cycle, m->cpl_prod & 0xFFFF);
 
   /* Up to four entry writes are in flight, so the three entries after a failed one can still
      arrive once each. They are discarded and written again after RESTART. */
@@ -1169,7 +1236,10 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
              (unsigned long long)addr, m->cpl_prod & 0xFFFF, (unsigned long long)expect_addr);
     fail(inst, text);
   }
+  /* A failed entry is written again after RESTART, and which B response frees its slot is not
+     given, so slot times are not used again until every slot is free. */
   if (resp == 2 || resp == 3) {
+    m->slots_known = 0;
     m->cpl_stopped = 1;
     m->cpl_discard = 0xE;
     m->err |= ABJ_ERR_CPL_WRITE;
@@ -1190,6 +1260,10 @@ int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle) {
   d = *fifo_at(r, 0);
   r->first = (r->first + 1) % FIFO_DEPTH;
   r->count--;
+  r->entry_aw[1] = r->entry_aw[0];
+  r->entry_aw[0] = aw_cycle;
+  if ((raw32(d.raw, 0) & 0xFF) == ABJ_OP_CODE_LOAD) m->code_load_aw = aw_cycle;
+  if (d.started) slot_release(m, encode_side(&d), b_cycle);
 
   e[0] = raw32(d.raw, 4);
   e[1] = (uint32_t)q << ABJ_C_QUEUE_SHIFT | (raw32(d.raw, 0) & 0xFF) << ABJ_C_OPCODE_SHIFT;

@@ -36,7 +36,7 @@ void abj_model_reset(int inst);
 int abj_model_reg_write(int inst, int addr, int data, int strb);
 int abj_model_reg_read(int inst, int addr, int *value, int *mask);
 void abj_model_fetch_beat(int inst, int64_t beat_addr, int resp, int64_t cycle);
-int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle);
+int abj_model_cpl_write(int inst, int64_t addr, int resp, int64_t aw_cycle, int64_t b_cycle);
 void abj_model_expect_status(int inst, int queue, int index, int status);
 int abj_model_desc_check(int64_t addr);
 void abj_model_set_order_check(int inst, int on);

@@ -793,7 +793,7 @@ def _load_front_end():
     for name in ("abj_mem_write8", "abj_mem_read8"):
         getattr(lib, name).argtypes = [ctypes.c_int64] + [ctypes.c_int] * (name.endswith("write8"))
     lib.abj_model_fetch_beat.argtypes = [ctypes.c_int, ctypes.c_int64, ctypes.c_int, ctypes.c_int64]
-    lib.abj_model_cpl_write.argtypes = [ctypes.c_int, ctypes.c_int64, ctypes.c_int, ctypes.c_int64]
+    lib.abj_model_cpl_write.argtypes = [ctypes.c_int, ctypes.c_int64, ctypes.c_int, ctypes.c_int64, ctypes.c_int64]
     lib.abj_model_job_start.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int64]
     return lib
 
@@ -863,7 +863,7 @@ def run_front_end(rng):
         addr = CPL_BASE + 32 * (prod[0] % 16)
         write(addr, entry)
         cycle[0] += 2000
-        result = fe.abj_model_cpl_write(0, addr, 0, cycle[0])
+        result = fe.abj_model_cpl_write(0, addr, 0, cycle[0], cycle[0])
         prod[0] += 1
         return result
 
