@@ -133,13 +133,14 @@ Where the specification leaves timing free, the models check the rule:
   start. Entries of different rings may come in any order, and the model
   counts those written ahead of an older start of another ring.
 * A start never passes a ring of higher priority, or of equal priority
-  earlier in round-robin order, whose head was ready (8 cycles or more after
-  its last descriptor beat). A start is left open, counted and not judged,
-  when that head arrived later or may have had to wait: its ring had two or
-  more started jobs without an entry, so one of them may have been held
-  behind an older one, its side of the slots differs from the started job's,
-  or it is an LDPC_ENC job or a CODE_LOAD while another CODE_LOAD has no
-  entry yet.
+  earlier in round-robin order, whose head was ready when the start was
+  picked. No port shows the pick, so the model takes the earliest cycle it can
+  have had: the latest of the cycle after the previous pick, the start's own
+  ready cycle (five cycles after its last descriptor beat) and the B response
+  of the entry that freed a slot of its side. A start is left open, counted
+  and not judged, when the passed ring may have waited for a reason the model
+  cannot rule out: a job of that ring that may have ended behind an older one,
+  a slot of the other side, or a busy engine.
 * A job that an abort may have caught completes with its normal status or
   ABORTED. Jobs of a ring that was never enabled complete ABORTED.
 * After a failed completion write, the three following entries may still
@@ -1144,10 +1145,11 @@ Limits
   HARQ reads wait for the write-back of the job ahead.
 * A hardware set and a software clear of one ERR_STATUS bit in the same cycle
   is not aimed at.
-* The 8 cycles after which the order check takes a fetched head as ready are
-  the shortest delay seen in ``top_arbitration``, not a figure of the
-  specification. A head that the DMA delivers later than that would make the
-  check fail a legal start, not pass a wrong one.
+* The pick cycle is bounded from below only. A head that became ready
+  after the earliest possible pick and before the start is not judged, so an
+  inversion in those few cycles goes unseen. ``top_arbitration`` leaves 12 of
+  its 48 starts open in one round under Verilator with seed 1, at the test's
+  own limit.
 * The front-end model registers a code table when the CODE_LOAD's entry
   arrives. An LDPC job that takes a table after a CODE_LOAD of a graph with
   no registration yet, and completes before that CODE_LOAD's entry, would be
