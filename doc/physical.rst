@@ -126,10 +126,11 @@ Results
 
 The top level holds both decoders and the encoder, so ``make synth``
 synthesizes it whole. Cell areas are at the slow corner and include the
-macros. The synthesis figures below come from ``make synth`` with ``JOBS=4`` on
-commit ``ec8d11b``, which carries the faster HARQ combining pass (the RTL of
-``a2a3610``). The netlist's SHA-256 begins ``52f567ee1b55``. It has 698,551
-cells, 133,453 of them registers. The figures of the two builds before it, on
+macros. The synthesis figures below come from ``make synth`` with ``JOBS=2`` on
+commit ``f03cd61``, whose HARQ combiner overlaps packing with combining, keeps
+a FIFO of 16 read costs and passes over read groups that hold only filler. The
+netlist's SHA-256 begins ``12b43cb16750``. It has 707,912 cells, 135,845 of
+them registers. The figures of the builds before it, on ``ec8d11b``,
 ``f3235c2`` and ``fef0fa6``, follow in Clock sign-off.
 
 .. list-table::
@@ -140,7 +141,7 @@ cells, 133,453 of them registers. The figures of the two builds before it, on
      - Target
      - Make target
    * - ``abj_top`` cell area
-     - 140,513 um², of which 42,540 um² are 140 macros
+     - 141,792 um², of which 42,540 um² are 140 macros
      -
      - ``make synth``
    * - SRAM per instance
@@ -148,11 +149,11 @@ cells, 133,453 of them registers. The figures of the two builds before it, on
      - under 1,048,576 bits, the specification's limit (see Memories)
      - ``make synth``
    * - Setup slack at WC, layout estimate of the whole top
-     - +12.7 ps
+     - +15.3 ps
      - 0 ps or more
      - ``make synth``
    * - Setup slack at WC, before repair (not a sign-off figure)
-     - -513.9 ps at 977 endpoints
+     - -494.4 ps at 1,115 endpoints
      -
      - ``make synth``
    * - Row shifter and turbo networks against plain rotator
@@ -225,13 +226,36 @@ worst path below), and it moves with every change elsewhere,
 because synthesis spends the spare time of each path on area. We add no
 register stage only to move it.
 
-In ``make synth`` on ``ec8d11b`` the layout estimate is +12.7 ps, on the
-path from ``scale_q[1]`` of the turbo SISO array to ``prod_q[18]`` of the
-extrinsic scaling of SISO lane 3 (``gen_siso[3].u_lane.u_ext``). The same
-start point reaches lanes 4 and 0 at +13.0 ps and +21.9 ps, and the path from
-``head_q`` of the encoder to ``col_num_q[9]`` of its setup follows at
-+19.4 ps. None of these units changed against ``f3235c2``, only the HARQ
-combiner did. The release rule holds, with 12.7 ps in hand.
+In ``make synth`` on ``f03cd61`` the layout estimate is +15.3 ps, on the
+path from ``head_q`` of the encoder to ``col_num_q[14]`` of its setup. The
+next paths run from ``fill_q[4]`` to ``acc_bits_q[7]`` of the encoder's
+intake at +24.6 ps and from ``bytes_left_q[4]`` to ``addr_q[46]`` of its
+output at +41.5 ps. The encoder did not change against ``ec8d11b``, only the
+HARQ combiner did. The release rule holds, with 15.3 ps in hand.
+
+Before repair, 1,115 endpoints miss, -181,772 ps in total. The encoder holds
+994 of them and the worst, -494.4 ps on the same path as the estimate: 819
+in the intake (worst -448.8 ps), 136 in the rate matcher (-223.7 ps), 23 in
+the setup, 6 in the output (-232.3 ps), 5 in the input share (-303.5 ps) and
+5 in the table fetch (-138.7 ps). Outside the encoder the worst are
+-212.4 ps in the DMA read path (9 endpoints, from ``fill_q[4]`` of the
+encoder's intake), -191.7 ps in ``abj_job_ctrl`` (81), -105.2 ps at
+``head_q`` of rate recovery's input (30, from ``state_q[1]`` of rate
+recovery) and -21.9 ps at ``issue_marked_q`` of the LDPC scoreboard (1). The
+HARQ combiner has no endpoint among them. We did not trace them further.
+
+These figures were made with ``JOBS=2``, and those of ``ec8d11b`` below with
+``JOBS=4``, so the change of the slack before repair between the two builds
+is not only that of the RTL (see Paths closed in the RTL).
+
+The build before this change gave the figures below.
+
+In ``make synth`` on ``ec8d11b`` with ``JOBS=4`` the layout estimate is
++12.7 ps, on the path from ``scale_q[1]`` of the turbo SISO array to
+``prod_q[18]`` of the extrinsic scaling of SISO lane 3
+(``gen_siso[3].u_lane.u_ext``). The same start point reaches lanes 4 and 0
+at +13.0 ps and +21.9 ps, and the path from ``head_q`` of the encoder to
+``col_num_q[9]`` of its setup follows at +19.4 ps.
 
 Before repair, 977 endpoints miss, -153,934 ps in total. The encoder holds
 906 of them and the worst, -513.9 ps from ``fill_q[2]`` to ``acc_q[63]`` of
@@ -389,12 +413,12 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - Share
    * - Rate recovery
      - ``u_ldpc.u_ctrl.u_land.u_rate_rec``
-     - 24,275 um²
-     - 24.8%
+     - 24,380 um²
+     - 24.6%
    * - HARQ combiner
      - ``u_ldpc.u_ctrl.u_land.u_harq``
-     - 12,007 um²
-     - 12.3%
+     - 13,179 um²
+     - 13.3%
    * - Loader
      - ``u_ldpc.u_ctrl.u_land`` with ``u_load``, without the two above
      - 273 um²
@@ -402,11 +426,11 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
    * - Output pass and packer
      - ``u_ldpc.u_ctrl.u_outpass``, ``u_ldpc.u_ctrl.u_pack``, without their
        CRC
-     - 2,533 um²
+     - 2,534 um²
      - 2.6%
    * - CRC of the output pass and packer
      - ``u_outpass.u_crc``, ``u_pack.u_crc``
-     - 886 um²
+     - 880 um²
      - 0.9%
    * - Code-block sequencer
      - ``u_ldpc.u_ctrl.u_seq``
@@ -414,51 +438,51 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      - 0.6%
    * - Code-block control glue
      - ``u_ldpc.u_ctrl`` (job and record FIFOs, table read share)
-     - 336 um²
+     - 337 um²
      - 0.3%
    * - LDPC intake
      - ``u_ldpc.u_core.u_intake``
-     - 2,233 um²
+     - 2,234 um²
      - 2.3%
    * - LDPC scheduler
      - ``u_ldpc.u_core.u_sched`` without the scoreboard
-     - 6,638 um²
-     - 6.8%
+     - 6,679 um²
+     - 6.7%
    * - LDPC scoreboard
      - ``u_ldpc.u_core.u_sched.u_board``
-     - 1,057 um²
+     - 1,053 um²
      - 1.1%
    * - Check-node array
      - ``u_ldpc.u_core.u_cn``
-     - 9,553 um²
-     - 9.8%
+     - 9,527 um²
+     - 9.6%
    * - Shifter
      - ``u_ldpc.u_core.u_shift``
      - no row, see above
      -
    * - LDPC memories glue
      - ``u_ldpc.u_core.u_mem``
-     - 3,560 um²
+     - 3,556 um²
      - 3.6%
    * - LDPC core glue
      - ``u_ldpc.u_core``
-     - 1,507 um²
+     - 1,470 um²
      - 1.5%
    * - LDPC glue
      - ``u_ldpc`` (logic feeding both the code-block control and the core)
-     - 724 um²
+     - 720 um²
      - 0.7%
    * - SISO array
      - ``u_turbo.u_siso``
-     - 6,371 um²
-     - 6.5%
+     - 6,375 um²
+     - 6.4%
    * - Turbo control
      - ``u_turbo.u_ctrl``
-     - 1,912 um²
-     - 2.0%
+     - 1,919 um²
+     - 1.9%
    * - Turbo interleaver
      - ``u_turbo.u_qpp``
-     - 269 um²
+     - 271 um²
      - 0.3%
    * - Turbo networks
      - ``u_turbo.u_rd_net``, ``u_turbo.u_wr_net``
@@ -466,39 +490,39 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Turbo memories
      - ``u_turbo.u_mem``
-     - 807 um²
+     - 813 um²
      - 0.8%
    * - Turbo core glue
      - ``u_turbo``
-     - 479 um²
+     - 474 um²
      - 0.5%
    * - DMA
      - ``u_dma``
-     - 10,066 um²
-     - 10.3%
+     - 10,049 um²
+     - 10.1%
    * - Queue (fetch, checks, arbitration, job control, completion)
      - ``u_queue``
-     - 4,427 um²
+     - 4,457 um²
      - 4.5%
    * - Registers
      - ``u_regs``
-     - 416 um²
+     - 417 um²
      - 0.4%
    * - Dispatch
      - ``u_dispatch``
-     - 3 um²
+     - 2 um²
      - 0.0%
    * - LDPC encoder
      - ``u_enc``
-     - 6,629 um²
-     - 6.8%
+     - 6,634 um²
+     - 6.7%
    * - Top glue
      - ``u_rst_sync``, ``u_table_share`` and logic feeding several units
-     - 439 um²
+     - 443 um²
      - 0.4%
    * - Standard cells
      -
-     - 97,973 um²
+     - 99,253 um²
      - 100%
    * - Macros
      - 64 ``fakeram7_128x64``, 14 ``fakeram_256x64``, 30
@@ -507,28 +531,36 @@ keeping the hierarchy changes the netlist (``tools/README.rst``).
      -
    * - Total
      -
-     - 140,513 um²
+     - 141,792 um²
      -
 
-The figures come from ``make synth`` with ``JOBS=4`` on commit ``ec8d11b``,
+The figures come from ``make synth`` with ``JOBS=2`` on commit ``f03cd61``,
 split by ``make area-units`` on the same commit, which fails unless the rows
 and macros add up to the cell area and macro count of the synthesis summary.
-They add up to 140,512.803 um² against 140,512.801 um² reported.
+They add up to 141,792.344 um² against 141,792.342 um² reported.
 
-Rate recovery is the largest unit, with 24.8%, and together with the HARQ
-combiner it holds 37.0%. The DMA, the check-node array, the LDPC scheduler,
-the encoder and the SISO array come next, at 6.5 to 10.3% each. The encoder's
+Rate recovery is the largest unit, with 24.6%, and together with the HARQ
+combiner it holds 37.9%. The DMA, the check-node array, the LDPC scheduler,
+the encoder and the SISO array come next, at 6.4 to 10.1% each. The encoder's
 12 macros (six ``fakeregfile_128x64`` and six ``fakeregfile_32x46``) are
-counted with the other macros, which are 30.3% of the total cell area.
+counted with the other macros, which are 30.0% of the total cell area.
 
-Against the split of ``f3235c2`` the standard cells grew by 1,139 um². The
-HARQ combiner grew by 1,216 um² for its faster pass (overlapped stages, write
-groups apart from the read groups, a beat store of 20 beats in two banks and
-a register for the next column's record). Only the combiner's RTL changed,
-yet the DMA grew by 142 um², rate recovery shrank by 96 um² and the LDPC
-scheduler by 80 um², and no other row moved by more than 72 um². That is the
-spread of synthesis between runs described in Paths closed in the RTL, not a
-change of those units.
+Against the split of ``ec8d11b`` the standard cells grew by 1,280 um² and the
+registers of the top by 2,392. The HARQ combiner grew by 1,172 um², to
+13,179 um² with 19,157 registers, for the staged column of combined values
+(2,304 bits), the FIFO of 16 read costs and the logic that passes over read
+groups of filler alone. Only the combiner's RTL changed. Rate recovery grew by
+105 um², the LDPC scheduler by 41 um² and the queue by 30 um², the LDPC core
+glue shrank by 37 um², and no other row moved by more than 26 um². That is
+the spread of synthesis between runs described in Paths closed in the RTL,
+and the two runs also differ in thread count.
+
+The split of ``ec8d11b`` (``make synth`` with ``JOBS=4``) gave the HARQ
+combiner 12,007 um² of 97,973 um² of standard cells and 140,513 um² in all.
+Against the split of ``f3235c2`` its combiner had grown by 1,216 um² for the
+faster pass (overlapped stages, write groups apart from the read groups, a
+beat store of 20 beats in two banks and a register for the next column's
+record).
 
 Layout
 ------
@@ -692,13 +724,16 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Each row is the last layout of its unit. ``abj_cb_ctrl`` was laid out again
-with ``make pnr BLOCK=abj_cb_ctrl JOBS=4`` on commit ``ec8d11b``, for the
-faster HARQ combining pass (the RTL of ``a2a3610``), in 23 minutes with its
-synthesis and equivalence check, on a machine shared with simulation jobs.
+with ``make pnr BLOCK=abj_cb_ctrl JOBS=4`` on commit ``f03cd61``, whose
+change lies in the HARQ combiner alone (``rtl/abj_harq*.sv``), in 17 minutes
+with its synthesis and equivalence check, on a machine shared with simulation
+and proof jobs and with ``make synth`` of the top. It met every rule in its
+first run, with the settings unchanged.
 ``abj_dma``, ``abj_queue`` and ``abj_ldpc_enc`` were laid out with
 ``make pnr BLOCK=NAME JOBS=4`` on commit ``f3235c2``, one after the other,
-and their RTL has not changed since. The other four rows come from
-``make pnr-all JOBS=4`` on commit ``fae9f26``. Since then the
+and their RTL has not changed since. No unit other than ``abj_cb_ctrl`` was
+laid out again for ``f03cd61``, because no other unit's RTL changed. The
+other four rows come from ``make pnr-all JOBS=4`` on commit ``fae9f26``. Since then the
 sources of those four units changed only in the shared package, by comments
 and by types that they do not use, and ``make pnr-all`` on ``2d49c74`` gave
 the same rows for them.
@@ -793,14 +828,14 @@ unit has a fanout limit.
      - 0
      - equivalent
    * - ``abj_cb_ctrl``
-     - ``ec8d11b``
-     - 400,581, 0
-     - 49,900 um², 48%
-     - 300.2 ps, 657.9 ps
-     - 19.4 ps, 4.3 ps
-     - 30.7 ps, 1,088.5 ps
-     - 288.7 ps, 231.7 ps
-     - 9.0 fF, 8.4 fF
+     - ``f03cd61``
+     - 409,287, 0
+     - 51,142 um², 48%
+     - 357.5 ps, 665.0 ps
+     - 28.0 ps, 2.4 ps
+     - 33.3 ps, 942.0 ps
+     - 277.0 ps, 188.9 ps
+     - 8.7 fF, 8.0 fF
      - 0
      - equivalent
    * - ``abj_ldpc_enc``
@@ -843,20 +878,31 @@ of the reference, because the reference holds a constant x in each
   the port clock was set from placement parasitics and arrived 18.6 ps late
   against the extracted tree.
 
-The faster HARQ combining pass made ``abj_cb_ctrl`` 10,824 cells and
-1,666 um² larger than on ``f3235c2``. Its synthesis in ``make pnr`` gave
-307,851 cells and a layout estimate of +56.8 ps. The worst setup path at WC
-runs from ``edge_offset_q[2]`` to ``edge_addr_q[47]`` of the code-block
-sequencer (+300.2 ps, against +352.8 ps before), the worst hold path at BC
-between two flops of the CRC tail of the output pass (``u_outpass.u_crc``,
-+4.3 ps), and the worst removal path from ``rst_ni`` to ``cb_done_q[12]`` of
-the sequencer. None of them is in the combiner. The detailed router ended
-with no violation. The equivalence check
-took 7.5 minutes, with the job in ``golden_x: dont_care`` because the
-reference holds a constant x. An earlier layout of the combiner's
-intermediate commit ``bc21ac9``, stopped before its equivalence check, gave
-setup of +329.7 ps and +651.9 ps and hold of +39.6 ps and +5.5 ps at WC and
-BC, so the layout result does not hang on the last change to the gather.
+The change of ``f03cd61`` made ``abj_cb_ctrl`` 8,706 cells and 1,242 um²
+larger than on ``ec8d11b``. Its synthesis in ``make pnr`` gave 314,493
+cells, 58,350 of them registers, and a layout estimate of +17.7 ps (+56.8 ps
+on ``ec8d11b``), on the path from ``read_ptr_q`` of the packer's beat store
+(``u_pack.u_beats``) to the output ``out_o[16]``, outside the combiner. The
+worst setup path at WC runs from ``edge_offset_q[2]`` to ``edge_addr_q[47]``
+of the code-block sequencer, as on ``ec8d11b`` (+357.5 ps, against
++300.2 ps). The worst removal path runs from ``rst_ni`` to
+``total_it_q[12]`` of the sequencer. The worst hold path at BC (+2.4 ps)
+joins ``main_q[26][21]`` and ``save_q[26][21]`` of slot 7 of rate recovery's
+write stage (``u_land.u_rate_rec.u_write``), two flops with three gates and
+a hold buffer between them. The capturing flop hangs on another branch at
+the second level of the clock tree and is clocked 24.0 ps after the
+launching one. None of these paths is in the combiner, and
+the units holding them did not change. The detailed router ended with no
+violation. The equivalence check took 5.6 minutes, with the job in
+``golden_x: dont_care`` because the reference holds a constant x. Its largest
+process reached 9,740 MiB of resident size by samples every 30 s, and memory
+available on the machine fell to about 11 GB during it.
+
+On ``ec8d11b`` the layout gave 400,581 cells and 49,900 um², setup of
++300.2 ps and +657.9 ps and hold of +19.4 ps and +4.3 ps at WC and BC, with
+the worst hold path in the CRC tail of the output pass (``u_outpass.u_crc``)
+and the worst removal path into ``cb_done_q[12]`` of the sequencer, in
+23 minutes with a check of 7.5 minutes.
 
 Slew, capacitance and fanout limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1221,10 +1267,75 @@ netlist, so a run fails to build if synthesis renames them. The report comes
 half a cycle after the clock edge that took the job, and the testbench stamps
 it with the cycle of that edge, as it does the handshake.
 
-The netlist of the faster HARQ combining pass (``make synth`` on
-``ec8d11b``) ran ``gate_reset``, ``gate_ldpc_single_cb`` and a HARQ job at
-gate level. Those runs are given in ``doc/verification.rst`` (Runs of the
-faster HARQ combining pass). The tables below are of earlier netlists.
+Results of the staged HARQ combiner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below took the netlist of ``make synth`` with ``JOBS=2`` on
+``f03cd61`` (SHA-256 ``12b43cb16750...``) and ran on the same commit, every
+flop starting at X. ``gate_ldpc_single_cb`` runs its jobs without HARQ
+(``ldpc_harq_off`` counts 3 and ``ldpc_harq_combine`` 0), so it passes
+through ``abj_cb_ctrl`` but not through the combining pass. To run that pass
+as well, ``top_harq_rv_chain`` was added as a fourth pair of ``GATE_JOBS`` on
+the make command line (``gate_harq_rv_chain:top_harq_rv_chain``).
+``GATE_TESTS`` on the same line names the three runs. Without it,
+``make gate`` would also start every two-state run, the one of the added pair
+included.
+
+.. code-block:: sh
+
+   make gate GATE_JOBS='gate_ldpc_single_cb:top_ldpc_single_cb \
+     gate_turbo_k40_k6144:top_turbo_k40_k6144 gate_enc_single_cb:top_enc_single_cb \
+     gate_harq_rv_chain:top_harq_rv_chain' \
+     GATE_TESTS='gate_reset gate_ldpc_single_cb gate_harq_rv_chain'
+
+The Makefile does not list the HARQ pair, so a plain ``make gate`` does not
+run it. All three runs passed. The RTL runs of ``top_ldpc_single_cb`` and
+``top_harq_rv_chain`` at seed 1 on the same commit
+(``make build/test/$(SIM_TAG)/NAME/1.result``) gave every completion at the
+same cycle as the gate-level run of the same job and ended at the same cycle.
+For the LDPC test these are 190, 210, 11,122, 16,009 and 22,828, as on
+``ec8d11b``. For the HARQ test they are 247, 248, 5,677, 11,137, 16,572,
+21,543, 28,746, 36,016, 43,306 and 49,033, against 247, 248, 5,674, 11,140,
+16,589, 21,559, 28,759, 36,040, 43,327 and 49,053 on ``ec8d11b``. Run time is
+wall time, simulator build included, one run at a time beside other
+simulation and proof jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Start
+     - Result
+     - Cycles
+     - Run time
+   * - ``gate_reset``
+     - X
+     - passes, every control output known in each cycle
+     - 16 in reset, 400 after
+     - 6 s
+   * - ``gate_ldpc_single_cb``
+     - X
+     - passes, 5 completions and 2,298 written bytes equal to the C model
+     - 23,030
+     - 122 s
+   * - ``gate_harq_rv_chain``
+     - X
+     - passes, 10 completions and 41,416 written bytes equal to the C model,
+       six combined jobs (``ldpc_harq_combine``)
+     - 49,246
+     - 215 s
+
+The other gate-level runs were not repeated on this netlist, because the RTL
+of the turbo decoder and the encoder did not change: ``gate_turbo_k40_k6144``
+and ``gate_enc_single_cb``, whose last results are those of ``f3235c2``
+below. The three two-state runs were not started either, because one peaks
+at about 13 GB (see Results of the release) and the machine is shared with
+CI runs. Their last results are those of the release and of ``f3235c2``
+below. ``make gate`` with its own list of runs was therefore not run.
+
+The netlist of ``ec8d11b`` ran the same three tests (``doc/verification.rst``,
+Runs of the faster HARQ combining pass). The tables below are of earlier
+netlists.
 
 Results with the encoder
 ~~~~~~~~~~~~~~~~~~~~~~~~
