@@ -67,20 +67,20 @@ failing response was added, each by ``make
 build/formal/abj_jobs_order-TASK.proof`` alone, beside other work on the
 machine.
 
-The ``abj_harq_order`` rows were measured again on commit ``beefd47``. It
-holds the combiner with overlapped gather, combine and pack stages, read and
-write groups of up to 640 positions and a 20-beat write store (RTL of
-``a2a3610``), and the harness aids for them. The four tasks were run by one
-``make -j2`` that named the four targets
-``build/formal/abj_harq_order-TASK.proof``, beside other work at a load
-average of 4 to 12. ``prove`` passed in 12 s and ``bmc`` in 127 s.
-``prove_held`` failed in the induction step in 14 s, and ``cover`` failed in
-51 s with three statements unreached. Both are listed. The same command on
-the RTL before the change (commit ``314207d``, load average below 4) gave
-the same four results in 9 s, 64 s, 11 s and 24 s. On ``beefd47``,
-``make formal`` with ``FORMAL_RUNS`` set to the four tasks printed the two
-listed tasks as KNOWN-FAIL and ended with ``2 formal tasks passed, 0
-failed``.
+The ``abj_harq_order`` rows were measured again on the RTL of commit
+``f03cd61``. There the combine stage hands a whole staged column to the
+packer, the read reservation is returned per beat taken, a FIFO of 16 read
+costs (``u_reads``) replaces the count of open reads and also holds back a
+request while it is full, and the issue walker passes over read groups of
+filler only without a request (``issue_skip``). The harness of that
+build adds ``held_fields_c``, and the cover depth is 32. The four tasks were
+run by ``make -j2 formal`` with ``FORMAL_RUNS`` set to them, beside other
+work at a load average of 5 to 12. ``prove`` passed in 6 s and ``bmc`` in
+81 s. ``prove_held`` failed in the induction step in 7 s, and ``cover``
+failed in 112 s with one statement unreached. Both are listed, and the run
+printed them as KNOWN-FAIL and ended with ``2 formal tasks passed, 0
+failed``. On ``beefd47`` the same tasks gave 12 s, 127 s, 14 s and 51 s
+(cover at 28 cycles).
 
 The four ``abj_ldpc_drain`` tasks came later. They were run with
 ``make build/formal/abj_ldpc_drain-TASK.proof``, two at a time beside other
@@ -227,26 +227,28 @@ to 34 s.
      - ``abj_harq``, four slots, four open writes
      - ``abj_harq_order`` ``prove``, smtbmc bitwuzla
      - k-induction, k = 2
-     - PASS, 12 s
+     - PASS, 6 s
    * - The same, and no HARQ read request is taken while a job other than its
        own has a HARQ write without its response, counting requests held on
-       offer, for Z of 2 to 384 and Ncb up to 66 Z (see below)
+       offer, and a request on offer stays on offer with the same fields
+       until taken, for Z of 2 to 384 and Ncb up to 66 Z (see below)
      - same
      - ``abj_harq_order`` ``prove_held``, smtbmc bitwuzla
      - k-induction, k = 2
-     - not proven: the aids fail in the induction step since reads cover
-       request groups, 14 s (listed in ``formal/known_issues.list``, see
-       below)
-   * - The same rule, for Z of 2 to 384 and Ncb up to 66 Z
+     - not proven: the position aids fail in the induction step since
+       reads cover request groups, 7 s (listed in
+       ``formal/known_issues.list``, see below)
+   * - The same two rules, for Z of 2 to 384 and Ncb up to 66 Z
      - same
      - ``abj_harq_order`` ``bmc``, smtbmc bitwuzla
      - bounded, 32 cycles
-     - PASS, 127 s, without reaching the held case (see below)
+     - PASS, 81 s, without reaching a read of a second job after a wait
+       (see below)
    * - Reachability of the HARQ check (see below)
      - same
      - ``abj_harq_order`` ``cover``, smtbmc yices
-     - 28 cycles
-     - FAIL, 51 s, three cover statements unreached (listed in
+     - 32 cycles
+     - FAIL, 112 s, ``read_after_wait_k`` unreached (listed in
        ``formal/known_issues.list``, see below)
    * - A read-buffer slot is given only while free, every landed beat is
        popped once, by its own client and in landing order, and the used
@@ -731,7 +733,15 @@ record to the tag FIFO and the per-slot counters, keep the packer's column in
 the block held, and keep every stage behind the last column of a block
 empty. The stages are the walkers, the column collecting beats and the
 collected column of the gather stage, the stored values, the column records
-of the combine stage and its output register, and the packer.
+of the combine stage, its staged column and its output register, and the
+packer.
+
+Every task but ``prove`` also checks requests held on offer. A request
+taken must find no other job with a write open (``read_after_writes_c``),
+and a request on offer in one cycle must be on offer in the next with the
+same address, length and job (``held_fields_c``). Both need the argument
+below, because a block that ended with a request on offer would clear the
+issue walker under it.
 
 The combine stage needs one aid of its own. It counts the chunks in flight
 from both ends: the chunks issued of the column held plus C for each column
@@ -745,7 +755,12 @@ more. The ``prove_held`` argument below was written for one read request per
 block column. Since a read covers a request group of several columns (now up
 to 640 positions), its aids no longer hold. The induction step fails at
 ``in_flight_c`` on ``314207d`` and at ``issue_col_c``, which places the
-issue walker's column by Z, on ``beefd47``. Aids restated for groups, which
+issue walker's column by Z, on ``beefd47``. On ``f03cd61`` it failed at
+``in_flight_c`` in one run and at ``issue_col_c`` in the next, once the
+harness had ``held_fields_c``. There the issue walker also passes over
+groups of filler only with no request, and the gather stage hands their
+columns on without beats, so neither step moves ``span_q``. Aids restated
+for groups, which
 count the reads in flight at G·Z positions each and follow the gather as a
 group position, closed the induction counterexamples found on the RTL before
 the overlapped stages, but bitwuzla did not finish the induction step at
@@ -795,11 +810,14 @@ finish the induction step at k = 1 in two minutes and boolector did not in
 five, and a table of constant multiples of Z closed at eight entries but not
 at sixteen in four minutes or at 66 in six, so that form assumed that the
 DMA takes a HARQ read request only while fewer than eight are open. The
-design gives no such limit. No task bounds the requests open, and by our
-reading of ``abj_dma_rd`` one read client can have up to MaxReads + 6 of them
-open (22 in the default configuration): 16 burst records in the queue and
-one at its head, one request in the splitter, a pending flush beat, and
-three beats in the realign stage and the output queue.
+combiner itself now offers no request while its FIFO of 16 read costs
+(``u_reads``) is full, and ``held_state_c`` ties the harness's count of open
+reads to that FIFO. The aids still bound the count by 67, which holds but
+does not use the FIFO's limit. By our reading of ``abj_dma_rd`` one read
+client could otherwise have up to MaxReads + 6 requests open (22 in the
+default configuration): 16 burst records in the queue and one at its head,
+one request in the splitter, a pending flush beat, and three beats in the
+realign stage and the output queue.
 
 The ``bmc`` task checks the whole rule to a depth of 32 cycles. Like every
 task of the harness, it takes Z of 2 to 384 and Ncb up to 66 Z, the ranges
@@ -812,11 +830,9 @@ before the range was assumed for it. No descriptor can carry such a Z.
 
 With Z and Ncb in range, the search for the group size takes 9 cycles of
 the setup of every block, and the first write request of a block waits for a
-write group of up to 640 positions. The cover task therefore does not reach
-a read that waits for the writes of another job, a read held on offer with
-writes of its own job open or a read with writes of its own job open within
-its 28 cycles. We ran copies of the task at 44 cycles under ``build/`` to
-find the steps:
+write group of up to 640 positions. A read that waits for the writes of
+another job therefore lies past the 32 cycles of the cover task. We ran
+copies of the task at 44 cycles under ``build/`` to find the steps:
 
 .. list-table::
    :header-rows: 1
@@ -841,15 +857,23 @@ find the steps:
      - step 36
      - step 40
      - 1,658 s
+   * - ``f03cd61``
+     - step 31
+     - step 31
+     - not reached through step 39
+     - stopped at 900 s
 
-The ``55e9bb5`` run shared the machine at a load average of 18 to 25, and
-the ``beefd47`` run at 7 to 14. A cover depth that reaches all three would
-take the task past its 600 s limit on a loaded machine, so the depth stays
-at 28 and the task stays listed. The ``bmc`` task at 32 cycles does not
-reach a held read with writes of its own job open on the new RTL, nor a read
-of a second job after a wait. The held-request rule for request groups is
-thus checked past that depth only in simulation, by the order monitors of
-``dv/harq`` and ``formal_sva_harq`` and by the top-level HARQ tests.
+The ``55e9bb5`` run shared the machine at a load average of 18 to 25, the
+``beefd47`` run at 7 to 14 and the ``f03cd61`` run at 17 to 27. In the
+``f03cd61`` run the two statements of step 31 were reached after 97 s, and
+each later step took one to four minutes. A copy at 41 cycles under smtbmc
+bitwuzla reached step 31 only after 314 s and was stopped. The cover depth is 32, so the task
+reaches three of its four statements and stays listed for
+``read_after_wait_k``. The ``bmc`` task at 32 cycles thus includes a held
+read with writes of its own job open, but not a read of a second job after
+a wait. The held-request rule for request groups is checked past that depth
+only in simulation, by the order monitors of ``dv/harq`` and
+``formal_sva_harq`` and by the top-level HARQ tests.
 
 Sanity checks
 -------------
@@ -935,6 +959,11 @@ The test bugs of the present harness are given under Job slots.
      - ``prove_held`` fails in the induction step, and ``bmc``
      - ``held_block_c`` and ``idle_reads_c`` (aids) in the induction step,
        ``read_after_writes_c`` at step 20 of ``bmc``
+   * - ``abj_harq``
+     - the issue walker steps on every offer, taken or not (``step_i`` is
+       ``rd_req_valid_o || issue_skip``)
+     - ``bmc``
+     - ``held_fields_c`` at step 17
    * - ``abj_harq_gather``
      - a column is handed on without waiting for its read beats
        (``complete`` is ``hold_q``)
@@ -1029,7 +1058,8 @@ Limits
   block is proven.
 * The HARQ rule for a read request held on offer is not proved for request
   groups. Only the offer of each request is proved unbounded, and the held
-  case is checked in simulation (see HARQ read after write). Every HARQ task
+  case, with the fields of a held request, is checked by ``bmc`` to 32
+  cycles and in simulation (see HARQ read after write). Every HARQ task
   takes Z and Ncb in the ranges that the descriptor checks allow.
 * The induction aids read registers inside the units. A rename inside a unit
   breaks the harness at elaboration, which fails the task. The aids are not

@@ -179,9 +179,16 @@ module abj_harq_check
   end
 
   if (HeldRequests) begin : g_held
+    dma_req_t held_req_q;
+
+    always_ff @(posedge clk_i) begin
+      held_req_q <= rd_req;
+    end
+
     always_comb begin
       if (rst_ni) begin
         read_after_writes_c : assert (!rd_req_fire || other_open == '0);
+        held_fields_c : assert (!offered_q || (rd_req_valid && rd_req == held_req_q));
       end
     end
   end

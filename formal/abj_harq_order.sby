@@ -12,7 +12,7 @@ prove_held: depth 2
 bmc: mode bmc
 bmc: depth 32
 cover: mode cover
-cover: depth 28
+cover: depth 32
 
 [engines]
 prove: smtbmc bitwuzla
