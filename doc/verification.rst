@@ -416,9 +416,10 @@ retire into the staged column while that column still waits for the packer.
 
 Rows m031, m045, m046, m049, m050 and m051 to m056 ran in one ``make -j2
 mutants MUTANT_IDS="m031 m045 m046 m049 m050 m051 m052 m053 m054 m055
-m056"`` on commit ``3dd0c14``, whose HARQ RTL is that of ``f03cd61``, under
-the simulator with seed 1, with ``harq_sizes`` and ``harq_rate_bg2``
-passing unchanged. Nine were killed and two survived.
+m056"`` on commit ``b75de20``, whose HARQ RTL is that of ``f03cd61`` and
+whose ``harq_rate_bg2`` holds the budget rows with filler, under the
+simulator with seed 1, with ``harq_sizes`` and ``harq_rate_bg2`` passing
+unchanged. Ten were killed and m053 survived.
 
 .. list-table:: Mutants of the HARQ stages, request groups and read reservation
    :header-rows: 1
@@ -468,7 +469,7 @@ passing unchanged. Nine were killed and two survived.
      - control
      - the gather takes beats only while no column waits in either register
      - ``harq_rate_bg2``
-     - killed by the pass budget at BG2, Qm = 8, Z = 128 and 384
+     - killed by the pass budget in 13 rows, 5 to 99 cycles over
    * - m050
      - ``abj_harq_walk.sv:119``
      - data
@@ -503,7 +504,8 @@ passing unchanged. Nine were killed and two survived.
      - a chunk retires only when the packer register is free, as before the
        staged column, so packing and combining no longer overlap
      - ``harq_rate_bg2``
-     - survived
+     - killed by the pass budget in the seven rows of HARQ 2 at Z = 384
+       with filler and Qm = 4 to 8, 5 to 41 cycles over
    * - m055
      - ``abj_harq_walk.sv:188``
      - data
@@ -521,21 +523,27 @@ passing unchanged. Nine were killed and two survived.
      - killed by the request check at Z = 2, then assertions of the packer
        and the cycle watchdog
 
-m053 and m054 are not equivalent mutants. Both slow the pass, and no budget
-row of ``harq_rate_bg2`` is tight enough to see it. m053 adds 28 to 35
-cycles at Z = 96 to 128 and leaves a least margin of 32 cycles (BG2,
-Z = 128, Qm = 8, HARQ 2). m054 adds 131 cycles at Z = 384 and leaves 20
-(BG2, Z = 384, Qm = 8, HARQ 2, budget 795). ``make test TESTS=harq_rate SEED=1``,
-run in the copies of both rows, does not see them either, with passes of 838
-and 1,001 cycles against 818 unchanged and a budget of 1,100. The budget rows run K' = K, so they hold no filler, and
-their hand-over of 116 cycles leaves out the landing copy. Both rows stay
-in the table as survivors, so ``make mutants`` fails on them.
+m053 has not been shown to be an equivalent mutant. Its data is unchanged,
+and it costs a cycle a column wherever the packer sets the pace, which adds
+28 to 35 cycles to the pass at Z = 96 to 128 with K' = K and 3 to 17 cycles
+in the rows with filler. The least margin it leaves in ``harq_rate_bg2`` is
+36 cycles (BG2, Z = 128, K' = K, Qm = 8, HARQ 2, budget 347). In its copy,
+``make test TESTS=harq_rate SEED=1`` passes with 838 cycles against 818
+unchanged and a budget of 1,100, and ``make test
+TESTS=top_ldpc_loader_harq_bg2 SEED=1`` passes with blocks 2 and 3 of every
+case waiting 0 cycles. The budget rows hold no row with filler at Z = 96 to
+128, where ``doc/harq.rst`` places the least loader margins (26 to 54
+cycles in ``cb_ctrl_sweep_filler_bg2_large``), and that sweep has not run
+on m053. The row stays in the table as a
+survivor, so ``make mutants`` fails on it.
 
-m049 is caught by a small margin. Its passes exceed the budget by 11 and 12
-cycles at Z = 128 (354 and 355 against 343) and by 3 to 10 cycles at
-Z = 384 (804 and 805 against 795 and 801), so a looser budget in
-``harq_rate_bg2`` would let it through. m052 and m055 need read groups of
-filler only, and seed 1 of ``harq_sizes`` passes over only 11 of them.
+m054 is caught only by the rows with filler, and by 5 cycles at Qm = 4. The
+rows at K' = K leave it 19 cycles or more.
+
+m049 misses the budget by 33 to 99 cycles in six rows at Z = 384 with
+filler and Qm = 6 or 8, and by 5 to 15 cycles in the other seven that catch
+it. m052 and m055 need read groups of filler only, and seed 1 of
+``harq_sizes`` passes over only 11 of them.
 
 Of the 52 rows, the 39 outside the HARQ unit and m047 and m048 have not run
 on ``f03cd61``, and no CI pass has run all 52.
