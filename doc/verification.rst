@@ -410,7 +410,9 @@ combine stage, the read reservation returned beat by beat, and read groups of
 filler only that are passed over without a read. They were written by hand
 on lines added in that commit and committed before the run. Four are in
 control logic and two in data paths. m053 and m054 only slow the pass, so
-they name ``harq_rate_bg2``. The same commit moved m031, m045, m046, m049 and
+they name a test that judges the loader's time: m054 ``harq_rate_bg2`` and
+m053 ``cb_ctrl_sweep_filler_bg2_large``, which holds the least loader
+margins. The same commit moved m031, m045, m046, m049 and
 m050 to the lines below with their text unchanged. m046 now lets a chunk
 retire into the staged column while that column still waits for the packer.
 
@@ -419,7 +421,10 @@ mutants MUTANT_IDS="m031 m045 m046 m049 m050 m051 m052 m053 m054 m055
 m056"`` on commit ``b75de20``, whose HARQ RTL is that of ``f03cd61`` and
 whose ``harq_rate_bg2`` holds the budget rows with filler, under the
 simulator with seed 1, with ``harq_sizes`` and ``harq_rate_bg2`` passing
-unchanged. Ten were killed and m053 survived.
+unchanged. Ten were killed and m053 survived against ``harq_rate_bg2``,
+its test at the time. A further ``make -j2 mutants MUTANT_IDS=m053`` on
+commit ``d4d2b9f``, with the row naming ``cb_ctrl_sweep_filler_bg2_large``,
+killed it.
 
 .. list-table:: Mutants of the HARQ stages, request groups and read reservation
    :header-rows: 1
@@ -496,8 +501,10 @@ unchanged. Ten were killed and m053 survived.
      - control
      - the staged column moves on only once the packer register is empty,
        a cycle after the packer takes the last beat
-     - ``harq_rate_bg2``
-     - survived
+     - ``cb_ctrl_sweep_filler_bg2_large``
+     - survived ``harq_rate_bg2``, killed by the loader check of the sweep
+       (BG2, Z = 128, K' = 264, Qm = 8, RV 2, blocks 2 and 3 waiting 3
+       cycles)
    * - m054
      - ``abj_harq_comb.sv:82``
      - control
@@ -523,19 +530,12 @@ unchanged. Ten were killed and m053 survived.
      - killed by the request check at Z = 2, then assertions of the packer
        and the cycle watchdog
 
-m053 has not been shown to be an equivalent mutant. Its data is unchanged,
-and it costs a cycle a column wherever the packer sets the pace, which adds
-28 to 35 cycles to the pass at Z = 96 to 128 with K' = K and 3 to 17 cycles
-in the rows with filler. The least margin it leaves in ``harq_rate_bg2`` is
-36 cycles (BG2, Z = 128, K' = K, Qm = 8, HARQ 2, budget 347). In its copy,
-``make test TESTS=harq_rate SEED=1`` passes with 838 cycles against 818
-unchanged and a budget of 1,100, and ``make test
-TESTS=top_ldpc_loader_harq_bg2 SEED=1`` passes with blocks 2 and 3 of every
-case waiting 0 cycles. The budget rows hold no row with filler at Z = 96 to
-128, where ``doc/harq.rst`` places the least loader margins (26 to 54
-cycles in ``cb_ctrl_sweep_filler_bg2_large``), and that sweep has not run
-on m053. The row stays in the table as a
-survivor, so ``make mutants`` fails on it.
+m053 keeps the data and costs a cycle a column wherever the packer sets the
+pace, 28 to 35 cycles of pass at Z = 96 to 128 with K' = K and 3 to 17
+cycles in the rows with filler. ``harq_rate_bg2`` leaves it 36 cycles of
+margin, and ``harq_rate`` and ``top_ldpc_loader_harq_bg2`` pass in its copy.
+Only the loader sweep with filler at BG2, Z = 128, where the least margin is
+26 cycles, sees it, and by 3 cycles, so it is caught by a thin margin.
 
 m054 is caught only by the rows with filler, and by 5 cycles at Qm = 4. The
 rows at K' = K leave it 19 cycles or more.
