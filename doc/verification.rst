@@ -423,7 +423,7 @@ whose ``harq_rate_bg2`` holds the budget rows with filler, under the
 simulator with seed 1, with ``harq_sizes`` and ``harq_rate_bg2`` passing
 unchanged. Ten were killed and m053 survived against ``harq_rate_bg2``,
 its test at the time. A further ``make -j2 mutants MUTANT_IDS=m053`` on
-commit ``d4d2b9f``, with the row naming ``cb_ctrl_sweep_filler_bg2_large``,
+the RTL and tests of commit ``4f20825``, whose row names ``cb_ctrl_sweep_filler_bg2_large``,
 killed it.
 
 .. list-table:: Mutants of the HARQ stages, request groups and read reservation
