@@ -373,8 +373,10 @@ be rewritten once Q_TAIL has passed it. Clearing Q_CTRL.ENABLE stops fetching,
 but descriptors already fetched still start and complete normally.
 
 A fetched descriptor is ready five cycles after the cycle in which ``m_axi``
-takes its last beat, and a slot held until its entry is written is free from
-the cycle in which ``m_axi`` takes that entry's B response. A descriptor starts
+takes its last beat. Read data of running jobs that waits in the engine can
+be delivered ahead of its beats, one beat a cycle, and then makes it ready up
+to ten cycles later. A slot held until its entry is written is free from the
+cycle in which ``m_axi`` takes that entry's B response. A descriptor starts
 as soon as its ring is eligible (see `Job start`_), which needs a free job
 slot of its side. When several rings are eligible in the same cycle, the
 highest Q_CTRL.PRIORITY wins. Among rings of equal priority the choice is
