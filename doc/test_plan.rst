@@ -484,8 +484,14 @@ set-up of the test.
      - The same rule for both graphs at Z = 2, 8, 12, 16, 26, 36, 60, 64,
        104, 128, 176, 240, 320, 352 and 384 (every set index below 128 and
        each class above it, BG2 without Z = 2), with Qm going through 2, 4,
-       6 and 8, HARQ 1 in one test and HARQ 2 in the other. Four seeds, and
-       seed k runs the groups whose index is k − 1 modulo 4
+       6 and 8, HARQ 1 in one test and HARQ 2 in the other. The groups are
+       those of ``top_ldpc_loader_blocks``, but the wait of each block is
+       taken from the job of three. LOADER_WAIT is read back to back while
+       it runs, and the count stands still while a block decodes, which the
+       block's result write and DECODE_CYCLES place. Blocks 2 and 3 must
+       wait 0 cycles, with no allowance. The job of one block still runs
+       ahead of it, and its count is printed. Four
+       seeds, and seed k runs the groups whose index is k − 1 modulo 4
    * - ``top_ldpc_loader_harq_bg2``
      - The same measurement at BG2 for Z = 112, 120, 128, 208, 224, 240, 256
        and 384, each at Qm 2 and 8, with HARQ 1 and with HARQ 2. The count

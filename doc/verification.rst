@@ -1070,6 +1070,102 @@ Each make call of one seed took 63 to 128 s of CPU in the simulator (19 to
 ``top_ldpc_loader_harq_filler`` took 328 s of CPU for its 337,432 cycles on
 ``800fd02``.
 
+Loader sweeps measured per block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the RTL of ``f03cd61`` the loader sweeps with HARQ failed in the
+simulator, after passing on ``a2a3610``. Each group ran a job of one block
+and the same job with three, and the difference of their counts (10 to 14
+cycles) was charged to blocks 2 and 3 against an allowance of 8. We ran the
+same groups with the method of ``top_ldpc_loader_harq_filler`` at the same
+seeds and shards. The areas then lie at the same addresses as in the failing
+runs, and the count after the job of one block matched those runs to the
+cycle. Blocks 2 and 3 waited 0 cycles in every group, so the whole
+difference lay in the first block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Seed
+     - E
+     - Block 1, job of one
+     - Block 1, job of three
+     - Blocks 2 and 3
+   * - BG1, Z = 352, Qm 4, HARQ 1
+     - 2
+     - 23,232
+     - 1,347
+     - 1,359
+     - 0, 0
+   * - BG1, Z = 384, Qm 6, HARQ 1
+     - 3
+     - 25,344
+     - 1,421
+     - 1,432
+     - 0, 0
+   * - BG2, Z = 352, Qm 4, HARQ 1
+     - 4
+     - 17,600
+     - 1,105
+     - 1,115
+     - 0, 0
+   * - BG2, Z = 176, Qm 6, HARQ 1
+     - 1
+     - 8,796
+     - 563
+     - 576
+     - 0, 0
+   * - BG2, Z = 176, Qm 6, HARQ 2
+     - 1
+     - 8,796
+     - 660
+     - 674
+     - 0, 0
+   * - BG1, Z = 352, Qm 4, HARQ 2
+     - 2
+     - 23,232
+     - 1,451
+     - 1,461
+     - 0, 0
+
+The same groups with only the job of three, at other offsets (seeds 1 and
+2), also gave 0 for blocks 2 and 3.
+
+The wait of the first block follows the offset of the HARQ write buffer
+within its 4 KB page. We placed jobs of one block at the LLR and write
+offsets of either sweep job, and jobs of three at the offsets of the job of
+one. The count changed exactly when the write offset changed, and never with
+the LLR offset, and a job of three at the offsets of the job of one waited as
+long as it (563 cycles for both at BG2, Z = 176, HARQ 1). Over write offsets
+from 0 to 3,840 in steps of 256, the first block of a group waited within a
+spread of 16 to 41 cycles (1,393 to 1,434 at BG1, Z = 384, HARQ 1). The
+offsets of the result records and the output moved it by one cycle at most.
+These placements were made in a copy of the testbench that is not committed.
+
+The sweeps now take the wait of each block from the job of three, with
+LOADER_WAIT read back to back, and allow no cycle (``+loader_exact``). The
+job of one block still runs ahead, and its count is printed. Equal page
+offsets for both jobs, as in ``top_ldpc_loader_harq_bg2``, would also have
+removed this difference, but the series method measures the rule itself.
+It reports a real wait where there is one, as ``top_ldpc_loader_harq_filler``
+did on ``800fd02`` (table above).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, simulator
+     - Before the change, on ``f03cd61``
+     - After the change, on ``f03cd61``
+   * - ``top_ldpc_loader_sweep_harq1``, seeds 1 to 4
+     - failed every seed, 10 to 13 cycles
+     - passed, every group 0
+   * - ``top_ldpc_loader_sweep_harq2``, seeds 1 to 4
+     - failed seeds 1 and 2, 14 and 10 cycles
+     - passed, every group 0
+
+The sweeps were not run under Verilator after the change.
+
 Runs of the loader sweeps with filler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -322,6 +322,11 @@
     return group.len() >= 4 && group.substr(0, 3) == "laps";
   endfunction
 
+  function automatic string areas_of(int number);
+    return $sformatf("LLR at 0x%0h, HARQ read at 0x%0h, HARQ write at 0x%0h", jobs[number].in_addr,
+                     jobs[number].harq_rd_addr, jobs[number].harq_wr_addr);
+  endfunction
+
   task automatic run_alone(ldpc_case_t s, output logic [31:0] wait_count, output int number);
     reg_write(RegLoaderWaitClr, 0);
     submit_ldpc(0, s);
@@ -384,7 +389,7 @@
           end
           default: ;
         endcase
-        $display("loader %s: LOADER_WAIT %0d after %s alone", group, count, s.label);
+        $display("loader %s: LOADER_WAIT %0d after %s alone, %s", group, count, s.label, areas_of(number));
       end
       if (!have_one || !have_three) $fatal(1, "FAIL %s: group %s lacks its _one or _three job", test_name, group);
 
@@ -501,7 +506,8 @@
       while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group && part_of(ldpc_cases[n].label) != "three")
       begin
         run_alone(ldpc_cases[n], value, number);
-        $display("loader %s: LOADER_WAIT %0d after %s alone", group, value, ldpc_cases[n].label);
+        $display("loader %s: LOADER_WAIT %0d after %s alone, %s", group, value, ldpc_cases[n].label,
+                 areas_of(number));
         n++;
       end
       if (n >= ldpc_cases.size() || group_of(ldpc_cases[n].label) != group)
@@ -516,6 +522,7 @@
       reg_write(RegLoaderWaitClr, 0);
       submit_ldpc(0, s);
       number = jobs.size() - 1;
+      $display("loader %s: %s measured, %s", group, s.label, areas_of(number));
       watch_results(number);
       job_doorbell(0);
       t0 = cycle;

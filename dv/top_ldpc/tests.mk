@@ -184,7 +184,7 @@ top_ldpc_lifting_classes_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ld
 
 # LOADER WAIT PER BLOCK
 # Jobs of one and of three code blocks, each run alone, so that the difference of their counts is
-# the wait for blocks 2 and 3. The sweeps run in four shards of every fourth group.
+# the wait for blocks 2 and 3.
 LOADER_BLOCKS_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc
 
 TESTS += top_ldpc_loader_blocks
@@ -195,13 +195,17 @@ top_ldpc_loader_blocks_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ld
 top_ldpc_loader_blocks_C = $(TOP_C)
 top_ldpc_loader_blocks_PREP = $(LOADER_BLOCKS_PREP) loader_blocks
 
+# The sweeps run the same jobs, but take the wait of each block from the job of three, with
+# LOADER_WAIT read back to back, and allow no cycle. The first block of the two jobs can wait 10 to
+# 14 cycles apart with HARQ on, because their areas lie at other byte offsets, and the difference of
+# the two counts would charge that to blocks 2 and 3. Four shards of every fourth group.
 define loader_sweep_test
 TESTS += top_ldpc_loader_sweep_$(1)
 top_ldpc_loader_sweep_$(1)_FILES := dv/top/top_tb.f
 top_ldpc_loader_sweep_$(1)_TOP := abj_top_tb
 top_ldpc_loader_sweep_$(1)_SEEDS := 1 2 3 4
-top_ldpc_loader_sweep_$(1)_ARGS = +test=ldpc_loader_blocks +cases=$$(TEST_DIR)/top_ldpc/loader_sweep_$(1) \
-  +loader_shards=4 +loader_shard=$$(TB_SEED) +watchdog=6000000
+top_ldpc_loader_sweep_$(1)_ARGS = +test=ldpc_loader_series +cases=$$(TEST_DIR)/top_ldpc/loader_sweep_$(1) \
+  +loader_exact +loader_shards=4 +loader_shard=$$(TB_SEED) +watchdog=6000000
 top_ldpc_loader_sweep_$(1)_C = $$(TOP_C)
 top_ldpc_loader_sweep_$(1)_PREP = $$(LOADER_BLOCKS_PREP) loader_sweep_$(1)
 endef
