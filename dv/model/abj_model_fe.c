@@ -159,7 +159,8 @@ void abj_mem_init(int seed) {
 
 /* REFERENCE MODEL STATE */
 #define FIFO_DEPTH     8192u
-#define READY_AFTER    5     /* cycles from the last descriptor beat to ready */
+#define READY_AFTER    5     /* cycles from the last descriptor beat to ready, at the earliest */
+#define READY_LATEST   15    /* the same, at the latest */
 #define SIDE_SLOTS     3
 #define ALL_SLOTS      4
 #define LONG_AGO       INT64_MIN
@@ -1047,12 +1048,16 @@ void abj_model_drain_timeout(int inst) {
    The testbench reports every job start with its cycle. A ring starts its descriptors in ring
    order. No port shows the cycle in which arbitration picked a job, so each start is given the
    earliest cycle that the pick can have had. That is the latest of the cycle after the previous
-   pick, the cycle in which the descriptor became ready, READY_AFTER cycles after its last beat,
-   and the cycle of the B response that freed a slot of its side. With the order check on, a ring
-   that arbitration passed over must not have had its head ready by that cycle, unless it may
-   have waited for a reason that the model cannot rule out: a job of the ring that may have
-   ended behind an older one, a slot of the other side, or a busy engine. Such a start is counted
-   as open rather than guessed. */
+   pick, the cycle in which the descriptor can have become ready, READY_AFTER cycles after its
+   last beat, and the cycle of the B response that freed a slot of its side. With the order check
+   on, a ring that arbitration passed over must not have had its head surely ready by that cycle,
+   unless it may have waited for a reason that the model cannot rule out: a job of the ring that
+   may have ended behind an older one, a slot of the other side, or a busy engine. Such a start is
+   counted as open rather than guessed.
+   A passed head counts as surely ready only READY_LATEST cycles after its last beat. Read data of
+   running jobs can be delivered ahead of the descriptor's beats and hold its readiness back by up
+   to ten cycles, and no port shows this, so a head passed from READY_AFTER cycles on and before
+   READY_LATEST leaves the start open too. */
 static struct desc_rec *first_unstarted(struct ring *r) {
   for (unsigned i = 0; i < r->count; i++)
     if (!fifo_at(r, i)->started) return fifo_at(r, i);
@@ -1149,20 +1154,20 @@ static void order_check(int inst, int q, const struct desc_rec *d, int64_t cycle
         if (k == r) passed = 1;
     }
     if (!passed) continue;
-    if (h->fetch_cycle + READY_AFTER <= pick && !head_may_wait(inst, r, h, d, pick)) {
+    if (h->fetch_cycle + READY_LATEST <= pick && !head_may_wait(inst, r, h, d, pick)) {
       snprintf(text, sizeof(text),
                "ring %d index %u (priority %u) started at %lld and was picked at %lld or later, when ring %d "
-               "(priority %u) had index %u ready from %lld (last beat at %lld)",
+               "(priority %u) had index %u ready by %lld (last beat at %lld)",
                q, d->index, p, (long long)cycle, (long long)pick, r, ring->priority, h->index,
-               (long long)(h->fetch_cycle + READY_AFTER), (long long)h->fetch_cycle);
+               (long long)(h->fetch_cycle + READY_LATEST), (long long)h->fetch_cycle);
       fail(inst, text);
     } else {
       m->ambiguous++;
       if (model_verbose)
         printf("abj_model[%d]: ring %d index %u started at %lld (picked at %lld or later), ring %d index %u ready "
-               "from %lld, order open\n",
+               "from %lld to %lld, order open\n",
                inst, q, d->index, (long long)cycle, (long long)pick, r, h->index,
-               (long long)(h->fetch_cycle + READY_AFTER));
+               (long long)(h->fetch_cycle + READY_AFTER), (long long)(h->fetch_cycle + READY_LATEST));
     }
   }
   m->rr_last[p] = q;

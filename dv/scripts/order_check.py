@@ -14,7 +14,8 @@ LIBRARY = BUILD / "libabj_model_fe.so"
 RING_BASE = 0x0300_0000
 CPL_BASE = 0x0310_0000
 DESC_ERROR = 1
-READY_AFTER = 5  # cycles from the last descriptor beat to ready
+READY_AFTER = 5  # cycles from the last descriptor beat to ready, at the earliest
+READY_LATEST = 15  # the same, at the latest
 
 
 def load():
@@ -31,6 +32,14 @@ def load():
     lib.abj_model_cpl_write.argtypes = [ctypes.c_int, ctypes.c_int64, ctypes.c_int, ctypes.c_int64, ctypes.c_int64]
     lib.abj_model_job_start.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int64]
     return lib
+
+
+def outcome(lib):
+    """What the model made of the starts: fail on a mismatch, open when a start was left unjudged,
+    else judged."""
+    if lib.abj_model_errors():
+        return "fail"
+    return "open" if lib.abj_model_ambiguous(0) else "judged"
 
 
 class Engine:
@@ -87,7 +96,7 @@ def held_slots(lib, gap, first):
     """Three failing descriptors of ring 0 hold the decode side's slots. Ring 1 (priority 1) has a
     failing descriptor fetched long before, ring 2 (priority 3) one whose last beat is taken at a.
     The first held entry's B response is taken at s = a + gap, and ring `first` starts 3 cycles
-    later. Returns the model's mismatch count."""
+    later."""
     engine = Engine(lib, (0, 1, 3, 0))
     tags = [engine.post_failing(0, 100 + 10 * k) for k in range(3)]
     for k in range(3):
@@ -98,7 +107,7 @@ def held_slots(lib, gap, first):
     s = a + gap
     engine.entry(0, 0, tags[0], s)
     engine.start(first, s + 3)
-    return lib.abj_model_errors()
+    return outcome(lib)
 
 
 def ready_start(lib, delay):
@@ -106,13 +115,13 @@ def ready_start(lib, delay):
     engine = Engine(lib, (0, 0, 0, 0))
     engine.post_failing(0, 500)
     engine.start(0, 500 + delay)
-    return lib.abj_model_errors()
+    return outcome(lib)
 
 
 def chained_start(lib, lead):
     """Ring 0 (priority 2) starts two jobs on slots freed at s and s + 1. The second pick comes
     at s + 1 or later, a cycle after the first. Ring 1 (priority 3) has its last beat taken
-    `lead` cycles before s, so it is ready from s - lead + 5."""
+    `lead` cycles before s, so it is ready from s - lead + 5 on and surely from s - lead + 15."""
     engine = Engine(lib, (2, 3, 0, 0))
     tags = [engine.post_failing(2, 100 + 10 * k) for k in range(3)]
     for k in range(3):
@@ -125,7 +134,7 @@ def chained_start(lib, lead):
     engine.entry(2, 1, tags[1], s + 1)
     engine.start(0, s + 3)
     engine.start(0, s + 5)
-    return lib.abj_model_errors()
+    return outcome(lib)
 
 
 def own_entry(lib, gap):
@@ -144,31 +153,38 @@ def own_entry(lib, gap):
     engine.post_failing(1, s - gap)
     engine.entry(1, 0, tags[0], s)
     engine.start(0, s + 3)
-    return lib.abj_model_errors()
+    return outcome(lib)
 
 
 def main():
     lib = load()
     cases = []
-    for gap in (3, 4):
-        cases.append((f"held slots, s - a = {gap}, ring 1 first", held_slots(lib, gap, 1), False))
-    for gap in (5, 6, 40):
-        cases.append((f"held slots, s - a = {gap}, ring 1 first", held_slots(lib, gap, 1), True))
-        cases.append((f"held slots, s - a = {gap}, ring 2 first", held_slots(lib, gap, 2), False))
-    for delay in (READY_AFTER - 1, READY_AFTER, 8):
-        cases.append((f"start {delay} cycles after the last beat", ready_start(lib, delay), delay < READY_AFTER))
-    for lead in (3, 4, 5):
-        cases.append((f"two starts on freed slots, ring 1 beat {lead} cycles before s",
-                      chained_start(lib, lead), lead >= READY_AFTER - 1))
-    for gap in (4, 5):
+
+    # A head passed before its earliest ready cycle, or inside the ten cycles that read data of
+    # running jobs can add, leaves the start open. From READY_LATEST on the pass is a mismatch.
+    for gap in (3, 4, READY_AFTER, 6, READY_LATEST - 1, READY_LATEST, 40):
+        cases.append((f"held slots, s - a = {gap}, ring 1 first", held_slots(lib, gap, 1),
+                      "fail" if gap >= READY_LATEST else "open"))
+    for gap in (5, 6, READY_LATEST - 1, READY_LATEST, 40):
+        cases.append((f"held slots, s - a = {gap}, ring 2 first", held_slots(lib, gap, 2), "judged"))
+
+    for delay in (0, READY_AFTER - 1, READY_AFTER, 8, READY_LATEST - 1):
+        cases.append((f"start {delay} cycles after the last beat", ready_start(lib, delay),
+                      "fail" if delay < READY_AFTER else "judged"))
+
+    # The second pick is a cycle after the first, so the head is passed at lead and lead + 1.
+    for lead in (3, 4, 5, READY_LATEST - 2, READY_LATEST - 1, READY_LATEST):
+        cases.append((f"two starts on freed slots, ring 1 beat {lead} cycles before s", chained_start(lib, lead),
+                      "fail" if lead >= READY_LATEST - 1 else "open"))
+
+    for gap in (4, READY_AFTER, READY_LATEST - 1, READY_LATEST):
         cases.append((f"slot freed by the passed ring's own entry, s - a = {gap}", own_entry(lib, gap),
-                      gap >= READY_AFTER))
+                      "fail" if gap >= READY_LATEST else "open"))
+
     wrong = 0
-    for name, errors, expect_fail in cases:
-        seen_fail = errors != 0
-        print(f"{'ok  ' if seen_fail == expect_fail else 'FAIL'} {name}: {errors} mismatches, "
-              f"expected {'some' if expect_fail else 'none'}")
-        wrong += seen_fail != expect_fail
+    for name, seen, expected in cases:
+        print(f"{'ok  ' if seen == expected else 'FAIL'} {name}: {seen}, expected {expected}")
+        wrong += seen != expected
     if wrong:
         print(f"{wrong} of {len(cases)} order cases wrong")
         sys.exit(1)
