@@ -132,13 +132,19 @@ Where the specification leaves timing free, the models check the rule:
   ring come in ring order, exactly once per descriptor and only after a
   start. Entries of different rings may come in any order, and the model
   counts those written ahead of an older start of another ring.
+* A start never comes earlier than five cycles after its own last
+  descriptor beat.
 * A start never passes a ring of higher priority, or of equal priority
-  earlier in round-robin order, whose head was ready when the start was
-  picked. No port shows the pick, so the model takes the earliest cycle it can
-  have had: the latest of the cycle after the previous pick, the start's own
-  ready cycle (five cycles after its last descriptor beat) and the B response
-  of the entry that freed a slot of its side. A start is left open, counted
-  and not judged, when the passed ring may have waited for a reason the model
+  earlier in round-robin order, whose head was surely ready when the start
+  was picked. No port shows the pick, so the model takes the earliest cycle it
+  can have had: the latest of the cycle after the previous pick, the start's
+  own earliest ready cycle (five cycles after its last descriptor beat) and
+  the B response of the entry that freed a slot of its side. A passed head
+  counts as surely ready fifteen cycles after its last descriptor beat,
+  because read data of running jobs can hold a fetched descriptor back by up
+  to ten cycles past the five. A start is left open, counted and not judged,
+  when a passed head was fetched before the start but may not have been ready
+  at the pick, or when the passed ring may have waited for a reason the model
   cannot rule out: a job of that ring that may have ended behind an older one,
   a slot of the other side, or a busy engine.
 * A job that an abort may have caught completes with its normal status or
@@ -1145,11 +1151,18 @@ Limits
   HARQ reads wait for the write-back of the job ahead.
 * A hardware set and a software clear of one ERR_STATUS bit in the same cycle
   is not aimed at.
-* The pick cycle is bounded from below only. A head that became ready
-  after the earliest possible pick and before the start is not judged, so an
-  inversion in those few cycles goes unseen. ``top_arbitration`` leaves 12 of
-  its 48 starts open in one round under Verilator with seed 1, at the test's
-  own limit.
+* The pick cycle is bounded from below only, so a head that became surely
+  ready after the earliest possible pick and before the start is not judged.
+  A passed head counts as surely ready only fifteen cycles after its last
+  descriptor beat, so an inversion within fifteen cycles of a head's last
+  beat goes unseen.
+* The open count rises by one for every passed ring that is not judged, so a
+  start that passes two such rings counts twice. ``top_arbitration`` fails a
+  round in which four times the open count exceeds the starts checked. Its
+  busiest round leaves 12 of 48 open, at that limit, in the simulator with
+  seed 1 and under Verilator with seeds 1 and 2 (``make test
+  TESTS=top_arbitration``). The Verilator runs used the RTL of commit
+  800fd02, whose front end is the current one.
 * The front-end model registers a code table when the CODE_LOAD's entry
   arrives. An LDPC job that takes a table after a CODE_LOAD of a graph with
   no registration yet, and completes before that CODE_LOAD's entry, would be

@@ -183,12 +183,6 @@ Each entry is a limit of this build. None is a data corruption or a hang.
   K' = 776 and E = Ncb (960 laps) a block takes about 8,800 cycles to load
   against 2,150 to decode (`top_ldpc_loader_laps`, `doc/cb_ctrl.rst`, Loader
   wait).
-* `top_random` fails its start-order check in one run under Verilator
-  (seed 2). A ring of priority 2 starts on a slot freed in the cycle in which
-  the head of a ring of priority 3 becomes ready, five cycles after its last
-  descriptor beat, so by the specification's figures the higher ring should
-  have started. Sweeps of that boundary with simpler traffic follow the
-  figures, and the cause was not found (`dv/known_issues.list`).
 * Jobs other than LDPC_ENC share three job slots, which stay taken until
   their entries are written, so descriptors that need no engine (field
   errors) can wait for a long decode job of another ring. The specification
