@@ -1228,6 +1228,40 @@ vector generation, 32 to 58 s each, run two at a time. Under the simulator,
 which runs on several threads, they took 383 s of CPU and 13 to 23 s of wall
 time each, run one at a time.
 
+Runs of the combiner with filler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` on ``c54ea60`` (fresh clone, empty HOME, eight cores, other jobs
+on the machine for its first minutes) took 4,861 s for ``make ci``. The test
+step took 4,851 s of it and coverage ended 9 s later. The every-size loader
+shards with HARQ (``top_ldpc_loader_harq_all_*``) and the new filler sweeps
+(``top_ldpc_loader_filler_*``) ran in the simulator only, which took 48
+Verilator runs out of the step.
+
+* Lint, elaboration and the model checks passed.
+* Formal passed 23 tasks, and the two listed tasks of ``abj_harq_order``
+  failed as listed.
+* Mutants: 51 killed, 1 waived of 52.
+* Tests: 863 runs passed, the two runs of ``rate_rec_rate_small`` failed as
+  listed, and one run failed: ``cb_ctrl_sweep_filler_bg2_large`` under
+  Verilator. Its job ``bg2_z352_k712_rv0_qm8_h2`` decoded wrongly
+  (TB_CRC_OK 0, syndrome weight 23,056) with every cycle count equal to a
+  passing run, and the expected values in its log differ from those the
+  vector script writes for that job (code block 0, word 1 ``80007122``
+  against ``80009422``), so the run read other vectors than the script
+  gives. The vectors of the sweep come out the same from every run of the
+  script, also with other hash seeds, no other sweep or case writes a file
+  of that name, and every file is written through a rename. The same model
+  passed that test with the same seed three times afterwards, once through
+  ``make test``. The cause was not found, and the test is listed in
+  ``dv/known_issues.list``.
+* Coverage failed, because the failing run gave no data. Without it, lines
+  were 99.4 % (6,301 of 6,338), branches 98.9 % (2,679 of 2,710) and 214 of
+  214 cover points were hit.
+
+CI did not pass on this commit, and it was not run again. The commits after
+it change documents and the known-issues list only.
+
 CI time
 -------
 
