@@ -1252,8 +1252,9 @@ Verilator runs out of the step.
   gives. The vectors of the sweep come out the same from every run of the
   script, also with other hash seeds, no other sweep or case writes a file
   of that name, and every file is written through a rename. The same model
-  passed that test with the same seed three times afterwards, once through
-  ``make test``. The cause was not found, and the test is listed in
+  passed that test with seed 1 three times afterwards: through ``make
+  test``, with the options of ``make test`` run by hand, and with every
+  register starting at 0. The cause was not found, and the test is listed in
   ``dv/known_issues.list``.
 * Coverage failed, because the failing run gave no data. Without it, lines
   were 99.4 % (6,301 of 6,338), branches 98.9 % (2,679 of 2,710) and 214 of
