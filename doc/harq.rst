@@ -881,7 +881,7 @@ before its request, and fail when one of these was not seen.
 
 On the combiner of commit ``f03cd61`` every test passes with seed 1 under
 Verilator (``make test TESTS=<test> SIMS=verilator SEED=1``) and in the
-simulator (``SIMS=poppy``), and ``harq_sizes``, ``harq_chain``,
+simulator (``SIMS=$(SIM_TAG)``, set in ``tools/``), and ``harq_sizes``, ``harq_chain``,
 ``harq_errors``, ``harq_kill`` and ``harq_reset`` pass under Verilator with
 seed 2 and ``harq_random`` with seeds 2 and 3. The exact request check was
 tried in copies of the testbench set to groups of 576 or 704 positions, or to
