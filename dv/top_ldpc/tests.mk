@@ -235,29 +235,30 @@ top_ldpc_loader_harq_bg2_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_
 top_ldpc_loader_harq_bg2_C = $(TOP_C)
 top_ldpc_loader_harq_bg2_PREP = $(LOADER_BLOCKS_PREP) loader_harq_bg2
 
+# Sharded sweeps in the simulator alone: test and case name, testbench task, seeds
+define loader_shard_test
+TESTS += top_ldpc_loader_$(1)
+top_ldpc_loader_$(1)_SIMS := $$(SIM_TAG)
+top_ldpc_loader_$(1)_FILES := dv/top/top_tb.f
+top_ldpc_loader_$(1)_TOP := abj_top_tb
+top_ldpc_loader_$(1)_SEEDS := $(3)
+top_ldpc_loader_$(1)_ARGS = +test=$(2) +cases=$$(TEST_DIR)/top_ldpc/loader_$(1) +loader_exact \
+  +loader_shards=$(words $(3)) +loader_shard=$$(TB_SEED) +watchdog=6000000
+top_ldpc_loader_$(1)_C = $$(TOP_C)
+top_ldpc_loader_$(1)_PREP = $$(LOADER_BLOCKS_PREP) loader_$(1)
+endef
+
 # Every lifting size of both graphs at Qm 2 and 8, measured and judged as top_ldpc_loader_harq_bg2,
 # one test per graph and HARQ mode. Seed k runs the groups whose index is k - 1 modulo the count of
 # seeds, because a whole test at BG1 with HARQ 2 takes 1.6 million cycles, about 40 minutes under
 # Verilator at the speed of top_ldpc_loader_harq_bg2. They run in the simulator alone, as the filler
 # sweeps below, to keep CI short. top_ldpc_loader_harq_bg2 runs the same check in both.
-define loader_harq_all_test
-TESTS += top_ldpc_loader_harq_all_bg$(1)_harq$(2)
-top_ldpc_loader_harq_all_bg$(1)_harq$(2)_SIMS := $$(SIM_TAG)
-top_ldpc_loader_harq_all_bg$(1)_harq$(2)_FILES := dv/top/top_tb.f
-top_ldpc_loader_harq_all_bg$(1)_harq$(2)_TOP := abj_top_tb
-top_ldpc_loader_harq_all_bg$(1)_harq$(2)_SEEDS := $(3)
-top_ldpc_loader_harq_all_bg$(1)_harq$(2)_ARGS = +test=ldpc_loader_blocks \
-  +cases=$$(TEST_DIR)/top_ldpc/loader_harq_all_bg$(1)_harq$(2) +loader_exact \
-  +loader_shards=$(words $(3)) +loader_shard=$$(TB_SEED) +watchdog=6000000
-top_ldpc_loader_harq_all_bg$(1)_harq$(2)_C = $$(TOP_C)
-top_ldpc_loader_harq_all_bg$(1)_harq$(2)_PREP = $$(LOADER_BLOCKS_PREP) loader_harq_all_bg$(1)_harq$(2)
-endef
-$(eval $(call loader_harq_all_test,1,0,1 2 3 4))
-$(eval $(call loader_harq_all_test,1,1,1 2 3 4))
-$(eval $(call loader_harq_all_test,1,2,1 2 3 4 5 6))
-$(eval $(call loader_harq_all_test,2,0,1 2 3))
-$(eval $(call loader_harq_all_test,2,1,1 2 3))
-$(eval $(call loader_harq_all_test,2,2,1 2 3 4))
+$(eval $(call loader_shard_test,harq_all_bg1_harq0,ldpc_loader_blocks,1 2 3 4))
+$(eval $(call loader_shard_test,harq_all_bg1_harq1,ldpc_loader_blocks,1 2 3 4))
+$(eval $(call loader_shard_test,harq_all_bg1_harq2,ldpc_loader_blocks,1 2 3 4 5 6))
+$(eval $(call loader_shard_test,harq_all_bg2_harq0,ldpc_loader_blocks,1 2 3))
+$(eval $(call loader_shard_test,harq_all_bg2_harq1,ldpc_loader_blocks,1 2 3))
+$(eval $(call loader_shard_test,harq_all_bg2_harq2,ldpc_loader_blocks,1 2 3 4))
 
 # HARQ COMBINING WITH FILLER
 # BG2 blocks with filler at Z = 384 and 256, and the same shapes at K' = K. LOADER_WAIT is read while
@@ -276,19 +277,7 @@ top_ldpc_loader_harq_filler_PREP = $(LOADER_BLOCKS_PREP) loader_harq_filler
 # modulo the count of seeds, so that no seed runs much past 360,000 cycles, about six minutes under
 # Verilator. These run in the simulator alone, because their Verilator runs would add about 75
 # minutes of CPU to CI.
-define loader_filler_test
-TESTS += top_ldpc_loader_filler_bg$(1)_harq$(2)
-top_ldpc_loader_filler_bg$(1)_harq$(2)_FILES := dv/top/top_tb.f
-top_ldpc_loader_filler_bg$(1)_harq$(2)_TOP := abj_top_tb
-top_ldpc_loader_filler_bg$(1)_harq$(2)_SEEDS := $(3)
-top_ldpc_loader_filler_bg$(1)_harq$(2)_SIMS := $$(SIM_TAG)
-top_ldpc_loader_filler_bg$(1)_harq$(2)_ARGS = +test=ldpc_loader_series \
-  +cases=$$(TEST_DIR)/top_ldpc/loader_filler_bg$(1)_harq$(2) +loader_exact \
-  +loader_shards=$(words $(3)) +loader_shard=$$(TB_SEED) +watchdog=6000000
-top_ldpc_loader_filler_bg$(1)_harq$(2)_C = $$(TOP_C)
-top_ldpc_loader_filler_bg$(1)_harq$(2)_PREP = $$(LOADER_BLOCKS_PREP) loader_filler_bg$(1)_harq$(2)
-endef
-$(eval $(call loader_filler_test,1,1,1 2 3))
-$(eval $(call loader_filler_test,1,2,1 2 3 4 5))
-$(eval $(call loader_filler_test,2,1,1 2))
-$(eval $(call loader_filler_test,2,2,1 2 3 4))
+$(eval $(call loader_shard_test,filler_bg1_harq1,ldpc_loader_series,1 2 3))
+$(eval $(call loader_shard_test,filler_bg1_harq2,ldpc_loader_series,1 2 3 4 5))
+$(eval $(call loader_shard_test,filler_bg2_harq1,ldpc_loader_series,1 2))
+$(eval $(call loader_shard_test,filler_bg2_harq2,ldpc_loader_series,1 2 3 4))
