@@ -79,6 +79,7 @@ module abj_model_ldpc_tb;
 
   // VECTORS
   string case_name;
+  string folder;
   string prefix;
   int bg, z, kprime, ncb, rv, qm, e, layers, offset, maxit, stop_syn, stop_crc, num_edges;
   int exp_iterations, exp_weight, exp_crc_ok;
@@ -152,9 +153,8 @@ module abj_model_ldpc_tb;
 
     foreach (order[i]) order[i] = '0;
     if (!$value$plusargs("case=%s", case_name)) case_name = "cb_bg2_z120_ncb";
-    prefix = {"build/ldpcv/vectors/", case_name};
-    status = $system({"python3 dv/scripts/ldpc_vectors.py --out build/ldpcv/vectors ", case_name});
-    if (status != 0) $fatal(1, "vector generator failed with %0d", status);
+    if (!$value$plusargs("vectors=%s", folder)) $fatal(1, "no +vectors= folder for %s", case_name);
+    prefix = {folder, "/", case_name};
     read_params({prefix, ".params"});
     read_result({prefix, ".result"});
     bits = (bg == 1 ? 68 : 52) * z;
