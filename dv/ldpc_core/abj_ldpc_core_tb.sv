@@ -227,8 +227,6 @@ module abj_ldpc_core_tb;
   task automatic load_case();
     int fd;
     int rc;
-    rc = $system($sformatf("python3 dv/ldpc_core/ldpc_core_case.py %s --out %s", test_name, dir));
-    if (rc != 0) $fatal(1, "case generator failed for %s", test_name);
     fd = $fopen({dir, "/params.txt"}, "r");
     if (fd == 0) $fatal(1, "no params.txt in %s", dir);
     if ($fscanf(fd, "%d", num_blocks) != 1 || num_blocks < 1 || num_blocks > MaxBlocks) begin
@@ -733,8 +731,7 @@ module abj_ldpc_core_tb;
     byte exp_hard[MaxBits];
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "bg1";
-    if (!$value$plusargs("cases=%s", dir)) dir = "build/ldpc_core/cases";
-    dir = {dir, "/", test_name};
+    if (!$value$plusargs("cases=%s", dir)) $fatal(1, "no +cases= folder for %s", test_name);
     load_case();
 
     repeat (3) @(negedge clk);
