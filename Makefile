@@ -183,6 +183,7 @@ VL_BUILD_FLAGS := --cc --exe --main --timing --assert -j 0 --x-assign unique --x
                   --coverage-line --coverage-user -Wno-UNOPTFLAT $(CURDIR)/dv/coverage.vlt
 VL_RUN_FLAGS    = +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(TB_COVERAGE)
 TB_COVERAGE     = $(@:.result=.dat)
+VL_BUILD_TIMEOUT ?= 3600
 VL_MODELS      := $(TEST_DIR)/verilator-models
 VL_RUNTIME     := $(TEST_DIR)/verilator-runtime
 DPI_OBJECTS    := $(TEST_DIR)/dpi
@@ -215,20 +216,18 @@ $(TEST_DIR)/verilator/%.result: $(VL_MODELS)/$$(call model_key,$$(*D))/build.don
 	else echo "model did not build, see $(<D)/build.log" > $(TB_LOG); rc=build; fi; \
 	$(judge)
 
-# Verilation needs neither the runtime nor the DPI objects, so the slow ones start at once.
-.PRECIOUS: $(VL_MODELS)/%/verilated.done
-$(VL_MODELS)/%/verilated.done: FORCE
-	@mkdir -p $(@D)/obj; rm -f $@; \
-	timeout -k 10 1800 verilator $(VL_BUILD_FLAGS) --Mdir $(@D)/obj -o Vsim \
+# Verilation and the C++ build of a model are one job, because make starts a target whose
+# prerequisites were still running only on its next pass over the goals, and with hundreds of runs
+# waiting for a slot that pass can come over half an hour later. The C++ build runs under this
+# make's job server and links the shared runtime objects. The result is written by a last line, so
+# that make -n, which runs the line with the sub-make, leaves no model marked as built.
+$(VL_MODELS)/%/build.done: $(VL_RUNTIME)/build.done $$(call dpi_objects,$$*) FORCE
+	@mkdir -p $(@D)/obj; rm -f $@ $(@D)/verilated.done; \
+	timeout -k 10 $(VL_BUILD_TIMEOUT) verilator $(VL_BUILD_FLAGS) --Mdir $(@D)/obj -o Vsim \
 	  --top-module $($(call model_test,$*)_TOP) -f $($(call model_test,$*)_FILES) \
 	  $(abspath $(filter-out %.c,$($(call model_test,$*)_C)) $(call dpi_objects,$*)) \
-	  > $(@D)/verilate.log 2>&1 && echo ok > $@ || echo fail > $@
-
-# The C++ build runs under this make's job server and links the shared runtime objects. The
-# result is written by a second line, so that make -n, which runs the first one for its sub-make,
-# leaves no model marked as built.
-$(VL_MODELS)/%/build.done: $(VL_MODELS)/%/verilated.done $(VL_RUNTIME)/build.done $$(call dpi_objects,$$*) FORCE
-	@prefix=V$($(call model_test,$*)_TOP); \
+	  > $(@D)/verilate.log 2>&1 && echo ok > $(@D)/verilated.done || echo fail > $(@D)/verilated.done
+	@mkdir -p $(@D)/obj; prefix=V$($(call model_test,$*)_TOP); \
 	( grep -qx ok $(@D)/verilated.done || { cat $(@D)/verilate.log; exit 1; }; \
 	  for object in $(call dpi_objects,$*); do \
 	    test -f $$object || { cat $${object%.o}.log; echo "$$object did not compile"; exit 1; }; done; \
@@ -238,7 +237,7 @@ $(VL_MODELS)/%/build.done: $(VL_MODELS)/%/verilated.done $(VL_RUNTIME)/build.don
 	      ln -sf $(CURDIR)/$$object $(@D)/obj/; keep="$$keep -o $$(basename $$object)"; done; \
 	  fi; \
 	  $(call vl_options,$(@D)/obj,$${prefix}) > $(@D)/obj/options.mk; \
-	  timeout -k 10 1800 $(MAKE) --no-print-directory -C $(@D)/obj -f $${prefix}.mk -f options.mk $$keep Vsim \
+	  timeout -k 10 $(VL_BUILD_TIMEOUT) $(MAKE) --no-print-directory -C $(@D)/obj -f $${prefix}.mk -f options.mk $$keep Vsim \
 	) > $(@D)/build.log 2>&1; echo $$? > $(@D)/build.rc
 	@if [ "$$(cat $(@D)/build.rc)" = 0 ]; then echo ok > $@; \
 	else echo fail > $@; echo "BUILD $(@D) ($(call model_test,$*))"; fi
