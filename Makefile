@@ -124,7 +124,14 @@ MODEL_KEYS   := $(foreach t,$(ORDERED),$(if $(filter $(t),$(call model_test,$(ca
 # without the list runs in every simulator of SIMS.
 test_seeds = $(or $(SEED),$($(1)_SEEDS),1)
 own_sims   = $(if $(filter undefined,$(origin $(1)_SIMS)),$(2),$(filter $($(1)_SIMS),$(2)))
-RUNS := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(call own_sims,$(t),$(SIMS)),$(TEST_DIR)/$(m)/$(t)/$(s).result)))
+
+# The simulator runs every seed. Verilator runs only the first seed of a test whose seed just draws
+# random values, and every seed of a test whose arguments read TB_SEED, because there each seed is
+# a shard or a case set of its own. VL_SEEDS=all runs every seed in Verilator too.
+VL_SEEDS  ?= first
+seed_args  = $(findstring TB_SEED,$(value $(1)_ARGS))
+run_seed   = $(or $(filter-out verilator,$(2)),$(filter all,$(VL_SEEDS)),$(SEED),$(call seed_args,$(1)),$(filter $(3),$(firstword $(call test_seeds,$(1)))))
+RUNS := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(call own_sims,$(t),$(SIMS)),$(if $(call run_seed,$(t),$(m),$(s)),$(TEST_DIR)/$(m)/$(t)/$(s).result))))
 VL_MODEL_KEYS = $(filter $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(call model_key,$(t)))),$(MODEL_KEYS))
 
 TB_NAME   = $(*D)
@@ -310,7 +317,7 @@ mutants: $(call ci_start,mutants) $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$
 COV_DIR        := build/coverage
 COV_MIN        := 90
 COV_EXCLUSIONS := dv/coverage_exclusions.list
-VL_RUNS        := $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(foreach s,$(call test_seeds,$(t)),$(TEST_DIR)/verilator/$(t)/$(s).result)))
+VL_RUNS        := $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(foreach s,$(call test_seeds,$(t)),$(if $(call run_seed,$(t),verilator,$(s)),$(TEST_DIR)/verilator/$(t)/$(s).result))))
 
 coverage: $(call ci_start,coverage) $(VL_MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
 	@$(ci_end) mkdir -p $(COV_DIR); \
