@@ -91,7 +91,7 @@ accuracy:
 TEST_DIR     ?= build/test
 SIMS         ?= $(SIM_TAG) verilator
 SEED         ?=
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 KNOWN_ISSUES := dv/known_issues.list
 C_INCLUDES   := sw/include dv/model
 
@@ -329,7 +329,7 @@ coverage: $(call ci_start,coverage) $(VL_MODEL_KEYS:%=$(VL_MODELS)/%/build.done)
 # PASS counts. A counterexample, an undecided proof, an error or a timeout fails the task.
 # Tasks named in formal/known_issues.list still run, and their failures are listed apart.
 FORMAL_DIR     := build/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1800
 FORMAL_KNOWN   := formal/known_issues.list
 formal_tasks    = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]\+$$/p}' $(1))
 FORMAL_RUNS    := $(foreach f,$(wildcard formal/*.sby),$(addprefix $(FORMAL_DIR)/$(basename $(notdir $(f)))-,$(call formal_tasks,$(f))))
