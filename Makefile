@@ -296,8 +296,11 @@ test: $(call ci_start,test) $(if $(filter verilator,$(SIMS)),$(VL_MODEL_KEYS:%=$
 # Each row runs in its own copy of the repository (build/mutants/ID), which takes the generated
 # inputs of its test from TEST_DIR, so that the copy only runs the simulator. The unchanged result
 # of each named test is its seed-1 run in TEST_DIR. MUTANT_IDS picks rows, all when empty.
+# A row whose test is in the known-issues list, or does not run in the simulator, has no steady
+# baseline. The check names such rows as the step starts, and the report fails them.
 MUTANT_DIR     := build/mutants
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 900
+MUTANT_TESTS    = $(foreach t,$(TESTS),$(if $(call own_sims,$(t),$(SIM_TAG)),$(t)))
 MUTANT_IDS     ?=
 MUTANT_ROWS    := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ { print $$1 ":" $$7 }' mutants/table.tsv 2>/dev/null)
 MUTANT_PICKED  := $(if $(MUTANT_IDS),$(filter $(addsuffix :%,$(MUTANT_IDS)),$(MUTANT_ROWS)),$(MUTANT_ROWS))
@@ -306,9 +309,14 @@ $(foreach row,$(MUTANT_ROWS),$(eval MUTANT_TEST_$(firstword $(subst :, ,$(row)))
 $(MUTANT_DIR)/%.result: $(TEST_DIR)/prep/$$(MUTANT_TEST_$$*).done FORCE
 	@$(PYTHON) scripts/mutants.py run-one --sim $(SIM_TAG) --test-dir $(TEST_DIR) --timeout $(MUTANT_TIMEOUT) $*
 
-mutants: $(call ci_start,mutants) $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$(firstword $(subst :, ,$(row))).result \
+$(MUTANT_DIR)/table.check: FORCE
+	@mkdir -p $(@D); $(PYTHON) scripts/mutants.py check --known $(KNOWN_ISSUES) --tests '$(MUTANT_TESTS)' $(MUTANT_IDS) | tee $@
+
+mutants: $(call ci_start,mutants) $(MUTANT_DIR)/table.check \
+         $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$(firstword $(subst :, ,$(row))).result \
            $(TEST_DIR)/$(SIM_TAG)/$(lastword $(subst :, ,$(row)))/1.result)
-	@$(ci_end) $(PYTHON) scripts/mutants.py report --sim $(SIM_TAG) --test-dir $(TEST_DIR) $(MUTANT_IDS)
+	@$(ci_end) $(PYTHON) scripts/mutants.py report --sim $(SIM_TAG) --test-dir $(TEST_DIR) \
+	  --known $(KNOWN_ISSUES) --tests '$(MUTANT_TESTS)' $(MUTANT_IDS)
 
 # COVERAGE
 # The Verilator runs of make test are the data. A run of any SIMS setting is taken, so that

@@ -124,6 +124,27 @@ def read_table():
     return rows
 
 
+def read_known(path):
+    """Test names of a known-issues list: a name, then a reason after '#'."""
+    if path is None or not path.exists():
+        return set()
+    names = set()
+    for text in path.read_text().splitlines():
+        match = re.match(r"^\s*([A-Za-z0-9_]+)\s+#", text)
+        if match:
+            names.add(match.group(1))
+    return names
+
+
+def unusable(row, known, tests):
+    """Why a row's test cannot give a steady unchanged result, or None."""
+    if tests is not None and row["test"] not in tests:
+        return "not a test that runs in the simulator"
+    if row["test"] in known:
+        return "in the known-issues list"
+    return None
+
+
 def write_rows(rows):
     new_table = not TABLE.exists()
     TABLE.parent.mkdir(exist_ok=True)
@@ -241,8 +262,25 @@ def run_one(args):
     return 0
 
 
+def check(args):
+    """Names every picked row whose test is listed as a known issue or does not run in the
+    simulator. The report fails such rows, and this check only prints them early."""
+    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    known = read_known(args.known)
+    tests = set(args.tests.split()) if args.tests is not None else None
+    bad = [(row, unusable(row, known, tests)) for row in rows if unusable(row, known, tests)]
+    for row, reason in bad:
+        print(f"mutants: {row['id']} names {row['test']}, which is {reason}, so the step will fail. "
+              f"Its verdict needs a test that passes unchanged every time.")
+    if not bad:
+        print(f"mutants: every test named by the {len(rows)} rows runs in the simulator and is not listed")
+    return 0
+
+
 def report(args):
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    known = read_known(args.known)
+    tests = set(args.tests.split()) if args.tests is not None else None
     waived = [row for row in read_table() if row["waiver"]]
     if not rows:
         print("mutants: the table has no rows yet")
@@ -260,7 +298,10 @@ def report(args):
     for row in rows:
         baseline = read(ROOT / args.test_dir / args.sim / row["test"] / "1.result")
         result = read(WORK / f"{row['id']}.result")
-        if baseline != "PASS":
+        reason = unusable(row, known, tests)
+        if reason:
+            verdict = f"BAD-TEST ({row['test']} is {reason}, {result} with the fault)"
+        elif baseline != "PASS":
             verdict = f"NO-BASELINE ({row['test']} gives {baseline} unchanged)"
         elif result == "FAIL":
             verdict = "KILLED"
@@ -296,22 +337,28 @@ def main():
     run_parser = commands.add_parser("run", help="make mutants, for the named rows or all")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--sim", help="kept for old command lines, the Makefile picks the simulator")
-    run_parser.add_argument("--timeout", type=int, default=300)
+    run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("ids", nargs="*")
     one_parser = commands.add_parser("run-one", help="one row in its own copy, called by make")
     one_parser.add_argument("--sim", required=True)
     one_parser.add_argument("--test-dir", required=True)
-    one_parser.add_argument("--timeout", type=int, default=300)
+    one_parser.add_argument("--timeout", type=int, default=900)
     one_parser.add_argument("id")
+    check_parser = commands.add_parser("check", help="rows whose test cannot give a baseline, called by make")
+    check_parser.add_argument("--known", type=Path)
+    check_parser.add_argument("--tests", help="names of the tests that run in the simulator")
+    check_parser.add_argument("ids", nargs="*")
     report_parser = commands.add_parser("report", help="verdicts from the results, called by make")
     report_parser.add_argument("--sim", required=True)
     report_parser.add_argument("--test-dir", required=True)
+    report_parser.add_argument("--known", type=Path)
+    report_parser.add_argument("--tests", help="names of the tests that run in the simulator")
     report_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    return {"run": run, "run-one": run_one, "report": report}[args.command](args)
+    return {"run": run, "run-one": run_one, "check": check, "report": report}[args.command](args)
 
 
 if __name__ == "__main__":
