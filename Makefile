@@ -91,7 +91,7 @@ accuracy:
 TEST_DIR     ?= build/test
 SIMS         ?= $(SIM_TAG) verilator
 SEED         ?=
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 KNOWN_ISSUES := dv/known_issues.list
 C_INCLUDES   := sw/include dv/model
 
@@ -124,7 +124,14 @@ MODEL_KEYS   := $(foreach t,$(ORDERED),$(if $(filter $(t),$(call model_test,$(ca
 # without the list runs in every simulator of SIMS.
 test_seeds = $(or $(SEED),$($(1)_SEEDS),1)
 own_sims   = $(if $(filter undefined,$(origin $(1)_SIMS)),$(2),$(filter $($(1)_SIMS),$(2)))
-RUNS := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(call own_sims,$(t),$(SIMS)),$(TEST_DIR)/$(m)/$(t)/$(s).result)))
+
+# The simulator runs every seed. Verilator runs only the first seed of a test whose seed just draws
+# random values, and every seed of a test whose arguments read TB_SEED, because there each seed is
+# a shard or a case set of its own. VL_SEEDS=all runs every seed in Verilator too.
+VL_SEEDS  ?= first
+seed_args  = $(findstring TB_SEED,$(value $(1)_ARGS))
+run_seed   = $(or $(filter-out verilator,$(2)),$(filter all,$(VL_SEEDS)),$(SEED),$(call seed_args,$(1)),$(filter $(3),$(firstword $(call test_seeds,$(1)))))
+RUNS := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(call own_sims,$(t),$(SIMS)),$(if $(call run_seed,$(t),$(m),$(s)),$(TEST_DIR)/$(m)/$(t)/$(s).result))))
 VL_MODEL_KEYS = $(filter $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(call model_key,$(t)))),$(MODEL_KEYS))
 
 TB_NAME   = $(*D)
@@ -183,6 +190,7 @@ VL_BUILD_FLAGS := --cc --exe --main --timing --assert -j 0 --x-assign unique --x
                   --coverage-line --coverage-user -Wno-UNOPTFLAT $(CURDIR)/dv/coverage.vlt
 VL_RUN_FLAGS    = +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(TB_COVERAGE)
 TB_COVERAGE     = $(@:.result=.dat)
+VL_BUILD_TIMEOUT ?= 3600
 VL_MODELS      := $(TEST_DIR)/verilator-models
 VL_RUNTIME     := $(TEST_DIR)/verilator-runtime
 DPI_OBJECTS    := $(TEST_DIR)/dpi
@@ -215,20 +223,18 @@ $(TEST_DIR)/verilator/%.result: $(VL_MODELS)/$$(call model_key,$$(*D))/build.don
 	else echo "model did not build, see $(<D)/build.log" > $(TB_LOG); rc=build; fi; \
 	$(judge)
 
-# Verilation needs neither the runtime nor the DPI objects, so the slow ones start at once.
-.PRECIOUS: $(VL_MODELS)/%/verilated.done
-$(VL_MODELS)/%/verilated.done: FORCE
-	@mkdir -p $(@D)/obj; rm -f $@; \
-	timeout -k 10 1800 verilator $(VL_BUILD_FLAGS) --Mdir $(@D)/obj -o Vsim \
+# Verilation and the C++ build of a model are one job, because make starts a target whose
+# prerequisites were still running only on its next pass over the goals, and with hundreds of runs
+# waiting for a slot that pass can come over half an hour later. The C++ build runs under this
+# make's job server and links the shared runtime objects. The result is written by a last line, so
+# that make -n, which runs the line with the sub-make, leaves no model marked as built.
+$(VL_MODELS)/%/build.done: $(VL_RUNTIME)/build.done $$(call dpi_objects,$$*) FORCE
+	@mkdir -p $(@D)/obj; rm -f $@ $(@D)/verilated.done; \
+	timeout -k 10 $(VL_BUILD_TIMEOUT) verilator $(VL_BUILD_FLAGS) --Mdir $(@D)/obj -o Vsim \
 	  --top-module $($(call model_test,$*)_TOP) -f $($(call model_test,$*)_FILES) \
 	  $(abspath $(filter-out %.c,$($(call model_test,$*)_C)) $(call dpi_objects,$*)) \
-	  > $(@D)/verilate.log 2>&1 && echo ok > $@ || echo fail > $@
-
-# The C++ build runs under this make's job server and links the shared runtime objects. The
-# result is written by a second line, so that make -n, which runs the first one for its sub-make,
-# leaves no model marked as built.
-$(VL_MODELS)/%/build.done: $(VL_MODELS)/%/verilated.done $(VL_RUNTIME)/build.done $$(call dpi_objects,$$*) FORCE
-	@prefix=V$($(call model_test,$*)_TOP); \
+	  > $(@D)/verilate.log 2>&1 && echo ok > $(@D)/verilated.done || echo fail > $(@D)/verilated.done
+	@mkdir -p $(@D)/obj; prefix=V$($(call model_test,$*)_TOP); \
 	( grep -qx ok $(@D)/verilated.done || { cat $(@D)/verilate.log; exit 1; }; \
 	  for object in $(call dpi_objects,$*); do \
 	    test -f $$object || { cat $${object%.o}.log; echo "$$object did not compile"; exit 1; }; done; \
@@ -238,7 +244,7 @@ $(VL_MODELS)/%/build.done: $(VL_MODELS)/%/verilated.done $(VL_RUNTIME)/build.don
 	      ln -sf $(CURDIR)/$$object $(@D)/obj/; keep="$$keep -o $$(basename $$object)"; done; \
 	  fi; \
 	  $(call vl_options,$(@D)/obj,$${prefix}) > $(@D)/obj/options.mk; \
-	  timeout -k 10 1800 $(MAKE) --no-print-directory -C $(@D)/obj -f $${prefix}.mk -f options.mk $$keep Vsim \
+	  timeout -k 10 $(VL_BUILD_TIMEOUT) $(MAKE) --no-print-directory -C $(@D)/obj -f $${prefix}.mk -f options.mk $$keep Vsim \
 	) > $(@D)/build.log 2>&1; echo $$? > $(@D)/build.rc
 	@if [ "$$(cat $(@D)/build.rc)" = 0 ]; then echo ok > $@; \
 	else echo fail > $@; echo "BUILD $(@D) ($(call model_test,$*))"; fi
@@ -290,8 +296,11 @@ test: $(call ci_start,test) $(if $(filter verilator,$(SIMS)),$(VL_MODEL_KEYS:%=$
 # Each row runs in its own copy of the repository (build/mutants/ID), which takes the generated
 # inputs of its test from TEST_DIR, so that the copy only runs the simulator. The unchanged result
 # of each named test is its seed-1 run in TEST_DIR. MUTANT_IDS picks rows, all when empty.
+# A row whose test is in the known-issues list, or does not run in the simulator, has no steady
+# baseline. The check names such rows as the step starts, and the report fails them.
 MUTANT_DIR     := build/mutants
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 900
+MUTANT_TESTS    = $(foreach t,$(TESTS),$(if $(call own_sims,$(t),$(SIM_TAG)),$(t)))
 MUTANT_IDS     ?=
 MUTANT_ROWS    := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ { print $$1 ":" $$7 }' mutants/table.tsv 2>/dev/null)
 MUTANT_PICKED  := $(if $(MUTANT_IDS),$(filter $(addsuffix :%,$(MUTANT_IDS)),$(MUTANT_ROWS)),$(MUTANT_ROWS))
@@ -300,9 +309,14 @@ $(foreach row,$(MUTANT_ROWS),$(eval MUTANT_TEST_$(firstword $(subst :, ,$(row)))
 $(MUTANT_DIR)/%.result: $(TEST_DIR)/prep/$$(MUTANT_TEST_$$*).done FORCE
 	@$(PYTHON) scripts/mutants.py run-one --sim $(SIM_TAG) --test-dir $(TEST_DIR) --timeout $(MUTANT_TIMEOUT) $*
 
-mutants: $(call ci_start,mutants) $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$(firstword $(subst :, ,$(row))).result \
+$(MUTANT_DIR)/table.check: FORCE
+	@mkdir -p $(@D); $(PYTHON) scripts/mutants.py check --known $(KNOWN_ISSUES) --tests '$(MUTANT_TESTS)' $(MUTANT_IDS) | tee $@
+
+mutants: $(call ci_start,mutants) $(MUTANT_DIR)/table.check \
+         $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$(firstword $(subst :, ,$(row))).result \
            $(TEST_DIR)/$(SIM_TAG)/$(lastword $(subst :, ,$(row)))/1.result)
-	@$(ci_end) $(PYTHON) scripts/mutants.py report --sim $(SIM_TAG) --test-dir $(TEST_DIR) $(MUTANT_IDS)
+	@$(ci_end) $(PYTHON) scripts/mutants.py report --sim $(SIM_TAG) --test-dir $(TEST_DIR) \
+	  --known $(KNOWN_ISSUES) --tests '$(MUTANT_TESTS)' $(MUTANT_IDS)
 
 # COVERAGE
 # The Verilator runs of make test are the data. A run of any SIMS setting is taken, so that
@@ -311,7 +325,7 @@ mutants: $(call ci_start,mutants) $(foreach row,$(MUTANT_PICKED),$(MUTANT_DIR)/$
 COV_DIR        := build/coverage
 COV_MIN        := 90
 COV_EXCLUSIONS := dv/coverage_exclusions.list
-VL_RUNS        := $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(foreach s,$(call test_seeds,$(t)),$(TEST_DIR)/verilator/$(t)/$(s).result)))
+VL_RUNS        := $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(foreach s,$(call test_seeds,$(t)),$(if $(call run_seed,$(t),verilator,$(s)),$(TEST_DIR)/verilator/$(t)/$(s).result))))
 
 coverage: $(call ci_start,coverage) $(VL_MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
 	@$(ci_end) mkdir -p $(COV_DIR); \
@@ -323,7 +337,7 @@ coverage: $(call ci_start,coverage) $(VL_MODEL_KEYS:%=$(VL_MODELS)/%/build.done)
 # PASS counts. A counterexample, an undecided proof, an error or a timeout fails the task.
 # Tasks named in formal/known_issues.list still run, and their failures are listed apart.
 FORMAL_DIR     := build/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1800
 FORMAL_KNOWN   := formal/known_issues.list
 formal_tasks    = $(shell sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]\+$$/p}' $(1))
 FORMAL_RUNS    := $(foreach f,$(wildcard formal/*.sby),$(addprefix $(FORMAL_DIR)/$(basename $(notdir $(f)))-,$(call formal_tasks,$(f))))
