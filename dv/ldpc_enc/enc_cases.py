@@ -348,10 +348,10 @@ def write_set(out, name, seed):
                          f" {in_addr:x} {out_addr:x} {len(job['payload'])} {g}"
                          f" {job['kill']} {job['err']} {err_addr:x} {job['err_resp']}"
                          f" {job['err_beats']}\n")
-    (out / "jobs.txt").write_text("".join(job_lines))
-    (out / "mem.txt").write_text("".join(mem))
-    (out / "expect.txt").write_text("".join(expect))
-    (out / "blocks.txt").write_text("".join(blocks))
+    ldpc_vectors.write_file(out / "mem.txt", "".join(mem))
+    ldpc_vectors.write_file(out / "expect.txt", "".join(expect))
+    ldpc_vectors.write_file(out / "blocks.txt", "".join(blocks))
+    ldpc_vectors.write_file(out / "jobs.txt", "".join(job_lines))
     print(f"{name} seed {seed}: {len(jobs)} jobs in {out}")
 
 

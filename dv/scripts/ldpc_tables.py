@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import pathlib
 import struct
 
@@ -43,6 +44,14 @@ def code_table(bg):
     return header + arrays
 
 
+def write_bytes(path, data):
+    """Writes through a temporary file and a rename, because tests that run at the same time
+    write the same case files again while others are reading them."""
+    temporary = path.with_name(f".{path.name}.{os.getpid()}")
+    temporary.write_bytes(data)
+    os.replace(temporary, path)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the code tables of both base graphs.")
     parser.add_argument("--out", default="build/ldpcv/tables")
@@ -51,9 +60,9 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     for bg in (1, 2):
         table = code_table(bg)
-        (out / f"code_table_bg{bg}.bin").write_bytes(table)
+        write_bytes(out / f"code_table_bg{bg}.bin", table)
         words = struct.unpack(f"<{len(table) // 4}I", table)
-        (out / f"code_table_bg{bg}.hex").write_text("".join(f"{w:08x}\n" for w in words))
+        write_bytes(out / f"code_table_bg{bg}.hex", "".join(f"{w:08x}\n" for w in words).encode())
         print(f"code_table_bg{bg}: {len(table)} bytes in {out}")
 
 

@@ -154,12 +154,16 @@ def build_job(case, rng):
     return initial, descriptors, completions, writes, cpl
 
 
-def write_file(path, text):
+def write_bytes(path, data):
     """Writes through a temporary file and a rename, because testbenches that run at the same
     time regenerate and read the same vector files."""
     temporary = path.with_name(f".{path.name}.{os.getpid()}")
-    temporary.write_text(text)
+    temporary.write_bytes(data)
     os.replace(temporary, path)
+
+
+def write_file(path, text):
+    write_bytes(path, text.encode())
 
 
 def write_mem_image(path, data):

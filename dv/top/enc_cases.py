@@ -11,6 +11,7 @@ from py3gpp.nrRateMatchLDPC import _rateMatch
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "top_ldpc"))
 import ldpc_tables  # noqa: E402
+import ldpc_vectors  # noqa: E402
 import ldpc_top_cases as decode_cases  # noqa: E402
 
 SHAPE = {1: dict(rows=46, cols=68, sys=22, edges=316), 2: dict(rows=42, cols=52, sys=10, edges=197)}
@@ -447,14 +448,14 @@ def write_enc_case(out, jobs, rng, alignment=True):
         name = spec["name"]
         payload, tb, blocks = transport_block(spec, rng)
         bits = codeword_bits(spec, blocks)
-        (out / f"{name}.pay").write_bytes(payload.tobytes())
-        (out / f"{name}.cw").write_bytes(np.packbits(bits).tobytes())
+        ldpc_vectors.write_bytes(out / f"{name}.pay", payload.tobytes())
+        ldpc_vectors.write_bytes(out / f"{name}.cw", np.packbits(bits).tobytes())
         noise_name = tb_name = "-"
         if spec["action"] == "alt":
             alt = codeword_bits(spec, blocks, alt_matrix())
             if np.array_equal(alt, bits):
                 raise RuntimeError(f"{name}: the other table gives the same codeword")
-            (out / f"{name}_alt.cw").write_bytes(np.packbits(alt).tobytes())
+            ldpc_vectors.write_bytes(out / f"{name}_alt.cw", np.packbits(alt).tobytes())
         if spec["snr_db"] is not None:
             snr = spec["snr_db"]
             for _ in range(8):
@@ -465,11 +466,11 @@ def write_enc_case(out, jobs, rng, alignment=True):
             else:
                 raise RuntimeError(f"{name}: no SNR up to {snr} dB decodes")
             noise_name, tb_name = f"{name}.noise", f"{name}.tb"
-            (out / noise_name).write_bytes(table.tobytes())
-            (out / tb_name).write_bytes(np.packbits(tb).tobytes())
+            ldpc_vectors.write_bytes(out / noise_name, table.tobytes())
+            ldpc_vectors.write_bytes(out / tb_name, np.packbits(tb).tobytes())
         fields = " ".join(str(spec[f]) for f in FIELDS)
         lines.append(f"{name} {name}.pay {name}.cw {noise_name} {tb_name} {fields}")
-    (out / "enc_jobs.txt").write_text("\n".join(lines) + "\n")
+    ldpc_vectors.write_file(out / "enc_jobs.txt", "\n".join(lines) + "\n")
     return len(lines)
 
 
@@ -490,11 +491,11 @@ def write_folder(out, name, seed):
     else:
         encode_jobs, decode_jobs = CASES[name]
         folder = out / name
-    decode_cases.write_case(folder, decode_jobs, rng)
-    count = write_enc_case(folder, [dict(spec) for spec in encode_jobs], rng)
     if name == "mixed":
-        (folder / "code_table_bg1_alt.bin").write_bytes(alt_table())
-    return count
+        folder.mkdir(parents=True, exist_ok=True)
+        ldpc_vectors.write_bytes(folder / "code_table_bg1_alt.bin", alt_table())
+    decode_cases.write_case(folder, decode_jobs, rng)
+    return write_enc_case(folder, [dict(spec) for spec in encode_jobs], rng)
 
 
 def write_pool(folder, seed, count):

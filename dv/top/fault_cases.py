@@ -2,8 +2,10 @@
 import pathlib
 import sys
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "scripts"))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "top_ldpc"))
 import ldpc_top_cases as cases  # noqa: E402
+import ldpc_vectors  # noqa: E402
 
 job = cases.job
 
@@ -123,7 +125,7 @@ def main():
         sweep = stop_sweep()
         for name, shape in (("stops.txt", None), ("stops_a384.txt", "a384"), ("stops_a36.txt", "a36")):
             lines = [" ".join(str(field) for field in line) for line in sweep if shape in (None, line[0])]
-            (pathlib.Path(args.out) / "stop_next" / name).write_text("\n".join(lines) + "\n")
+            ldpc_vectors.write_file(pathlib.Path(args.out) / "stop_next" / name, "\n".join(lines) + "\n")
             print(f"stop_next: {len(lines)} stops in {name}")
 
 

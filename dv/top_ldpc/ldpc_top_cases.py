@@ -600,7 +600,7 @@ def llr_stream(spec, rng, sent_blocks):
 def write_case(out, jobs, rng):
     out.mkdir(parents=True, exist_ok=True)
     for bg in (1, 2):
-        (out / f"code_table_bg{bg}.bin").write_bytes(ldpc_tables.code_table(bg))
+        ldpc_vectors.write_bytes(out / f"code_table_bg{bg}.bin", ldpc_tables.code_table(bg))
     shared = {}
     sent_blocks = {}
     lines = []
@@ -616,8 +616,8 @@ def write_case(out, jobs, rng):
         else:
             llr_name = f"job{index}.llr"
             stream, sent = llr_stream(spec, rng, sent_blocks)
-            (out / llr_name).write_bytes(stream.tobytes())
-            (out / f"job{index}.tb").write_bytes(sent.tobytes())
+            ldpc_vectors.write_bytes(out / llr_name, stream.tobytes())
+            ldpc_vectors.write_bytes(out / f"job{index}.tb", sent.tobytes())
             if key is not None:
                 shared[key] = llr_name
         order = spec["order"]
@@ -626,11 +626,11 @@ def write_case(out, jobs, rng):
         order_name = "-"
         if order is not None:
             order_name = f"job{index}.order"
-            (out / order_name).write_bytes(np.asarray(order, dtype="<u2").tobytes())
+            ldpc_vectors.write_bytes(out / order_name, np.asarray(order, dtype="<u2").tobytes())
         fields = " ".join(str(spec[f]) for f in FIELDS)
         lines.append(f"{spec.get('name', f'job{index}')} {llr_name} {order_name} {fields} " +
                      " ".join(str(e) for e in spec["e"]))
-    (out / "jobs.txt").write_text("\n".join(lines) + "\n")
+    ldpc_vectors.write_file(out / "jobs.txt", "\n".join(lines) + "\n")
     return len(lines)
 
 
