@@ -1271,15 +1271,18 @@ Results of the staged HARQ combiner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The runs below took the netlist of ``make synth`` with ``JOBS=2`` on
-``f03cd61`` (SHA-256 ``12b43cb16750...``) and ran on the same commit, every
-flop starting at X. ``gate_ldpc_single_cb`` runs its jobs without HARQ
-(``ldpc_harq_off`` counts 3 and ``ldpc_harq_combine`` 0), so it passes
-through ``abj_cb_ctrl`` but not through the combining pass. To run that pass
-as well, ``top_harq_rv_chain`` was added as a fourth pair of ``GATE_JOBS`` on
-the make command line (``gate_harq_rv_chain:top_harq_rv_chain``).
-``GATE_TESTS`` on the same line names the three runs. Without it,
-``make gate`` would also start every two-state run, the one of the added pair
-included.
+``f5e1168``, whose RTL is that of ``f03cd61``, and ran on the same commit.
+The netlist is the same file as on ``f03cd61`` (SHA-256
+``12b43cb16750...``), with the same figures (+15.3 ps by the layout estimate,
+141,792 um² and 1,046,528 macro bits). ``gate_ldpc_single_cb`` runs its jobs
+without HARQ (``ldpc_harq_off`` counts 3 and ``ldpc_harq_combine`` 0), so it
+passes through ``abj_cb_ctrl`` but not through the combining pass. To run
+that pass as well, ``top_harq_rv_chain`` was added as a fourth pair of
+``GATE_JOBS`` on the make command line
+(``gate_harq_rv_chain:top_harq_rv_chain``). The command below runs the
+reset check, the LDPC job and the HARQ chain from unknown flops.
+``GATE_TESTS`` names them, because without it ``make gate`` would also start
+every two-state run, the one of the added pair included.
 
 .. code-block:: sh
 
@@ -1289,16 +1292,24 @@ included.
      GATE_TESTS='gate_reset gate_ldpc_single_cb gate_harq_rv_chain'
 
 The Makefile does not list the HARQ pair, so a plain ``make gate`` does not
-run it. All three runs passed. The RTL runs of ``top_ldpc_single_cb`` and
-``top_harq_rv_chain`` at seed 1 on the same commit
-(``make build/test/$(SIM_TAG)/NAME/1.result``) gave every completion at the
-same cycle as the gate-level run of the same job and ended at the same cycle.
-For the LDPC test these are 190, 210, 11,122, 16,009 and 22,828, as on
-``ec8d11b``. For the HARQ test they are 247, 248, 5,677, 11,137, 16,572,
-21,543, 28,746, 36,016, 43,306 and 49,033, against 247, 248, 5,674, 11,140,
-16,589, 21,559, 28,759, 36,040, 43,327 and 49,053 on ``ec8d11b``. Run time is
-wall time, simulator build included, one run at a time beside other
-simulation and proof jobs.
+run it. Each run below was made alone as its result target
+(``make build/test/$(SIM_TAG)/NAME/1.result``), the HARQ run with the
+``GATE_JOBS`` and ``GATE_TESTS`` above. The RTL runs of
+``top_enc_single_cb``, ``top_ldpc_single_cb``, ``top_turbo_k40_k6144`` and
+``top_harq_rv_chain`` at seed 1 on the same commit gave every completion at
+the same cycle as the gate-level run of the same job and ended at the same
+cycle:
+
+* encoder test: 197, 235 and 1,643, as on ``f3235c2``,
+* LDPC test: 190, 210, 11,122, 16,009 and 22,828, as on ``ec8d11b``,
+* turbo test: 392, 573, 722, 2,514, 15,466, 23,580 and 28,367, as on
+  ``f3235c2``,
+* HARQ test: 247, 248, 5,677, 11,137, 16,572, 21,543, 28,746, 36,016, 43,306
+  and 49,033, as on ``f03cd61``.
+
+Run time is wall time, simulator build included, with one or two runs at a
+time beside other simulation and proof jobs. Peak memory is the largest
+resident size of the simulator process, as ``/usr/bin/time -v`` reports it.
 
 .. list-table::
    :header-rows: 1
@@ -1308,30 +1319,60 @@ simulation and proof jobs.
      - Result
      - Cycles
      - Run time
+     - Peak memory
    * - ``gate_reset``
      - X
      - passes, every control output known in each cycle
      - 16 in reset, 400 after
-     - 6 s
+     - 3 s
+     - 1.1 GiB
+   * - ``gate_enc_single_cb``
+     - X
+     - passes, 3 completions and 3,168 written bytes equal to the C model,
+       the codeword equal to the reference encoder, DECODE_CYCLES 1,325
+     - 1,859
+     - 31 s
+     - 2.4 GiB
    * - ``gate_ldpc_single_cb``
      - X
      - passes, 5 completions and 2,298 written bytes equal to the C model
      - 23,030
-     - 122 s
+     - 104 s
+     - 2.0 GiB
+   * - ``gate_turbo_k40_k6144``
+     - X
+     - passes, 7 completions and 2,324 written bytes equal to the C model
+     - 28,573
+     - 121 s
+     - 2.0 GiB
    * - ``gate_harq_rv_chain``
      - X
      - passes, 10 completions and 41,416 written bytes equal to the C model,
        six combined jobs (``ldpc_harq_combine``)
      - 49,246
-     - 215 s
+     - 235 s
+     - 2.4 GiB
+   * - ``gate_enc_single_cb_2state``
+     - random, seed 1
+     - not finished, stopped during its build for memory
+     - none
+     - 9.4 min
+     - 7.4 GiB
 
-The other gate-level runs were not repeated on this netlist, because the RTL
-of the turbo decoder and the encoder did not change: ``gate_turbo_k40_k6144``
-and ``gate_enc_single_cb``, whose last results are those of ``f3235c2``
-below. The three two-state runs were not started either, because one peaks
-at about 13 GB (see Results of the release) and the machine is shared with
-CI runs. Their last results are those of the release and of ``f3235c2``
-below. ``make gate`` with its own list of runs was therefore not run.
+We gave ``gate_enc_single_cb_2state``, the shortest two-state run, a limit
+of 7.3 GiB of resident memory, because the machine was shared with other
+jobs. Its simulator process held 4.7 GiB for the first nine minutes of the
+build, then reached 7.4 GiB within one second, and the run was stopped there
+before its first cycle. Earlier two-state runs peaked at 11.9 to 15.0 GB (see
+Results of the release). ``gate_ldpc_single_cb_2state`` and
+``gate_turbo_k40_k6144_2state`` build the same netlist in the same mode, so
+they were not started. The last two-state results are those of ``f3235c2``
+(encoder) and of the release (LDPC and turbo), below. ``make gate`` as a
+whole was therefore not run.
+
+The same netlist ran ``gate_reset``, ``gate_ldpc_single_cb`` and
+``gate_harq_rv_chain`` on ``f03cd61`` as well, with the same cycles, in 6 s,
+122 s and 215 s.
 
 The netlist of ``ec8d11b`` ran the same three tests (``doc/verification.rst``,
 Runs of the faster HARQ combining pass). The tables below are of earlier
