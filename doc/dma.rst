@@ -339,9 +339,9 @@ in ``doc/formal.rst``.
   slot given again, but not a full share or a full buffer.
 * ``prove_induction`` is the unbounded proof by k-induction at k = 1 and
   covers those too. It maps the memories to flops and runs under bitwuzla.
-  Its step takes a large part of the 600 s allowed per task
-  (``FORMAL_TIMEOUT``), and on a loaded machine it has reached that limit
-  (``doc/formal.rst``).
+  Its step took 177 to 460 s in recent runs, and on a loaded machine it once
+  reached the former limit of 600 s. Each task now has 1,800 s
+  (``FORMAL_TIMEOUT``, ``doc/formal.rst``).
 
 The concurrent forms pass on seeds 1 to 3 of ``dma_slots`` and
 ``dma_slots_kill`` in ``make test``.

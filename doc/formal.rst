@@ -24,7 +24,7 @@ Running
 ``make formal`` runs every task of every ``formal/*.sby`` file in its own
 folder under ``build/formal/``, and ``make ci`` runs it as one of its steps. A
 task passes only when SymbiYosys ends with PASS. A counterexample, an
-undecided proof, an error or the timeout (``FORMAL_TIMEOUT``, 600 s of wall
+undecided proof, an error or the timeout (``FORMAL_TIMEOUT``, 1,800 s of wall
 time per task) fails it. Tasks named in ``formal/known_issues.list`` still
 run, and their failures are printed as KNOWN-FAIL and are not counted. The
 list names two ``abj_harq_order`` tasks in this build. The step ends with

@@ -53,7 +53,11 @@ includes. A test adds its name to ``TESTS`` and sets the variables below.
        reuse them
 
 ``make test`` runs every test and seed under the simulator and under Verilator
-(``--timing --assert``), in parallel with ``make -j``. Tests that share a file
+(``--timing --assert``), in parallel with ``make -j``. Where a seed only draws
+random values, Verilator runs the first seed of the test and the simulator
+every seed. Where the arguments read the seed (``TB_SEED``), each seed is a
+shard or a case set of its own and runs in both. ``VL_SEEDS=all`` runs every
+seed under Verilator as well. Tests that share a file
 list, top and C sources share one Verilator model and one simulator cache, and
 a file list that only includes another one counts as that one. Verilator
 models start from random register values drawn from the run's seed, which
@@ -65,7 +69,7 @@ to ``build/test/SIM/NAME/SEED.log`` and is sorted into one of these results:
   with ``FAIL``).
 * FAIL when an error line is present. A check, an assertion or the testbench's
   cycle watchdog has fired.
-* BUILD, TIMEOUT (900 s of wall time, ``TEST_TIMEOUT``), CRASH or NOPASS
+* BUILD, TIMEOUT (1,800 s of wall time, ``TEST_TIMEOUT``), CRASH or NOPASS
   (a clean exit without a PASS line).
 
 Only PASS counts as passed. A missing tool ends as BUILD and is counted as a
@@ -295,7 +299,10 @@ The copy takes the test's generated inputs from the main test folder, since
 they come from scripts that never read the RTL, so it runs the simulator alone.
 The unchanged result of each named test is its seed-1 run under the simulator
 in ``make test``, and a row whose test does not pass there is reported as
-NO-BASELINE. ``make mutants MUTANT_IDS="m003 m008"`` runs some rows only, and
+NO-BASELINE. A row whose test is in ``dv/known_issues.list`` or does not run
+under the simulator has no steady unchanged result. The step names such rows
+as it starts and reports them as BAD-TEST, which fails it. Each mutant run has
+900 s of wall time (``MUTANT_TIMEOUT``). ``make mutants MUTANT_IDS="m003 m008"`` runs some rows only, and
 ``scripts/mutants.py run`` calls the same target. A mutant is killed only
 when the test fails through a check, an assertion or the cycle watchdog. A
 build error, a wall-clock timeout or a crash is no kill and fails the step, as
@@ -719,7 +726,7 @@ tests and, for the DMA read-buffer slots, by ``dma_slots`` and
 (``prove_cycles``) is the exception, because it rests on a fairness
 assumption that random traffic does not keep (``doc/formal.rst``), and so
 are the tasks of ``abj_ldpc_drain``, which have no concurrent form yet. Each
-task has 600 s of wall time (``FORMAL_TIMEOUT`` in the Makefile). Tasks named
+task has 1,800 s of wall time (``FORMAL_TIMEOUT`` in the Makefile). Tasks named
 in ``formal/known_issues.list`` still run, and their failures are listed
 apart.
 
@@ -1284,11 +1291,15 @@ the list below.
   around them.
 * A test whose Verilator run took more than about five minutes runs in
   shards, one a seed, so that make spreads it over the cores (see Long
-  runs). Every run of ``make test`` has the same wall-clock limit of 900 s
+  runs). Every run of ``make test`` has the same wall-clock limit of 1,800 s
   (``TEST_TIMEOUT``).
-* Verilation and the C++ build are separate jobs. Verilation needs neither the
-  runtime nor the DPI objects, so the longest one, that of the top-level
-  testbench (about 110 s on one core), starts at once.
+* Verilation and the C++ build of a model are one job, which starts once the
+  runtime and the DPI objects exist. Make starts a target whose prerequisites
+  were still running only on its next pass over the goals, and with hundreds
+  of runs waiting for a slot that pass came over half an hour late. In the CI
+  run of ``c54ea60`` the top-level model finished verilating at 350 s and its
+  C++ build started at 2,451 s. Both halves have 3,600 s of wall time
+  (``VL_BUILD_TIMEOUT``).
 * Tests with the same file list, top and C sources share one model and one
   simulator cache. A file list that only includes another one counts as that
   one, so the top-level HARQ tests use the model of the top-level LDPC tests.
@@ -1312,7 +1323,10 @@ the list below.
   test folder's cache, so later runs of that testbench skip the compile. A
   compile takes 1 to 10 s, and runs that start together may each compile once.
 * The test inputs (``NAME_PREP``) are made once per test and used by both
-  simulators, every seed and the mutants of that test. One import of the
+  simulators, every seed and the mutants of that test. No testbench writes
+  its inputs while it runs, and the scripts write every file through a
+  temporary file and a rename, because a prep of one test can rewrite a folder
+  that another test is reading. One import of the
   Python models (``build/model-libs.done``) builds their C libraries before
   the model checks and the input scripts use them, so that two jobs never
   write the same library.
