@@ -338,6 +338,12 @@ the code-block table. Every committed landing image is compared with the
 model's rate recovery over DPI. For a combining block the testbench adds the
 stored values it finds in memory, with 6-bit saturation, before the compare.
 
+Each test writes its vectors once, in its preparation (``NAME_PREP`` in
+``dv/cb_ctrl/tests.mk``), into a folder of its own under the test folder, and
+the testbench reads them from the folder that ``+vectors`` names. Both
+simulators and the mutant copies read the same files. A shared folder is not
+safe, because job names repeat across sweeps with other contents.
+
 The sweep tests (``+sweep``) run the groups of jobs that
 ``cb_ctrl_cases.py --sweep`` lists, one group per lifting size and Qm, with a
 reset before each group. The jobs of a group share one transport block and

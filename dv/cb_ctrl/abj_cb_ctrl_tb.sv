@@ -329,6 +329,7 @@ module abj_cb_ctrl_tb;
   string mix_name = "";
   string sweep_name = "";
   string run_name;
+  string vectors;  // folder of the job vectors that the test's preparation wrote
   string groups[$];
   int errors = 0;
   int jobs = 1;
@@ -380,13 +381,8 @@ module abj_cb_ctrl_tb;
     return value;
   endfunction
 
-  task automatic generate_vectors(string arguments);
-    if ($system({"python3 dv/cb_ctrl/cb_ctrl_cases.py --out build/cbctl/vectors ", arguments}) != 0)
-      $fatal(1, "vector generation failed for %s", arguments);
-  endtask
-
   task automatic load_case(int v, string name);
-    string prefix = {"build/cbctl/vectors/", name};
+    string prefix = {vectors, "/", name};
     byte unsigned image[longint];
     load_image({prefix, ".mem"}, mem);
     load_image({prefix, ".exp"}, image);
@@ -432,6 +428,7 @@ module abj_cb_ctrl_tb;
     string names[$];
     if (!$value$plusargs("test=%s", test_name)) test_name = "one_cb";
     void'($value$plusargs("sweep=%s", sweep_name));
+    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors folder given");
     if (!$value$plusargs("name=%s", run_name)) run_name = sweep_name != "" ? sweep_name : test_name;
     void'($value$plusargs("latency=%d", read_latency));
     void'($value$plusargs("write_latency=%d", write_latency));
@@ -448,12 +445,10 @@ module abj_cb_ctrl_tb;
     serial = sweep_name != "";
 
     if (serial) begin
-      generate_vectors({"--sweep ", sweep_name});
-      read_groups({"build/cbctl/vectors/", sweep_name, ".list"});
+      read_groups({vectors, "/", sweep_name, ".list"});
       if (groups.size() == 0) $fatal(1, "sweep %s lists no jobs", sweep_name);
     end else begin
       groups.push_back(mix_name != "" ? {test_name, " ", mix_name} : test_name);
-      generate_vectors(groups[0]);
     end
 
     foreach (groups[g]) begin

@@ -1,7 +1,11 @@
 #!/usr/bin/env python3
 import argparse
+import filecmp
+import os
 import pathlib
+import shutil
 import sys
+import tempfile
 
 import numpy as np
 
@@ -315,26 +319,50 @@ def write_sweep(out, name, seed):
     ldpc_vectors.write_file(out / f"{name}.list", "\n".join(lines) + "\n")
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Write the job vectors of the code-block tests.")
-    parser.add_argument("--out", default="build/cbctl/vectors")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--sweep", choices=sorted(SWEEPS), help="write the jobs of a loader sweep")
-    parser.add_argument("cases", nargs="*", help="case names, all when empty")
-    args = parser.parse_args()
-    out = pathlib.Path(args.out)
+def install(built, out):
+    """Moves the files of a finished generation into out, leaving alone every file that is
+    already there with the same contents, so that a run that reads out while the same test
+    is prepared again never sees a file change."""
     out.mkdir(parents=True, exist_ok=True)
+    for path in sorted(built.iterdir()):
+        target = out / path.name
+        if target.is_file() and filecmp.cmp(path, target, shallow=False):
+            path.unlink()
+        else:
+            os.replace(path, target)
+    built.rmdir()
+
+
+def generate(args, out):
     if args.sweep:
         write_sweep(out, args.sweep, args.seed)
         return
     for name in args.cases or list(CASES):
-        if name not in CASES:
-            parser.error(f"unknown case {name}")
         rng = np.random.default_rng([args.seed, sum(map(ord, name))])
         initial, descriptors, completions, writes, cpl = build_placed(CASES[name], rng)
         ldpc_vectors.write_job(out, name, initial, descriptors, completions, writes)
         print(f"{name}: status {cpl.status} cb_done {cpl.cb_done} tb_crc_ok {cpl.tb_crc_ok} "
               f"cb_crc_all {cpl.cb_crc_all} iterations {cpl.iterations}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the job vectors of the code-block tests.")
+    parser.add_argument("--out", required=True, help="folder of the test's vectors")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sweep", choices=sorted(SWEEPS), help="write the jobs of a loader sweep")
+    parser.add_argument("cases", nargs="*", help="case names, all when empty")
+    args = parser.parse_args()
+    for name in args.cases:
+        if name not in CASES:
+            parser.error(f"unknown case {name}")
+    out = pathlib.Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    built = pathlib.Path(tempfile.mkdtemp(prefix=f".{out.name}.", dir=out.parent))
+    try:
+        generate(args, built)
+        install(built, out)
+    finally:
+        shutil.rmtree(built, ignore_errors=True)
 
 
 if __name__ == "__main__":
