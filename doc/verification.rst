@@ -1244,18 +1244,20 @@ Verilator runs out of the step.
 * Mutants: 51 killed, 1 waived of 52.
 * Tests: 863 runs passed, the two runs of ``rate_rec_rate_small`` failed as
   listed, and one run failed: ``cb_ctrl_sweep_filler_bg2_large`` under
-  Verilator. Its job ``bg2_z352_k712_rv0_qm8_h2`` decoded wrongly
-  (TB_CRC_OK 0, syndrome weight 23,056) with every cycle count equal to a
-  passing run, and the expected values in its log differ from those the
-  vector script writes for that job (code block 0, word 1 ``80007122``
-  against ``80009422``), so the run read other vectors than the script
-  gives. The vectors of the sweep come out the same from every run of the
-  script, also with other hash seeds, no other sweep or case writes a file
-  of that name, and every file is written through a rename. The same model
-  passed that test with seed 1 three times afterwards: through ``make
-  test``, with the options of ``make test`` run by hand, and with every
-  register starting at 0. The cause was not found, and the test is listed in
-  ``dv/known_issues.list``.
+  Verilator. Its last group but one, job ``bg2_z384_k776_rv0_qm2_h2``,
+  decoded wrongly (TB_CRC_OK 0, syndrome weight 23,056), and the expected
+  values in its log (code block 0, word 1 ``80007122``) are those that
+  ``sweep_filler_fault`` writes under the same job name, where the BG2 sweep
+  writes ``80009422``. At the time every cb_ctrl run wrote its vectors at run
+  time into one shared folder, so a run of ``cb_ctrl_sweep_filler_fault``
+  replaced the files of that job while the BG2 sweep ran. The job of the fault
+  sweep combines onto the buffer that its HARQ 1 job writes in the same group,
+  so its memory image holds no HARQ buffer, and run alone it combines with
+  memory that was never written. The same failure, to the cycle and the
+  word, came back in the simulator on the RTL and tests of this commit, with
+  the fault sweep written into the shared folder in a loop beside the run.
+  Each cb_ctrl test now writes its vectors before its runs into a folder of
+  its own (``dv/cb_ctrl/tests.mk``).
 * Coverage failed, because the failing run gave no data. Without it, lines
   were 99.4 % (6,301 of 6,338), branches 98.9 % (2,679 of 2,710) and 214 of
   214 cover points were hit.
