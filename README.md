@@ -117,7 +117,7 @@ sign-off) and is not a release check.
 Release 1.0 is commit 09bef62, tagged v1.0, and every release check (CI,
 synthesis, layout of every unit and the gate-level runs) passed on it. The
 runs, and those made on later commits, are recorded in `doc/verification.rst`
-(Release runs). The last `.ci/run`, on commit c54ea60 with the combiner of f03cd61, took 4,861 s for make ci, over the half hour that CI aims at. It passed lint, elaboration, the model checks, formal (23 tasks and the two listed ones) and mutants (51 killed, 1 waived of 52), and 863 of 864 test runs outside the listed known issues. The one failing run, a Verilator run of `cb_ctrl_sweep_filler_bg2_large`, read other vectors than the ones its script writes for one job, passed on rerun, and is now listed, and coverage failed because that run gave no data (`doc/verification.rst`, Runs of the combiner with filler).
+(Release runs). The last `.ci/run`, on commit c54ea60 with the combiner of f03cd61, took 4,861 s for make ci, over the half hour that CI aims at. It passed lint, elaboration, the model checks, formal (23 tasks and the two listed ones) and mutants (51 killed, 1 waived of 52), and 863 of 864 test runs outside the listed known issues. The one failing run, a Verilator run of `cb_ctrl_sweep_filler_bg2_large`, read the vectors that `cb_ctrl_sweep_filler_fault` writes under the same job name into the vector folder that all cb_ctrl runs shared then, and coverage failed because that run gave no data (`doc/verification.rst`, Runs of the combiner with filler).
 
 ## Known issues
 
@@ -181,7 +181,6 @@ Each entry is a limit of this build. None is a data corruption or a hang.
   K' = 776 and E = Ncb (960 laps) a block takes about 8,800 cycles to load
   against 2,150 to decode (`top_ldpc_loader_laps`, `doc/cb_ctrl.rst`, Loader
   wait).
-* One Verilator run of `cb_ctrl_sweep_filler_bg2_large` in a CI pass decoded one job from other vectors than the ones its script writes for that job, with every cycle count of a passing run. Reruns pass, and the cause was not found (`dv/known_issues.list`).
 * Jobs other than LDPC_ENC share three job slots, which stay taken until
   their entries are written, so descriptors that need no engine (field
   errors) can wait for a long decode job of another ring. The specification
