@@ -307,11 +307,10 @@
   // Each group is a job of one code block and the same job with three (labels ending _one and
   // _three), and a combining group writes the buffer they read first (_first). The jobs run one at
   // a time at a fixed 100 cycles of latency, each after a LOADER_WAIT_CLR write, so the wait of
-  // blocks 2 and 3 is the count of the second job less that of the first.
-  // Groups named harq* and plain* have E = Ncb and must not wait after the first block. Groups
-  // named laps* are past two laps of the circular buffer, where loading a block may take up to
-  // Qm E / 32 + 10 L + 600 cycles for L = E / (Ncb - F) laps. Their wait per later block must stay
-  // within that load time less the block's decode cycles, and their figures are printed as a table.
+  // blocks 2 and 3 is the count of the second job less that of the first, and it must be 0.
+  // Groups named laps* are past two laps of the circular buffer, where loading a block may take up
+  // to Qm E / 32 + 10 L + 600 cycles for L = E / (Ncb - F) laps. They are measured from one job
+  // (test_ldpc_loader_series), and each later block may wait that load time less its decode.
   function automatic string part_of(string label);
     for (int i = label.len() - 1; i > 0; i--)
       if (label[i] == "_") return label.substr(i + 1, label.len() - 1);
@@ -336,15 +335,10 @@
     reg_read(RegLoaderWait, wait_count);
   endtask
 
-  // The first blocks of the two jobs do not always wait the same number of cycles. The difference
-  // was -6 to -1 in some runs with HARQ, and +1 for a job without HARQ under Verilator, so up to
-  // WaitSlack cycles over blocks 2 and 3 are taken as no wait, also against the bound of the laps
-  // groups. With +loader_exact the two counts must be equal, and a table of the groups is printed.
-  // Its groups place every area at one offset within a 4 KB page, drawn per group. At BG1 with
-  // HARQ 2 the counts of the two jobs differed by -8 to +11 cycles with areas at random offsets, and
-  // by -6 to +14 with only the offset within 64 bytes fixed, so burst and page ends must fall alike.
-  localparam int WaitSlack = 8;
-
+  // The first blocks of the two jobs must meet the same beat, burst and page ends, or their waits
+  // differ. At BG1 with HARQ 2 they differed by -8 to +11 cycles with areas at random offsets, and
+  // by -6 to +14 with only the offset within 64 bytes fixed, so every area of a group starts at one
+  // offset within a 4 KB page, drawn per group.
   task automatic test_ldpc_loader_blocks();
     localparam int Latency = 100;
     int shards = 1;
@@ -352,10 +346,8 @@
     int group_index = 0;
     int judged = 0;
     int n = 0;
-    int loader_groups[4] = '{0, 0, 0, 0};  // HARQ 0 to 2, and laps
-    string table_rows[$];
-    string exact_rows[$];
-    bit exact = $test$plusargs("loader_exact");
+    int loader_groups[3] = '{0, 0, 0};
+    string rows[$];
     void'($value$plusargs("loader_shards=%d", shards));
     void'($value$plusargs("loader_shard=%d", shard));
     if (shards < 1 || shard < 1) $fatal(1, "FAIL %s: shard %0d of %0d", test_name, shard, shards);
@@ -371,7 +363,9 @@
         while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group) n++;
         continue;
       end
-      if (exact) alloc_phase = draw(0, 4095);
+      if (laps_group(group)) $fatal(1, "FAIL %s: group %s is past two laps, which ldpc_loader_series measures", test_name,
+                                    group);
+      alloc_phase = draw(0, 4095);
       while (n < ldpc_cases.size() && group_of(ldpc_cases[n].label) == group) begin
         ldpc_case_t s;
         s = ldpc_cases[n];
@@ -399,58 +393,33 @@
       later = longint'(wait_three) - longint'(wait_one);
       begin
         ldpc_case_t s = ldpc_cases[n-1];
-        int ncb = s.ncb != 0 ? s.ncb : (s.bg == 1 ? 66 : 50) * s.z;
-        int lap = ncb - ((s.bg == 1 ? 22 : 10) * s.z - s.kprime);
-        real laps = real'(s.e[0]) / real'(lap);
-        real load = real'(s.qm) * real'(s.e[0]) / 32.0 + 10.0 * laps + 600.0;
-        real bound = 0.0;
-        for (int r = 1; r < 3; r++) bound += load > real'(decode[r]) ? (load - real'(decode[r])) / 2.0 : 0.0;
         $display("loader %s: BG%0d Z %0d K' %0d HARQ %0d Qm %0d E %0d, LOADER_WAIT %0d after one block and %0d after three, %0d for blocks 2 and 3, decode %0d %0d %0d cycles",
                  group, s.bg, s.z, s.kprime, s.harq, s.qm, s.e[0], wait_one, wait_three, later, decode[0], decode[1],
                  decode[2]);
-        if (laps_group(group)) begin
-          table_rows.push_back($sformatf("%6d %6d %8.1f %3d %7d %10d %10d %10.1f %10.1f %10.1f", s.kprime, lap, laps,
-                                         s.qm, s.e[0], wait_one, wait_three, real'(later) / 2.0, bound,
-                                         real'(decode[1] + decode[2]) / 2.0));
-          check(real'(later - longint'(WaitSlack)) / 2.0 <= bound,
-                $sformatf("loader %s: %.1f cycles of LOADER_WAIT per later block, above the bound of %.1f (load Qm E / 32 + 10 laps + 600 = %.1f cycles less the decode)",
-                          group, real'(later) / 2.0, bound, load));
-        end else if (exact) begin
-          exact_rows.push_back($sformatf("%2d %4d %4d %3d %6d %6d %10d %10d %10d", s.bg, s.harq, s.z, s.qm, s.e[0], alloc_phase, wait_one,
-                                         wait_three, later));
-          check(later == 0,
-                $sformatf("loader %s: LOADER_WAIT %0d after three blocks and %0d after one, a difference of %0d where the specification allows none",
-                          group, wait_three, wait_one, later));
-        end else begin
-          check(later <= longint'(WaitSlack),
-                $sformatf("loader %s: the decoder waited %0d cycles for blocks 2 and 3 (LOADER_WAIT %0d after one block, %0d after three), the specification allows 0",
-                          group, later, wait_one, wait_three));
-        end
+        rows.push_back($sformatf("%2d %4d %4d %3d %6d %6d %10d %10d %10d", s.bg, s.harq, s.z, s.qm, s.e[0], alloc_phase,
+                                 wait_one, wait_three, later));
+        check(later == 0,
+              $sformatf("loader %s: LOADER_WAIT %0d after three blocks and %0d after one, a difference of %0d where the specification allows none",
+                        group, wait_three, wait_one, later));
         judged++;
-        loader_groups[laps_group(group) ? 3 : s.harq]++;
+        loader_groups[s.harq]++;
       end
     end
-    foreach (loader_groups[h]) $display("cover loader_%s_groups %0d", h == 3 ? "laps" : $sformatf("harq%0d", h),
-                                        loader_groups[h]);
-    if (table_rows.size() != 0) begin
-      $display("loader laps: BG1 Z 384, MAXIT 2 without early stop, memory latency %0d", Latency);
-      $display("    K'    lap laps/blk  Qm       E wait 1 blk wait 3 blk wait/later      bound decode/blk");
-      foreach (table_rows[i]) $display("%s", table_rows[i]);
-    end
-    if (exact_rows.size() != 0) begin
-      $display("loader wait of blocks 2 and 3: MAXIT 2 without early stop, E = Ncb, memory latency %0d", Latency);
-      $display("BG HARQ    Z  Qm      E offset wait 1 blk wait 3 blk difference");
-      foreach (exact_rows[i]) $display("%s", exact_rows[i]);
-    end
+    foreach (loader_groups[h]) $display("cover loader_harq%0d_groups %0d", h, loader_groups[h]);
+    $display("loader wait of blocks 2 and 3: MAXIT 2 without early stop, E = Ncb, memory latency %0d", Latency);
+    $display("BG HARQ    Z  Qm      E offset wait 1 blk wait 3 blk difference");
+    foreach (rows[i]) $display("%s", rows[i]);
     check(judged > 0, "no group of the shard was run");
   endtask
 
   // LOADER WAIT FROM ONE JOB
   // Each group is a job of three code blocks (_three). A combining group runs a first transmission
   // (_first) ahead of it, which writes the buffer that the job of three reads. Areas lie at random
-  // byte offsets. LOADER_WAIT is read back to back while the job of three runs. The count stands still while a block decodes, so its value during the first decode
-  // is the wait for block 1, which the rule leaves out, and its later gain is the wait for blocks 2
-  // and 3.
+  // byte offsets. LOADER_WAIT is read back to back while the job of three runs. The count stands
+  // still while a block decodes, so its value during the first decode is the wait for block 1,
+  // which the rule leaves out, and its later gain is the wait for blocks 2 and 3. That gain must be
+  // 0, except in laps* groups, where a later block may wait its load time less the decode of the
+  // block ahead, because the loader starts on a block when the decode ahead of it starts.
   // The decode of block r ends before its result write and lasts its DECODE_CYCLES D. The count
   // during it is the value of the last stretch that stood still for D cycles from D or more cycles
   // before that write. This holds while the result write follows the decode by less than a decode,
@@ -476,8 +445,9 @@
     int judged = 0;
     int n = 0;
     int harq_groups[3] = '{0, 0, 0};
+    int laps_groups = 0;
     string rows[$];
-    bit exact = $test$plusargs("loader_exact");
+    string laps_rows[$];
     void'($value$plusargs("loader_shards=%d", shards));
     void'($value$plusargs("loader_shard=%d", shard));
     if (shards < 1 || shard < 1) $fatal(1, "FAIL %s: shard %0d of %0d", test_name, shard, shards);
@@ -609,20 +579,41 @@
                block_wait[2], later, decode[0], decode[1], decode[2], gaps);
       rows.push_back($sformatf("%2d %4d %5d %5d %2d %4d %3d %6d %7d %7d %7d %7d", s.bg, s.z, s.kprime, s.ncb, s.rv,
                                s.harq, s.qm, s.e[0], block_wait[0], block_wait[1], block_wait[2], later));
-      if (exact)
+      judged++;
+
+      // Load time past two laps
+      if (laps_group(group)) begin
+        int ncb = s.ncb != 0 ? s.ncb : (s.bg == 1 ? 66 : 50) * s.z;
+        int lap = ncb - ((s.bg == 1 ? 22 : 10) * s.z - s.kprime);
+        real laps = real'(s.e[0]) / real'(lap);
+        real load = real'(s.qm) * real'(s.e[0]) / 32.0 + 10.0 * laps + 600.0;
+        real bound[3];
+        for (int r = 1; r < 3; r++) begin
+          bound[r] = load > real'(decode[r-1]) ? load - real'(decode[r-1]) : 0.0;
+          check(real'(block_wait[r]) <= bound[r],
+                $sformatf("loader %s: block %0d waited %0d cycles, above the bound of %.1f (load Qm E / 32 + 10 laps + 600 = %.1f cycles less the decode of %0d ahead)",
+                          group, r + 1, block_wait[r], bound[r], load, decode[r-1]));
+        end
+        laps_rows.push_back($sformatf("%6d %6d %8.1f %3d %7d %7d %7d %7d %8.1f %8.1f %7d %7d", s.kprime, lap, laps, s.qm,
+                                      s.e[0], block_wait[0], block_wait[1], block_wait[2], bound[1], bound[2], decode[0],
+                                      decode[1]));
+        laps_groups++;
+      end else begin
         check(later == 0, $sformatf("loader %s: the decoder waited %0d cycles for blocks 2 and 3 (%0d and %0d) after %0d for block 1, the specification allows 0",
                                     group, later, block_wait[1], block_wait[2], block_wait[0]));
-      else
-        check(later <= longint'(WaitSlack),
-              $sformatf("loader %s: the decoder waited %0d cycles for blocks 2 and 3 (%0d and %0d), the specification allows 0",
-                        group, later, block_wait[1], block_wait[2]));
-      judged++;
-      harq_groups[s.harq]++;
+        harq_groups[s.harq]++;
+      end
     end
     foreach (harq_groups[h]) $display("cover loader_series_harq%0d_groups %0d", h, harq_groups[h]);
+    $display("cover loader_series_laps_groups %0d", laps_groups);
     $display("loader wait by block: MAXIT 2 without early stop, memory latency %0d, areas at random offsets", Latency);
     $display("BG    Z    K'   NCB RV HARQ  Qm      E   blk 1   blk 2   blk 3   later");
     foreach (rows[i]) $display("%s", rows[i]);
+    if (laps_rows.size() != 0) begin
+      $display("loader laps: load bound of blocks 2 and 3 against the decode of the block ahead");
+      $display("    K'    lap laps/blk  Qm       E   blk 1   blk 2   blk 3  bound 2  bound 3 decode1 decode2");
+      foreach (laps_rows[i]) $display("%s", laps_rows[i]);
+    end
     check(judged > 0, "no group of the shard was run");
   endtask
 

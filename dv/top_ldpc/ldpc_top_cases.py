@@ -106,12 +106,11 @@ def loader_repeat(group, bg, laps, qm=2, first_buf=None, blocks=(2, 3, 2)):
 
 
 # One job of a single code block and the same job with three, each run alone after a clear of
-# LOADER_WAIT, so that the difference of the two counts is the wait for blocks 2 and 3. K' is K
-# rounded down to whole bytes, which both block counts accept, and E is Ncb rounded down to a
-# multiple of Qm. A combining group first writes the buffer that both measured jobs read, as a
-# first transmission at RV 0. counts=(3,) leaves out the job of one block, for the tests that
-# take the wait of each block from the job of three. With process set, every job of the group sends
-# the same transport block, as the transmissions of one HARQ process do.
+# LOADER_WAIT. K' is K rounded down to whole bytes, which both block counts accept, and E is Ncb
+# rounded down to a multiple of Qm. A combining group first writes the buffer that both measured
+# jobs read, as a first transmission at RV 0. counts=(3,) leaves out the job of one block, which
+# only the tests that subtract its count need. With process set, every job of the group sends the
+# same transport block, as the transmissions of one HARQ process do.
 def loader_blocks(group, bg, z, qm=2, harq=0, kprime=None, ncb=0, first_buf=0, laps=1, rv=0, counts=(1, 3),
                   process=False):
     k = SHAPE[bg]["sys"] * z
@@ -416,7 +415,7 @@ CASES = {
     "loader_small_z": loader_floor("floorz2", 2, (2, 2, 4, 2)) + loader_floor("floorz16", 16) +
                       loader_floor("floorz36", 36),
     # Measured jobs of one and of three blocks. The harq and plain groups must wait for no block
-    # after the first, and the laps groups print their figures.
+    # after the first.
     "loader_blocks": (loader_blocks("harq1bg1z16", 1, 16, 4, 1) +
                       loader_blocks("harq2bg2z64", 2, 64, 6, 2, first_buf=3) +
                       loader_blocks("harq2bg1z104", 1, 104, 2, 2, first_buf=6) +

@@ -183,29 +183,28 @@ top_ldpc_lifting_classes_C = $(TOP_C)
 top_ldpc_lifting_classes_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc lifting_classes
 
 # LOADER WAIT PER BLOCK
-# Jobs of one and of three code blocks, each run alone, so that the difference of their counts is
-# the wait for blocks 2 and 3.
+# Each group runs a job of one code block and the same job with three, one at a time. The tests on
+# ldpc_loader_series read LOADER_WAIT back to back during the job of three and take the wait of
+# each block from it. Those on ldpc_loader_blocks take the count after three blocks less the count
+# after one, with every area of a group at one offset within a 4 KB page. Neither allows a cycle.
 LOADER_BLOCKS_PREP = mkdir -p $(TEST_DIR) && flock $(TEST_DIR)/top_ldpc.lock $(PYTHON) dv/top_ldpc/ldpc_top_cases.py --out $(TEST_DIR)/top_ldpc
 
 TESTS += top_ldpc_loader_blocks
 top_ldpc_loader_blocks_FILES := dv/top/top_tb.f
 top_ldpc_loader_blocks_TOP := abj_top_tb
 top_ldpc_loader_blocks_SEEDS := 1
-top_ldpc_loader_blocks_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc/loader_blocks +watchdog=3000000
+top_ldpc_loader_blocks_ARGS = +test=ldpc_loader_series +cases=$(TEST_DIR)/top_ldpc/loader_blocks +watchdog=3000000
 top_ldpc_loader_blocks_C = $(TOP_C)
 top_ldpc_loader_blocks_PREP = $(LOADER_BLOCKS_PREP) loader_blocks
 
-# The sweeps run the same jobs, but take the wait of each block from the job of three, with
-# LOADER_WAIT read back to back, and allow no cycle. The first block of the two jobs can wait 10 to
-# 14 cycles apart with HARQ on, because their areas lie at other byte offsets, and the difference of
-# the two counts would charge that to blocks 2 and 3. Four shards of every fourth group.
+# Four shards of every fourth group
 define loader_sweep_test
 TESTS += top_ldpc_loader_sweep_$(1)
 top_ldpc_loader_sweep_$(1)_FILES := dv/top/top_tb.f
 top_ldpc_loader_sweep_$(1)_TOP := abj_top_tb
 top_ldpc_loader_sweep_$(1)_SEEDS := 1 2 3 4
 top_ldpc_loader_sweep_$(1)_ARGS = +test=ldpc_loader_series +cases=$$(TEST_DIR)/top_ldpc/loader_sweep_$(1) \
-  +loader_exact +loader_shards=4 +loader_shard=$$(TB_SEED) +watchdog=6000000
+  +loader_shards=4 +loader_shard=$$(TB_SEED) +watchdog=6000000
 top_ldpc_loader_sweep_$(1)_C = $$(TOP_C)
 top_ldpc_loader_sweep_$(1)_PREP = $$(LOADER_BLOCKS_PREP) loader_sweep_$(1)
 endef
@@ -213,25 +212,24 @@ $(eval $(call loader_sweep_test,harq1))
 $(eval $(call loader_sweep_test,harq2))
 
 # Blocks of 8 to 1,736 positions a lap at BG1, Z = 384 and NCB = 7680, and blocks of 2.5 and 4
-# laps without filler. Seed k runs every fourth group from group k - 1, because one run of all
-# of them took longer than the test time-out under Verilator.
+# laps without filler. Every block is past two laps, so blocks 2 and 3 are held to the load bound
+# instead of 0. Seed k runs every fourth group from group k - 1, because one run of all of them
+# took longer than the test time-out under Verilator.
 TESTS += top_ldpc_loader_laps
 top_ldpc_loader_laps_FILES := dv/top/top_tb.f
 top_ldpc_loader_laps_TOP := abj_top_tb
 top_ldpc_loader_laps_SEEDS := 1 2 3 4
-top_ldpc_loader_laps_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc/loader_laps +loader_shards=4 \
+top_ldpc_loader_laps_ARGS = +test=ldpc_loader_series +cases=$(TEST_DIR)/top_ldpc/loader_laps +loader_shards=4 \
   +loader_shard=$(TB_SEED) +watchdog=3000000
 top_ldpc_loader_laps_C = $(TOP_C)
 top_ldpc_loader_laps_PREP = $(LOADER_BLOCKS_PREP) loader_laps
 
-# BG2 with HARQ 1 and 2 at Z = 112 to 384, Qm 2 and 8. The two counts of each group must be equal,
-# without the allowance of the other loader checks.
+# BG2 with HARQ 1 and 2 at Z = 112 to 384, Qm 2 and 8. The two counts of each group must be equal.
 TESTS += top_ldpc_loader_harq_bg2
 top_ldpc_loader_harq_bg2_FILES := dv/top/top_tb.f
 top_ldpc_loader_harq_bg2_TOP := abj_top_tb
 top_ldpc_loader_harq_bg2_SEEDS := 1
-top_ldpc_loader_harq_bg2_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc/loader_harq_bg2 +loader_exact \
-  +watchdog=6000000
+top_ldpc_loader_harq_bg2_ARGS = +test=ldpc_loader_blocks +cases=$(TEST_DIR)/top_ldpc/loader_harq_bg2 +watchdog=6000000
 top_ldpc_loader_harq_bg2_C = $(TOP_C)
 top_ldpc_loader_harq_bg2_PREP = $(LOADER_BLOCKS_PREP) loader_harq_bg2
 
@@ -242,7 +240,7 @@ top_ldpc_loader_$(1)_SIMS := $$(SIM_TAG)
 top_ldpc_loader_$(1)_FILES := dv/top/top_tb.f
 top_ldpc_loader_$(1)_TOP := abj_top_tb
 top_ldpc_loader_$(1)_SEEDS := $(3)
-top_ldpc_loader_$(1)_ARGS = +test=$(2) +cases=$$(TEST_DIR)/top_ldpc/loader_$(1) +loader_exact \
+top_ldpc_loader_$(1)_ARGS = +test=$(2) +cases=$$(TEST_DIR)/top_ldpc/loader_$(1) \
   +loader_shards=$(words $(3)) +loader_shard=$$(TB_SEED) +watchdog=6000000
 top_ldpc_loader_$(1)_C = $$(TOP_C)
 top_ldpc_loader_$(1)_PREP = $$(LOADER_BLOCKS_PREP) loader_$(1)
@@ -267,7 +265,7 @@ TESTS += top_ldpc_loader_harq_filler
 top_ldpc_loader_harq_filler_FILES := dv/top/top_tb.f
 top_ldpc_loader_harq_filler_TOP := abj_top_tb
 top_ldpc_loader_harq_filler_SEEDS := 1
-top_ldpc_loader_harq_filler_ARGS = +test=ldpc_loader_series +cases=$(TEST_DIR)/top_ldpc/loader_harq_filler +loader_exact \
+top_ldpc_loader_harq_filler_ARGS = +test=ldpc_loader_series +cases=$(TEST_DIR)/top_ldpc/loader_harq_filler \
   +watchdog=3000000
 top_ldpc_loader_harq_filler_C = $(TOP_C)
 top_ldpc_loader_harq_filler_PREP = $(LOADER_BLOCKS_PREP) loader_harq_filler
