@@ -201,9 +201,8 @@ lap. Loading a block past two laps takes up to
     Qm·E/32 + 10·L + 600 cycles, with L = E/(Ncb − F) laps,
 
 and the decoder waits for the loader whenever that is longer than the decode.
-``top_ldpc_loader_laps`` checks this bound for every later block of the runs
-below, with the loader tests' allowance of 8 cycles over blocks 2 and 3 for
-the spread of the first block (BG1, Z = 384, NCB = 7,680 or Ncb = N = 25,344 at K' = 8,448, three
+``top_ldpc_loader_laps`` holds each later block of the runs below to this
+bound, less the decode of the block ahead (BG1, Z = 384, NCB = 7,680 or Ncb = N = 25,344 at K' = 8,448, three
 code blocks, MAXIT 2, no early stop, 100 cycles of read and write latency),
 and every result is bit-exact. The decode took 2,147 cycles per block.
 

@@ -477,31 +477,29 @@ set-up of the test.
        rounded down to whole bytes, E is Ncb rounded down to a multiple of Qm,
        MAXIT 2 without early stop, TB_CRC16. A combining group first runs a
        first transmission of three blocks that writes the buffer both
-       measured jobs read. The count after three blocks less the count after
-       one is the wait for blocks 2 and 3. It must be 0, and the test allows
-       8 cycles, because the first blocks of the two jobs were seen to wait
-       from 6 cycles less to 1 cycle more in the second job. Groups:
+       measured jobs read. LOADER_WAIT is read back to back while the job of
+       three runs, and the count stands still while a block decodes, which
+       the block's result write and DECODE_CYCLES place. Blocks 2 and 3 must
+       wait 0 cycles, with no allowance, and the count of the job of one
+       block is printed. Groups:
        BG1 Z = 16 HARQ 1 Qm 4, BG2 Z = 64 HARQ 2 Qm 6, BG1 Z = 104 HARQ 2
        Qm 2, and the same three with HARQ off. Bit-exact with the model,
        HARQ buffers included. The loader tests print ``cover
        loader_harq0_groups`` to ``loader_harq2_groups`` and
-       ``loader_laps_groups``, the groups judged per kind
+       ``loader_series_laps_groups``, the groups judged per kind
    * - ``top_ldpc_loader_sweep_harq1``, ``top_ldpc_loader_sweep_harq2``
      - The same rule for both graphs at Z = 2, 8, 12, 16, 26, 36, 60, 64,
        104, 128, 176, 240, 320, 352 and 384 (every set index below 128 and
        each class above it, BG2 without Z = 2), with Qm going through 2, 4,
        6 and 8, HARQ 1 in one test and HARQ 2 in the other. The groups are
-       those of ``top_ldpc_loader_blocks``, but the wait of each block is
-       taken from the job of three. LOADER_WAIT is read back to back while
-       it runs, and the count stands still while a block decodes, which the
-       block's result write and DECODE_CYCLES place. Blocks 2 and 3 must
-       wait 0 cycles, with no allowance. The job of one block still runs
-       ahead of it, and its count is printed. Four
+       those of ``top_ldpc_loader_blocks`` and are measured the same way.
+       Four
        seeds, and seed k runs the groups whose index is k − 1 modulo 4
    * - ``top_ldpc_loader_harq_bg2``
-     - The same measurement at BG2 for Z = 112, 120, 128, 208, 224, 240, 256
-       and 384, each at Qm 2 and 8, with HARQ 1 and with HARQ 2. The count
-       after three blocks must equal the count after one, with no allowance.
+     - BG2 for Z = 112, 120, 128, 208, 224, 240, 256 and 384, each at Qm 2
+       and 8, with HARQ 1 and with HARQ 2. Each group runs a job of one code
+       block and the same job with three, and the count after three blocks
+       must equal the count after one, with no allowance.
        The test prints a table of both counts per group. Every area of a
        group's jobs starts at one offset within a 4 KB page, drawn per group,
        so that the first blocks of the two measured jobs meet the same beat,
@@ -522,8 +520,9 @@ set-up of the test.
        and a block takes 960 to 4.4 laps, at Qm 2 and at some K' also Qm 6
        or 8. With K' = K and the full buffer, E is 2.5 and 4 times Ncb at
        Qm 2 and 8. The wait per later block must not exceed the load time
-       Qm·E/32 + 10·L + 600 cycles (L laps) less the block's DECODE_CYCLES,
-       taken as 0 when negative. The test prints a table of the figures, and
+       Qm·E/32 + 10·L + 600 cycles (L laps) less the DECODE_CYCLES of the
+       block ahead, whose decode the load overlaps, taken as 0 when negative.
+       Blocks 2 and 3 are held to it one by one. The test prints a table of the figures, and
        every job is bit-exact with the model
    * - ``top_ldpc_lifting_classes``
      - Both graphs below Z = 128, at multiples of 128, at 320 and 352, and at

@@ -93,7 +93,7 @@ a list of names in quotes.
 | Target (requirement) | Figure | Measured by |
 |---|---|---|
 | LDPC utilization at BG1, Z = 384, all rows, no early stop (at least 85 %) | 87.3 % at the top level (on commit 0d86e8c), 87.8 % at core level in row order and 90.0 % with a computed order table | `top_ldpc_utilization`, `ldpc_core_util`, `ldpc_core_util_order` |
-| Loader: the decoder never waits for the loader at two or more iterations, every lifting size (E = Ncb, 100 cycles of latency) | LOADER_WAIT gains nothing after the first block of a job, with no allowance, at every lifting size of BG1 and BG2, at Qm 2 and 8: with K' = K and HARQ off, first transmission (HARQ 1) and combining (HARQ 2), and with the most filler that two laps allow and HARQ 1 and 2, the four redundancy versions spread over the sizes and one limited Ncb per size (simulator, seed 1). At loader level the least margin is 26 cycles (BG2, Z = 128, the least K', Qm 8, HARQ 2). The loader tests of other shapes take an allowance of 8 cycles for blocks 2 and 3. Missed past two laps of the circular buffer (known issues) | `top_ldpc_loader_harq_filler`, `top_ldpc_loader_filler_*`, `top_ldpc_loader_harq_all_*`, `top_ldpc_loader_harq_bg2`, `cb_ctrl_sweep_*`, `harq_rate_bg2`, `top_ldpc_loader_blocks`, `top_ldpc_loader_sweep_harq1`, `top_ldpc_loader_sweep_harq2`, `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z`, `top_ldpc_loader_laps` |
+| Loader: the decoder never waits for the loader at two or more iterations, every lifting size (E = Ncb, 100 cycles of latency) | LOADER_WAIT gains nothing after the first block of a job, with no allowance, at every lifting size of BG1 and BG2, at Qm 2 and 8: with K' = K and HARQ off, first transmission (HARQ 1) and combining (HARQ 2), and with the most filler that two laps allow and HARQ 1 and 2, the four redundancy versions spread over the sizes and one limited Ncb per size (simulator, seed 1). At loader level the least margin is 26 cycles (BG2, Z = 128, the least K', Qm 8, HARQ 2). No loader test takes an allowance, and `top_ldpc_loader_laps` holds each of blocks 2 and 3 past two laps to the load time Qm·E/32 + 10·L + 600 cycles less the decode of the block ahead. Missed past two laps of the circular buffer (known issues) | `top_ldpc_loader_harq_filler`, `top_ldpc_loader_filler_*`, `top_ldpc_loader_harq_all_*`, `top_ldpc_loader_harq_bg2`, `cb_ctrl_sweep_*`, `harq_rate_bg2`, `top_ldpc_loader_blocks`, `top_ldpc_loader_sweep_harq1`, `top_ldpc_loader_sweep_harq2`, `top_ldpc_loader`, `top_ldpc_loader_figures`, `top_ldpc_loader_z352`, `top_ldpc_loader_z320`, `top_ldpc_loader_mixed`, `top_ldpc_loader_small_z`, `top_ldpc_loader_laps` |
 | Turbo half-iteration (at most K/8 + 80 cycles, no bank-conflict stall) | within the limit for every half-iteration of every K run, at K = 6144 at most 814 of 848 cycles at the top level (`top_turbo_k40_k6144`) and 813 in `turbo_core_large`, with BANK_STALLS 0 at the top level | `top_turbo_cycles`, `top_turbo_sizes_*`, `turbo_core_*`, `turbo_siso_*` |
 | Shifter and turbo networks against a plain 128-lane rotator (at most 1.5) | 1.435 (on commit 15f896f) | `make area` |
 | LDPC encoder rotator, reported beside the shifter target and not part of it | 776 um² (on commit f5f5497), against 935 um² for the plain 128-lane rotator | `make area` |
