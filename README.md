@@ -197,7 +197,8 @@ make ci
 
 runs lint (Verilator `-Wall` and slang on every file list in `rtl/`), the
 reference-model checks, every self-checking test under the simulator and
-under Verilator, the elaboration check of the synthesis tool, the mutant
+under Verilator (every seed under the simulator, and under Verilator the first
+seed of a test whose seeds only draw random values), the elaboration check of the synthesis tool, the mutant
 run, line, branch and cover-point coverage from the Verilator runs of the
 tests, and the formal proofs, all in one job pool. The test step prints a
 line `N passed, N failed`. `.ci/run` installs what the checks need and calls
