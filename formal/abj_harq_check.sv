@@ -6,6 +6,7 @@ module abj_harq_check
     parameter int unsigned OpenWrites = 4,
     parameter bit HeldRequests = 1'b1,  // also check requests held on offer
     parameter bit PositionAids = 1'b0,  // walker position aids, with Z and Ncb in range
+    parameter bit SmallBlocks = 1'b0,  // cover only: smallest legal block, narrowed environment
     localparam int unsigned Slots = AbjDefaultCfg.JobSlots,
     localparam int unsigned Lanes = AbjDefaultCfg.Lanes,
     localparam int unsigned LlrBits = AbjDefaultCfg.LlrWidth,
@@ -378,6 +379,30 @@ module abj_harq_check
     if (rst_ni && cb_valid_i && cb_ready) begin
       assume (cb_i.z >= 9'd2 && cb_i.z <= 9'd384);
       assume (32'(cb_i.ncb) <= 66 * 32'(cb_i.z));
+    end
+  end
+
+  // SMALL BLOCKS
+  // The cover task takes the smallest block that the descriptor checks allow: Z = 2 with BG2,
+  // Ncb = 8Z = 16, K' of 8 or 16 (2Z + 1 to 10Z in whole bytes), and the chunk, lane and M values
+  // that the loader gives for that Z. K' stays below the 25 that several code blocks need, so r is
+  // 0. A read of a second block is then first reached at step 55, because every block spends 13
+  // cycles in setup and the gather stage takes 2 cycles per column. The environment is narrowed
+  // as well, to keep that depth within the task limit: after the reset cycle there is no reset,
+  // abort or job clear, a block is always offered, the buffer addresses are 0, landing rows are
+  // final at once, write requests and beats are taken at once, and no read beat arrives.
+  if (SmallBlocks) begin : g_small
+    always_comb begin
+      if (rst_ni && cb_valid_i && cb_ready) begin
+        assume (cb_i.z == 9'd2 && cb_i.bg2 && cb_i.ncb == 16'd16 && cb_i.index == '0);
+        assume (cb_i.kprime == 14'd8 || cb_i.kprime == 14'd16);
+        assume (cb_i.chunks == 3'd1 && cb_i.lanes == 8'd2 && cb_i.active == 8'd128);
+        assume (cb_i.rd_addr == '0 && cb_i.wr_addr == '0);
+      end
+      if (started_q) begin
+        assume (rst_ni && !abort_i && !job_clear_i && cb_valid_i && land_done_i);
+        assume (wr_req_ready_i && wr_ready_i && !rd_valid_i);
+      end
     end
   end
 
