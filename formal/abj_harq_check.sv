@@ -408,15 +408,19 @@ module abj_harq_check
 
   // HELD REQUESTS
   // A request held on offer is taken only while its block runs, so no other job can open writes
-  // meanwhile. The aids below show that the last column of a block cannot reach the packer while
-  // the issuing walker still has a column. They count the reads in flight as Z elements each
-  // between the first column not yet collected and the next column to issue, so both walkers
-  // are followed as positions, with the remainder past the last column decoded as negative.
+  // meanwhile. The aids below show that the last column of a block cannot pass the gather stage
+  // while the issuing walker still has a request group. Both walkers are followed as positions,
+  // counted down from Ncb, with the remainder past the end decoded as negative. The issuing
+  // walker steps by whole groups (GZ positions), and the gather stage passes a group when it
+  // collects the group's last column. No aid yet ties a group of filler only to its position, so
+  // in the induction step the gather stage can pass such a group that the issuing walker never
+  // passed over, and skipped_q wraps.
   if (HeldRequests && PositionAids) begin : g_order
     typedef logic signed [17:0] pos_t;
 
+    // A group of up to 640 positions takes the issuing walker up to 639 past the end.
     function automatic pos_t decode(input logic [PosBits-1:0] rem);
-      return rem >= PosBits'(32256) ? $signed({3'b000, rem}) - pos_t'(32768)
+      return rem >= PosBits'(31744) ? $signed({3'b000, rem}) - pos_t'(32768)
                                     : $signed({3'b000, rem});
     endfunction
 
@@ -425,37 +429,84 @@ module abj_harq_check
     logic issue_valid;
     logic issue_pending;
     logic walk_pending;
-    logic collecting;
+    logic gather_next;
+    logic holding;
+    logic fresh;  // walkers started, nothing loaded yet
     pos_t z;
+    pos_t gz;
     pos_t ncb;
     pos_t issue_rem;
     pos_t walk_rem;
-    pos_t issue_first;  // first column not yet issued
-    pos_t frontier;  // first column whose read has not fully returned
+    pos_t issue_first;  // first group not yet issued or passed over
+    pos_t walk_pos;  // first position of the walker's last column loaded
+    pos_t next_pos;  // of the column waiting in the gather stage
+    pos_t hold_pos;  // of the column being collected
+    pos_t walk_group_q;  // first position of the group of each of these columns
+    pos_t next_group_q;
+    pos_t hold_group_q;
+    pos_t load_group;
+    pos_t current;  // group of the oldest column not yet collected
+    pos_t span_q;  // GZ for every group issued or passed over and not yet passed by the gather
+    logic [7:0] closed_q;  // groups whose read has returned and that the gather has not passed
+    logic [7:0] skipped_q;  // groups of filler only passed over and not yet passed by the gather
+    logic group_pass;
+    logic read_pass;
     logic rd_last_beat;
-    pos_t span_q;  // Z for every read open
 
     assign running       = u_harq.state_q == StRun;
     assign combining     = u_harq.cb_q.mode == HarqCombine;
     assign issue_valid   = u_harq.u_issue_walk.valid_q;
     assign issue_pending = u_harq.u_issue_walk.next_valid_q;
     assign walk_pending  = u_harq.u_walk.next_valid_q;
-    assign collecting    = u_harq.u_gather.hold_q && !u_harq.u_gather.full_q;
+    assign gather_next   = u_harq.u_gather.next_valid_q;
+    assign holding       = u_harq.u_gather.hold_q;
+    assign fresh         = walk_pending && !walk_valid && u_harq.u_walk.rem_q == u_harq.ncb_q;
     assign z             = $signed({9'd0, u_harq.cb_q.z});
+    assign gz            = $signed({8'd0, u_harq.group_z_q});
     assign ncb           = $signed({3'b000, u_harq.ncb_q});
     assign issue_rem     = decode(u_harq.u_issue_walk.rem_q);
     assign walk_rem      = decode(u_harq.u_walk.rem_q);
-    assign issue_first   = issue_rem + (issue_valid ? z : pos_t'(0));
-    assign frontier      = walk_rem + (walk_valid ? z : pos_t'(0)) + (collecting ? z : pos_t'(0));
+    assign issue_first   = issue_rem + (issue_valid ? gz : pos_t'(0));
+    assign walk_pos      = walk_rem + z;
+    assign next_pos      = walk_pos + (walk_valid ? z : pos_t'(0));
+    assign hold_pos      = next_pos + (gather_next ? z : pos_t'(0));
+    assign load_group    = u_harq.u_walk.group_first_q ? walk_rem : walk_group_q;
 
-    // The reads in flight are summed in Z elements each as well as counted. Only span_c ties
-    // the two by a product, so that the position aid stays linear, because the induction step
-    // did not finish with the product inside the position aid.
+    always_comb begin
+      if (holding) current = hold_group_q;
+      else if (gather_next) current = next_group_q;
+      else if (walk_valid) current = walk_group_q;
+      else if (walk_pending) current = load_group;
+      else current = walk_group_q - gz;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (u_harq.u_walk.load) walk_group_q <= load_group;
+      if (u_harq.u_gather.col_valid_i && u_harq.u_gather.col_ready_o) next_group_q <= walk_group_q;
+      if (u_harq.u_gather.take_next) hold_group_q <= next_group_q;
+    end
+
+    // Groups in flight
     assign rd_last_beat = rd_valid_i && rd_ready && rd_i.last;
+    assign group_pass = running && combining && u_harq.u_gather.collected
+                        && u_harq.u_gather.col_q.group_last;
+    assign read_pass = group_pass && !u_harq.u_gather.col_q.filler_group;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) span_q <= '0;
-      else span_q <= span_q + (rd_req_fire ? z : pos_t'(0)) - (rd_last_beat ? z : pos_t'(0));
+      if (!rst_ni) begin
+        span_q    <= '0;
+        closed_q  <= '0;
+        skipped_q <= '0;
+      end else if (u_harq.state_q == StBase) begin
+        span_q    <= '0;
+        closed_q  <= '0;
+        skipped_q <= '0;
+      end else begin
+        span_q <= span_q + (rd_req_fire || u_harq.issue_skip ? gz : pos_t'(0))
+                  - (group_pass ? gz : pos_t'(0));
+        closed_q <= closed_q + 8'(running && rd_last_beat) - 8'(read_pass);
+        skipped_q <= skipped_q + 8'(u_harq.issue_skip) - 8'(group_pass && !read_pass);
+      end
     end
 
     always_comb begin
@@ -468,7 +519,21 @@ module abj_harq_check
                                && other_open == '0));
         idle_reads_c :
         assert (u_harq.state_q inside {StRun, StAbort} || (reads_open_q == '0 && !offered_q));
-        plain_reads_c : assert (!running || combining || (reads_open_q == '0 && !offered_q));
+        plain_reads_c :
+        assert (!running || combining
+                || (reads_open_q == '0 && !offered_q && !u_harq.u_gather.window_valid_q
+                    && !u_harq.u_gather.drain_q));
+        drain_c :
+        assert (!u_harq.u_gather.drain_q
+                || (holding && !u_harq.u_gather.full_q && !u_harq.u_gather.window_valid_q
+                    && reads_open_q != '0));
+        gather_full_c : assert (!u_harq.u_gather.full_q || holding);
+        window_open_c :
+        assert (!u_harq.u_gather.window_valid_q || u_harq.u_gather.window_last_q
+                || reads_open_q != '0);
+        idle_window_c :
+        assert (u_harq.state_q inside {StRun, StAbort}
+                || (!u_harq.u_gather.window_valid_q && !u_harq.u_gather.drain_q));
         sizes_c :
         assert (u_harq.state_q == StIdle
                 || (u_harq.cb_q.z inside {[9'd2 : 9'd384]}
@@ -476,34 +541,99 @@ module abj_harq_check
         ncb_c :
         assert (!(u_harq.state_q inside {StStride, StOffset, StBase, StRun})
                 || (ncb >= 1 && ncb <= 66 * z));
-        span_c : assert (span_q == pos_t'(reads_open_q) * z);
-        // A block has at most 66 columns, and an abort can still take the request on offer.
-        reads_bound_c : assert (reads_open_q <= 8'd67 && (!offered_q || reads_open_q <= 8'd66));
+        // A request is offered only while the FIFO of read costs has room.
+        reads_bound_c : assert (reads_open_q <= 8'd16 && (!offered_q || reads_open_q <= 8'd15));
+      end
+
+      // The group search keeps GZ = G Z and leaves less than Z of the 640 positions unused.
+      if (rst_ni && u_harq.state_q inside {StStride, StOffset, StBase, StRun}) begin
+        group_c :
+        assert (gz == z * $signed({9'd0, u_harq.group_q}) && gz <= 640
+                && 32'(640 - gz) < 32'(u_harq.cb_q.z) << u_harq.search_q
+                && (32'(u_harq.group_q) & ((32'd1 << u_harq.search_q) - 1)) == 0
+                && (!(u_harq.state_q inside {StBase, StRun}) || u_harq.search_q == '0));
       end
 
       if (rst_ni && running) begin
         issue_next_c : assert (!issue_pending || (issue_rem >= 1 && issue_rem <= ncb));
         issue_col_c :
         assert (!issue_valid || (issue_first >= 1 && issue_first <= ncb
-                                 && u_harq.u_issue_walk.col_o.last == (issue_first <= z)
+                                 && u_harq.u_issue_walk.col_o.last == (issue_first <= gz)
                                  && u_harq.u_issue_walk.col_o.last == !issue_pending));
         issue_end_c :
-        assert (issue_valid || issue_pending || (issue_rem + z >= 1 && issue_rem + z <= z));
+        assert (issue_valid || issue_pending || (issue_rem + gz >= 1 && issue_rem + gz <= gz));
+        issue_fresh_c :
+        assert (issue_valid || !issue_pending
+                || (u_harq.u_issue_walk.rem_q == u_harq.ncb_q && fresh));
         walk_next_c : assert (!walk_pending || (walk_rem >= 1 && walk_rem <= ncb));
         walk_col_c :
-        assert (!walk_valid || (walk_rem + z >= 1 && walk_rem + z <= ncb
-                                && u_harq.u_walk.col_o.last == (walk_rem + z <= z)
+        assert (!walk_valid || (walk_pos >= 1 && walk_pos <= ncb
+                                && u_harq.u_walk.col_o.last == (walk_pos <= z)
                                 && u_harq.u_walk.col_o.last == !walk_pending));
-        walk_end_c : assert (walk_valid || walk_pending || (walk_rem + z >= 1 && walk_rem + z <= z));
+        walk_end_c : assert (walk_valid || walk_pending || (walk_pos >= 1 && walk_pos <= z));
+        walk_fresh_c :
+        assert (!fresh || (u_harq.u_walk.group_first_q && !gather_next && !holding
+                           && issue_pending && !issue_valid && span_q == 0 && closed_q == 0));
+        walk_fresh_only_c : assert (walk_valid || !walk_pending || fresh);
       end
 
       if (rst_ni && running && combining) begin
-        collect_col_c :
-        assert (!collecting || (frontier >= 1 && frontier <= ncb
-                                && u_harq.u_gather.col_q.last == (frontier <= z)));
-        in_flight_c : assert (frontier - issue_first == span_q);
+        // Each column lies inside its group, and is the last of it exactly when the next column
+        // starts the next group.
+        walk_group_c :
+        assert (fresh || (walk_group_q - gz + z <= walk_pos && walk_pos <= walk_group_q
+                          && walk_group_q <= ncb
+                          && u_harq.u_walk.col_o.group_last
+                             == (u_harq.u_walk.col_o.last || walk_rem == walk_group_q - gz)
+                          && u_harq.u_walk.group_first_q == u_harq.u_walk.col_o.group_last));
+        walk_left_c :
+        assert (!walk_pending
+                || (z * $signed({9'd0, u_harq.u_walk.group_left_q} + 1'b1)
+                    == walk_rem - load_group + gz
+                    && load_group <= ncb && load_group - gz < walk_rem));
+        next_group_c :
+        assert (!gather_next
+                || (next_group_q - gz + z <= next_pos && next_pos <= next_group_q
+                    && next_group_q <= ncb
+                    && u_harq.u_gather.next_q.last == (next_pos <= z)
+                    && u_harq.u_gather.next_q.group_last
+                       == (u_harq.u_gather.next_q.last || next_pos - z == next_group_q - gz)));
+        hold_group_c :
+        assert (!holding
+                || (hold_group_q - gz + z <= hold_pos && hold_pos <= hold_group_q
+                    && hold_group_q <= ncb
+                    && u_harq.u_gather.col_q.last == (hold_pos <= z)
+                    && u_harq.u_gather.col_q.group_last
+                       == (u_harq.u_gather.col_q.last || hold_pos - z == hold_group_q - gz)));
+        // Groups of neighbouring columns
+        hold_next_c :
+        assert (!(holding && gather_next)
+                || next_group_q == (u_harq.u_gather.col_q.group_last ? hold_group_q - gz
+                                                                   : hold_group_q));
+        next_walk_c :
+        assert (!(gather_next && walk_valid)
+                || walk_group_q == (u_harq.u_gather.next_q.group_last ? next_group_q - gz
+                                                                    : next_group_q));
+        hold_walk_c :
+        assert (!(holding && !gather_next && walk_valid)
+                || walk_group_q == (u_harq.u_gather.col_q.group_last ? hold_group_q - gz
+                                                                   : hold_group_q));
+        newest_next_c : assert (!(gather_next && !walk_valid) || next_group_q == walk_group_q);
+        newest_hold_c :
+        assert (!(holding && !gather_next && !walk_valid) || hold_group_q == walk_group_q);
+        // Groups between the gather stage and the issuing walker. The product stays out of
+        // in_flight_c, because the induction step did not finish with it there.
+        in_flight_c : assert (current - issue_first == span_q);
+        span_c :
+        assert (span_q == gz * $signed({10'd0, reads_open_q} + {10'd0, closed_q}
+                                       + {10'd0, skipped_q})
+                && 32'(reads_open_q) + 32'(closed_q) + 32'(skipped_q) <= 66);
+        closed_c :
+        assert (32'(closed_q) >= 32'(u_harq.u_gather.window_valid_q
+                                     && u_harq.u_gather.window_last_q)
+                                 + 32'(holding && u_harq.u_gather.full_q));
         full_last_c :
-        assert (!(u_harq.u_gather.hold_q && u_harq.u_gather.full_q && u_harq.u_gather.col_q.last)
+        assert (!(holding && u_harq.u_gather.full_q && u_harq.u_gather.col_q.last)
                 || (!issue_valid && !issue_pending));
         old_last_c :
         assert (!(u_harq.u_gather.old_valid_o && u_harq.u_gather.old_col_o.last)
