@@ -27,7 +27,7 @@ task passes only when SymbiYosys ends with PASS. A counterexample, an
 undecided proof, an error or the timeout (``FORMAL_TIMEOUT``, 600 s of wall
 time per task) fails it. Tasks named in ``formal/known_issues.list`` still
 run, and their failures are printed as KNOWN-FAIL and are not counted. The
-list names two ``abj_harq_order`` tasks in this build. The step ends with
+list names ``abj_harq_order`` ``prove_held`` in this build. The step ends with
 ``N formal tasks passed, N failed``.
 
 Results
@@ -67,20 +67,11 @@ failing response was added, each by ``make
 build/formal/abj_jobs_order-TASK.proof`` alone, beside other work on the
 machine.
 
-The ``abj_harq_order`` rows were measured again on the RTL of commit
-``f03cd61``. There the combine stage hands a whole staged column to the
-packer, the read reservation is returned per beat taken, a FIFO of 16 read
-costs (``u_reads``) replaces the count of open reads and also holds back a
-request while it is full, and the issue walker passes over read groups of
-filler only without a request (``issue_skip``). The harness of that
-build adds ``held_fields_c``, and the cover depth is 32. The four tasks were
-run by ``make -j2 formal`` with ``FORMAL_RUNS`` set to them, beside other
-work at a load average of 5 to 12. ``prove`` passed in 6 s and ``bmc`` in
-81 s. ``prove_held`` failed in the induction step in 7 s, and ``cover``
-failed in 112 s with one statement unreached. Both are listed, and the run
-printed them as KNOWN-FAIL and ended with ``2 formal tasks passed, 0
-failed``. On ``beefd47`` the same tasks gave 12 s, 127 s, 14 s and 51 s
-(cover at 28 cycles).
+The ``abj_harq_order`` rows were measured on the RTL of commit ``f5e1168``,
+each task by ``make build/formal/abj_harq_order-TASK.proof``, while a second
+core ran another proof, at a load average of about 2. ``prove`` passed in
+7 s, ``bmc`` in 73 s and ``cover`` in 191 s. ``prove_held`` failed in the
+induction step in 10 s and stays listed.
 
 The four ``abj_ldpc_drain`` tasks came later. They were run with
 ``make build/formal/abj_ldpc_drain-TASK.proof``, two at a time beside other
@@ -235,21 +226,22 @@ to 34 s.
      - same
      - ``abj_harq_order`` ``prove_held``, smtbmc bitwuzla
      - k-induction, k = 2
-     - not proven: the position aids fail in the induction step since
-       reads cover request groups, 7 s (listed in
+     - not proven: the induction step fails at ``span_c`` when the gather
+       stage passes a group of filler only, 10 s (listed in
        ``formal/known_issues.list``, see below)
    * - The same two rules, for Z of 2 to 384 and Ncb up to 66 Z
      - same
      - ``abj_harq_order`` ``bmc``, smtbmc bitwuzla
      - bounded, 32 cycles
-     - PASS, 81 s, without reaching a read of a second job after a wait
-       (see below)
-   * - Reachability of the HARQ check (see below)
+     - PASS, 73 s, without reaching a read of a second job after a
+       wait (see below)
+   * - Reachability of the HARQ check, for the smallest legal block (see
+       below)
      - same
      - ``abj_harq_order`` ``cover``, smtbmc yices
-     - 32 cycles
-     - FAIL, 112 s, ``read_after_wait_k`` unreached (listed in
-       ``formal/known_issues.list``, see below)
+     - 56 cycles
+     - PASS, 191 s, ``read_k`` at step 16 and the other three
+       statements at step 55
    * - A read-buffer slot is given only while free, every landed beat is
        popped once, by its own client and in landing order, and the used
        slots equal the listed beats (see the DMA notes)
@@ -750,74 +742,70 @@ between issue and retirement. The harness assumes nothing about C, and a C
 of 0 wraps the stage's 3-bit counters, so the aid counts it as 8. A last
 column record must also be the younger of two.
 
-That a request held on offer is not overtaken by another job's writes needs
-more. The ``prove_held`` argument below was written for one read request per
-block column. Since a read covers a request group of several columns (now up
-to 640 positions), its aids no longer hold. The induction step fails at
-``in_flight_c`` on ``314207d`` and at ``issue_col_c``, which places the
-issue walker's column by Z, on ``beefd47``. On ``f03cd61`` it failed at
-``in_flight_c`` in one run and at ``issue_col_c`` in the next, once the
-harness had ``held_fields_c``. There the issue walker also passes over
-groups of filler only with no request, and the gather stage hands their
-columns on without beats, so neither step moves ``span_q``. Aids restated
-for groups, which
-count the reads in flight at G·Z positions each and follow the gather as a
-group position, closed the induction counterexamples found on the RTL before
-the overlapped stages, but bitwuzla did not finish the induction step at
-k = 1 in 600 s. They were not carried over to the collected column of the
-gather stage. The task is therefore listed as a known issue, and the held
-case is checked only by ``bmc``, to its depth, and in simulation.
-
 Writes carry the job of the block held, and that block changes only in
 ``StIdle``, so the rule holds if a block never ends while a request is on
 offer. An abort waits for the offer to be taken. A block that runs to its
 end finishes when the packer sends the last column, so the ``prove_held``
-task shows that the last column cannot leave the gather stage while the
-issue walker still has a column, whether on offer or not yet offered.
+task has to show that the last column cannot leave the gather stage while the
+issue walker still has a request group, whether on offer or not yet
+offered.
 
-The argument follows both walkers as positions in the soft buffer. The
-harness takes the start of the next column to issue from the issue walker
-(``issue_first``) and the start of the first column whose read has not fully
-returned from the gather walker and the gather stage (``frontier``), with
-the remainder past the last column read as a negative number. It also sums
-the reads open in elements (``span_q``), adding Z when the DMA takes a read
-request and subtracting Z at each last read beat. Its aids are:
+The argument follows both walkers as positions in the soft buffer, counted
+down from Ncb, with the remainder past the end read as a negative number.
+The issue walker steps by request groups of GZ = G·Z positions, and
+``issue_first`` is the first group it has not yet issued or passed over. The
+gather walker steps by columns. For the column in the walker, the column
+waiting in the gather stage and the column being collected, the harness
+records the first position of its group, and ``current`` is the group of
+the oldest column not yet collected. The gather stage passes a group when it
+collects the group's last column. ``span_q`` adds GZ when the DMA takes a
+read request or the issue walker passes over a group of filler only, and
+subtracts GZ when the gather stage passes a group. The aids are:
 
-* both walkers keep their remainder between 1 and Ncb while a column is
-  left, a loaded column is last exactly when it starts within Z of the end,
-  and a walker that is done stands less than Z past the end,
-* the column being gathered starts at ``frontier`` and is last exactly when
-  that position is within Z of the end,
-* ``frontier`` lies ahead of ``issue_first`` by ``span_q``,
-* ``span_q`` is Z times the reads open (``span_c``), and at most 67 reads are
-  open, or 66 while a request is on offer (a block has at most 66 columns,
-  and an abort can still take the request on offer),
+* both walkers keep their remainder between 1 and Ncb while a column or
+  group is left, a loaded column or group is last exactly when it starts
+  within one step of the end, and a walker that is done stands less than one
+  step past the end,
+* the group search leaves GZ = G·Z, at most 640 and less than Z short of it,
+* every column lies inside its group and is the last of it exactly when the
+  next column starts the next group, neighbouring columns share a group or
+  lie in neighbouring ones, and the walker's count of columns left in the
+  group matches its position (``walk_left_c``),
+* ``current`` lies ahead of ``issue_first`` by ``span_q`` (``in_flight_c``),
+* ``span_q`` is GZ times the sum of the reads open, the groups whose read has
+  returned and that the gather stage has not passed (``closed_q``), and the
+  groups of filler only passed over and not yet passed by the gather stage
+  (``skipped_q``), at most 66 in all (``span_c``),
+* ``closed_q`` covers the last beat of a read waiting in the stream window
+  and a column whose read was drained, because the window takes the last
+  beat of a group's read as soon as it is empty, before the gather stage
+  reaches that group's columns,
 * a last column in the gather stage, in the combiner or in the packer means
   the issue walker is done,
 * a request on offer belongs to a running or aborting block that combines,
-  its column is in the issue walker, and no other job has a write open, and
-  outside a block no read is open and no request is on offer.
+  its group is in the issue walker, and no other job has a write open,
+* outside a block no read is open, no request is on offer and the stream
+  window is empty, and at most 16 reads are open, or 15 while a request is
+  on offer, because a request is offered only while the FIFO of read costs
+  (``u_reads``) has room.
 
 One assumption is added for this task, beyond the DMA's contract above:
 
 * Z is 2 to 384 and Ncb is at most 66 Z, as the descriptor checks allow.
 
-Nothing is assumed about how many HARQ reads the DMA holds open. The product
-of the reads open and Z appears only in ``span_c``, and the position aid
-compares the walkers with the sum, which keeps it linear. An earlier form of
-the task put the product into the position aid. There bitwuzla did not
-finish the induction step at k = 1 in two minutes and boolector did not in
-five, and a table of constant multiples of Z closed at eight entries but not
-at sixteen in four minutes or at 66 in six, so that form assumed that the
-DMA takes a HARQ read request only while fewer than eight are open. The
-combiner itself now offers no request while its FIFO of 16 read costs
-(``u_reads``) is full, and ``held_state_c`` ties the harness's count of open
-reads to that FIFO. The aids still bound the count by 67, which holds but
-does not use the FIFO's limit. By our reading of ``abj_dma_rd`` one read
-client could otherwise have up to MaxReads + 6 requests open (22 in the
-default configuration): 16 burst records in the queue and one at its head,
-one request in the splitter, a pending flush beat, and three beats in the
-realign stage and the output queue.
+Products appear only in ``span_c``, ``group_c`` and ``walk_left_c``, which
+keeps the position aid linear.
+
+No aid yet ties a group of filler only to its position. In the induction
+step the gather stage can therefore pass such a group that the issue walker
+never passed over, ``skipped_q`` wraps, and ``span_c`` fails. The filler
+groups of a block are contiguous, so an aid could place them between the
+first and the last group that the issue walker passed over, but those two
+positions would need aids of their own that keep them on group boundaries.
+A copy of the task under ``build/`` that assumes K' = K, which leaves no
+filler, and asserts that no walker or column record sees filler, passed in
+537 s, close to the task limit. The task stays listed, and the held case is
+checked by ``bmc``, to its depth, and in simulation.
 
 The ``bmc`` task checks the whole rule to a depth of 32 cycles. Like every
 task of the harness, it takes Z of 2 to 384 and Ncb up to 66 Z, the ranges
@@ -828,51 +816,30 @@ the block and is taken for the next block while the first block's job still
 has a write open, which ``bmc`` showed at step 26 with Z = 452 and Ncb = 5
 before the range was assumed for it. No descriptor can carry such a Z.
 
-With Z and Ncb in range, the search for the group size takes 9 cycles of
-the setup of every block, and the first write request of a block waits for a
-write group of up to 640 positions. A read that waits for the writes of
-another job therefore lies past the 32 cycles of the cover task. We ran
-copies of the task at 44 cycles under ``build/`` to find the steps:
+The ``cover`` task takes the smallest block that the descriptor checks
+allow, through the harness parameter ``SmallBlocks``: Z = 2 with BG2,
+Ncb = 8 Z = 16, K' of 8 or 16, r = 0, and one chunk of two lanes with
+M = 128, as the loader gives for that Z. Every block spends 13 cycles in
+setup, 9 of them in the search for the group size, and the gather stage
+takes two cycles per column, so a read of a second block is first reached
+at step 55. The environment of the task is narrowed as well. After the reset
+cycle there is no reset, abort or job clear, a block is always on offer, the
+buffer addresses are 0, landing rows are final at once, the DMA takes write
+requests and beats at once, and no read beat arrives. These all lie within
+what the descriptor checks and the DMA allow, so the four statements are
+reachability checks of the unchanged RTL, but only for this block shape and
+environment. A copy of the task under ``build/`` at depth 58, with landing
+pulses and read beats free and K' anywhere from 5 to 20, passed in 481 s at
+a load average of 11 to 15, too close to the limit. At depth 56 the task
+reaches ``read_k`` at step 16 and the other three statements at step 55.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Commit
-     - ``read_with_own_writes_k``
-     - ``read_held_k``
-     - ``read_after_wait_k``
-     - Wall clock
-   * - ``314207d``
-     - step 28
-     - step 28
-     - step 36
-     - 108 s
-   * - ``55e9bb5``
-     - step 36
-     - step 36
-     - step 39
-     - 1,286 s
-   * - ``beefd47``
-     - step 36
-     - step 36
-     - step 40
-     - 1,658 s
-   * - ``f03cd61``
-     - step 31
-     - step 31
-     - not reached through step 39
-     - stopped at 900 s
-
-The ``55e9bb5`` run shared the machine at a load average of 18 to 25, the
-``beefd47`` run at 7 to 14 and the ``f03cd61`` run at 17 to 27. In the
-``f03cd61`` run the two statements of step 31 were reached after 97 s, and
-each later step took one to four minutes. A copy at 41 cycles under smtbmc
-bitwuzla reached step 31 only after 314 s and was stopped. The cover depth is 32, so the task
-reaches three of its four statements and stays listed for
-``read_after_wait_k``. The ``bmc`` task at 32 cycles thus includes a held
-read with writes of its own job open, but not a read of a second job after
-a wait. The held-request rule for request groups is checked past that depth
-only in simulation, by the order monitors of ``dv/harq`` and
+With Z and Ncb free in range, a copy of the cover task on ``f03cd61``,
+whose HARQ RTL this build keeps, reached ``read_held_k`` and
+``read_with_own_writes_k`` at step 31, and had not reached
+``read_after_wait_k`` through step 39 after 900 s. The ``bmc``
+task at 32 cycles thus includes a held read with writes of its own job open,
+but not a read of a second job after a wait. The held-request rule past that
+depth is checked in simulation, by the order monitors of ``dv/harq`` and
 ``formal_sva_harq`` and by the top-level HARQ tests.
 
 Sanity checks
@@ -1056,11 +1023,13 @@ Limits
   window and the unit's chance bound). While edges issue into its bank a row
   can go without a chance past 12 cycles, and no bound shorter than its code
   block is proven.
-* The HARQ rule for a read request held on offer is not proved for request
-  groups. Only the offer of each request is proved unbounded, and the held
-  case, with the fields of a held request, is checked by ``bmc`` to 32
-  cycles and in simulation (see HARQ read after write). Every HARQ task
-  takes Z and Ncb in the ranges that the descriptor checks allow.
+* The HARQ rule for a read request held on offer is not proved, because
+  the aids leave out groups of filler only. Only the offer of each request is
+  proved unbounded, and the held case, with the fields of a held request, is
+  checked by ``bmc`` to 32 cycles and in simulation (see HARQ read after
+  write). Every HARQ task takes Z and Ncb in the ranges that the descriptor
+  checks allow, and ``cover`` takes a single block shape and a narrowed
+  environment.
 * The induction aids read registers inside the units. A rename inside a unit
   breaks the harness at elaboration, which fails the task. The aids are not
   repeated as concurrent SVA, because they are not rules of the units.
