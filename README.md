@@ -153,11 +153,13 @@ Each entry is a limit of this build. None is a data corruption or a hang.
 * Two properties are proven only in part by `make formal`: the HARQ
   held-request rule and the clearing bound of the LDPC scoreboard in cycles
   while edges keep issuing (`doc/formal.rst`, Limits and HARQ read after
-  write). Since HARQ reads cover request groups, the held-request proof
-  `abj_harq_order` `prove_held` does not close, and the bounded task of
-  32 cycles does not reach a read that waits for another job's writes
-  (`abj_harq_order` `cover` fails), so that case is checked only in
-  simulation. Both tasks are listed in `formal/known_issues.list`.
+  write). The held-request proof `abj_harq_order` `prove_held` does not
+  close, because no aid yet ties a request group of filler only to its
+  position, and it is listed in `formal/known_issues.list`. A copy that
+  assumes K' = K passed. The cover task reaches a read that waits for
+  another job's writes only for the smallest legal block (Z = 2, BG2,
+  Ncb = 16) in a narrowed environment, so other shapes of that case are
+  checked in simulation.
 * The top metric bits of the turbo SISOs are not reached by any test, and
   their widths rest on the asserted spread bound (`doc/turbo_siso.rst`).
 * Some flops turn X after being known in the gate-level runs. Each is read
