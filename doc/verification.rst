@@ -1269,8 +1269,42 @@ Verilator runs out of the step.
   were 99.4 % (6,301 of 6,338), branches 98.9 % (2,679 of 2,710) and 214 of
   214 cover points were hit.
 
-CI did not pass on this commit, and it was not run again. The commits after
-it change documents and the known-issues list only.
+CI did not pass on this commit. The CI run on ``f5e1168``, which added
+only documents, the known-issues entry and a test-list merge, failed too.
+Its printed output was cut. It counted 862 test runs passed and 0 failed out
+of 866, so all four listed runs failed, the simulator's seed-1 run of
+``cb_ctrl_sweep_filler_bg2_large`` among them. That run is the unchanged
+result of mutant m053, so the mutants step had no baseline for it
+(NO-BASELINE). The mutants step now names such a row at its start and fails
+it as BAD-TEST.
+
+Runs with the test inputs written before the runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cb_ctrl, model and LDPC core testbenches now read inputs that their
+tests write once, before the runs, into a folder of each test, and every
+input script writes through a rename. A loop that wrote
+``sweep_filler_fault`` into the shared folder beside a run of the BG2 sweep
+gave the failure above on the old tree at the first try. With the new
+folders, both sweeps passed 16 of 16 runs each in both simulators, with the
+preparation of both tests repeated 30 times while they ran.
+
+``.ci/run`` on ``10a60d7`` (fresh clone, empty HOME, eight cores) took
+3,993 s for ``make ci``, over the half hour that CI aims at. Verilator ran
+the first seed of each test whose seeds only draw random values, 82 runs
+fewer than before, which on the data of the run of ``c54ea60`` leaves the
+coverage figures unchanged.
+
+* Lint, elaboration and the model checks passed.
+* Formal passed 24 tasks, ``abj_harq_order`` ``cover`` among them, and the
+  listed ``prove_held`` failed as listed.
+* Mutants: 51 killed, 1 waived of 52.
+* Tests: 782 runs passed, and the two runs of ``rate_rec_rate_small`` failed
+  as listed.
+* Coverage: lines 99.4 % (6,301 of 6,338), branches 98.9 % (2,679 of 2,710),
+  214 of 214 cover points hit.
+
+The test step ended at 3,983 s and the last mutant result came at 479 s.
 
 CI time
 -------

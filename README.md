@@ -103,7 +103,7 @@ a list of names in quotes.
 | 400 MHz at the ASAP7 slow corner | not signed off for the assembled top: paths between units after layout, hold across units and the top's own logic are not timed (known issues). The pre-layout estimate of the whole top is +15.3 ps on commit f03cd61 (+6.4 ps on the release), and every unit met setup and hold at WC and BC after routing against port delays of 30% of the period (`doc/physical.rst`, Clock sign-off and Layout results) | `make synth`, `make pnr-all`, `make pnr` |
 | Layout with no DRC, setup or hold violation at WC and BC, equal to the RTL | every unit, with no pin past its slew, capacitance or fanout limit at WC or BC: `abj_cb_ctrl` on commit f03cd61, `abj_dma`, `abj_queue` and `abj_ldpc_enc` (12 macros) on commit f3235c2, and `abj_regs`, `abj_dispatch`, `abj_turbo_core` and `abj_ldpc_core` (124 macros) on commit fae9f26, whose sources have changed since only in comments and unused types of the shared package. `abj_ldpc_core` holds at BC by +1.5 ps with a repair margin of 25 ps, after a miss of -5.5 ps with 10 ps (`doc/physical.rst`, Layout results) | `make pnr BLOCK=NAME`, `make pnr-all` |
 | Synthesized top in the simulator: one encode, one LDPC and one turbo job against the C model from unknown flops and from a random two-state start, every control output known after reset | on the netlist of commit f5e1168 (the same file as that of f03cd61, whose RTL it shares) the reset check, the encode, LDPC and turbo jobs and a chain of HARQ combining jobs (`top_harq_rv_chain`, given on the command line) pass from unknown flops, every completion at the cycle of the RTL run. No two-state run finished on it: the encode job from a random two-state start was stopped in its simulator build at 7.4 GiB, over the memory it was given on a shared machine, and the LDPC and turbo jobs from a two-state start were not started. These last passed on the netlist of f3235c2 (encode) and the release netlist (LDPC and turbo) | `make gate` |
-| Coverage (90 % of lines and of branches, every cover point hit) | 99.4 % of lines (6,301 of 6,338), 98.9 % of branches (2,679 of 2,710), 214 of 214 cover points hit, on commit c54ea60 in `.ci/run`, where the step failed because one failing run gave no data (99.2 %, 98.6 % and 191 of 191 on the release) | `make coverage` |
+| Coverage (90 % of lines and of branches, every cover point hit) | 99.4 % of lines (6,301 of 6,338), 98.9 % of branches (2,679 of 2,710), 214 of 214 cover points hit, on commit 10a60d7 in `.ci/run` (99.2 %, 98.6 % and 191 of 191 on the release) | `make coverage` |
 
 A release needs the layout estimate of `make synth` for the whole top at
 0 ps or more at WC, and no negative setup or hold slack at WC and BC after
@@ -117,7 +117,7 @@ sign-off) and is not a release check.
 Release 1.0 is commit 09bef62, tagged v1.0, and every release check (CI,
 synthesis, layout of every unit and the gate-level runs) passed on it. The
 runs, and those made on later commits, are recorded in `doc/verification.rst`
-(Release runs). The last `.ci/run`, on commit c54ea60 with the combiner of f03cd61, took 4,861 s for make ci, over the half hour that CI aims at. It passed lint, elaboration, the model checks, formal (23 tasks and the two listed ones) and mutants (51 killed, 1 waived of 52), and 863 of 864 test runs outside the listed known issues. The one failing run, a Verilator run of `cb_ctrl_sweep_filler_bg2_large`, read the vectors that `cb_ctrl_sweep_filler_fault` writes under the same job name into the vector folder that all cb_ctrl runs shared then, and coverage failed because that run gave no data (`doc/verification.rst`, Runs of the combiner with filler).
+(Release runs). The last `.ci/run`, on commit 10a60d7, took 3,993 s for make ci, over the half hour that CI aims at. Every step passed: lint, elaboration, the model checks, formal (24 tasks and the one listed), mutants (51 killed, 1 waived of 52), 782 test runs outside the listed known issues, and coverage (99.4 % of lines, 98.9 % of branches, 214 of 214 cover points) (`doc/verification.rst`, Runs with the test inputs written before the runs).
 
 ## Known issues
 
