@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Writes one core test case (a sequence of jobs and code blocks) into a build folder."""
 import argparse
-import os
 import pathlib
 import sys
 
@@ -150,13 +149,6 @@ def order_table(kind, words, decoded_rows, num_edges):
     return sequence
 
 
-def write_file(path, text):
-    """Writes through a temporary file and a rename, so that a reader never sees a partial file."""
-    temporary = path.with_name(f".{path.name}.{os.getpid()}")
-    temporary.write_text(text)
-    os.replace(temporary, path)
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", choices=sorted(CASES))
@@ -200,12 +192,13 @@ def main():
                   spec["reset_after"], spec["reset_word"], spec["overlap"], spec["override"],
                   spec["landed"]]
         lines.append(" ".join(str(f) for f in fields) + "\n")
+        write_file = ldpc_vectors.write_file
         write_file(out / f"edges{index}.hex", "".join(f"{int(w):08x}\n" for w in words))
         write_file(out / f"order{index}.hex", "".join(f"{e:04x}\n" for e in sequence) or "0000\n")
         write_file(out / f"llr{index}.hex", "".join(f"{v & 0xFF:02x}\n" for v in llr))
         write_file(out / f"code{index}.hex", "".join(f"{int(b)}\n" for b in codeword))
 
-    write_file(out / "params.txt", "".join(lines))
+    ldpc_vectors.write_file(out / "params.txt", "".join(lines))
 
 
 if __name__ == "__main__":

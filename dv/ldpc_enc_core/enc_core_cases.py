@@ -252,10 +252,6 @@ def row_value(bits, garbage=0):
     return value
 
 
-def write_file(path, text):
-    ldpc_tables.write_bytes(path, text.encode())
-
-
 def write_set(name, jobs, out, seed):
     rng = np.random.default_rng(seed)
     out.mkdir(parents=True, exist_ok=True)
@@ -311,7 +307,8 @@ def write_set(name, jobs, out, seed):
             for p in range(PARITY_ROWS):
                 c = kb + p
                 rows.append(row_value(word[c * z:(c + 1) * z]) if c < SHAPE[bg]["cols"] else 0)
-            write_file(out / f"block{count}.hex", "".join(hex_row(v) + "\n" for v in rows))
+            ldpc_tables.write_file(out / f"block{count}.hex",
+                                   "".join(hex_row(v) + "\n" for v in rows))
 
             block_lines.append(" ".join(str(v) for v in (
                 j, int(i == 0), int(i + 1 == len(job)), bg - 1, z, bank, last_col, ncb, k0,
@@ -323,11 +320,13 @@ def write_set(name, jobs, out, seed):
         data = bytearray((len(stream) + 7) // 8)
         for bit_index, b in enumerate(stream):
             data[bit_index // 8] |= b << (7 - bit_index % 8)
-        write_file(out / f"job{j}.hex", "".join(f"{v:02x}\n" for v in data))
+        ldpc_tables.write_file(out / f"job{j}.hex", "".join(f"{v:02x}\n" for v in data))
         job_lines.append(f"{len(stream)} {len(data)} {int(killed)}")
 
-    write_file(out / "blocks.txt", f"{count}\n" + "".join(line + "\n" for line in block_lines))
-    write_file(out / "jobs.txt", f"{len(jobs)}\n" + "".join(line + "\n" for line in job_lines))
+    ldpc_tables.write_file(out / "blocks.txt",
+                           f"{count}\n" + "".join(line + "\n" for line in block_lines))
+    ldpc_tables.write_file(out / "jobs.txt",
+                           f"{len(jobs)}\n" + "".join(line + "\n" for line in job_lines))
     print(f"{name}: {len(jobs)} jobs, {count} blocks in {out}")
 
 

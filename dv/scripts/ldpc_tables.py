@@ -52,6 +52,10 @@ def write_bytes(path, data):
     os.replace(temporary, path)
 
 
+def write_file(path, text):
+    write_bytes(path, text.encode())
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the code tables of both base graphs.")
     parser.add_argument("--out", default="build/ldpcv/tables")

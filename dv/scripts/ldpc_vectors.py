@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 import argparse
 import functools
-import os
 import pathlib
 import struct
 import sys
@@ -154,16 +153,8 @@ def build_job(case, rng):
     return initial, descriptors, completions, writes, cpl
 
 
-def write_bytes(path, data):
-    """Writes through a temporary file and a rename, because testbenches that run at the same
-    time regenerate and read the same vector files."""
-    temporary = path.with_name(f".{path.name}.{os.getpid()}")
-    temporary.write_bytes(data)
-    os.replace(temporary, path)
-
-
-def write_file(path, text):
-    write_bytes(path, text.encode())
+write_bytes = ldpc_tables.write_bytes
+write_file = ldpc_tables.write_file
 
 
 def write_mem_image(path, data):
