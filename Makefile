@@ -131,7 +131,8 @@ own_sims   = $(if $(filter undefined,$(origin $(1)_SIMS)),$(2),$(filter $($(1)_S
 VL_SEEDS  ?= first
 seed_args  = $(findstring TB_SEED,$(value $(1)_ARGS))
 run_seed   = $(or $(filter-out verilator,$(2)),$(filter all,$(VL_SEEDS)),$(SEED),$(call seed_args,$(1)),$(filter $(3),$(firstword $(call test_seeds,$(1)))))
-RUNS := $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(call own_sims,$(t),$(SIMS)),$(if $(call run_seed,$(t),$(m),$(s)),$(TEST_DIR)/$(m)/$(t)/$(s).result))))
+runs_in    = $(foreach t,$(ORDERED),$(foreach s,$(call test_seeds,$(t)),$(foreach m,$(call own_sims,$(t),$(1)),$(if $(call run_seed,$(t),$(m),$(s)),$(TEST_DIR)/$(m)/$(t)/$(s).result))))
+RUNS := $(call runs_in,$(SIMS))
 VL_MODEL_KEYS = $(filter $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(call model_key,$(t)))),$(MODEL_KEYS))
 
 TB_NAME   = $(*D)
@@ -234,7 +235,7 @@ $(VL_MODELS)/%/build.done: $(VL_RUNTIME)/build.done $$(call dpi_objects,$$*) FOR
 	  --top-module $($(call model_test,$*)_TOP) -f $($(call model_test,$*)_FILES) \
 	  $(abspath $(filter-out %.c,$($(call model_test,$*)_C)) $(call dpi_objects,$*)) \
 	  > $(@D)/verilate.log 2>&1 && echo ok > $(@D)/verilated.done || echo fail > $(@D)/verilated.done
-	@mkdir -p $(@D)/obj; prefix=V$($(call model_test,$*)_TOP); \
+	@prefix=V$($(call model_test,$*)_TOP); \
 	( grep -qx ok $(@D)/verilated.done || { cat $(@D)/verilate.log; exit 1; }; \
 	  for object in $(call dpi_objects,$*); do \
 	    test -f $$object || { cat $${object%.o}.log; echo "$$object did not compile"; exit 1; }; done; \
@@ -325,7 +326,7 @@ mutants: $(call ci_start,mutants) $(MUTANT_DIR)/table.check \
 COV_DIR        := build/coverage
 COV_MIN        := 90
 COV_EXCLUSIONS := dv/coverage_exclusions.list
-VL_RUNS        := $(foreach t,$(ORDERED),$(if $(call own_sims,$(t),verilator),$(foreach s,$(call test_seeds,$(t)),$(if $(call run_seed,$(t),verilator,$(s)),$(TEST_DIR)/verilator/$(t)/$(s).result))))
+VL_RUNS        := $(call runs_in,verilator)
 
 coverage: $(call ci_start,coverage) $(VL_MODEL_KEYS:%=$(VL_MODELS)/%/build.done) $(VL_RUNS)
 	@$(ci_end) mkdir -p $(COV_DIR); \
