@@ -20,10 +20,10 @@ between the decoder start and result ports of ``abj_queue`` and the two
 engines, in the section marked QUEUE TO ENGINES. It owns the DMA clients
 ``DmaLlr``, ``DmaOut``, ``DmaResult``, ``DmaHarqRd`` and ``DmaHarqWr``. The
 table client ``DmaTable`` is shared with the CODE_LOAD header reads of the
-queue through a second ``abj_dma_rd_share`` in ``abj_top`` (queue first on a
-tie). The job controller dispatches an LDPC job only while no CODE_LOAD
-runs, and completes it with NO_CODE_TABLE, without a transfer, when its base
-graph has no registered table.
+queue through a second ``abj_dma_rd_share``, which sits in ``abj_glue``
+(``u_glue``) with the queue first on a tie. The job controller dispatches an
+LDPC job only while no CODE_LOAD runs, and completes it with NO_CODE_TABLE,
+without a transfer, when its base graph has no registered table.
 
 Structure
 ---------

@@ -83,4 +83,5 @@ rtl/abj_enc_out.sv
 rtl/abj_enc_parity.sv
 rtl/abj_enc_rm.sv
 rtl/abj_ldpc_enc.sv
+rtl/abj_glue.sv
 rtl/abj_top.sv

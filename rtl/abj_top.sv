@@ -147,33 +147,33 @@ module abj_top #(
   logic     [1:0] table_ready;
   dma_rd_t  [1:0] table_rd;
 
-  abj_dma_rd_share #(
-      .Depth(4)
-  ) u_table_share (
+  // COMPLETION RESPONSES
+  logic cpl_b_valid;
+  logic cpl_b_error;
+
+  // TABLE SHARE AND COMPLETION B
+  abj_glue u_glue (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
-      .req_valid_i       (table_req_valid),
-      .req_ready_o       (table_req_ready),
-      .req_i             (table_req),
-      .rd_valid_o        (table_valid),
-      .rd_ready_i        (table_ready),
-      .rd_o              (table_rd),
+      .table_req_valid_i (table_req_valid),
+      .table_req_ready_o (table_req_ready),
+      .table_req_i       (table_req),
+      .table_valid_o     (table_valid),
+      .table_ready_i     (table_ready),
+      .table_o           (table_rd),
       .client_req_valid_o(rd_req_valid[DmaTable]),
       .client_req_ready_i(rd_req_ready[DmaTable]),
       .client_req_o      (rd_req[DmaTable]),
       .client_valid_i    (rd_valid[DmaTable]),
       .client_ready_o    (rd_ready[DmaTable]),
-      .client_i          (rd[DmaTable])
+      .client_i          (rd[DmaTable]),
+      .b_valid_i         (m_axi_rsp_i.b_valid),
+      .b_ready_i         (m_axi_req_o.b_ready),
+      .b_id_i            (m_axi_rsp_i.b.id),
+      .b_error_i         (m_axi_rsp_i.b.resp[1]),
+      .cpl_b_valid_o     (cpl_b_valid),
+      .cpl_b_error_o     (cpl_b_error)
   );
-
-  // COMPLETION RESPONSES
-  // The interrupt count takes each completion entry at the B handshake of its write.
-  logic cpl_b_valid;
-  logic cpl_b_error;
-
-  assign cpl_b_valid = m_axi_rsp_i.b_valid && m_axi_req_o.b_ready
-                       && m_axi_rsp_i.b.id == AxiIdBits'(DmaCpl);
-  assign cpl_b_error = m_axi_rsp_i.b.resp[1];
 
   // QUEUES AND JOBS
   logic              dec_start_valid;

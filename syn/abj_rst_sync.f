@@ -1,0 +1,1 @@
+rtl/abj_rst_sync.sv
