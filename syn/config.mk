@@ -28,6 +28,16 @@ export CORE_ASPECT_RATIO = $(or $(ABJ_ASPECT_$(DESIGN_NAME)),1)
 export PLACE_DENSITY    = 0.60
 ABJ_UTIL_abj_turbo_core = 30
 
+# The dispatch unit has 2,151 port bits and about 100 um^2 of logic. Once its outputs were sized
+# for their port load, it filled its core at 40% and hold repair found no room, missing hold by
+# 11.7 ps at BC, so it is placed at 20%.
+ABJ_UTIL_abj_dispatch   = 20
+
+# The reset synchronizer has two flops. At 40% its core was 1.4 um a side and detailed placement
+# found no room for them beside the taps, so it is placed at 1%, which gives a core of about 9 um a
+# side with two M6 straps of each supply.
+ABJ_UTIL_abj_rst_sync   = 1
+
 # LDPC CORE
 # The core's 124 macros stand in columns of up to 110 um along its bottom and top edges, with a
 # 14 um channel on the pin side of each column, and its logic fills the region between the bands.
