@@ -35,6 +35,12 @@ SYNTH = SYN_DONT_USE='$(SYN_DONT_USE)' SYN_TIE='$(SYN_TIE)' SYN_STAGES='$(SYN_ST
 SYNTH_AREA = awk -v top=$(1) '/Chip area for module/ && substr($$5, length($$5) - length(top) - 1) == top sprintf("%c:", 39) \
              { print $$NF; found = 1 } END { exit !found }' $(2)
 
+# STRUCTURAL TOP
+# tools/synth_top.tcl writes TOP_DIR/abj_top.v, with every unit of PNR_BLOCKS a black box.
+SYNTH_TOP = SYN_TIE='$(SYN_TIE)' SYN_UNITS='$(PNR_BLOCKS)' SYN_LEVELS='$(TOP_LEVELS)' \
+            gatesyn tools/synth_top.tcl abj_top $(SYN_DIR)/abj_top.f $(TOP_CONFIG) $(TOP_DIR) $(SYN_LIBS) \
+            > $(TOP_DIR)/abj_top.log 2>&1 || { tail -n 20 $(TOP_DIR)/abj_top.log; exit 1; }
+
 # PLACE AND ROUTE
 PNR_EXE := /usr/local/bin/laypnr
 
@@ -44,18 +50,27 @@ PNR_EXE := /usr/local/bin/laypnr
 # limit. The flow's own two options stay, because CTS_ARGS replaces them.
 PNR_MACRO_UNITS := abj_ldpc_core abj_dma abj_ldpc_enc
 $(foreach unit,$(PNR_MACRO_UNITS),$(eval PNR_CTS_ARGS_$(unit) := -sink_clustering_enable -repair_clock_nets -max_skew 60))
-PNR_FLOW_VARS = $(if $(PNR_CTS_ARGS_$(BLOCK)),CTS_ARGS='$(PNR_CTS_ARGS_$(BLOCK))')
+# The repair after detailed routing uses laypnr's own command, so its hook stands here.
+PNR_FLOW_VARS = $(if $(PNR_CTS_ARGS_$(BLOCK)),CTS_ARGS='$(PNR_CTS_ARGS_$(BLOCK))') \
+                POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/post_detail_route.tcl
+
+# ASSEMBLED TIMING
+# syn/top_timing.tcl takes its inputs from the environment (ABJ_ variables, see the Makefile).
+PNR_TOP_TIMING = $(PNR_EXE) -exit -no_init -no_splash -threads $(PNR_CORES) syn/top_timing.tcl
 
 # EQUIVALENCE
-EQ_REF = gatesyn ref --top $(BLOCK) $(addprefix --lib ,$(EQ_BOXES)) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/ref.findings -f $(SYN_DIR)/$(BLOCK).f
+# The structural top names its units in EQ_UNITS, black boxes bound by the configuration EQ_CONFIG.
+EQ_REF = gatesyn ref --top $(EQ_TOP) $(addprefix --lib ,$(EQ_BOXES)) $(addprefix --blackbox ,$(EQ_UNITS)) \
+         $(if $(EQ_CONFIG),--config $(basename $(notdir $(EQ_CONFIG)))) -o $(EQ_DIR)/in/ref.v \
+         --findings $(EQ_DIR)/in/ref.findings -f $(SYN_DIR)/$(EQ_TOP).f $(EQ_CONFIG)
 
 comma := ,
 define EQ_JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$(BLOCK)'
-verilog_design2_top: '$(BLOCK)'
+verilog_design1_top: '$(EQ_TOP)'
+verilog_design2_top: '$(EQ_TOP)'
 liberty_files: [$(subst ' ','$(comma) ',$(foreach lib,$(SYN_LIBS),'$(lib)'))]
 mode: replace
 golden_x: free
