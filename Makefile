@@ -7,7 +7,7 @@ SHIPPED ?= $(wildcard rtl/*.f)
 TOPS    := $(basename $(notdir $(SHIPPED)))
 list_of  = $(filter %/$(1).f,$(SHIPPED))
 
-.PHONY: all ci lint test elab mutants coverage formal synth area area-units turbo-clique gate pnr pnr-all equivalence clean FORCE
+.PHONY: all ci lint test elab mutants coverage formal synth area area-units turbo-clique gate pnr pnr-top equivalence clean FORCE
 all: ci
 
 # CONTINUOUS INTEGRATION
@@ -542,10 +542,11 @@ gate: $(GATE_RUNS)
 	echo "$$pass gate-level tests passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # PLACE AND ROUTE
-# The top is over 600,000 cells, so it is laid out unit by unit from the same config and SDC, for
-# example make pnr BLOCK=abj_dma. make pnr-all lays out every unit in turn.
-BLOCK      ?= abj_top
-PNR_BLOCKS := abj_regs abj_queue abj_dispatch abj_dma abj_turbo_core abj_ldpc_core abj_cb_ctrl abj_ldpc_enc
+# The top is over 600,000 cells, so it is laid out unit by unit from the same config and SDC, and
+# the routed units are then timed together (make pnr-top). make pnr lays out every unit in turn
+# and runs that check, make pnr BLOCK=abj_dma lays out one unit.
+BLOCK      ?=
+PNR_BLOCKS := abj_ldpc_core abj_cb_ctrl abj_turbo_core abj_dma abj_ldpc_enc abj_queue abj_regs abj_dispatch abj_glue abj_rst_sync
 PNR_DIR     = build/pnr/$(BLOCK)
 PNR_LOGS    = $(PNR_DIR)/logs/asap7/$(BLOCK)/base
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(BLOCK)/base
@@ -556,43 +557,114 @@ FLOW        = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefil
               OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(BLOCK).v NUM_CORES=$(PNR_CORES) \
               $(PNR_FLOW_VARS) $(if $(PNR_RESUME),-o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.v -o $(CURDIR)/$(PNR_RESULTS)/1_2_yosys.sdc)
 
+# SHA-256 of every file that the layout of the unit in the shell variable unit is made from: its file
+# list and the files that the list names, the layout config, constraints and hooks, and the synthesis
+# settings. make pnr keeps them in PNR_DIR/sources.sha256, and make pnr-top compares them with the
+# current files.
+PNR_SOURCES = list=$$(ls rtl/$$unit.f syn/$$unit.f 2>/dev/null | head -n 1) && test -n "$$list" && \
+              { echo $$list; sed '/^rtl\/macros\//d' $$list; echo syn/config.mk syn/abj.sdc tools/tools.mk tools/synth.tcl tools/post_detail_route.tcl; \
+                grep -o '[A-Za-z_]*\.tcl' syn/config.mk | sort -u | sed 's|^|syn/|'; } | xargs sha256sum
+
 # PNR_KEEP_NETLIST=1 lays out the netlist of the last synthesis again, for a change of layout settings.
 # PNR_RESUME=1 with it keeps the stages already made and goes on from the first one missing, for a
-# change that only touches a later stage (delete the results of the first stage to redo).
+# change that only touches a later stage (delete the results of the first stage to redo). It always
+# redoes the final report stage, whose hook writes the figures and limits. Without it, every log,
+# report and result of the unit's last run is deleted first, so that no figure of an older run is read.
+# The manifest of sources is taken as the run starts and kept once the layout is finished. A resumed
+# run records the files as they are then, for the stages it keeps as well.
 # The equivalence check runs even after a timing or DRC miss, so that the report has every figure.
 # The report fails on a missing figure as on a miss.
 pnr: FORCE
-	@$(call syn_list,$(BLOCK))
-	$(if $(PNR_KEEP_NETLIST),@test -f $(SYN_DIR)/$(BLOCK).v,$(MAKE) --no-print-directory SYN_STAGES=1 $(SYN_DIR)/$(BLOCK).stat)
-	@mkdir -p $(PNR_DIR); rm -f $(PNR_REPORTS)/6_figures.rpt $(PNR_REPORTS)/6_limits.rpt
-	$(FLOW) finish
-	-@$(MAKE) --no-print-directory equivalence
-	$(PYTHON) scripts/pnr_report.py $(BLOCK)
-
-pnr-all: FORCE
+	$(if $(filter abj_top,$(BLOCK)),$(error abj_top is laid out unit by unit: make pnr lays out every unit and times them together, make pnr BLOCK=NAME lays out one of $(PNR_BLOCKS)))
+ifeq ($(BLOCK),)
 	@mkdir -p build; status=0; for block in $(PNR_BLOCKS); do \
+	  echo "pnr: laying out $$block, log in build/pnr-$$block.log"; \
 	  $(MAKE) --no-print-directory pnr BLOCK=$$block > build/pnr-$$block.log 2>&1 || status=1; \
 	done; \
+	echo "pnr: timing the units together, log in build/pnr-top.log"; \
+	$(MAKE) --no-print-directory pnr-top > build/pnr-top.log 2>&1 || status=1; \
 	$(PYTHON) scripts/pnr_report.py $(PNR_BLOCKS) || status=1; \
+	$(PYTHON) scripts/pnr_report.py --top $(TOP_DIR) || status=1; \
 	exit $$status
+else
+	@test ! -L $(PNR_DIR) || { echo "pnr: $(PNR_DIR) is a link to a layout elsewhere, which this run would delete; remove the link first" >&2; exit 1; }
+	@$(call syn_list,$(BLOCK))
+	@mkdir -p $(PNR_DIR); rm -f $(EQ_DIR)/result $(EQ_DIR)/job.yaml $(PNR_DIR)/sources.sha256
+	@unit=$(BLOCK); $(PNR_SOURCES) > $(PNR_DIR)/sources.new
+	$(if $(PNR_KEEP_NETLIST),@test -f $(SYN_DIR)/$(BLOCK).v,$(MAKE) --no-print-directory SYN_STAGES=1 $(SYN_DIR)/$(BLOCK).stat)
+	$(if $(PNR_RESUME),@rm -f $(PNR_LOGS)/6_report.log $(PNR_REPORTS)/6_figures.rpt $(PNR_REPORTS)/6_limits.rpt,@rm -rf $(PNR_LOGS) $(PNR_REPORTS) $(PNR_RESULTS))
+	$(FLOW) finish
+	@mv $(PNR_DIR)/sources.new $(PNR_DIR)/sources.sha256
+	-@$(MAKE) --no-print-directory equivalence
+	$(PYTHON) scripts/pnr_report.py $(BLOCK)
+endif
+
+# ASSEMBLED TIMING
+# Times the routed units of build/pnr together at each corner, from the structural top: abj_top
+# synthesized with every unit a black box, so that it holds unit instances, wires and tie cells
+# alone. The netlist check fails on any other cell. The structural top must also be proven equal
+# to the RTL, with the units as black boxes on both sides.
+TOP_DIR     := build/top
+TOP_CORNERS := WC BC
+TOP_CONFIG  := syn/abj_top_units.sv
+TOP_LEVELS  := abj_ldpc
+TOP_LIBS     = $(shell $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               DESIGN_NAME=abj_top WORK_HOME=$(CURDIR)/$(TOP_DIR) print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
+TOP_NETLIST  = $(PYTHON) scripts/top_netlist.py --netlist $(TOP_DIR)/abj_top.v --top abj_top --units $(PNR_BLOCKS) \
+               --levels $(TOP_LEVELS) --ties '$(SYN_TIE)' --pnr build/pnr
+
+# Every unit must have been laid out from the current files, as its manifest shows.
+pnr-top: FORCE
+	@for unit in $(PNR_BLOCKS); do \
+	  manifest=build/pnr/$$unit/sources.sha256; \
+	  test -f $$manifest || { echo "pnr-top: $$unit has no manifest of its sources, lay it out with make pnr BLOCK=$$unit" >&2; exit 1; }; \
+	  current=$$($(PNR_SOURCES) 2>&1); \
+	  if [ "$$current" != "$$(cat $$manifest)" ]; then \
+	    echo "pnr-top: $$unit was laid out from other files than the current ones, lay it out again with make pnr BLOCK=$$unit" >&2; \
+	    echo "$$current" | diff $$manifest - | sed -n 's/^> [0-9a-f]*  /  changed: /p' >&2; exit 1; \
+	  fi; \
+	done
+	@$(call syn_list,abj_top)
+	@rm -rf $(TOP_DIR); mkdir -p $(TOP_DIR)
+	$(SYNTH_TOP)
+	$(TOP_NETLIST) --report $(TOP_DIR)/structure.rpt
+	-@$(MAKE) --no-print-directory equivalence EQ_TOP=abj_top EQ_DIR=$(TOP_DIR)/eq EQ_NETLIST=$(TOP_DIR)/abj_top.v \
+	  EQ_UNITS='$(PNR_BLOCKS)' EQ_CONFIG=$(TOP_CONFIG) EQ_CLOCKS=clk_i EQ_HINTS=
+	-$(TOP_NETLIST) --spef $(TOP_DIR)/wires.spef --unit-list $(TOP_DIR)/units --port-list $(TOP_DIR)/ports
+	-@$(MAKE) --no-print-directory $(TOP_CORNERS:%=$(TOP_DIR)/%/figures.rpt)
+	$(PYTHON) scripts/pnr_report.py --top $(TOP_DIR)
+
+# One run of syn/top_timing.tcl for each corner, with the libraries that the flow reads there.
+$(TOP_DIR)/%/figures.rpt: FORCE
+	@mkdir -p $(@D); rm -f $(@D)/*.rpt
+	@echo "pnr-top: timing at $*, log in $(@D)/timing.log"
+	@ABJ_CORNER=$* ABJ_LIB_FILES='$(call TOP_LIBS,$*)' ABJ_SDC=$(SYN_SDC) ABJ_TOP_NETLIST=$(TOP_DIR)/abj_top.v \
+	ABJ_UNITS=$(TOP_DIR)/units ABJ_PORTS=$(TOP_DIR)/ports ABJ_TOP_PARASITICS=$(TOP_DIR)/wires.spef ABJ_FIGURES=$@ \
+	ABJ_LIMITS=$(@D)/limits.rpt ABJ_PATHS=$(@D)/paths.rpt $(PNR_TOP_TIMING) > $(@D)/timing.log 2>&1 || \
+	{ tail -n 5 $(@D)/timing.log; exit 1; }
 
 # EQUIVALENCE
 # Macros are black boxes on both sides, taken from their Liberty files.
 EQ_DIR     = build/eq/$(BLOCK)
+EQ_TOP     = $(BLOCK)
+EQ_NETLIST = $(PNR_RESULTS)/6_final.v
+EQ_UNITS  :=
+EQ_CONFIG :=
 EQ_CLOCKS := $(shell grep -qw clk_i rtl/$(BLOCK).sv 2>/dev/null && echo clk_i)
 EQ_BOXES   = $(SYN_MACROS:%=$(ASAP7_DIR)/lib/NLDM/%.lib)
-EQ_HINTS   = $(if $(wildcard $(SYN_DIR)/$(BLOCK).stages),in/stages)
+EQ_HINTS   = $(if $(wildcard $(SYN_DIR)/$(EQ_TOP).stages),in/stages)
 
 equivalence: FORCE
+	$(if $(EQ_TOP),,$(error equivalence needs BLOCK=NAME, a unit of $(PNR_BLOCKS)))
 	@rm -rf $(EQ_DIR)/in $(EQ_DIR)/check.log $(EQ_DIR)/result; mkdir -p $(EQ_DIR)/in
-	@$(call syn_list,$(BLOCK))
+	@$(call syn_list,$(EQ_TOP))
 	$(EQ_REF)
-	cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
-	@if [ -d $(SYN_DIR)/$(BLOCK).stages ]; then cp -r $(SYN_DIR)/$(BLOCK).stages $(EQ_DIR)/in/stages; fi
+	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
+	@if [ -n "$(EQ_HINTS)" ]; then cp -r $(SYN_DIR)/$(EQ_TOP).stages $(EQ_DIR)/in/stages; fi
 	@$(shell mkdir -p $(EQ_DIR))$(file > $(EQ_DIR)/job.yaml,$(EQ_JOB))true
 	@if $(EQ_CHECK); then echo equivalent > $(EQ_DIR)/result; \
 	else echo "not proven, see $(EQ_DIR)/check.log" > $(EQ_DIR)/result; tail -n 3 $(EQ_DIR)/check.log; exit 1; fi
-	@echo "equivalence: the routed netlist of $(BLOCK) equals its RTL"
+	@echo "equivalence: the netlist $(EQ_NETLIST) of $(EQ_TOP) equals its RTL"
 
 clean:
 	rm -rf build
